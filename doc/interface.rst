@@ -1,0 +1,798 @@
+===============================================
+Landler-XBS Crossbar Scheduler: Interface Specification
+===============================================
+
+1 Design
+========
+
+Landler-XBS is the central scheduler of a cell-switched optical crossbar with PORTS ports. Once
+per slot it reads one request message from every control link, updates the request state of every
+virtual output queue (VOQ), every egress credit and every multicast head-of-line (HOL) cell,
+computes one matching that combines unicast and multicast, and sends one grant message on every
+grant link and one configuration word on the crossbar configuration bus.
+
+The build is set by three package parameters in ``lx_pkg``, given as the defines ``LX_PORTS``,
+``LX_CLASSES`` and ``LX_SLOT_CYCLES``. They are listed in the table below.
+
+==============  =======  ==========  ===========================================
+Parameter       Default  Range       Meaning
+==============  =======  ==========  ===========================================
+PORTS           64       8 to 64     ports, any value in the range
+CLASSES         4        1 to 4      unicast traffic classes
+SLOT_CYCLES     12       10 to 16    nominal slot length S in clock cycles
+==============  =======  ==========  ===========================================
+
+At 585.9375 MHz and S = 12 a slot is 20.48 ns. The message formats are fixed at 64 ports
+whatever PORTS is. In this document S stands for SLOT_CYCLES, W_G = 8 is the grant message length
+in words and W_R = 6 the request message length. Numbers in the form 0x... are hexadecimal.
+
+2 Ports
+=======
+
+The block has one clock domain. Its ports are given in the table below. All inputs other than
+``rst_n`` and ``slot_sync_i`` are sampled on the rising edge of ``clk``. All outputs are driven from
+flops, except the APB read data, ready and error, which follow the address in the access phase.
+
+==================  =========  ===============  =================================================
+Port                Direction  Width            Function
+==================  =========  ===============  =================================================
+clk                 in         1                clock, 585.9375 MHz
+rst_n               in         1                asynchronous reset, active low
+slot_sync_i         in         1                slot sync pulse from the timing card, asynchronous
+ctl_word_i          in         PORTS x 32       control link words, one word per cycle per link
+gnt_word_o          out        PORTS x 32       grant link words, one word per cycle per link
+xcfg_select_o       out        PORTS x 6        input select of each crossbar output
+xcfg_parity_o       out        PORTS            parity of each select
+xcfg_valid_o        out        1                high in the launch cycle of a configuration word
+apb_psel_i          in         1                APB4 select
+apb_penable_i       in         1                APB4 enable
+apb_pwrite_i        in         1                APB4 write
+apb_paddr_i         in         12               APB4 byte address
+apb_pwdata_i        in         32               APB4 write data
+apb_pstrb_i         in         4                APB4 write strobes
+apb_pprot_i         in         3                APB4 protection, ignored
+apb_prdata_o        out        32               APB4 read data
+apb_pready_o        out        1                APB4 ready
+apb_pslverr_o       out        1                APB4 error
+irq_o               out        1                interrupt, active high level
+==================  =========  ===============  =================================================
+
+Packed arrays are indexed by port, so link p is ``ctl_word_i[p]``. ``xcfg_select_o[o]`` is the
+input that crossbar output o receives.
+
+3 Clock and Reset
+=================
+
+``rst_n`` asserts asynchronously and is released through a two-flop synchronizer, so the internal
+reset ends two cycles after ``rst_n`` is seen high. The block then clears the VOQ counter RAM, which
+takes 2·PORTS cycles. Until the clear ends (STATUS.INIT_BUSY is 1):
+
+* ``apb_pready_o`` is low, so no APB transfer completes,
+* every grant link sends idle words and ``xcfg_valid_o`` is low,
+* control link words are ignored.
+
+Every register returns to its reset value, the scheduler is stopped, and every port is awaiting
+restart (section 5.7). There is one clock domain, so this is the only reset. The first APB access
+after the clear completes in its access phase with no wait state, as in normal operation.
+
+4 Slot Timebase
+===============
+
+4.1 Boundaries and slot numbers
+-------------------------------
+
+The timebase counts the cycle in slot c from 0 to len − 1, where len is the length of the current
+slot. The cycle with c = 0 is the boundary of the slot, written b(n) for slot n. A slot is S cycles
+long unless a re-sync slews it to S − 1 or S + 1 cycles (section 4.3).
+
+The timebase runs from the end of reset: the first cycle after the internal reset has c = 0, and
+while the scheduler is stopped every slot is S cycles long. While the scheduler is stopped its boundaries serve only
+the commit of registers. The scheduler starts once CTRL.ENABLE is active and a sync pulse is seen
+(section 4.2). The first slot of the running scheduler is slot 0, and slot numbers then increase by
+exactly one per slot, modulo 65536, without gap or repeat. Matching M(m) is computed in slot m for
+every m ≥ 0. The slot tag of a slot is its number modulo 256.
+
+4.2 Sync capture
+----------------
+
+``slot_sync_i`` passes a two-flop synchronizer and a rising-edge detector. A pulse whose rising edge
+is first sampled high at the clock edge that ends cycle t is seen in cycle t + 2 (SYNC_LATENCY). A
+pulse should be high for at least two cycles. A pulse is on phase when it is seen in the last cycle
+of a slot, so that the next cycle is a boundary.
+
+While ENABLE is active and the scheduler has not started, the first pulse seen, in cycle T,
+aligns the timebase: cycle T ends the current slot, whatever its length so far, and T + 1 is
+b(0), the boundary of slot 0, from which the scheduler runs. A commit can take effect at the end
+of that shortened slot like at any other boundary. Before that pulse STATUS.WAIT_SYNC is 1. Once started, the scheduler is
+never stopped again except by reset. Clearing ENABLE later masks every port (section 7.3), which
+pauses matching while the timebase, the messages and the configuration words go on.
+
+4.3 Re-sync by slew
+-------------------
+
+While the scheduler runs, each seen pulse is measured. Let the pulse be seen at cycle in slot c of
+a slot of length len, and p = (c + 1) modulo len. Its phase error is e = p if 2p < len, and
+e = p − len otherwise, so an on-phase pulse has e = 0. A positive e means the timebase is early and
+its slots must be lengthened, a negative e the reverse.
+
+A pulse with |e| ≤ SYNC_CTRL.TOLERANCE is in tolerance and clears the out-of-tolerance count.
+Any other pulse increments it. When the count reaches SYNC_CTRL.CONFIRM (0 acts as 1), a slew of
+|e| slots is planned with that pulse's e, the count is cleared, STATUS.SLEWING is set and the
+RESYNC event is raised. While SLEWING is 1, pulses are seen (section 4.4) but not measured.
+
+Slot lengths are fixed eight slots ahead (LENGTH_PLAN). At each boundary b(n) the length of slot
+n + 8 is decided: S + sign(e) while slew slots remain to be planned, S otherwise. A slew confirmed
+during slot n therefore changes the lengths of slots n + 9 to n + 8 + |e|. SLEWING clears at the
+end of the last slot of the slew. A commit during a slew takes effect as usual, and new SYNC_CTRL
+values apply to the pulses measured after it. Each slewed slot runs every pipeline exactly once,
+so a slew loses and repeats no slot.
+
+4.4 Sync loss
+-------------
+
+While the scheduler runs, a count of slots without a pulse is kept. At each boundary it is cleared
+if a pulse was seen in the slot that ends there, and incremented otherwise. When it reaches
+SYNC_CTRL.LOSS (0 acts as 1), STATUS.SYNC_LOST is set and the SYNC_LOSS event is raised once. The
+timebase then free-runs at length S. The next seen pulse clears SYNC_LOST and is measured as in
+section 4.3. A slew already planned goes on while sync is lost.
+
+4.5 Latched values
+------------------
+
+A value latched at a boundary b is the active register value seen in cycle b, so a commit that
+takes effect at b (section 14.2) applies to everything latched at b and later. The points at which
+each value is latched are given in the table below.
+
+=========================  ==========================================================
+Value                      Latched
+=========================  ==========================================================
+ENABLE, port enables       at b(m), for matching M(m)
+MC_J, WEIGHT_A, WEIGHT_F   at b(m), for M(m)
+MC_SLOTS                   at b(m), for M(m)
+CFG_DELAY                  at b(m), giving D(m) for M(m)
+CFG_LEAD                   at b(x − 1), for the configuration word of data slot x
+LAUNCH_OFFSET              at b(m + 1), for the grant messages of M(m)
+SYNC_CTRL                  at every boundary
+=========================  ==========================================================
+
+5 Control Links
+===============
+
+5.1 Framing
+-----------
+
+Each control link carries one 32-bit word per cycle. A request message is six consecutive words.
+Word 0 is the start word, whose bits 31:16 are the start code 0xFB5A. Outside a message any word
+without the start code is idle. The idle word that line cards send is 0x07070707. After a start
+word the next five words belong to the message, whatever they hold, so a start code inside a
+message is data.
+
+A lane decodes only while the scheduler runs, from b(0) on. Words of a lane before b(0) and
+during reset are ignored.
+
+5.2 Request message layout
+--------------------------
+
+The fields of a request message are given in the table below. Reserved bits are sent as 0 and
+ignored. Port fields are 6 bits and class fields 2 bits, whatever PORTS and CLASSES are.
+
+=====  ======  ====================  ===========================================================
+Word   Bits    Field                 Meaning
+=====  ======  ====================  ===========================================================
+0      31:16   start code            0xFB5A
+0      15:8    seq                   request sequence number, incremented per message
+0      7:0     ack_tag               slot tag of the last grant message the line card applied
+1      31:26   inc0.port             output of increment 0
+1      25:24   inc0.class            class of increment 0
+1      23:20   inc0.count            cells added, 1 to 15; 0 means no increment
+1      19:14   inc1.port             output of increment 1
+1      13:12   inc1.class            class of increment 1
+1      11:8    inc1.count            cells added, 1 to 15; 0 means no increment
+1      7:0     credit.free           free cells in this port's egress buffer
+2      31      refresh.valid         a refresh is present
+2      30:25   refresh.port          output of the refreshed VOQ
+2      24:23   refresh.class         class of the refreshed VOQ
+2      22:11   refresh.count         line card's VOQ count after this message's increments
+2      10:3    credit.tag            data-slot tag up to which credit.free counts arrivals
+2      2       restart_ack           acknowledges a restart (section 5.7)
+2      1:0     reserved
+3      31:0    announce.bitmap 63:32  multicast destinations, output 63 in bit 31
+4      31:0    announce.bitmap 31:0   multicast destinations, output 0 in bit 0
+5      31      announce.valid        a multicast announce is present
+5      30:27   announce.seq          multicast sequence number
+5      26:25   announce.class        class of the multicast cell
+5      24:16   reserved
+5      15:0    crc                   CRC-16 of the message
+=====  ======  ====================  ===========================================================
+
+5.3 CRC-16
+----------
+
+Both message types use CRC-16 with polynomial x^16 + x^12 + x^5 + 1 (0x1021), initial value
+0xFFFF, no reflection and no final inversion. It covers every bit before the CRC field in word
+order, bit 31 of each word first, which is the whole message but the low half of its last word.
+The CRC of the ASCII string "123456789" under these rules is 0x29B1. A request message whose CRC
+does not match is discarded and raises CRC_ERROR.
+
+5.4 Cut-off and lane buffer
+---------------------------
+
+Each lane has a lane buffer of two messages. A CRC-good message whose last word is presented in
+cycle t is placed in the lane buffer at the clock edge that ends cycle t + 1, and can leave it from
+cycle t + 2. If at that edge the buffer holds two messages and none leaves at the same edge, the
+message is discarded and LANE_DROP is raised. If it holds one message that does not leave at that
+edge, the message is kept and LANE_SLIP is raised, because it will be applied one slot late.
+
+At the edge that ends the last cycle of every slot, the oldest message of each lane leaves the
+buffer and becomes the update of that lane for the next slot. A message whose last word arrives in
+cycle t ≤ b(s + 1) − 3 (CRX_CUTOFF) into an empty buffer is therefore applied in slot s + 1. A slot
+in which a lane receives no message drains one message. A lane with no message for a slot has an
+empty update.
+
+5.5 Sequence numbers
+--------------------
+
+Each lane keeps the expected sequence number, initially 0. A CRC-good message that is accepted
+(not ignored under section 5.7) is checked: if its seq differs from the expected number, SEQ_GAP is
+raised and the message is still used. The expected number becomes seq + 1 modulo 256. The check
+is made when the message reaches the lane buffer, so a message later discarded by LANE_DROP is
+also checked. The grant messages echo the seq of each port's latest applied message (section
+13.2), which is 0 after reset.
+
+5.6 Field checks
+----------------
+
+The fields of a message placed in the lane buffer are checked as listed below. A bad field is
+discarded alone and the message raises FIELD_ERROR once, whatever number of fields is bad.
+
+* An increment or refresh whose port is PORTS or more, or whose class is CLASSES or more.
+* An announce whose class is CLASSES or more, or whose bitmap has no bit set below PORTS.
+  Bitmap bits at PORTS or above are cleared in an announce that is kept.
+
+An increment with count 0 and a refresh with valid 0 are absent, not bad.
+
+5.7 Restart handshake
+---------------------
+
+After reset every port is awaiting restart and takes no part in matching, as input or output.
+While a lane awaits restart it ignores every message that does not carry restart_ack = 1. The
+first CRC-good message with restart_ack = 1 is the restart message of that port. It is placed in
+the lane buffer without a sequence check, the expected sequence number becomes its seq + 1, and
+the lane stops awaiting restart. Later messages are handled normally, and their restart_ack bit is
+ignored.
+
+When the restart message is applied in slot s (section 5.4), the port's multicast queue is emptied
+and its expected multicast sequence number becomes 0 before the message's own announce is checked,
+its credit report sets the credit of output p (section 7.1), and its increments and refresh are
+applied as usual. The port is live from M(s + 1) on. The grant messages of every matching in which
+the port is not yet live carry restart = 1.
+
+5.8 Lane phase
+--------------
+
+LANE_PHASE[p] holds the cycle in slot at which the last word of the latest CRC-good message of lane
+p was presented. Line cards are set up so that this phase is near the middle of the window from 0
+to S − 4, so that a slew of one cycle per slot moves no message across the cut-off.
+
+6 VOQ Request State
+===================
+
+6.1 Counters
+------------
+
+There is one 12-bit counter per input i, output o and class c, holding the cells waiting in that
+VOQ as the block knows them. Counters are 0 after reset. In slot m the following are applied
+together to each counter, from the update of lane i applied in slot m and the final matching of
+M(m − 1):
+
+* each increment of that VOQ adds its count,
+* a unicast grant of M(m − 1) to that VOQ subtracts one,
+* a refresh of that VOQ replaces the counter as in section 6.2, and then the increments and the
+  grant above are not applied to it.
+
+The result is computed exactly and then clamped to 0 to 4095. A clamped counter raises VOQ_CLAMP.
+The two increments of a message may name the same VOQ, and both are added.
+
+6.2 Refresh
+-----------
+
+A refresh with count R and the message's ack tag A, applied in slot m, sets the counter to
+R − G, where G is the number of unicast grants to that VOQ in the matchings M(x) with x after A and
+at most m − 1 (slot tags compared modulo 256). Let d = (m − 1 − A) modulo 256. The block keeps the
+unicast grants of the last 16 matchings, so the refresh is used when d ≤ 16 and discarded with
+REFRESH_DROP otherwise. A discarded refresh leaves the counter to its increments and grant. A
+result below zero is clamped to 0 and raises VOQ_CLAMP.
+
+6.3 Requests
+------------
+
+Input i requests output o in class c for M(m) when that counter is nonzero after the updates of
+slot m − 1 and, if M(m − 1) granted that VOQ, it was at least 2 before that grant. This equals
+"the counter after the updates of slot m − 1 and the grant of M(m − 1) is nonzero".
+
+7 Credits and Masks
+===================
+
+7.1 Egress credit
+-----------------
+
+Each output o has a credit of 8 bits, 0 after reset. The request message of port p carries the
+free count F and tag T of egress buffer p, which is the credit report of output p.
+
+Data slots are numbered like slots (section 12.1). The block keeps, per output, one bit for each of
+the last 16 data slots, set when a matching that owns that data slot grants the output. Let H be
+the highest data slot owned by M(m) or an earlier matching, or 0 if none. After M(m):
+
+* if lane p's update applied in slot m holds a message, let d = (H − T) modulo 256. If d ≤ 15, the
+  credit becomes F − (the number of grants to o in data slots after T up to H). If that is below
+  zero, the credit becomes 0 and CREDIT_CLIP is raised. If d > 15 the report is discarded with
+  CREDIT_DROP and the next rule applies.
+* otherwise the credit falls by the number of grants to o in M(m), which is 0 or 1.
+
+The credit seen by M(m + 1) is the credit after M(m). Every grant to an output takes one credit,
+whether unicast or one copy of a multicast cell.
+
+7.2 Eligibility
+---------------
+
+For M(m), with values latched at b(m):
+
+* input i is eligible when ENABLE is 1, IN_ENABLE[i] is 1 and port i is live,
+* output o is eligible when ENABLE is 1, OUT_ENABLE[o] is 1, port o is live and its credit after
+  M(m − 1) is at least 1.
+
+Only eligible inputs and outputs take part in M(m), unicast or multicast.
+
+7.3 Pause
+---------
+
+With ENABLE at 0 no input or output is eligible, so every matching is empty, while state updates,
+messages and configuration words continue.
+
+8 Multicast Input Blocks
+========================
+
+8.1 Queue and announces
+-----------------------
+
+Each input holds up to MC_QUEUE_DEPTH = 4 announced multicast cells, the HOL cell included, and an
+expected multicast sequence number E, 0 after reset. The announce of the update applied in slot m
+is taken at b(m + 1), together with the residue update of section 8.2 for M(m) and after it. It
+is accepted when its seq equals E and the queue then holds fewer than 4 cells. An accepted announce
+enters the queue with its bitmap and class and E becomes seq + 1 modulo 16. Any other announce is
+discarded with ANNOUNCE_DROP.
+
+8.2 HOL cell, residue and age
+-----------------------------
+
+The oldest queued cell is the HOL cell. Its residue is the set of outputs still to be served,
+initially its bitmap. Its fanout is the popcount of its residue. Its age is the number of matchings
+before the current one in which it was HOL, saturating at 1023.
+
+After M(m), input i's residue left is residue & ~served & OUT_ENABLE, where served is the set of
+outputs that the final matching of M(m) grants to input i as multicast and OUT_ENABLE is the value
+latched for M(m). Outputs removed by OUT_ENABLE are pruned: the cell gives up those copies. If the
+residue left is empty the cell retires with M(m). A retired cell leaves the queue, and the next
+queued cell, if any, is HOL for M(m + 1) with age 0. A cell that stays HOL has age + 1 in M(m + 1).
+A cell announced into an empty queue in slot m is HOL for M(m + 1) with age 0.
+
+8.3 Weight
+----------
+
+The weight of an input with a HOL cell is w = a·age + f·(PORTS − fanout), with a = WEIGHT_A and
+f = WEIGHT_F, from 0 to 15. It orders inputs as a·age − f·fanout does and is never negative.
+
+9 Multicast Selection
+=====================
+
+9.1 Valid inputs and rank
+-------------------------
+
+For M(m) input i is valid when it is eligible, holds a HOL cell, and its residue has at least one
+eligible output. Its request row is its residue restricted to eligible outputs. Invalid inputs take
+no further part.
+
+The rotating pointer rp is 0 for M(0) and advances by one modulo PORTS for every matching. Valid
+input i beats valid input k when w(i) > w(k), or w(i) = w(k) and (i − rp) mod PORTS is less than
+(k − rp) mod PORTS. The rank r(i) is the number of valid inputs that beat i, so ranks run from 0 to
+V − 1 for V valid inputs. The class of a multicast cell takes no part in the rank.
+
+9.2 Weighted stage
+------------------
+
+With j = MC_J (0 to 64, larger values act as 64), each output o is granted to the valid input of
+least rank that requests it, if that rank is below j. This is the result of j sequential
+iterations of the weight-based arbiter, each giving the next heaviest input all its still free
+requested outputs. With j ≥ V the result is pure weight-based arbitration.
+
+9.3 Round-robin completion
+--------------------------
+
+The output pointer index OPI is the input of rank min(j, V) − 1, or rp when min(j, V) is 0. Each
+output left free by the weighted stage that some valid input requests is granted to the first
+requesting valid input in the order OPI + 1, OPI + 2, ... modulo PORTS. Every output granted to
+input i serves i's HOL cell. An input may be served by several outputs (fanout splitting).
+
+10 Unicast Matching
+===================
+
+10.1 Iterations
+---------------
+
+The unicast matcher runs UC_ITERATIONS = floor((S − 3) / 2) iterations of prioritized
+request-grant-accept, three at S = 10 and four at S = 12. Class CLASSES − 1 has the highest
+priority and class 0 the lowest. Input i requests output o, when both are eligible and the input
+has a request (section 6.3) to o in any class, at its highest requested class c(i, o). Only
+inputs and outputs not yet matched take part in an iteration.
+
+* Grant: each output picks the highest class among its requests, and among the inputs requesting
+  it at that class the first in the order g[o][c], g[o][c] + 1, ... modulo PORTS.
+* Accept: each input picks the highest class among its grants, and among the outputs granting it
+  at that class the first in the order a[i][c], a[i][c] + 1, ... modulo PORTS. The pair is matched
+  at that class.
+
+10.2 Pointers
+-------------
+
+The grant pointers g[o][c] and accept pointers a[i][c] are 0 after reset. After M(m), for every
+unicast pair (i, o) matched at class c in the first iteration that is in the final matching,
+g[o][c] becomes (i + 1) mod PORTS and a[i][c] becomes (o + 1) mod PORTS. No other pointer moves.
+
+11 Merge
+========
+
+11.1 Slot ratio
+---------------
+
+An accumulator, 0 at start, decides whether each matching is multicast-first. For M(m), let
+s = acc + MC_SLOTS (0 to 16, larger values act as 16). M(m) is multicast-first when s ≥ 16, and
+then acc becomes s − 16, otherwise acc becomes s. MC_SLOTS of every 16 matchings are therefore
+multicast-first, spread evenly.
+
+In a multicast-first matching every multicast grant stands, and a unicast pair stands only when
+its input has no multicast grant and its output no multicast grant. In a unicast-first matching
+every unicast pair stands, and a multicast grant to output o from input i stands only when input i
+is not in a unicast pair and output o is not in a unicast pair.
+
+11.2 Enables and data slots
+---------------------------
+
+The final matching holds no grant from an input that is not eligible or to an output that is not
+eligible. Matching M(m) is meant for data slot m + 1 + D(m). It owns that data slot unless that
+number is not above the highest data slot owned by an earlier matching, which happens for d
+matchings after CFG_DELAY falls by d. A matching that owns no data slot is empty. It grants
+nothing, so it moves no pointer and takes no credit, while the accumulator, rp, ages and the
+pruning of section 8.2 go on as for any matching.
+
+12 Configuration Bus
+====================
+
+12.1 Data slots and launch
+--------------------------
+
+Data slot x is the slot of the crossbar that begins at b(x). Its configuration word is launched in
+cycle b(x) − CFG_LEAD, with CFG_LEAD (0 to S − 2, larger values act as S − 2) latched at b(x − 1).
+One word is launched for every data slot from 1 on. The word of data slot x carries the matching
+that owns x, or, if none does, an empty matching, which is the case for d data slots after
+CFG_DELAY rises by d, and for data slots 1 to D(0).
+
+In the launch cycle ``xcfg_valid_o`` is 1 and ``xcfg_select_o`` and ``xcfg_parity_o`` show the new
+word. They hold it until the next launch. ``xcfg_valid_o`` is 0 in every other cycle.
+
+12.2 Selects
+------------
+
+An input is idle in a word when it is granted no output in it. Output o matched to input i selects
+i. An unmatched output selects its select of the previous word when that input is idle, and
+otherwise the lowest-numbered idle input. An idle input always exists while an output is unmatched.
+The selects are 0 after reset. Outputs at PORTS or above do not exist. The parity bit of each
+output is the exclusive OR of its six select bits.
+
+13 Grant Links
+==============
+
+13.1 Launch
+-----------
+
+Each grant link carries the idle word 0x07070707 except while a grant message is sent. The grant
+message of M(m) for port p is sent as eight consecutive words, word 0 in cycle
+b(m + 1) + 2 + k(p, m) (GNT_LAUNCH_LATENCY = 2), where k(p, m) is the active launch offset of port
+p latched at b(m + 1). Every port gets one grant message for every matching M(m), m ≥ 0.
+
+The active offset follows LAUNCH_OFFSET[p] (0 to 2·S, larger values act as 2·S). It is computed
+at every boundary b(m + 1) with m ≥ 0, and only there. When the register is at or above the
+previous active offset, the active offset takes its value. When it is below, the active offset
+falls by at most OFFSET_STEP = S − 1 − W_G per slot, so two messages of one port never overlap, a
+shortened slot included. The previous active offset is 0 after reset, so the messages of M(0)
+take the register value.
+
+13.2 Grant message layout
+-------------------------
+
+The fields of a grant message are given in the table below. Reserved bits are sent as 0.
+
+=====  ======  ===============  ================================================================
+Word   Bits    Field            Meaning
+=====  ======  ===============  ================================================================
+0      31:16   start code       0xFB5C
+0      15:8    slot_tag         slot tag of m
+0      7:0     data_tag         (m + 1 + D(m)) modulo 256
+1      31:24   echo_seq         seq of port p's latest request applied in slot m or earlier
+1      23      restart          port p is not live in M(m)
+1      22      uc.valid         input p has a unicast grant
+1      21:16   uc.port          its output
+1      15:14   uc.class         its class
+1      13:8    offset           k(p, m)
+1      7:0     ds_delay         signed cycles from word 0 to b(m + 1 + D(m))
+2      31      mc.grant         some output serves input p's HOL cell in M(m)
+2      30      mc.retire        the HOL cell retires with M(m)
+2      29      mc.hol           input p had a HOL cell in M(m)
+2      28:27   mc.class         class of that HOL cell
+2      26:23   mc.hol_seq       sequence number of that HOL cell
+2      22:19   mc.expected_seq  E after the announce of slot m is taken (section 8.1)
+2      18:0    reserved
+3      31:0    mc.served 63:32  outputs serving the HOL cell, output 63 in bit 31
+4      31:0    mc.served 31:0
+5      31:0    mc.residue 63:32 residue left after M(m) (section 8.2)
+6      31:0    mc.residue 31:0
+7      31:16   reserved
+7      15:0    crc              CRC-16 (section 5.3)
+=====  ======  ===============  ================================================================
+
+ds_delay is b(m + 1 + D(m)) − (b(m + 1) + 2 + k(p, m)), in two's complement. The slot lengths that
+it needs are fixed in advance (section 4.3), so it is exact during a slew. When mc.hol is 0 the
+mc fields other than expected_seq are 0. Fields of a matching that owns no data slot are filled in
+the same way, and it grants nothing.
+
+14 Registers
+============
+
+14.1 Access
+-----------
+
+The APB4 slave decodes PADDR 11:2. PADDR 1:0 and PPROT are ignored. Byte strobes apply to every
+writable field. Reads of unmapped addresses return 0 with PSLVERR, writes to them are ignored with
+PSLVERR. Writes to read-only registers are ignored without error. Each transfer completes in its
+access phase with PREADY high, except in the cases of section 14.2 and during reset and the RAM
+clear.
+
+14.2 Staging and commit
+-----------------------
+
+Staged registers are written into a staging copy and read back from it. A write of 1 to COMMIT
+bit 0 sets STATUS.COMMIT_PENDING. If the commit write completes in cycle t, every staged register
+takes effect together at the first boundary b with b ≥ t + 2, and COMMIT_PENDING clears at that
+boundary. While COMMIT_PENDING is 1, a write to a staged register or to COMMIT is held with PREADY
+low until the boundary, so a later write never joins an earlier commit. Reads, and writes of other
+registers, are not held.
+
+14.3 Register map
+-----------------
+
+The registers are listed in the table below. "S" marks a staged register.
+
+=======  ===============  ====  ======================================================
+Offset   Name             Type  Fields
+=======  ===============  ====  ======================================================
+0x000    ID               RO    0x4C580100
+0x004    BUILD            RO    6:0 PORTS, 10:8 CLASSES, 20:16 SLOT_CYCLES
+0x008    CTRL             RW S  0 ENABLE (0)
+0x00C    COMMIT           WO    0 COMMIT, reads 0
+0x010    STATUS           RO    0 COMMIT_PENDING, 1 RUNNING, 2 WAIT_SYNC, 3 SYNC_LOST,
+                                4 SLEWING, 5 INIT_BUSY
+0x014    SLOT             RO    15:0 current slot number (0 while stopped)
+0x018    SYNC_CTRL        RW S  1:0 TOLERANCE (1), 11:8 CONFIRM (3), 23:16 LOSS (16)
+0x01C    TIMING           RW S  2:0 CFG_DELAY (2), 11:8 CFG_LEAD (0)
+0x020    MC_CTRL          RW S  6:0 MC_J (8), 11:8 WEIGHT_A (1), 15:12 WEIGHT_F (1),
+                                20:16 MC_SLOTS (8)
+0x030    IN_ENABLE_LO     RW S  31:0 inputs 31 to 0 (all ports 1)
+0x034    IN_ENABLE_HI     RW S  31:0 inputs 63 to 32 (all ports 1)
+0x038    OUT_ENABLE_LO    RW S  31:0 outputs 31 to 0 (all ports 1)
+0x03C    OUT_ENABLE_HI    RW S  31:0 outputs 63 to 32 (all ports 1)
+0x040    INT_STATUS       W1C   11:0 one bit per event (section 15)
+0x044    INT_ENABLE       RW    11:0 (0)
+0x080    COUNTER[0..11]   RC    32-bit event counters, at 0x080 + 4·event
+0x100    LAUNCH_OFFSET[p] RW S  5:0 offset of port p (0), at 0x100 + 4·p
+0x200    LANE_PHASE[p]    RO    4:0 phase, 8 VALID, at 0x200 + 4·p
+=======  ===============  ====  ======================================================
+
+Reset values are in parentheses. Enable bits of ports at PORTS or above read 0 and cannot be set.
+LAUNCH_OFFSET and LANE_PHASE of a port at PORTS or above are unmapped. Out-of-range values are
+stored as written and act as the limits stated in this document: CFG_DELAY 0 acts as 1, CFG_LEAD
+above S − 2 as S − 2, MC_J above 64 as 64, MC_SLOTS above 16 as 16, LAUNCH_OFFSET above 2·S as 2·S,
+CONFIRM 0 as 1 and LOSS 0 as 1. A counter ("RC") saturates at 0xFFFFFFFF and is cleared by a write
+of any value with at least one strobe set.
+
+15 Counters and Interrupts
+==========================
+
+Every event has a counter and an interrupt status bit. An event is counted once per lane, port or
+counter it concerns, so one cycle can add several counts. Counts and status bits appear within a
+few cycles of the event, and they are exact in any read made once the block has had no event for a
+slot. Any count sets the status bit, which is cleared by writing 1 to it. A count in the cycle of
+a counter clear is lost. ``irq_o`` is 1 from the cycle after (INT_STATUS & INT_ENABLE) becomes
+nonzero until the cycle after it becomes zero. The events are listed in the table below.
+
+======  ==============  ===========================================================
+Number  Event           Raised by
+======  ==============  ===========================================================
+0       CRC_ERROR       a request message with a bad CRC
+1       SEQ_GAP         a sequence number other than the expected one
+2       LANE_DROP       a message discarded because the lane buffer was full
+3       LANE_SLIP       a message placed behind another in the lane buffer
+4       FIELD_ERROR     a message with at least one bad field
+5       REFRESH_DROP    a refresh whose ack tag is older than the history
+6       VOQ_CLAMP       a VOQ counter clamped at 0 or 4095
+7       CREDIT_DROP     a credit report whose tag is outside the history
+8       CREDIT_CLIP     a credit report below the grants in flight
+9       ANNOUNCE_DROP   an announce out of order or to a full queue
+10      RESYNC          a slew planned
+11      SYNC_LOSS       sync lost
+======  ==============  ===========================================================
+
+16 Errors
+=========
+
+The errors and what the block does with each are listed in the table below.
+
+==========================================  ==================================================
+Error                                       Action
+==========================================  ==================================================
+CRC failure                                 message discarded, CRC_ERROR
+Sequence gap                                message used, SEQ_GAP
+Third message in the lane buffer            message discarded, LANE_DROP
+Port or class out of range, empty bitmap    that field discarded, FIELD_ERROR
+Refresh ack tag older than the history      refresh discarded, REFRESH_DROP
+Counter below 0 or above 4095               clamped, VOQ_CLAMP
+Credit report below the grants in flight    credit 0, CREDIT_CLIP
+Credit report tag outside the history       report discarded, CREDIT_DROP
+Announce out of order or queue full         announce discarded, ANNOUNCE_DROP
+Sync pulse out of tolerance                 slew after CONFIRM pulses, RESYNC
+No sync pulse for LOSS slots                free-running, SYNC_LOST, SYNC_LOSS
+==========================================  ==================================================
+
+17 Requests That Meet on One Resource
+=====================================
+
+Where two requests can meet on one resource in one slot, the outcome is fixed as listed below.
+
+* Increments, a refresh and a grant decrement on one VOQ: section 6.1. The refresh wins, less the
+  grants after its ack tag, and the result is clamped once.
+* A credit report and a grant on one output: the report accounts for the grant (section 7.1).
+* Two messages of one lane in one slot: the second waits in the lane buffer and is applied one slot
+  later with LANE_SLIP. A third is discarded with LANE_DROP. A slot with no message drains one.
+* An announce to a full queue: discarded with ANNOUNCE_DROP, and E does not advance, so the line
+  card sends it again.
+* An announce and the retire of the HOL cell in one slot: the retire is made first, so the freed
+  place can take the announce.
+* A commit during a slew: the commit takes effect at its boundary and the slew goes on.
+* A commit and a write of a staged register: the write waits (section 14.2).
+* A restart message and a later message of the same lane in one slot: both enter the lane buffer
+  in order; the second is handled normally.
+* Unicast and multicast on one input or output: section 11.1.
+
+18 Line-Card Protocol
+=====================
+
+The block relies on the following behaviour of line cards, which the testbench models.
+
+* Timing. A line card takes the block's boundaries from its grant link. Word 0 of a grant message
+  arrives 2 + k cycles after b(m + 1) plus the fiber delay, and the message carries k, so the
+  line card subtracts k and its request timing does not move when an offset changes. It uses
+  ds_delay to time its cells for data slot m + 1 + D(m), which stays exact during a slew.
+* Requests. One message per slot, with seq incremented per message, completing near the middle of
+  the cut-off window (section 5.8). Every message carries a credit report and, in rotation, a
+  refresh of one VOQ.
+* Multicast. Announces are sent in sequence order with go-back-N on mc.expected_seq. A lost grant
+  message is healed from mc.residue, because the line card sends the outputs that it did not serve
+  again as a new cell.
+* Restart. A line card that sees restart = 1 empties its request state (not its queues), numbers
+  its HOL multicast cell 0 and sends restart_ack = 1, with that announce, in every message until a
+  grant message with restart = 0 arrives. Only the first such message is the restart message, so
+  repeated acknowledgements cannot deliver a cell twice.
+
+19 Unit Interfaces
+==================
+
+19.1 Units
+----------
+
+The units and what each drives are listed in the table below. Struct types are defined in
+``lx_pkg``.
+
+==========  ================================================================================
+Unit        Drives
+==========  ================================================================================
+lx_slot     lx_timebase_t, D(m), active offsets, ds_delay base, configuration launch strobe,
+            sync status and events
+lx_crx      one lx_update_t per lane for the current slot, live ports, echo sequence numbers,
+            lane phases, lane events
+lx_voq      request matrix (voq_row_t per input), init busy, VOQ events
+lx_cred     input and output eligibility masks, credit events
+lx_mcib     lx_mc_request_t per input to lx_mcsel, lx_mc_status_t per input to lx_ctx,
+            announce events
+lx_mcsel    one-hot multicast grant of each output
+lx_ucm      lx_uc_match_t per input
+lx_merge    final matching: lx_match_info_t, lx_in_grant_t per input, lx_out_grant_t per output,
+            idle input vector
+lx_xcfg     configuration bus
+lx_ctx      grant links
+lx_csr      lx_cfg_t (active values), APB read data, counters, interrupt
+==========  ================================================================================
+
+19.2 Slot schedule
+------------------
+
+Every unit keys its stages to the cycle in slot c of ``lx_timebase_t``. A slot can be as short as
+S − 1 cycles, so the loop from one final matching to the next ends by cycle S − 2. The schedule is
+given in the table below.
+
+==========  ====================================================================================
+Cycle       Work
+==========  ====================================================================================
+last cycle  lane buffers release the updates of the next slot (registered at the edge ending it)
+c0          final matching of M(m − 1) and updates of slot m are visible; VOQ request capture with
+            the correction of section 6.3; credit update; residue, age, retire and promote;
+            pointer update; first VOQ RAM read of slot m
+c1          eligibility masks visible; unicast grant 1; multicast valid and fanout
+c2          unicast accept 1; multicast weight
+c3 to c7    further unicast iterations (grant at odd, accept at even cycles); multicast compare,
+            rank, weighted stage and round-robin completion, done by the end of c(S − 3)
+c(S − 2)    merge; final matching of M(m) registered at the edge ending this cycle
+c0 to c8    VOQ RAM read-modify-writes of slot m, flags valid by the edge ending c(S − 2)
+==========  ====================================================================================
+
+The final matching of M(m) is valid from the cycle after its merge until the merge of M(m + 1).
+The update of a lane for slot m is valid from b(m) until the last cycle of slot m. The
+eligibility masks for M(m) are valid from c1 of slot m to the end of the slot.
+
+19.3 Unit ports
+---------------
+
+Every unit has ``clk`` and ``rst_n`` (the synchronized internal reset). Signal names follow
+source_destination_meaning, with ``all`` where a signal goes to several units. The ports between
+units are listed in the table below, by driving unit. A "start" value is valid in the boundary
+cycle in which ``start`` is 1.
+
+=========  ==========================  =============================  ==========================================
+Unit       Port                        Type                           Meaning and timing
+=========  ==========================  =============================  ==========================================
+lx_slot    slot_all_timebase           lx_timebase_t                  running, start, last, cycle, slot
+lx_slot    slot_all_delay              logic [DELAY_W-1:0]            D(m) in slot m, latched at b(m)
+lx_slot    slot_ctx_offset             offset_t [PORTS]               k(p, m), valid in the start cycle b(m + 1)
+lx_slot    slot_ctx_ds_cycles          logic [7:0]                    b(m + 1 + D(m)) − b(m + 1), start of b(m + 1)
+lx_slot    slot_xcfg_prelaunch         logic                          1 in the cycle before a configuration launch
+lx_slot    slot_xcfg_data_slot         slot_t                         data slot of that launch, with prelaunch
+lx_slot    slot_csr_wait_sync          logic                          STATUS.WAIT_SYNC
+lx_slot    slot_csr_sync_lost          logic                          STATUS.SYNC_LOST
+lx_slot    slot_csr_slewing            logic                          STATUS.SLEWING
+lx_slot    slot_csr_resync_event       logic                          one cycle per planned slew
+lx_slot    slot_csr_sync_loss_event    logic                          one cycle when sync is lost
+lx_crx     crx_all_update              lx_update_t [PORTS]            update of slot m, from b(m) to its last cycle
+lx_crx     crx_all_live                port_vec_t                     ports live in M(m), during slot m
+lx_crx     crx_csr_phase               cycle_t [PORTS]                LANE_PHASE values
+lx_crx     crx_csr_phase_valid         port_vec_t                     LANE_PHASE VALID bits
+lx_crx     crx_csr_event               logic [4:0][PORTS-1:0]         CRC_ERROR to FIELD_ERROR, per lane
+lx_voq     voq_ucm_request             voq_row_t [PORTS]              requests of M(m), from c1 to the slot end
+lx_voq     voq_csr_init_busy           logic                          RAM clear running
+lx_voq     voq_csr_event               logic [1:0][PORTS-1:0]         REFRESH_DROP, VOQ_CLAMP, one bit per source
+lx_cred    cred_all_in_mask            port_vec_t                     eligible inputs of M(m), c1 to slot end
+lx_cred    cred_all_out_mask           port_vec_t                     eligible outputs of M(m), c1 to slot end
+lx_cred    cred_csr_event              logic [1:0][PORTS-1:0]         CREDIT_DROP, CREDIT_CLIP per output
+lx_mcib    mcib_mcsel_request          lx_mc_request_t [PORTS]        from c3 to c(S − 2)
+lx_mcib    mcib_ctx_status             lx_mc_status_t [PORTS]         status of M(m), start cycle b(m + 1)
+lx_mcib    mcib_csr_event              port_vec_t                     ANNOUNCE_DROP per input
+lx_mcsel   mcsel_merge_grant           port_vec_t [PORTS]             one-hot input per output, in c(S − 2)
+lx_ucm     ucm_merge_match             lx_uc_match_t [PORTS]          unicast pair per input, in c(S − 2)
+lx_merge   merge_all_info              lx_match_info_t                final matching, from c(S − 1) to next merge
+lx_merge   merge_all_in_grant          lx_in_grant_t [PORTS]          final grants per input, same timing
+lx_merge   merge_all_out_grant         lx_out_grant_t [PORTS]         final grant per output, same timing
+lx_merge   merge_all_idle              port_vec_t                     inputs granted nothing, same timing
+lx_merge   merge_all_live              port_vec_t                     ports live in this matching, same timing
+lx_csr     csr_all_cfg                 lx_cfg_t                       active registers, change at boundaries
+=========  ==========================  =============================  ==========================================
+
+The final matching registers hold an empty matching with ``valid`` 0 until M(0) is merged.
+Consumers that need a value latched at b(m) while they work on M(m) in slot m + 1 keep their own
+copy, because ``csr_all_cfg`` may change at b(m + 1). The event vectors of ``lx_csr`` count one per
+set bit per cycle.

@@ -1,0 +1,329 @@
+// =============================================================================
+// lx_pkg.sv : build parameters, wire formats and shared structs
+// =============================================================================
+
+`ifndef LX_PORTS
+`define LX_PORTS 64
+`endif
+`ifndef LX_CLASSES
+`define LX_CLASSES 4
+`endif
+`ifndef LX_SLOT_CYCLES
+`define LX_SLOT_CYCLES 12
+`endif
+
+package lx_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build parameters
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PORTS       = `LX_PORTS;
+  localparam int unsigned CLASSES     = `LX_CLASSES;
+  localparam int unsigned SLOT_CYCLES = `LX_SLOT_CYCLES;
+
+  localparam int unsigned PORT_W  = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned CLASS_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
+  localparam int unsigned CYCLE_W = 5;
+  localparam int unsigned SLOT_W  = 16;
+  localparam int unsigned TAG_W   = 8;
+
+  // ---------------------------------------------------------------------------
+  // Scheduler constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned UC_ITERATIONS   = (SLOT_CYCLES - 3) / 2;
+  localparam int unsigned MERGE_CYCLE     = SLOT_CYCLES - 2;
+  localparam int unsigned VOQ_COUNT_W     = 12;
+  localparam int unsigned VOQ_COUNT_MAX   = (1 << VOQ_COUNT_W) - 1;
+  localparam int unsigned INC_W           = 4;
+  localparam int unsigned HISTORY_SLOTS   = 16;
+  localparam int unsigned CREDIT_W        = 8;
+  localparam int unsigned AGE_W           = 10;
+  localparam int unsigned AGE_MAX         = (1 << AGE_W) - 1;
+  localparam int unsigned WEIGHT_COEF_W   = 4;
+  localparam int unsigned WEIGHT_W        = 14;
+  localparam int unsigned FANOUT_W        = 7;
+  localparam int unsigned MC_SEQ_W        = 4;
+  localparam int unsigned MC_QUEUE_DEPTH  = 4;
+  localparam int unsigned REQ_SEQ_W       = 8;
+  localparam int unsigned MC_J_W          = 7;
+  localparam int unsigned MC_J_MAX        = 64;
+  localparam int unsigned MC_SLOTS_W      = 5;
+  localparam int unsigned MC_SLOTS_PERIOD = 16;
+  localparam int unsigned DELAY_W         = 3;
+  localparam int unsigned DELAY_MIN       = 1;
+  localparam int unsigned DELAY_MAX       = 7;
+  localparam int unsigned LEAD_W          = 4;
+  localparam int unsigned LEAD_MAX        = SLOT_CYCLES - 2;
+  localparam int unsigned OFFSET_W        = 6;
+  localparam int unsigned OFFSET_MAX      = 2 * SLOT_CYCLES;
+  localparam int unsigned LENGTH_PLAN     = 8;
+  localparam int unsigned GNT_BUFFER      = 4;
+
+  // ---------------------------------------------------------------------------
+  // Link framing
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WORD_W             = 32;
+  localparam int unsigned WIRE_PORT_W        = 6;
+  localparam int unsigned WIRE_CLASS_W       = 2;
+  localparam int unsigned WIRE_BITMAP_W      = 64;
+  localparam int unsigned REQ_WORDS          = 6;
+  localparam int unsigned GNT_WORDS          = 8;
+  localparam logic [15:0] REQ_START_CODE     = 16'hFB5A;
+  localparam logic [15:0] GNT_START_CODE     = 16'hFB5C;
+  localparam logic [31:0] IDLE_WORD          = 32'h0707_0707;
+  localparam logic [15:0] CRC_POLY           = 16'h1021;
+  localparam logic [15:0] CRC_INIT           = 16'hFFFF;
+  localparam int unsigned CRX_CUTOFF         = 3;
+  localparam int unsigned GNT_LAUNCH_LATENCY = 2;
+  localparam int unsigned SYNC_LATENCY       = 2;
+  localparam int unsigned OFFSET_STEP        = SLOT_CYCLES - 1 - GNT_WORDS;
+
+  // Request word 1
+  localparam int unsigned RQ1_INC0_LSB   = 20;
+  localparam int unsigned RQ1_INC1_LSB   = 8;
+  localparam int unsigned RQ1_FREE_LSB   = 0;
+  // Request word 2
+  localparam int unsigned RQ2_REF_VALID  = 31;
+  localparam int unsigned RQ2_REF_PORT   = 25;
+  localparam int unsigned RQ2_REF_CLASS  = 23;
+  localparam int unsigned RQ2_REF_COUNT  = 11;
+  localparam int unsigned RQ2_CRED_TAG   = 3;
+  localparam int unsigned RQ2_RESTART    = 2;
+  // Request word 5
+  localparam int unsigned RQ5_MC_VALID   = 31;
+  localparam int unsigned RQ5_MC_SEQ     = 27;
+  localparam int unsigned RQ5_MC_CLASS   = 25;
+
+  // Grant word 1
+  localparam int unsigned GT1_ECHO_SEQ   = 24;
+  localparam int unsigned GT1_RESTART    = 23;
+  localparam int unsigned GT1_UC_VALID   = 22;
+  localparam int unsigned GT1_UC_PORT    = 16;
+  localparam int unsigned GT1_UC_CLASS   = 14;
+  localparam int unsigned GT1_OFFSET     = 8;
+  localparam int unsigned GT1_DS_DELAY   = 0;
+  // Grant word 2
+  localparam int unsigned GT2_MC_GRANT   = 31;
+  localparam int unsigned GT2_MC_RETIRE  = 30;
+  localparam int unsigned GT2_MC_HOL     = 29;
+  localparam int unsigned GT2_MC_CLASS   = 27;
+  localparam int unsigned GT2_MC_HOL_SEQ = 23;
+  localparam int unsigned GT2_MC_EXP_SEQ = 19;
+
+  // ---------------------------------------------------------------------------
+  // Register map (byte addresses)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned APB_ADDR_W = 12;
+
+  localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD        = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL         = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT       = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS       = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_SLOT         = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_SYNC_CTRL    = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_TIMING       = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_MC_CTRL      = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_LO  = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_HI  = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_OUT_ENABLE_LO = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_OUT_ENABLE_HI = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS   = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE   = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_OFFSET_BASE  = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_PHASE_BASE   = 12'h200;
+
+  localparam logic [31:0] ID_VALUE = 32'h4C58_0100;
+
+  localparam logic [DELAY_W-1:0]       RESET_CFG_DELAY      = 3'd2;
+  localparam logic [LEAD_W-1:0]        RESET_CFG_LEAD       = 4'd0;
+  localparam logic [1:0]               RESET_SYNC_TOLERANCE = 2'd1;
+  localparam logic [3:0]               RESET_SYNC_CONFIRM   = 4'd3;
+  localparam logic [7:0]               RESET_SYNC_LOSS      = 8'd16;
+  localparam logic [MC_J_W-1:0]        RESET_MC_J           = 7'd8;
+  localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_A       = 4'd1;
+  localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_F       = 4'd1;
+  localparam logic [MC_SLOTS_W-1:0]    RESET_MC_SLOTS       = 5'd8;
+
+  // ---------------------------------------------------------------------------
+  // Events, one counter and one interrupt bit each
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    EVT_CRC_ERROR     = 4'd0,
+    EVT_SEQ_GAP       = 4'd1,
+    EVT_LANE_DROP     = 4'd2,
+    EVT_LANE_SLIP     = 4'd3,
+    EVT_FIELD_ERROR   = 4'd4,
+    EVT_REFRESH_DROP  = 4'd5,
+    EVT_VOQ_CLAMP     = 4'd6,
+    EVT_CREDIT_DROP   = 4'd7,
+    EVT_CREDIT_CLIP   = 4'd8,
+    EVT_ANNOUNCE_DROP = 4'd9,
+    EVT_RESYNC        = 4'd10,
+    EVT_SYNC_LOSS     = 4'd11
+  } lx_event_e;
+
+  localparam int unsigned EVENTS = 12;
+
+  // ---------------------------------------------------------------------------
+  // Common vector types
+  // ---------------------------------------------------------------------------
+  typedef logic [PORT_W-1:0] port_t;
+  typedef logic [CLASS_W-1:0] class_t;
+  typedef logic [PORTS-1:0] port_vec_t;
+  typedef logic [CLASSES-1:0] class_vec_t;
+  typedef class_vec_t [PORTS-1:0] voq_row_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [CYCLE_W-1:0] cycle_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // ---------------------------------------------------------------------------
+  // Timebase from lx_slot
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic   running;
+    logic   start;
+    logic   last;
+    cycle_t cycle;
+    slot_t  slot;
+  } lx_timebase_t;
+
+  // ---------------------------------------------------------------------------
+  // Active configuration from lx_csr
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                             enable;
+    logic [1:0]                       sync_tolerance;
+    logic [3:0]                       sync_confirm;
+    logic [7:0]                       sync_loss;
+    logic [DELAY_W-1:0]               cfg_delay;
+    logic [LEAD_W-1:0]                cfg_lead;
+    logic [MC_J_W-1:0]                mc_j;
+    logic [WEIGHT_COEF_W-1:0]         weight_a;
+    logic [WEIGHT_COEF_W-1:0]         weight_f;
+    logic [MC_SLOTS_W-1:0]            mc_slots;
+    port_vec_t                        in_enable;
+    port_vec_t                        out_enable;
+    offset_t [PORTS-1:0]              launch_offset;
+  } lx_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Decoded request message, one per lane and slot
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic             valid;
+    port_t            port;
+    class_t           cls;
+    logic [INC_W-1:0] count;
+  } lx_inc_t;
+
+  typedef struct packed {
+    logic                   valid;
+    port_t                  port;
+    class_t                 cls;
+    logic [VOQ_COUNT_W-1:0] count;
+  } lx_refresh_t;
+
+  typedef struct packed {
+    logic [CREDIT_W-1:0] free;
+    tag_t                tag;
+  } lx_credit_report_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [MC_SEQ_W-1:0] seq;
+    class_t              cls;
+    port_vec_t           bitmap;
+  } lx_announce_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 restart;
+    logic [REQ_SEQ_W-1:0] seq;
+    tag_t                 ack_tag;
+    lx_inc_t [1:0]        inc;
+    lx_refresh_t          refresh;
+    lx_credit_report_t    credit;
+    lx_announce_t         announce;
+  } lx_update_t;
+
+  // ---------------------------------------------------------------------------
+  // Matching results
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic   valid;
+    port_t  port;
+    class_t cls;
+    logic   first;
+  } lx_uc_match_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  mc;
+    port_t source;
+  } lx_out_grant_t;
+
+  typedef struct packed {
+    port_vec_t    mc_served;
+    lx_uc_match_t uc;
+  } lx_in_grant_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  owns_slot;
+    logic  mc_first;
+    slot_t slot;
+    slot_t data_slot;
+  } lx_match_info_t;
+
+  // ---------------------------------------------------------------------------
+  // Multicast input block views
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                valid;
+    port_vec_t           request;
+    logic [WEIGHT_W-1:0] weight;
+  } lx_mc_request_t;
+
+  typedef struct packed {
+    logic                hol_valid;
+    class_t              cls;
+    logic [MC_SEQ_W-1:0] hol_seq;
+    logic [MC_SEQ_W-1:0] expected_seq;
+    port_vec_t           residue_left;
+    logic                retire;
+  } lx_mc_status_t;
+
+  // ---------------------------------------------------------------------------
+  // CRC-16 over one 32-bit word, most significant bit first
+  // ---------------------------------------------------------------------------
+  function automatic logic [15:0] crc16_word(input logic [15:0] crc_in, input word_t word);
+    logic [15:0] crc;
+    crc = crc_in;
+    for (int bit_index = WORD_W - 1; bit_index >= 0; bit_index--) begin
+      if (crc[15] ^ word[bit_index]) begin
+        crc = {crc[14:0], 1'b0} ^ CRC_POLY;
+      end else begin
+        crc = {crc[14:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] crc16_half(input logic [15:0] crc_in, input logic [15:0] half);
+    logic [15:0] crc;
+    crc = crc_in;
+    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
+      if (crc[15] ^ half[bit_index]) begin
+        crc = {crc[14:0], 1'b0} ^ CRC_POLY;
+      end else begin
+        crc = {crc[14:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
+
+endpackage
