@@ -1,0 +1,380 @@
+// =============================================================================
+// lx_model.cpp : cycle loop, reset, timebase and sync
+// =============================================================================
+
+#include <cstdlib>
+#include <stdexcept>
+
+#include "lx_model_impl.h"
+
+namespace lx {
+
+namespace {
+
+SlotConfig latched_config(const RegisterSet& registers) {
+  SlotConfig config;
+  config.enable     = registers.enable();
+  config.in_enable  = registers.in_enable;
+  config.out_enable = registers.out_enable;
+  config.mc_j       = registers.mc_j();
+  config.weight_a   = registers.weight_a();
+  config.weight_f   = registers.weight_f();
+  config.mc_slots   = registers.mc_slots();
+  config.cfg_delay  = registers.cfg_delay();
+  return config;
+}
+
+const Params& checked(const Params& params) {
+  if (params.ports < 2 || params.ports > kMaxPorts || params.classes < 1 ||
+      params.classes > kMaxClasses || params.slot_cycles < 10 || params.slot_cycles > 16) {
+    throw std::invalid_argument("lx::Model: parameters out of range");
+  }
+  return params;
+}
+
+}  // namespace
+
+// ---- Reset ------------------------------------------------------------------
+Model::Impl::Impl(const Params& p) : params(checked(p)), core(p, SlotConfig{}) {
+  full_reset();
+}
+
+void Model::Impl::full_reset() {
+  ports       = params.ports;
+  slot_cycles = params.slot_cycles;
+
+  reset_sync_first  = false;
+  reset_sync_second = false;
+  init_busy_cycles  = 0;
+  sync_first = sync_second = sync_third = false;
+
+  cycle_in_slot = 0;
+  length        = slot_cycles;
+  running       = false;
+  first_slot    = false;
+  slot          = 0;
+  plan.clear();
+  slew_remaining   = 0;
+  slew_sign        = 0;
+  slewing          = false;
+  out_of_tolerance = 0;
+  loss_count       = 0;
+  pulse_in_slot    = false;
+  sync_lost        = false;
+
+  staging        = reset_registers();
+  active         = staging;
+  commit_pending = false;
+  int_status     = 0;
+  int_enable     = 0;
+  counters.fill(0);
+
+  lanes.assign(ports, Lane{});
+  current_updates.assign(ports, SlotUpdate{});
+  next_updates.assign(ports, SlotUpdate{});
+
+  core = SlotCore(params, latched_config(active));
+  active_offset.fill(0);
+  lead_current        = 0;
+  lead_previous       = 0;
+  pending_slot_events = false;
+  slot_events         = SlotEvents{};
+
+  grant_queue.assign(ports, {});
+  for (auto& entry : config_ring) entry = ConfigEntry{};
+  outputs = CycleOut{};
+  for (int port = 0; port < ports; ++port) outputs.gnt[port] = kIdleWord;
+}
+
+void Model::Impl::leave_reset() {
+  cycle_in_slot    = 0;
+  length           = slot_cycles;
+  init_busy_cycles = 2 * ports;
+}
+
+// ---- One cycle --------------------------------------------------------------
+void Model::Impl::step(const CycleIn& in, CycleOut& out) {
+  // asynchronous reset and its synchronized release
+  if (!in.rst_n) {
+    full_reset();
+    out = outputs;
+    ++cycle;
+    return;
+  }
+  if (!reset_sync_second) {
+    out               = outputs;
+    reset_sync_second = reset_sync_first;
+    reset_sync_first  = true;
+    if (reset_sync_second) leave_reset();
+    ++cycle;
+    return;
+  }
+
+  out           = outputs;
+  bool irq_next = (int_status & int_enable) != 0;
+  std::array<uint32_t, kEvents> events{};
+
+  // slot events of the previous boundary
+  if (pending_slot_events) {
+    events[kRefreshDrop] += slot_events.refresh_drop;
+    events[kVoqClamp] += slot_events.voq_clamp;
+    events[kCreditDrop] += slot_events.credit_drop;
+    events[kCreditClip] += slot_events.credit_clip;
+    events[kAnnounceDrop] += slot_events.announce_drop;
+    pending_slot_events = false;
+  }
+
+  // sync capture
+  bool seen   = sync_second && !sync_third;
+  sync_third  = sync_second;
+  sync_second = sync_first;
+  sync_first  = in.sync_pin;
+
+  bool boundary = cycle_in_slot == 0;
+  bool last     = cycle_in_slot + 1 == length;
+  bool align    = false;
+  if (!running) {
+    if (active.enable() && seen) {
+      align = true;
+      last  = true;
+    }
+  } else {
+    // sync loss: slots that end without a seen pulse
+    if (seen) {
+      sync_lost     = false;
+      pulse_in_slot = true;
+    }
+    if (last) {
+      if (pulse_in_slot) {
+        loss_count = 0;
+      } else {
+        if (loss_count < 0xFFFF) ++loss_count;
+        if (!sync_lost && loss_count >= active.loss()) {
+          sync_lost = true;
+          ++events[kSyncLoss];
+        }
+      }
+      pulse_in_slot = false;
+    }
+
+    // phase measurement
+    if (seen && !slewing) {
+      int phase = static_cast<int>((cycle_in_slot + 1) % length);
+      int error = 2 * phase < static_cast<int>(length) ? phase : phase - static_cast<int>(length);
+      if (static_cast<uint32_t>(std::abs(error)) <= active.tolerance()) {
+        out_of_tolerance = 0;
+      } else if (++out_of_tolerance >= active.confirm()) {
+        slew_remaining   = static_cast<uint32_t>(std::abs(error));
+        slew_sign        = error > 0 ? 1 : -1;
+        out_of_tolerance = 0;
+        slewing          = true;
+        ++events[kResync];
+      }
+    }
+  }
+
+  // control lanes
+  if (running) {
+    for (int port = 0; port < ports; ++port) lane_cycle(port, in.ctl[port], last, events);
+  }
+
+  // commit at the boundary
+  if (commit_pending && last) {
+    active         = staging;
+    commit_pending = false;
+  }
+
+  // register write
+  if (in.apb_write) write(in.apb_addr & 0xFFFu, in.apb_wdata, in.apb_strb);
+
+  // counters and interrupt status
+  for (int event = 0; event < kEvents; ++event) {
+    if (!events[event]) continue;
+    uint64_t sum    = static_cast<uint64_t>(counters[event]) + events[event];
+    counters[event] = sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(sum);
+    int_status |= 1u << event;
+  }
+
+  // slot boundary
+  if (last) {
+    bool was_running = running;
+    if (align) {
+      running    = true;
+      first_slot = true;
+      slot       = 0;
+      plan.assign(kLengthPlan + 1, slot_cycles);
+      out_of_tolerance = 0;
+      loss_count       = 0;
+      pulse_in_slot    = false;
+    } else if (running) {
+      first_slot = false;
+      slot       = (slot + 1) & 0xFFFFu;
+      plan.pop_front();
+      uint32_t planned = slot_cycles;
+      if (slew_remaining > 0) {
+        planned = static_cast<uint32_t>(slot_cycles + slew_sign);
+        --slew_remaining;
+      }
+      plan.push_back(planned);
+      if (slewing && slew_remaining == 0) {
+        bool nominal = true;
+        for (uint32_t entry : plan)
+          nominal = nominal && entry == static_cast<uint32_t>(slot_cycles);
+        if (nominal) slewing = false;
+      }
+    }
+    length        = running ? plan.front() : slot_cycles;
+    cycle_in_slot = 0;
+
+    // active launch offsets, at b(m + 1) only
+    uint32_t offset_step = static_cast<uint32_t>(slot_cycles - 1 - kGntWords);
+    for (int port = 0; was_running && port < ports; ++port) {
+      uint32_t target = active.offset(port, slot_cycles);
+      if (target >= active_offset[port]) {
+        active_offset[port] = target;
+      } else {
+        active_offset[port] =
+            std::max(target, active_offset[port] - std::min(offset_step, active_offset[port]));
+      }
+    }
+
+    // matching of the slot that ends here
+    if (was_running) {
+      MatchRecord record  = core.step(current_updates);
+      slot_events         = core.events();
+      pending_slot_events = true;
+      send_grants(record, cycle + 1);
+      store_config(record);
+      current_updates.swap(next_updates);
+      if (record_matchings) matchings.push_back(std::move(record));
+    }
+
+    // values latched at the new boundary
+    if (running) {
+      core.configure(latched_config(active));
+      lead_previous = lead_current;
+      lead_current  = active.cfg_lead(slot_cycles);
+    }
+  } else {
+    ++cycle_in_slot;
+  }
+
+  // registered outputs of the next cycle
+  ++cycle;
+  outputs.irq        = irq_next;
+  outputs.xcfg_valid = false;
+  if (running) {
+    if (cycle_in_slot == 0 && !first_slot && lead_previous == 0) launch_config(slot);
+    if (cycle_in_slot > 0 && lead_current > 0 && cycle_in_slot == length - lead_current) {
+      launch_config((slot + 1) & 0xFFFFu);
+    }
+  }
+  drive_grant_words();
+  if (init_busy_cycles > 0) --init_busy_cycles;
+}
+
+// ---- Public wrapper ---------------------------------------------------------
+Model::Model(const Params& params) : impl_(new Impl(params)) {}
+
+Model::~Model() = default;
+
+Model::Model(const Model& other) : impl_(new Impl(*other.impl_)) {}
+
+Model& Model::operator=(const Model& other) {
+  if (this != &other) *impl_ = *other.impl_;
+  return *this;
+}
+
+void Model::step(const CycleIn& in, CycleOut& out) {
+  impl_->step(in, out);
+}
+
+bool Model::pready(uint16_t addr, bool write) const {
+  const Impl& state = *impl_;
+  if (!state.reset_sync_second || state.init_busy_cycles > 0) return false;
+  uint32_t word = addr & 0xFFCu;
+  if (write && state.commit_pending && (Impl::staged_address(word, state.ports) || word == 0x00C)) {
+    return false;
+  }
+  return true;
+}
+
+bool Model::pslverr(uint16_t addr, bool /*write*/) const {
+  return !impl_->mapped(addr & 0xFFFu);
+}
+
+uint32_t Model::read(uint16_t addr) const {
+  return impl_->read(addr & 0xFFFu);
+}
+
+std::vector<MatchRecord> Model::take_matchings() {
+  std::vector<MatchRecord> taken;
+  taken.swap(impl_->matchings);
+  return taken;
+}
+
+bool Model::running() const {
+  return impl_->running;
+}
+
+uint32_t Model::slot() const {
+  return impl_->running ? impl_->slot : 0;
+}
+
+uint32_t Model::counter(int event) const {
+  return event >= 0 && event < kEvents ? impl_->counters[event] : 0;
+}
+
+uint32_t Model::voq_count(int input, int output, int cls) const {
+  return impl_->core.voq_count(input, output, cls);
+}
+
+uint32_t Model::credit(int output) const {
+  return impl_->core.credit(output);
+}
+
+const Params& Model::params() const {
+  return impl_->params;
+}
+
+bool Model::in_reset() const {
+  return !impl_->reset_sync_second;
+}
+
+bool Model::init_busy() const {
+  return impl_->init_busy_cycles > 0;
+}
+
+uint32_t Model::cycle_in_slot() const {
+  return impl_->cycle_in_slot;
+}
+
+uint32_t Model::slot_length() const {
+  return impl_->length;
+}
+
+uint64_t Model::cycle_count() const {
+  return impl_->cycle;
+}
+
+uint64_t Model::live_mask() const {
+  return impl_->core.live_mask();
+}
+
+uint32_t Model::int_status() const {
+  return impl_->int_status;
+}
+
+uint32_t Model::mc_queue_size(int input) const {
+  return impl_->core.mc_queue_size(input);
+}
+
+uint32_t Model::lane_phase(int port) const {
+  return impl_->read(0x200 + 4 * port);
+}
+
+void Model::set_record_matchings(bool record) {
+  impl_->record_matchings = record;
+}
+
+}  // namespace lx

@@ -1,0 +1,256 @@
+// =============================================================================
+// lx_model.h : transaction-level reference model of the scheduler
+// =============================================================================
+
+#ifndef LX_MODEL_H
+#define LX_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <vector>
+
+namespace lx {
+
+constexpr int kMaxPorts = 64;
+constexpr int kEvents   = 12;
+
+struct Params {
+  int ports       = 64;
+  int classes     = 4;
+  int slot_cycles = 12;
+};
+
+// ---- Event numbers ----------------------------------------------------------
+enum Event : int {
+  kCrcError     = 0,
+  kSeqGap       = 1,
+  kLaneDrop     = 2,
+  kLaneSlip     = 3,
+  kFieldError   = 4,
+  kRefreshDrop  = 5,
+  kVoqClamp     = 6,
+  kCreditDrop   = 7,
+  kCreditClip   = 8,
+  kAnnounceDrop = 9,
+  kResync       = 10,
+  kSyncLoss     = 11,
+};
+
+// ---- Pins of one cycle ------------------------------------------------------
+
+// Inputs of one clock cycle, as the DUT sees them in that cycle (sampled at the edge ending it).
+struct CycleIn {
+  bool rst_n    = true;                   // top-level rst_n level in this cycle
+  bool sync_pin = false;                  // slot_sync_i level in this cycle
+  std::array<uint32_t, kMaxPorts> ctl{};  // ctl_word_i[p]
+  bool apb_write     = false;             // an APB write completes in this cycle
+  uint16_t apb_addr  = 0;                 // (PSEL & PENABLE & PREADY & PWRITE)
+  uint32_t apb_wdata = 0;
+  uint8_t apb_strb   = 0;
+  bool apb_read      = false;  // an APB read completes in this cycle
+};
+
+// Outputs of one clock cycle, as the DUT drives them in that cycle. Entries at PORTS or above
+// are 0.
+struct CycleOut {
+  std::array<uint32_t, kMaxPorts> gnt{};    // gnt_word_o[p]
+  std::array<uint8_t, kMaxPorts> select{};  // xcfg_select_o[o]
+  std::array<uint8_t, kMaxPorts> parity{};  // xcfg_parity_o[o]
+  bool xcfg_valid = false;
+  bool irq        = false;
+};
+
+// ---- Matching record --------------------------------------------------------
+
+// Multicast view of one input after a matching (grant message word 2 to 6).
+struct McStatus {
+  bool hol             = false;  // input had a HOL cell in the matching
+  bool grant           = false;  // some output serves the HOL cell
+  bool retire          = false;  // the HOL cell retires with the matching
+  uint8_t cls          = 0;
+  uint8_t hol_seq      = 0;
+  uint8_t expected_seq = 0;  // E after the announce of the slot is taken
+  uint64_t served      = 0;
+  uint64_t residue     = 0;  // residue left after the matching
+};
+
+// What one matching decided, for scoreboards, reports and invariant checks.
+struct MatchRecord {
+  uint32_t slot      = 0;  // m
+  uint32_t data_slot = 0;  // m + 1 + D(m), modulo 65536
+  bool owns_slot     = false;
+  bool mc_first      = false;
+  // requests seen by M(m): req[i][o] bit c set when input i requests output o in class c
+  // (the counters of section 6.3, before the eligibility masks below are applied)
+  std::vector<std::array<uint8_t, kMaxPorts>> uc_request;  // [input][output] class mask
+  uint64_t in_mask  = 0;                                   // eligibility
+  uint64_t out_mask = 0;
+  std::vector<uint64_t> mc_request;         // [input] request row (0 if not valid)
+  std::vector<uint32_t> mc_weight, mc_age;  // [input]
+  std::vector<int> out_source;              // [output] -1 if unmatched
+  std::vector<bool> out_mc;                 // [output]
+  std::vector<int> uc_port, uc_class;       // [input] -1 if none
+  std::vector<uint64_t> mc_served;          // [input]
+
+  // Additions
+  uint64_t live_mask = 0;         // ports live in M(m)
+  uint32_t delay     = 0;         // D(m), 1 to 7
+  uint32_t mc_j      = 0;         // effective j, 0 to 64
+  uint32_t rp        = 0;         // rotating pointer of M(m)
+  int opi            = 0;         // output pointer index of M(m)
+  std::vector<bool> uc_first;     // [input] final unicast pair was matched in iteration 1
+  std::vector<uint32_t> mc_rank;  // [input] rank among valid inputs (0 if not valid)
+  std::vector<McStatus> mc;       // [input] multicast status after M(m)
+  std::vector<uint8_t> echo_seq;  // [input] seq echoed in the grant message of M(m)
+};
+
+// ---- Cycle-level model ------------------------------------------------------
+
+class Model {
+ public:
+  explicit Model(const Params& params);
+  ~Model();
+  Model(const Model& other);
+  Model& operator=(const Model& other);
+
+  // One clock cycle. 'out' receives the outputs the DUT must show in this same cycle. These are
+  // flop outputs, so they depend only on inputs of earlier cycles.
+  void step(const CycleIn& in, CycleOut& out);
+
+  // Expected APB behaviour in the current cycle (before step() of this cycle is called).
+  bool pready(uint16_t addr, bool write) const;
+  bool pslverr(uint16_t addr, bool write) const;
+  uint32_t read(uint16_t addr) const;  // expected PRDATA of a read completing now
+
+  // Records of matchings completed since the last call (each M(m) once, in order).
+  std::vector<MatchRecord> take_matchings();
+
+  // Plain state for tests and reports.
+  bool running() const;
+  uint32_t slot() const;  // current slot number
+  uint32_t counter(int event) const;
+  uint32_t voq_count(int input, int output, int cls) const;
+  uint32_t credit(int output) const;
+
+  // Additions
+  const Params& params() const;
+  bool in_reset() const;           // internal reset asserted in the current cycle
+  bool init_busy() const;          // RAM clear running (STATUS.INIT_BUSY)
+  uint32_t cycle_in_slot() const;  // c of the current cycle
+  uint32_t slot_length() const;    // length of the current slot
+  uint64_t cycle_count() const;    // cycles stepped since construction
+  uint64_t live_mask() const;      // ports no longer awaiting restart (grant messages)
+  uint32_t int_status() const;
+  uint32_t mc_queue_size(int input) const;
+  uint32_t lane_phase(int port) const;
+
+  // Keep every MatchRecord from the matchings (default on). Tests that never call
+  // take_matchings() can switch it off to save memory.
+  void set_record_matchings(bool record);
+
+ private:
+  struct Impl;
+  std::unique_ptr<Impl> impl_;
+};
+
+// ---- Slot-level core --------------------------------------------------------
+
+// Register values latched at b(m) for M(m), as they act (limits already applied or not).
+struct SlotConfig {
+  bool enable         = true;
+  uint64_t in_enable  = ~0ull;
+  uint64_t out_enable = ~0ull;
+  uint32_t mc_j       = 8;  // above 64 acts as 64
+  uint32_t weight_a   = 1;
+  uint32_t weight_f   = 1;
+  uint32_t mc_slots   = 8;  // above 16 acts as 16
+  uint32_t cfg_delay  = 2;  // 0 acts as 1
+};
+
+// Decoded update of one lane for one slot, after the field checks of the lane.
+struct SlotUpdate {
+  struct Increment {
+    bool valid    = false;
+    uint8_t port  = 0;
+    uint8_t cls   = 0;
+    uint8_t count = 0;
+  };
+  struct Refresh {
+    bool valid     = false;
+    uint8_t port   = 0;
+    uint8_t cls    = 0;
+    uint16_t count = 0;
+  };
+  struct Announce {
+    bool valid      = false;
+    uint8_t seq     = 0;
+    uint8_t cls     = 0;
+    uint64_t bitmap = 0;
+  };
+  bool valid      = false;  // the lane has a message for this slot
+  bool restart    = false;  // this message is the restart message of the port
+  uint8_t seq     = 0;
+  uint8_t ack_tag = 0;
+  Increment inc[2];
+  Refresh refresh;
+  uint8_t credit_free = 0;
+  uint8_t credit_tag  = 0;
+  Announce announce;
+};
+
+// Per-slot event counts of the slot-level decisions, one count per source.
+struct SlotEvents {
+  uint32_t refresh_drop  = 0;
+  uint32_t voq_clamp     = 0;
+  uint32_t credit_drop   = 0;
+  uint32_t credit_clip   = 0;
+  uint32_t announce_drop = 0;
+};
+
+// Slot-level core: one step() applies the updates of slot m and returns M(m).
+class SlotCore {
+ public:
+  SlotCore(const Params& params, const SlotConfig& config);
+  ~SlotCore();
+  SlotCore(const SlotCore& other);
+  SlotCore& operator=(const SlotCore& other);
+
+  // Values latched for the next matching.
+  void configure(const SlotConfig& config);
+  const SlotConfig& config() const;
+
+  // Updates of slot m, one per port (missing entries are empty), then M(m) and the state after it.
+  MatchRecord step(const std::vector<SlotUpdate>& updates);
+  const SlotEvents& events() const;  // events of the last step()
+
+  uint32_t next_slot() const;  // m of the next step()
+  uint64_t live_mask() const;
+  uint32_t voq_count(int input, int output, int cls) const;
+  uint32_t credit(int output) const;
+  uint32_t mc_queue_size(int input) const;
+  uint32_t mc_expected_seq(int input) const;
+
+  // Pure weight-based multicast selection of section 9 written as j sequential iterations,
+  // for cross-checks of the rank form. Returns the grant of each output, -1 if none.
+  static std::vector<int> sequential_wrrm(int ports, const std::vector<uint64_t>& request,
+                                          const std::vector<uint32_t>& weight, uint32_t rp,
+                                          uint32_t j);
+  // The rank form used by the core, same arguments.
+  static std::vector<int> rank_wrrm(int ports, const std::vector<uint64_t>& request,
+                                    const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j);
+
+ private:
+  struct Impl;
+  std::unique_ptr<Impl> impl_;
+  friend class Model;
+};
+
+// CRC-16 (0x1021, init 0xFFFF, no reflection) over 32-bit words, most significant bit first.
+uint16_t crc16_word(uint16_t crc, uint32_t word);
+uint16_t crc16_half(uint16_t crc, uint16_t half);
+uint16_t crc16_bytes(const uint8_t* data, int length);
+
+}  // namespace lx
+
+#endif  // LX_MODEL_H

@@ -1,0 +1,789 @@
+// =============================================================================
+// lx_model_test.cpp : self-test of the reference model
+// =============================================================================
+
+#include "lx_model.h"
+
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+
+namespace {
+
+// ---- Test bookkeeping -------------------------------------------------------
+int passed_count = 0;
+int failed_count = 0;
+std::string failure;
+
+#define EXPECT(condition)                                                                \
+  do {                                                                                   \
+    if (!(condition) && failure.empty()) {                                               \
+      failure = std::string(__FILE__) + ":" + std::to_string(__LINE__) + " " #condition; \
+    }                                                                                    \
+  } while (0)
+
+void run(const char* name, const std::function<void()>& body) {
+  failure.clear();
+  body();
+  if (failure.empty()) {
+    ++passed_count;
+    std::printf("PASS %s\n", name);
+  } else {
+    ++failed_count;
+    std::printf("FAIL %s: %s\n", name, failure.c_str());
+  }
+}
+
+// ---- Request message encoder ------------------------------------------------
+struct Request {
+  uint8_t seq         = 0;
+  uint8_t ack_tag     = 0;
+  int inc_port[2]     = {0, 0};
+  int inc_class[2]    = {0, 0};
+  int inc_count[2]    = {0, 0};
+  uint8_t credit_free = 0;
+  bool refresh        = false;
+  int refresh_port    = 0;
+  int refresh_class   = 0;
+  int refresh_count   = 0;
+  uint8_t credit_tag  = 0;
+  bool restart_ack    = false;
+  bool announce       = false;
+  uint64_t bitmap     = 0;
+  int mc_seq          = 0;
+  int mc_class        = 0;
+};
+
+std::vector<uint32_t> encode(const Request& request, bool corrupt = false) {
+  std::vector<uint32_t> word(6, 0);
+  word[0] = (0xFB5Au << 16) | (static_cast<uint32_t>(request.seq) << 8) | request.ack_tag;
+  word[1] = (static_cast<uint32_t>(request.inc_port[0] & 0x3F) << 26) |
+            (static_cast<uint32_t>(request.inc_class[0] & 3) << 24) |
+            (static_cast<uint32_t>(request.inc_count[0] & 0xF) << 20) |
+            (static_cast<uint32_t>(request.inc_port[1] & 0x3F) << 14) |
+            (static_cast<uint32_t>(request.inc_class[1] & 3) << 12) |
+            (static_cast<uint32_t>(request.inc_count[1] & 0xF) << 8) | request.credit_free;
+  word[2] = (static_cast<uint32_t>(request.refresh) << 31) |
+            (static_cast<uint32_t>(request.refresh_port & 0x3F) << 25) |
+            (static_cast<uint32_t>(request.refresh_class & 3) << 23) |
+            (static_cast<uint32_t>(request.refresh_count & 0xFFF) << 11) |
+            (static_cast<uint32_t>(request.credit_tag) << 3) |
+            (static_cast<uint32_t>(request.restart_ack) << 2);
+  word[3] = static_cast<uint32_t>(request.bitmap >> 32);
+  word[4] = static_cast<uint32_t>(request.bitmap);
+  word[5] = (static_cast<uint32_t>(request.announce) << 31) |
+            (static_cast<uint32_t>(request.mc_seq & 0xF) << 27) |
+            (static_cast<uint32_t>(request.mc_class & 3) << 25);
+  uint16_t crc = 0xFFFF;
+  for (int index = 0; index < 5; ++index) crc = lx::crc16_word(crc, word[index]);
+  crc = lx::crc16_half(crc, static_cast<uint16_t>(word[5] >> 16));
+  word[5] |= corrupt ? static_cast<uint16_t>(crc ^ 1) : crc;
+  return word;
+}
+
+// ---- Grant message decoder --------------------------------------------------
+struct Grant {
+  uint64_t start_cycle = 0;
+  std::array<uint32_t, 8> word{};
+  bool crc_good() const {
+    uint16_t crc = 0xFFFF;
+    for (int index = 0; index < 7; ++index) crc = lx::crc16_word(crc, word[index]);
+    crc = lx::crc16_half(crc, static_cast<uint16_t>(word[7] >> 16));
+    return crc == (word[7] & 0xFFFF);
+  }
+  int slot_tag() const { return (word[0] >> 8) & 0xFF; }
+  int data_tag() const { return word[0] & 0xFF; }
+  int echo_seq() const { return word[1] >> 24; }
+  bool restart() const { return (word[1] >> 23) & 1; }
+  bool uc_valid() const { return (word[1] >> 22) & 1; }
+  int uc_port() const { return (word[1] >> 16) & 0x3F; }
+  int uc_class() const { return (word[1] >> 14) & 3; }
+  int offset() const { return (word[1] >> 8) & 0x3F; }
+  int ds_delay() const { return static_cast<int8_t>(word[1] & 0xFF); }
+  int expected_seq() const { return (word[2] >> 19) & 0xF; }
+  uint64_t served() const { return (static_cast<uint64_t>(word[3]) << 32) | word[4]; }
+  uint64_t residue() const { return (static_cast<uint64_t>(word[5]) << 32) | word[6]; }
+};
+
+// ---- Cycle bench ------------------------------------------------------------
+struct Bench {
+  lx::Params params;
+  lx::Model model;
+  lx::CycleIn in;
+  lx::CycleOut out;
+  uint64_t cycle = 0;
+  std::vector<std::deque<uint32_t>> lane_words;
+  std::vector<int> receive_position;
+  std::vector<Grant> receiving;
+  std::vector<std::vector<Grant>> grants;
+  std::vector<uint64_t> config_cycles;
+  std::vector<std::array<uint8_t, 64>> config_selects;
+  std::function<void(Bench&)> before_cycle;
+
+  explicit Bench(const lx::Params& p)
+      : params(p),
+        model(p),
+        lane_words(p.ports),
+        receive_position(p.ports, 0),
+        receiving(p.ports),
+        grants(p.ports) {}
+
+  int slot_cycles() const { return params.slot_cycles; }
+
+  void step() {
+    if (before_cycle) before_cycle(*this);
+    for (int port = 0; port < params.ports; ++port) {
+      if (lane_words[port].empty()) {
+        in.ctl[port] = 0x07070707;
+      } else {
+        in.ctl[port] = lane_words[port].front();
+        lane_words[port].pop_front();
+      }
+    }
+    model.step(in, out);
+    for (int port = 0; port < params.ports; ++port) {
+      uint32_t word = out.gnt[port];
+      int& position = receive_position[port];
+      if (position == 0) {
+        if ((word >> 16) == 0xFB5C) {
+          receiving[port].start_cycle = cycle;
+          receiving[port].word[0]     = word;
+          position                    = 1;
+        }
+      } else {
+        receiving[port].word[position++] = word;
+        if (position == 8) {
+          grants[port].push_back(receiving[port]);
+          position = 0;
+        }
+      }
+    }
+    if (out.xcfg_valid) {
+      config_cycles.push_back(cycle);
+      config_selects.push_back(out.select);
+    }
+    in.apb_write = false;
+    in.apb_read  = false;
+    ++cycle;
+  }
+
+  void steps(int count) {
+    for (int index = 0; index < count; ++index) step();
+  }
+
+  void reset() {
+    in.rst_n = false;
+    steps(3);
+    in.rst_n = true;
+  }
+
+  void write(uint16_t address, uint32_t data, uint8_t strobe = 0xF) {
+    while (!model.pready(address, true)) step();
+    in.apb_write = true;
+    in.apb_addr  = address;
+    in.apb_wdata = data;
+    in.apb_strb  = strobe;
+    step();
+  }
+
+  uint32_t read(uint16_t address) {
+    while (!model.pready(address, false)) step();
+    uint32_t value = model.read(address);
+    in.apb_read    = true;
+    in.apb_addr    = address;
+    step();
+    return value;
+  }
+
+  // Steps until the next cycle is the boundary of a running slot.
+  void to_boundary() {
+    do {
+      step();
+    } while (!(model.running() && model.cycle_in_slot() == 0));
+  }
+
+  // Enables, commits and starts the timebase with a sync pulse. Returns the cycle of b(0).
+  uint64_t start(uint32_t timing = 2, uint32_t mc_ctrl = 0x00081108) {
+    while (model.init_busy() || model.in_reset()) step();
+    write(0x01C, timing);
+    write(0x020, mc_ctrl);
+    write(0x008, 1);
+    write(0x00C, 1);
+    while (model.read(0x010) & 1) step();
+    in.sync_pin   = true;
+    uint64_t rise = cycle;
+    steps(2);
+    in.sync_pin = false;
+    while (!model.running()) step();
+    return rise + 3;
+  }
+
+  void send(int port, const std::vector<uint32_t>& words) {
+    for (uint32_t word : words) lane_words[port].push_back(word);
+  }
+};
+
+// ---- CRC --------------------------------------------------------------------
+void test_crc() {
+  const char* text = "123456789";
+  EXPECT(lx::crc16_bytes(reinterpret_cast<const uint8_t*>(text), 9) == 0x29B1);
+  uint32_t first = 0x31323334, second = 0x35363738;
+  uint16_t crc      = lx::crc16_word(lx::crc16_word(0xFFFF, first), second);
+  uint8_t last      = '9';
+  crc               = lx::crc16_half(crc, static_cast<uint16_t>(last << 8));
+  uint8_t bytes[10] = {'1', '2', '3', '4', '5', '6', '7', '8', '9', 0};
+  EXPECT(crc == lx::crc16_bytes(bytes, 10));
+}
+
+// ---- Hand-worked multicast selection ----------------------------------------
+void test_wrrm_hand() {
+  std::vector<uint64_t> request = {0b0011, 0b0110, 0b1000, 0b0001};
+  std::vector<uint32_t> weight  = {5, 7, 5, 1};
+  auto check                    = [&](uint32_t j, std::vector<int> expected) {
+    EXPECT(lx::SlotCore::rank_wrrm(4, request, weight, 1, j) == expected);
+    EXPECT(lx::SlotCore::sequential_wrrm(4, request, weight, 1, j) == expected);
+  };
+  check(0, {3, 0, 1, 2});
+  check(1, {3, 1, 1, 2});
+  check(2, {3, 1, 1, 2});
+  check(3, {0, 1, 1, 2});
+  check(64, {0, 1, 1, 2});
+  check(100, {0, 1, 1, 2});
+}
+
+// ---- Sequential and rank forms agree ----------------------------------------
+void test_wrrm_random() {
+  std::mt19937_64 random(7);
+  for (int trial = 0; trial < 20000; ++trial) {
+    int ports    = 8 + static_cast<int>(random() % 57);
+    uint64_t all = ports == 64 ? ~0ull : ((1ull << ports) - 1);
+    std::vector<uint64_t> request(ports, 0);
+    std::vector<uint32_t> weight(ports, 0);
+    int style = trial % 4;
+    for (int input = 0; input < ports; ++input) {
+      if (random() % 4 == 0) continue;
+      uint64_t row = 0;
+      int fanout   = 1 + static_cast<int>(random() % 6);
+      for (int index = 0; index < fanout; ++index) row |= 1ull << (random() % ports);
+      if (style == 1) row = all;
+      request[input] = row & all;
+      weight[input]  = style == 2 ? 40 : static_cast<uint32_t>(random() % 24);
+    }
+    uint32_t rp = static_cast<uint32_t>(random() % ports);
+    uint32_t j  = static_cast<uint32_t>(random() % 70);
+    auto rank   = lx::SlotCore::rank_wrrm(ports, request, weight, rp, j);
+    auto serial = lx::SlotCore::sequential_wrrm(ports, request, weight, rp, j);
+    EXPECT(rank == serial);
+    for (int output = 0; output < ports; ++output) {
+      bool requested = false;
+      for (int input = 0; input < ports; ++input) requested |= (request[input] >> output) & 1;
+      EXPECT(requested == (rank[output] >= 0));
+      if (rank[output] >= 0) EXPECT((request[rank[output]] >> output) & 1);
+    }
+    if (!failure.empty()) return;
+  }
+}
+
+// ---- Slot-level helpers -----------------------------------------------------
+lx::SlotUpdate restart_update(uint8_t free, uint8_t tag) {
+  lx::SlotUpdate update;
+  update.valid       = true;
+  update.restart     = true;
+  update.credit_free = free;
+  update.credit_tag  = tag;
+  return update;
+}
+
+// ---- Hand-worked unicast matching -------------------------------------------
+void test_unicast_hand() {
+  lx::Params params{4, 2, 12};
+  lx::SlotCore core(params, lx::SlotConfig{});
+  std::vector<lx::SlotUpdate> updates(4);
+  for (auto& update : updates) update = restart_update(20, 0);
+  core.step(updates);  // M(0)
+
+  // inputs 0 and 1 each request outputs 0 and 1 at class 1, input 2 requests output 0 at class 0
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  for (int input = 0; input < 2; ++input) {
+    updates[input].valid       = true;
+    updates[input].credit_tag  = 0;
+    updates[input].credit_free = 20;
+    updates[input].inc[0]      = {true, 0, 1, 5};
+    updates[input].inc[1]      = {true, 1, 1, 5};
+  }
+  updates[2].valid       = true;
+  updates[2].credit_free = 20;
+  updates[2].inc[0]      = {true, 0, 0, 3};
+  updates[3].valid       = true;
+  updates[3].credit_free = 20;
+  auto first             = core.step(updates);  // M(1), requests not yet visible
+  EXPECT(first.out_source == std::vector<int>({-1, -1, -1, -1}));
+  EXPECT(core.voq_count(0, 0, 1) == 5 && core.voq_count(2, 0, 0) == 3);
+
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  // M(2): output 0 grants input 0 (class 1 over class 0), output 1 grants input 0, input 0 takes
+  // output 0; second iteration gives output 1 to input 1.
+  auto second = core.step(updates);
+  EXPECT(second.uc_port == std::vector<int>({0, 1, -1, -1}));
+  EXPECT(second.uc_class == std::vector<int>({1, 1, -1, -1}));
+  EXPECT(second.uc_first == std::vector<bool>({true, false, false, false}));
+  EXPECT(second.uc_request[2][0] == 1 && second.uc_request[0][1] == 2);
+
+  // M(3): g[0][1] = 1 and a[0][1] = 1 now, so the pairs swap, both in iteration 1.
+  auto third = core.step(updates);
+  EXPECT(third.uc_port == std::vector<int>({1, 0, -1, -1}));
+  EXPECT(third.uc_first == std::vector<bool>({true, true, false, false}));
+  EXPECT(core.voq_count(0, 0, 1) == 4 && core.voq_count(1, 1, 1) == 4 &&
+         core.voq_count(0, 1, 1) == 5);
+
+  // credits: 20 at the report of slot 1, less one grant per slot since
+  EXPECT(core.credit(0) == 18 && core.credit(1) == 18 && core.credit(2) == 20);
+}
+
+// ---- Multicast through the slot core ----------------------------------------
+void test_multicast_core() {
+  lx::Params params{8, 1, 12};
+  lx::SlotConfig config;
+  config.mc_j     = 8;
+  config.mc_slots = 16;
+  lx::SlotCore core(params, config);
+  std::vector<lx::SlotUpdate> updates(8);
+  for (int port = 0; port < 8; ++port) {
+    updates[port]                 = restart_update(50, 0);
+    updates[port].announce.valid  = port < 2;
+    updates[port].announce.seq    = 0;
+    updates[port].announce.bitmap = port == 0 ? 0xFF : 0x03;
+  }
+  auto record = core.step(updates);  // M(0): restart and announce
+  EXPECT(core.mc_queue_size(0) == 1 && core.mc_expected_seq(0) == 1);
+  for (auto& update : updates) update = lx::SlotUpdate{};
+
+  // M(1): input 1 (fanout 2) outweighs input 0 (fanout 8) and takes outputs 0 and 1.
+  record = core.step(updates);
+  EXPECT(record.mc_weight[0] == 0 && record.mc_weight[1] == 6);
+  EXPECT(record.mc_served[1] == 0x03 && record.mc_served[0] == 0xFC);
+  EXPECT(record.mc[1].retire && !record.mc[0].retire && record.mc[0].residue == 0x03);
+
+  // M(2): input 0 finishes the residue and retires.
+  record = core.step(updates);
+  EXPECT(record.mc_served[0] == 0x03 && record.mc[0].retire && record.mc_age[0] == 1);
+  EXPECT(core.mc_queue_size(0) == 0);
+
+  // out-of-order announce is dropped, in-order one accepted
+  updates[3].valid           = true;
+  updates[3].credit_free     = 50;
+  updates[3].credit_tag      = static_cast<uint8_t>(record.data_slot);
+  updates[3].announce.valid  = true;
+  updates[3].announce.seq    = 4;
+  updates[3].announce.bitmap = 0x10;
+  core.step(updates);
+  EXPECT(core.events().announce_drop == 1 && core.mc_queue_size(3) == 0);
+}
+
+// ---- Refresh with grants in flight ------------------------------------------
+void test_refresh() {
+  lx::Params params{4, 1, 12};
+  lx::SlotCore core(params, lx::SlotConfig{});
+  std::vector<lx::SlotUpdate> updates(4);
+  for (auto& update : updates) update = restart_update(100, 0);
+  updates[0].inc[0] = {true, 2, 0, 10};
+  core.step(updates);  // M(0), counter 10
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  core.step(updates);  // M(1) grants (0, 2)
+  core.step(updates);  // M(2) grants again, counter 9
+  EXPECT(core.voq_count(0, 2, 0) == 9);
+
+  // refresh acknowledging M(0): the grants of M(1) and M(2) are in flight
+  updates[0].valid       = true;
+  updates[0].credit_free = 100;
+  updates[0].credit_tag  = 3;
+  updates[0].ack_tag     = 0;
+  updates[0].refresh     = {true, 2, 0, 7};
+  core.step(updates);  // slot 3
+  EXPECT(core.voq_count(0, 2, 0) == 5);
+
+  // ack tag older than the history
+  updates[0].ack_tag = 200;
+  core.step(updates);
+  EXPECT(core.events().refresh_drop == 1 && core.voq_count(0, 2, 0) == 4);
+
+  // refresh below the grants in flight clamps
+  updates[0].ack_tag       = 0;
+  updates[0].refresh.count = 1;
+  core.step(updates);
+  EXPECT(core.voq_count(0, 2, 0) == 0 && core.events().voq_clamp == 1);
+}
+
+// ---- Reset, init busy and commit
+// -----------------------------------------------------------------
+void test_reset_and_commit() {
+  lx::Params params{8, 2, 10};
+  Bench bench(params);
+  bench.in.rst_n = false;
+  bench.steps(4);
+  EXPECT(!bench.model.pready(0, false));
+  bench.in.rst_n   = true;
+  uint64_t release = bench.cycle;
+  while (!bench.model.pready(0, false)) bench.step();
+  EXPECT(bench.cycle == release + 2 + 2 * 8);
+  EXPECT(bench.model.read(0x000) == 0x4C580100);
+  EXPECT(bench.model.read(0x004) == (8u | (2u << 8) | (10u << 16)));
+  EXPECT(bench.model.read(0x018) == 0x00100301);
+  EXPECT(bench.model.pslverr(0x024, false) && !bench.model.pslverr(0x11C, false));
+  EXPECT(bench.model.pslverr(0x120, false));
+
+  // a commit waits for the first boundary at least two cycles after it
+  bench.write(0x01C, 0x0305);
+  bench.write(0x00C, 1);
+  EXPECT(!bench.model.pready(0x01C, true) && !bench.model.pready(0x00C, true));
+  EXPECT(bench.model.pready(0x044, true) && bench.model.pready(0x01C, false));
+  EXPECT(bench.model.read(0x010) & 1);
+  while (bench.model.read(0x010) & 1) bench.step();
+  EXPECT(bench.model.cycle_in_slot() == 0);
+  EXPECT(bench.model.read(0x01C) == 0x0305);
+  bench.write(0x020, 0xFFFFFFFF, 0x1);
+  EXPECT(bench.model.read(0x020) == 0x0008117F);
+}
+
+// ---- Start, grant launch, configuration launch and restart
+// ----------------------------------------
+void test_start_and_launch() {
+  lx::Params params{8, 2, 12};
+  Bench bench(params);
+  bench.reset();
+  uint64_t b0 = bench.start(0x0302);  // CFG_DELAY 2, CFG_LEAD 3
+  EXPECT(bench.cycle == b0 && bench.model.slot() == 0 && bench.model.cycle_in_slot() == 0);
+  EXPECT(bench.model.read(0x010) & 2);
+
+  // restart handshake of every port, last word at cycle 5 of slot 0
+  for (int port = 0; port < 8; ++port) {
+    Request request;
+    request.seq          = 40;
+    request.restart_ack  = true;
+    request.credit_free  = 30;
+    request.credit_tag   = 0;
+    request.inc_port[0]  = (port + 1) % 8;
+    request.inc_class[0] = 1;
+    request.inc_count[0] = 3;
+    bench.send(port, encode(request));
+  }
+  bench.steps(12 * 6);
+
+  for (int port = 0; port < 8; ++port) {
+    auto& list = bench.grants[port];
+    EXPECT(list.size() >= 5);
+    for (size_t index = 0; index < list.size() && index < 5; ++index) {
+      const Grant& grant = list[index];
+      EXPECT(grant.crc_good());
+      EXPECT(grant.start_cycle == b0 + 12 * (index + 1) + 2);
+      EXPECT(grant.slot_tag() == static_cast<int>(index));
+      EXPECT(grant.data_tag() == static_cast<int>(index + 3));
+      EXPECT(grant.ds_delay() == 2 * 12 - 2);
+      EXPECT(grant.restart() == (index < 2));
+      EXPECT(grant.echo_seq() == (index == 0 ? 0 : 40));
+      EXPECT(grant.expected_seq() == 0);
+      // the increments of the restart message are first seen by M(2), the first live matching
+      EXPECT(grant.uc_valid() == (index >= 2 && index <= 4));
+      if (grant.uc_valid()) EXPECT(grant.uc_port() == (port + 1) % 8 && grant.uc_class() == 1);
+    }
+  }
+  EXPECT(bench.model.voq_count(5, 6, 1) == 0);
+
+  // one configuration word per data slot from 1 on, CFG_LEAD cycles before the boundary
+  EXPECT(bench.config_cycles.size() >= 6);
+  for (size_t index = 0; index < bench.config_cycles.size(); ++index) {
+    EXPECT(bench.config_cycles[index] == b0 + 12 * (index + 1) - 3);
+  }
+  // data slot 5 carries M(2): output o selects input o - 1
+  EXPECT(bench.config_selects.size() >= 5);
+  for (int output = 0; output < 8 && bench.config_selects.size() >= 5; ++output) {
+    EXPECT(bench.config_selects[4][output] == (output + 7) % 8);
+    EXPECT(bench.config_selects[3][output] == 0);
+  }
+  EXPECT(bench.model.credit(3) == 27);
+  EXPECT(bench.model.live_mask() == 0xFF);
+}
+
+// ---- Multicast fields of the grant message ----------------------------------
+void test_multicast_grant() {
+  lx::Params params{8, 4, 10};
+  Bench bench(params);
+  bench.reset();
+  bench.start();
+  for (int port = 0; port < 8; ++port) {
+    Request request;
+    request.restart_ack = true;
+    request.credit_free = 5;
+    if (port == 0) {
+      request.announce = true;
+      request.bitmap   = 0x0000000100000106ull;  // bits 8 and 32 lie above PORTS and are cleared
+      request.mc_class = 3;
+    }
+    bench.send(port, encode(request));
+  }
+  bench.steps(10 * 5);
+  auto& list = bench.grants[0];
+  EXPECT(list.size() >= 4);
+  if (list.size() < 4) return;
+  EXPECT(list[1].expected_seq() == 1 && !((list[1].word[2] >> 29) & 1));
+  const Grant& grant = list[2];
+  EXPECT((grant.word[2] >> 29) == 7);  // grant, retire, hol
+  EXPECT(((grant.word[2] >> 27) & 3) == 3 && ((grant.word[2] >> 23) & 0xF) == 0);
+  EXPECT(grant.expected_seq() == 1);
+  EXPECT(grant.served() == 0x6 && grant.residue() == 0);
+  EXPECT(list[3].word[2] == (1u << 19) && list[3].served() == 0);
+  EXPECT(bench.model.counter(lx::kFieldError) == 0);
+}
+
+// ---- Lane cut-off, slip, drop, CRC and sequence gap
+// -----------------------------------------------
+void test_lane_buffer() {
+  lx::Params params{8, 1, 12};
+  Bench bench(params);
+  bench.reset();
+  uint64_t b0 = bench.start();
+
+  Request request;
+  request.restart_ack = true;
+  request.seq         = 0;
+  request.credit_free = 10;
+  bench.send(0, encode(request));
+  bench.to_boundary();  // b(1)
+
+  // last word at b(2) - 3 is applied in slot 2, one at b(3) - 2 in slot 4
+  request.restart_ack = false;
+  uint64_t b1         = bench.cycle;
+  bench.steps(12 - 3 - 5);
+  request.seq = 1;
+  bench.send(0, encode(request));
+  bench.steps(6);
+  EXPECT(bench.cycle == b1 + 10);
+  bench.steps(7);
+  request.seq = 2;
+  bench.send(0, encode(request));
+  bench.steps(12 * 6);
+
+  auto& list = bench.grants[0];
+  EXPECT(list.size() >= 5);
+  // echo of M(m) is the latest seq applied in slot m or earlier
+  EXPECT(list[0].echo_seq() == 0 && list[1].echo_seq() == 0 && list[2].echo_seq() == 1);
+  EXPECT(list[3].echo_seq() == 1 && list[4].echo_seq() == 2);
+  EXPECT(bench.model.counter(lx::kLaneSlip) == 0 && bench.model.counter(lx::kSeqGap) == 0);
+  EXPECT(bench.model.read(0x200) == (0x100u | 10u));
+
+  // three messages in one slot of 12 cycles: not possible, so shorten by bursts over two slots
+  bench.to_boundary();
+  for (int index = 0; index < 4; ++index) {
+    request.seq = static_cast<uint8_t>(3 + index);
+    bench.send(0, encode(request));
+  }
+  bench.steps(24);
+  EXPECT(bench.model.counter(lx::kLaneSlip) >= 1);
+
+  // bad CRC and a gap
+  request.seq = 20;
+  bench.send(0, encode(request, true));
+  bench.send(0, encode(request));
+  bench.steps(30);
+  EXPECT(bench.model.counter(lx::kCrcError) == 1);
+  EXPECT(bench.model.counter(lx::kSeqGap) == 1);
+  EXPECT(bench.model.read(0x040) & ((1u << lx::kCrcError) | (1u << lx::kSeqGap)));
+  (void)b0;
+}
+
+// ---- Launch offset steps and CFG_DELAY changes
+// ---------------------------------------------------
+void test_offset_and_delay() {
+  lx::Params params{8, 1, 12};
+  Bench bench(params);
+  bench.reset();
+  uint64_t b0 = bench.start();
+  bench.model.take_matchings();
+
+  bench.write(0x100, 20);
+  bench.write(0x00C, 1);
+  bench.steps(12 * 3);
+  bench.write(0x100, 0);
+  bench.write(0x01C, 5);
+  bench.write(0x00C, 1);
+  bench.steps(12 * 4);
+  bench.write(0x01C, 1);
+  bench.write(0x00C, 1);
+  bench.steps(12 * 12);
+
+  // offsets rise at once and fall by S - 1 - 8 = 3 per slot, messages never overlap
+  auto& list        = bench.grants[0];
+  uint64_t previous = 0;
+  std::vector<int> offsets;
+  for (const Grant& grant : list) {
+    uint64_t base = b0 + 12 * static_cast<uint64_t>(grant.slot_tag() + 1);
+    EXPECT(grant.start_cycle == base + 2 + grant.offset());
+    EXPECT(previous == 0 || grant.start_cycle >= previous + 8);
+    previous = grant.start_cycle;
+    if (offsets.empty() || offsets.back() != grant.offset()) offsets.push_back(grant.offset());
+  }
+  EXPECT(offsets == std::vector<int>({20, 17, 14, 11, 8, 5, 2, 0}));
+
+  // a rise of CFG_DELAY by 3 leaves 3 empty words, a fall by 4 gives 4 matchings no data slot
+  int not_owned = 0;
+  for (const auto& record : bench.model.take_matchings()) not_owned += record.owns_slot ? 0 : 1;
+  EXPECT(not_owned == 4);
+  for (size_t index = 1; index < bench.config_cycles.size(); ++index) {
+    EXPECT(bench.config_cycles[index] == bench.config_cycles[index - 1] + 12);
+  }
+  EXPECT(bench.config_cycles.size() >= 15);
+}
+
+// ---- Slew by phase step -----------------------------------------------------
+void test_slew() {
+  lx::Params params{8, 1, 12};
+  Bench bench(params);
+  bench.reset();
+  bench.write(0x018, 0x00100100);  // tolerance 0, confirm 1, loss 16
+  bench.start();
+  // pulse seen at cycle 2 of a slot: p = 3, e = +3, three slots of 13 cycles
+  bench.to_boundary();
+  uint32_t confirmed_slot = bench.model.slot();
+  bench.in.sync_pin       = true;  // first sampled high in cycle 0, seen in cycle 2
+  bench.steps(2);
+  bench.in.sync_pin = false;
+  bench.step();
+  EXPECT(bench.model.read(0x010) & 16);
+  std::vector<uint32_t> lengths;
+  for (int index = 0; index < 14; ++index) {
+    bench.to_boundary();
+    lengths.push_back(bench.model.slot_length());
+  }
+  // lengths of slots confirmed + 1 ... confirmed + 14
+  for (int index = 0; index < 14; ++index) {
+    uint32_t slot     = confirmed_slot + 1 + index;
+    uint32_t expected = (slot >= confirmed_slot + 9 && slot <= confirmed_slot + 11) ? 13 : 12;
+    EXPECT(lengths[index] == expected);
+  }
+  EXPECT(bench.model.counter(lx::kResync) == 1);
+  EXPECT(!(bench.model.read(0x010) & 16));
+
+  // sync is lost at the end of the sixteenth slot without a pulse
+  bench.to_boundary();
+  bench.step();
+  EXPECT(!(bench.model.read(0x010) & 8) && bench.model.counter(lx::kSyncLoss) == 0);
+  bench.to_boundary();
+  bench.step();
+  EXPECT(!(bench.model.read(0x010) & 8) && bench.model.counter(lx::kSyncLoss) == 0);
+  bench.to_boundary();
+  bench.step();
+  EXPECT((bench.model.read(0x010) & 8) && bench.model.counter(lx::kSyncLoss) == 1);
+}
+
+// ---- Traffic run with invariants and speed
+// ----------------------------------------------------------
+void test_traffic(const lx::Params& params, int slots, double load, bool report_speed) {
+  Bench bench(params);
+  std::mt19937_64 random(11 + params.ports);
+  std::vector<uint8_t> seq(params.ports, 0);
+  std::vector<int> data_tag(params.ports, 0);
+  std::vector<size_t> seen_grants(params.ports, 0);
+  std::vector<int> mc_next(params.ports, 0);
+  bool violation = false;
+
+  bench.reset();
+  bench.start(2, 0x00081108);
+  int message_cycle  = 0;
+  bench.before_cycle = [&](Bench& b) {
+    if (!b.model.running() || b.model.cycle_in_slot() != static_cast<uint32_t>(message_cycle))
+      return;
+    for (int port = 0; port < params.ports; ++port) {
+      auto& list = b.grants[port];
+      if (!list.empty()) {
+        data_tag[port] = list.back().data_tag();
+        mc_next[port]  = list.back().expected_seq();
+      }
+      Request request;
+      request.seq         = seq[port]++;
+      request.restart_ack = b.model.slot() < 2;
+      request.credit_free = 40;
+      request.credit_tag  = static_cast<uint8_t>(data_tag[port]);
+      for (int index = 0; index < 2; ++index) {
+        if (std::uniform_real_distribution<double>(0, 1)(random) < load / 2) {
+          request.inc_port[index]  = static_cast<int>(random() % params.ports);
+          request.inc_class[index] = static_cast<int>(random() % params.classes);
+          request.inc_count[index] = 2;
+        }
+      }
+      if (random() % 8 == 0) {
+        request.announce = true;
+        request.mc_seq   = mc_next[port];
+        request.bitmap   = random() & ((params.ports == 64) ? ~0ull : ((1ull << params.ports) - 1));
+      }
+      b.send(port, encode(request));
+    }
+  };
+
+  auto begin       = std::chrono::steady_clock::now();
+  uint64_t matched = 0;
+  for (int slot = 0; slot < slots; ++slot) {
+    bench.steps(params.slot_cycles);
+    for (const auto& record : bench.model.take_matchings()) {
+      std::vector<uint64_t> served(params.ports, 0);
+      for (int output = 0; output < params.ports; ++output) {
+        int input = record.out_source[output];
+        if (input < 0) continue;
+        ++matched;
+        if (!((record.out_mask >> output) & 1) || !((record.in_mask >> input) & 1))
+          violation = true;
+        if (record.out_mc[output]) {
+          if (!((record.mc_request[input] >> output) & 1)) violation = true;
+          served[input] |= 1ull << output;
+        } else if (record.uc_port[input] != output ||
+                   !((record.uc_request[input][output] >> record.uc_class[input]) & 1)) {
+          violation = true;
+        }
+      }
+      for (int input = 0; input < params.ports; ++input) {
+        if (served[input] != record.mc_served[input]) violation = true;
+        if (record.uc_port[input] >= 0 && served[input]) violation = true;
+      }
+    }
+    for (int port = 0; port < params.ports; ++port) {
+      for (size_t index = seen_grants[port]; index < bench.grants[port].size(); ++index) {
+        if (!bench.grants[port][index].crc_good()) violation = true;
+      }
+      seen_grants[port] = bench.grants[port].size();
+    }
+  }
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  EXPECT(!violation);
+  EXPECT(matched > 0);
+  EXPECT(bench.model.counter(lx::kCrcError) == 0 && bench.model.counter(lx::kSeqGap) == 0);
+  if (report_speed) {
+    std::printf("     %d ports, %d slots of %d cycles: %.2f s, %llu grants\n", params.ports, slots,
+                params.slot_cycles, seconds, static_cast<unsigned long long>(matched));
+    EXPECT(seconds < 30.0);
+  }
+}
+
+}  // namespace
+
+int main() {
+  run("crc_check_value", test_crc);
+  run("wrrm_hand_worked", test_wrrm_hand);
+  run("wrrm_rank_equals_sequential", test_wrrm_random);
+  run("unicast_hand_worked", test_unicast_hand);
+  run("multicast_core", test_multicast_core);
+  run("refresh_in_flight", test_refresh);
+  run("reset_init_commit", test_reset_and_commit);
+  run("start_grant_and_config_launch", test_start_and_launch);
+  run("multicast_grant_fields", test_multicast_grant);
+  run("lane_cutoff_slip_crc_gap", test_lane_buffer);
+  run("offset_and_delay_changes", test_offset_and_delay);
+  run("slew_phase_step", test_slew);
+  run("traffic_8_1_10", [] { test_traffic(lx::Params{8, 1, 10}, 2000, 0.8, false); });
+  run("traffic_24_4_16", [] { test_traffic(lx::Params{24, 4, 16}, 2000, 0.8, false); });
+  run("traffic_64_4_12_speed", [] { test_traffic(lx::Params{64, 4, 12}, 20000, 0.9, true); });
+  std::printf("%d passed, %d failed\n", passed_count, failed_count);
+  return failed_count == 0 ? 0 : 1;
+}
