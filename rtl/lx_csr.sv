@@ -1,0 +1,423 @@
+// =============================================================================
+// lx_csr.sv : APB4 registers, commit staging, counters and interrupt
+// =============================================================================
+
+module lx_csr
+  import lx_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Only last, running and slot are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_timebase_t                 slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         slot_csr_wait_sync,
+    input  logic                         slot_csr_sync_lost,
+    input  logic                         slot_csr_slewing,
+    input  logic                         voq_csr_init_busy,
+    input  logic                         apb_psel_i,
+    input  logic                         apb_penable_i,
+    input  logic                         apb_pwrite_i,
+    // Word-aligned accesses; PADDR[1:0] is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [APB_ADDR_W-1:0]   apb_paddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [31:0]             apb_pwdata_i,
+    input  logic      [3:0]              apb_pstrb_i,
+    input  logic      [2:0]              apb_pprot_i,
+    input  logic      [4:0][PORTS-1:0]   crx_csr_event,
+    input  logic      [1:0][PORTS-1:0]   voq_csr_event,
+    input  logic      [1:0][PORTS-1:0]   cred_csr_event,
+    input  port_vec_t                    mcib_csr_event,
+    input  logic                         slot_csr_resync_event,
+    input  logic                         slot_csr_sync_loss_event,
+    input  cycle_t    [PORTS-1:0]        crx_csr_phase,
+    input  port_vec_t                    crx_csr_phase_valid,
+    output lx_cfg_t                      csr_all_cfg,
+    output logic      [31:0]             apb_prdata_o,
+    output logic                         apb_pready_o,
+    output logic                         apb_pslverr_o,
+    output logic                         irq_o
+);
+
+  localparam int unsigned WORD_INDEX_W = APB_ADDR_W - 2;
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  logic [WORD_INDEX_W-1:0] word_index;
+  logic                    is_ctrl;
+  logic                    is_commit;
+  logic                    is_sync_ctrl;
+  logic                    is_timing;
+  logic                    is_mc_ctrl;
+  logic                    is_in_enable_lo;
+  logic                    is_in_enable_hi;
+  logic                    is_out_enable_lo;
+  logic                    is_out_enable_hi;
+  logic                    is_int_status;
+  logic                    is_int_enable;
+  logic                    is_counter;
+  logic                    is_offset;
+  logic                    is_phase;
+  logic                    is_fixed;
+  logic                    is_staged;
+  logic                    is_mapped;
+  logic [3:0]              counter_index;
+  logic [7:0]              port_index;
+
+  assign word_index       = apb_paddr_i[APB_ADDR_W-1:2];
+  assign is_ctrl          = (word_index == REG_CTRL[APB_ADDR_W-1:2]);
+  assign is_commit        = (word_index == REG_COMMIT[APB_ADDR_W-1:2]);
+  assign is_sync_ctrl     = (word_index == REG_SYNC_CTRL[APB_ADDR_W-1:2]);
+  assign is_timing        = (word_index == REG_TIMING[APB_ADDR_W-1:2]);
+  assign is_mc_ctrl       = (word_index == REG_MC_CTRL[APB_ADDR_W-1:2]);
+  assign is_in_enable_lo  = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:2]);
+  assign is_in_enable_hi  = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:2]);
+  assign is_out_enable_lo = (word_index == REG_OUT_ENABLE_LO[APB_ADDR_W-1:2]);
+  assign is_out_enable_hi = (word_index == REG_OUT_ENABLE_HI[APB_ADDR_W-1:2]);
+  assign is_int_status    = (word_index == REG_INT_STATUS[APB_ADDR_W-1:2]);
+  assign is_int_enable    = (word_index == REG_INT_ENABLE[APB_ADDR_W-1:2]);
+  assign counter_index    = apb_paddr_i[5:2];
+  assign is_counter       = (apb_paddr_i[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6])
+                          && (counter_index < 4'(EVENTS));
+  assign port_index       = apb_paddr_i[9:2];
+  assign is_offset        = (apb_paddr_i[APB_ADDR_W-1:8] == REG_OFFSET_BASE[APB_ADDR_W-1:8])
+                          && (port_index < 8'(PORTS));
+  assign is_phase         = (apb_paddr_i[APB_ADDR_W-1:8] == REG_PHASE_BASE[APB_ADDR_W-1:8])
+                          && (port_index < 8'(PORTS));
+  assign is_fixed         = (word_index == REG_ID[APB_ADDR_W-1:2])
+                          || (word_index == REG_BUILD[APB_ADDR_W-1:2])
+                          || (word_index == REG_STATUS[APB_ADDR_W-1:2])
+                          || (word_index == REG_SLOT[APB_ADDR_W-1:2]);
+  assign is_staged        = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_in_enable_lo
+                          || is_in_enable_hi || is_out_enable_lo || is_out_enable_hi || is_offset;
+  assign is_mapped        = is_staged || is_commit || is_fixed || is_int_status || is_int_enable
+                          || is_counter || is_phase;
+
+  // ---------------------------------------------------------------------------
+  // Handshake
+  // ---------------------------------------------------------------------------
+  logic ready_q;
+  logic commit_pending_q;
+  logic access;
+  logic write_done;
+  logic hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // A write that would join a pending commit waits for the boundary
+  assign hold         = commit_pending_q && apb_pwrite_i && (is_staged || is_commit);
+  assign apb_pready_o = ready_q && !voq_csr_init_busy && !hold;
+  assign access       = apb_psel_i && apb_penable_i && apb_pready_o;
+  assign write_done   = access && apb_pwrite_i;
+
+  // ---------------------------------------------------------------------------
+  // Byte-strobe merge
+  // ---------------------------------------------------------------------------
+  logic [31:0] strobe_mask;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      strobe_mask[lane*8+:8] = {8{apb_pstrb_i[lane]}};
+    end
+  end
+
+  function automatic logic [31:0] merge_write(input logic [31:0] old_value);
+    return (old_value & ~strobe_mask) | (apb_pwdata_i & strobe_mask);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Staged registers
+  // ---------------------------------------------------------------------------
+  logic                     stage_enable_q;
+  logic [1:0]               stage_tolerance_q;
+  logic [3:0]               stage_confirm_q;
+  logic [7:0]               stage_loss_q;
+  logic [DELAY_W-1:0]       stage_delay_q;
+  logic [LEAD_W-1:0]        stage_lead_q;
+  logic [MC_J_W-1:0]        stage_mc_j_q;
+  logic [WEIGHT_COEF_W-1:0] stage_weight_a_q;
+  logic [WEIGHT_COEF_W-1:0] stage_weight_f_q;
+  logic [MC_SLOTS_W-1:0]    stage_mc_slots_q;
+  logic [63:0]              stage_in_enable_q;
+  logic [63:0]              stage_out_enable_q;
+  offset_t [PORTS-1:0]      stage_offset_q;
+  logic [63:0]              port_exists;
+
+  always_comb begin
+    port_exists = '0;
+    port_exists[PORTS-1:0] = '1;
+  end
+
+  logic [31:0] sync_ctrl_value;
+  logic [31:0] timing_value;
+  logic [31:0] mc_ctrl_value;
+  // Merged write words; only their field bits are stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] sync_ctrl_next;
+  logic [31:0] timing_next;
+  logic [31:0] mc_ctrl_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sync_ctrl_value = {8'd0, stage_loss_q, 4'd0, stage_confirm_q, 6'd0, stage_tolerance_q};
+  assign timing_value    = {20'd0, stage_lead_q, 5'd0, stage_delay_q};
+  assign mc_ctrl_value   = {
+    11'd0, stage_mc_slots_q, stage_weight_f_q, stage_weight_a_q, 1'b0, stage_mc_j_q
+  };
+  assign sync_ctrl_next  = merge_write(sync_ctrl_value);
+  assign timing_next     = merge_write(timing_value);
+  assign mc_ctrl_next    = merge_write(mc_ctrl_value);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_enable_q     <= 1'b0;
+      stage_tolerance_q  <= RESET_SYNC_TOLERANCE;
+      stage_confirm_q    <= RESET_SYNC_CONFIRM;
+      stage_loss_q       <= RESET_SYNC_LOSS;
+      stage_delay_q      <= RESET_CFG_DELAY;
+      stage_lead_q       <= RESET_CFG_LEAD;
+      stage_mc_j_q       <= RESET_MC_J;
+      stage_weight_a_q   <= RESET_WEIGHT_A;
+      stage_weight_f_q   <= RESET_WEIGHT_F;
+      stage_mc_slots_q   <= RESET_MC_SLOTS;
+      stage_in_enable_q  <= port_exists;
+      stage_out_enable_q <= port_exists;
+    end else if (write_done) begin
+      if (is_ctrl && apb_pstrb_i[0]) begin
+        stage_enable_q <= apb_pwdata_i[0];
+      end
+      if (is_sync_ctrl) begin
+        stage_tolerance_q <= sync_ctrl_next[1:0];
+        stage_confirm_q   <= sync_ctrl_next[11:8];
+        stage_loss_q      <= sync_ctrl_next[23:16];
+      end
+      if (is_timing) begin
+        stage_delay_q <= timing_next[DELAY_W-1:0];
+        stage_lead_q  <= timing_next[8+:LEAD_W];
+      end
+      if (is_mc_ctrl) begin
+        stage_mc_j_q     <= mc_ctrl_next[MC_J_W-1:0];
+        stage_weight_a_q <= mc_ctrl_next[8+:WEIGHT_COEF_W];
+        stage_weight_f_q <= mc_ctrl_next[12+:WEIGHT_COEF_W];
+        stage_mc_slots_q <= mc_ctrl_next[16+:MC_SLOTS_W];
+      end
+      if (is_in_enable_lo) begin
+        stage_in_enable_q[31:0] <= merge_write(stage_in_enable_q[31:0]) & port_exists[31:0];
+      end
+      if (is_in_enable_hi) begin
+        stage_in_enable_q[63:32] <= merge_write(stage_in_enable_q[63:32]) & port_exists[63:32];
+      end
+      if (is_out_enable_lo) begin
+        stage_out_enable_q[31:0] <= merge_write(stage_out_enable_q[31:0]) & port_exists[31:0];
+      end
+      if (is_out_enable_hi) begin
+        stage_out_enable_q[63:32] <= merge_write(stage_out_enable_q[63:32]) & port_exists[63:32];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_offset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_offset_q[port] <= '0;
+      end else if (write_done && is_offset && (port_index == 8'(port)) && apb_pstrb_i[0]) begin
+        stage_offset_q[port] <= apb_pwdata_i[OFFSET_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+  logic    commit_write;
+  logic    commit_apply;
+  lx_cfg_t active_d;
+  lx_cfg_t active_q;
+
+  assign commit_write = write_done && is_commit && apb_pstrb_i[0] && apb_pwdata_i[0];
+  assign commit_apply = commit_pending_q && slot_all_timebase.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending_q <= 1'b0;
+    end else if (commit_write) begin
+      commit_pending_q <= 1'b1;
+    end else if (commit_apply) begin
+      commit_pending_q <= 1'b0;
+    end
+  end
+
+  // Acting values of out-of-range fields
+  always_comb begin
+    active_d                = active_q;
+    active_d.enable         = stage_enable_q;
+    active_d.sync_tolerance = stage_tolerance_q;
+    active_d.sync_confirm   = (stage_confirm_q == '0) ? 4'd1 : stage_confirm_q;
+    active_d.sync_loss      = (stage_loss_q == '0) ? 8'd1 : stage_loss_q;
+    active_d.cfg_delay      = (stage_delay_q == '0) ? DELAY_W'(DELAY_MIN) : stage_delay_q;
+    active_d.cfg_lead       = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+    active_d.mc_j           = (stage_mc_j_q > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : stage_mc_j_q;
+    active_d.weight_a       = stage_weight_a_q;
+    active_d.weight_f       = stage_weight_f_q;
+    active_d.mc_slots       = (stage_mc_slots_q > MC_SLOTS_W'(MC_SLOTS_PERIOD))
+                            ? MC_SLOTS_W'(MC_SLOTS_PERIOD) : stage_mc_slots_q;
+    active_d.in_enable      = stage_in_enable_q[PORTS-1:0];
+    active_d.out_enable     = stage_out_enable_q[PORTS-1:0];
+    for (int port = 0; port < PORTS; port++) begin
+      active_d.launch_offset[port] = (stage_offset_q[port] > OFFSET_W'(OFFSET_MAX))
+                                   ? OFFSET_W'(OFFSET_MAX) : stage_offset_q[port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q                <= '0;
+      active_q.sync_tolerance <= RESET_SYNC_TOLERANCE;
+      active_q.sync_confirm   <= RESET_SYNC_CONFIRM;
+      active_q.sync_loss      <= RESET_SYNC_LOSS;
+      active_q.cfg_delay      <= RESET_CFG_DELAY;
+      active_q.cfg_lead       <= RESET_CFG_LEAD;
+      active_q.mc_j           <= RESET_MC_J;
+      active_q.weight_a       <= RESET_WEIGHT_A;
+      active_q.weight_f       <= RESET_WEIGHT_F;
+      active_q.mc_slots       <= RESET_MC_SLOTS;
+      active_q.in_enable      <= '1;
+      active_q.out_enable     <= '1;
+    end else if (commit_apply) begin
+      active_q <= active_d;
+    end
+  end
+
+  assign csr_all_cfg = active_q;
+
+  // ---------------------------------------------------------------------------
+  // Counters and interrupt status
+  // ---------------------------------------------------------------------------
+  logic [EVENTS-1:0][PORTS-1:0] event_vec;
+  logic [EVENTS-1:0][31:0]      counter_value;
+  logic [EVENTS-1:0]            counter_seen;
+  logic [EVENTS-1:0]            counter_clear;
+  logic [EVENTS-1:0]            int_status_q;
+  logic [EVENTS-1:0]            int_enable_q;
+
+  always_comb begin
+    event_vec                    = '0;
+    event_vec[EVT_CRC_ERROR]     = crx_csr_event[0];
+    event_vec[EVT_SEQ_GAP]       = crx_csr_event[1];
+    event_vec[EVT_LANE_DROP]     = crx_csr_event[2];
+    event_vec[EVT_LANE_SLIP]     = crx_csr_event[3];
+    event_vec[EVT_FIELD_ERROR]   = crx_csr_event[4];
+    event_vec[EVT_REFRESH_DROP]  = voq_csr_event[0];
+    event_vec[EVT_VOQ_CLAMP]     = voq_csr_event[1];
+    event_vec[EVT_CREDIT_DROP]   = cred_csr_event[0];
+    event_vec[EVT_CREDIT_CLIP]   = cred_csr_event[1];
+    event_vec[EVT_ANNOUNCE_DROP] = mcib_csr_event;
+    event_vec[EVT_RESYNC][0]     = slot_csr_resync_event;
+    event_vec[EVT_SYNC_LOSS][0]  = slot_csr_sync_loss_event;
+  end
+
+  for (genvar index = 0; index < EVENTS; index++) begin : g_counter
+    assign counter_clear[index] = write_done && is_counter && (counter_index == 4'(index))
+                                && (apb_pstrb_i != '0);
+
+    lx_csr_counter #(
+        .EVENT_W(PORTS)
+    ) u_counter (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .event_vec(event_vec[index]),
+        .clear    (counter_clear[index]),
+        .count    (counter_value[index]),
+        .seen     (counter_seen[index])
+    );
+  end
+
+  // Only the event bits of these words are stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0]       status_written;
+  logic [31:0]       enable_written;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [EVENTS-1:0] status_clear;
+
+  assign status_written = apb_pwdata_i & strobe_mask;
+  assign enable_written = merge_write(32'(int_enable_q));
+  assign status_clear   = (write_done && is_int_status) ? status_written[EVENTS-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status_q <= '0;
+      int_enable_q <= '0;
+      irq_o        <= 1'b0;
+    end else begin
+      int_status_q <= (int_status_q & ~status_clear) | counter_seen;
+      if (write_done && is_int_enable) begin
+        int_enable_q <= enable_written[EVENTS-1:0];
+      end
+      irq_o <= |(int_status_q & int_enable_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  logic [31:0] status_value;
+  logic [31:0] build_value;
+  logic [31:0] read_value;
+
+  assign status_value = {
+    26'd0,
+    voq_csr_init_busy,
+    slot_csr_slewing,
+    slot_csr_sync_lost,
+    slot_csr_wait_sync,
+    slot_all_timebase.running,
+    commit_pending_q
+  };
+  assign build_value = {11'd0, 5'(SLOT_CYCLES), 5'd0, 3'(CLASSES), 1'b0, 7'(PORTS)};
+
+  always_comb begin
+    read_value = '0;
+    unique case (1'b1)
+      (word_index == REG_ID[APB_ADDR_W-1:2]):     read_value = ID_VALUE;
+      (word_index == REG_BUILD[APB_ADDR_W-1:2]):  read_value = build_value;
+      (word_index == REG_STATUS[APB_ADDR_W-1:2]): read_value = status_value;
+      (word_index == REG_SLOT[APB_ADDR_W-1:2]):   read_value = {16'd0, slot_all_timebase.slot};
+      is_ctrl:          read_value = {31'd0, stage_enable_q};
+      is_sync_ctrl:     read_value = sync_ctrl_value;
+      is_timing:        read_value = timing_value;
+      is_mc_ctrl:       read_value = mc_ctrl_value;
+      is_in_enable_lo:  read_value = stage_in_enable_q[31:0];
+      is_in_enable_hi:  read_value = stage_in_enable_q[63:32];
+      is_out_enable_lo: read_value = stage_out_enable_q[31:0];
+      is_out_enable_hi: read_value = stage_out_enable_q[63:32];
+      is_int_status:    read_value = 32'(int_status_q);
+      is_int_enable:    read_value = 32'(int_enable_q);
+      is_counter:       read_value = counter_value[counter_index];
+      is_offset:        read_value = 32'(stage_offset_q[port_index[PORT_W-1:0]]);
+      is_phase: begin
+        read_value = {
+          23'd0,
+          crx_csr_phase_valid[port_index[PORT_W-1:0]],
+          3'd0,
+          crx_csr_phase[port_index[PORT_W-1:0]]
+        };
+      end
+      default:          read_value = '0;
+    endcase
+  end
+
+  assign apb_prdata_o  = (apb_psel_i && apb_penable_i && !apb_pwrite_i) ? read_value : '0;
+  assign apb_pslverr_o = apb_psel_i && apb_penable_i && !is_mapped;
+
+  // PPROT carries no meaning for this block
+  logic unused_pprot;
+  assign unused_pprot = ^apb_pprot_i;
+
+endmodule
