@@ -1,0 +1,185 @@
+// =============================================================================
+// lx_slot_chk.sv : timebase and launch timing assertions
+// =============================================================================
+
+module lx_slot_chk
+  import lx_pkg::*;
+(
+    input logic                     clk,
+    // The disable condition samples the asynchronous reset of the design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                     rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input lx_timebase_t             slot_all_timebase,
+    input offset_t      [PORTS-1:0] slot_ctx_offset,
+    input logic         [      7:0] slot_ctx_ds_cycles,
+    input logic                     slot_xcfg_prelaunch,
+    input slot_t                    slot_xcfg_data_slot,
+    input logic                     slot_csr_wait_sync,
+    input logic                     slot_csr_slewing,
+    input logic                     slot_csr_resync_event,
+    input logic                     slot_csr_sync_loss_event,
+    input logic                     offset_update
+);
+
+  // ---------------------------------------------------------------------------
+  // Checker state
+  // ---------------------------------------------------------------------------
+  logic                armed_q;
+  logic    [      1:0] prelaunch_count_q;
+  logic    [      1:0] prelaunch_count;
+  offset_t [PORTS-1:0] offset_previous_q;
+
+  logic                running;
+  logic                start;
+  logic                last;
+  cycle_t              cycle;
+  slot_t               slot;
+  slot_t               slot_step;
+  slot_t               slot_step_q;
+
+  assign running         = slot_all_timebase.running;
+  assign start           = slot_all_timebase.start;
+  assign last            = slot_all_timebase.last;
+  assign cycle           = slot_all_timebase.cycle;
+  assign slot            = slot_all_timebase.slot;
+  assign slot_step       = slot + 1'b1;
+
+  assign prelaunch_count = (start ? 2'd0 : prelaunch_count_q) + 2'(slot_xcfg_prelaunch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q           <= 1'b0;
+      slot_step_q       <= '0;
+      prelaunch_count_q <= '0;
+      offset_previous_q <= '0;
+    end else begin
+      armed_q           <= 1'b1;
+      slot_step_q       <= slot_step;
+      prelaunch_count_q <= (prelaunch_count == 2'd3) ? 2'd3 : prelaunch_count;
+      if (offset_update) begin
+        offset_previous_q <= slot_ctx_offset;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundaries and slot lengths
+  // ---------------------------------------------------------------------------
+  a_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> start && cycle == '0);
+
+  a_start_follows_last :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> start == $past(last));
+
+  a_start_is_cycle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) start == (cycle == '0));
+
+  a_cycle_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) !last |=> cycle == $past(cycle) + 1'b1);
+
+  a_running_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && last |-> cycle >= cycle_t'(SLOT_CYCLES - 2) && cycle <= cycle_t'(SLOT_CYCLES));
+
+  a_nominal_unless_slewing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && last && cycle != cycle_t'(SLOT_CYCLES - 1) |-> slot_csr_slewing);
+
+  a_stopped_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !running |-> cycle <= cycle_t'(SLOT_CYCLES - 1));
+
+  a_stopped_cut_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !running && last && cycle != cycle_t'(SLOT_CYCLES - 1) |=> running);
+
+  a_running_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) running |=> running);
+
+  a_wait_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_csr_wait_sync == !running);
+
+  // ---------------------------------------------------------------------------
+  // Slot numbers
+  // ---------------------------------------------------------------------------
+  a_stopped_slot_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |-> slot == '0);
+
+  a_slot_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) running && last |=> slot == slot_step_q);
+
+  a_slot_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !last |=> slot == $past(slot));
+
+  a_first_running_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !running && last |=> slot == '0);
+
+  // ---------------------------------------------------------------------------
+  // Configuration prelaunch
+  // ---------------------------------------------------------------------------
+  a_prelaunch_running :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_xcfg_prelaunch |-> running);
+
+  a_prelaunch_once :
+  assert property (@(posedge clk) disable iff (!rst_n) running && last |-> prelaunch_count == 2'd1);
+
+  a_prelaunch_data_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_xcfg_prelaunch |-> slot_xcfg_data_slot == slot_step);
+
+  // ---------------------------------------------------------------------------
+  // Launch offsets and data slot distance
+  // ---------------------------------------------------------------------------
+  for (genvar port = 0; port < PORTS; port++) begin : g_offset
+    a_offset_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offset_update |-> slot_ctx_offset[port] <= offset_t'(OFFSET_MAX));
+
+    a_offset_fall :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offset_update |->
+        7'(slot_ctx_offset[port]) + 7'(OFFSET_STEP) >= 7'(offset_previous_q[port]));
+  end
+
+  a_offset_update_running :
+  assert property (@(posedge clk) disable iff (!rst_n) offset_update |-> running && start);
+
+  a_ds_cycles_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset_update |->
+      slot_ctx_ds_cycles >= 8'(SLOT_CYCLES - 1) &&
+      slot_ctx_ds_cycles <= 8'(DELAY_MAX * (SLOT_CYCLES + 1)));
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  a_resync_sets_slewing :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_csr_resync_event |-> slot_csr_slewing);
+
+  a_resync_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_csr_resync_event |=> !slot_csr_resync_event);
+
+  a_sync_loss_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_csr_sync_loss_event |=> !slot_csr_sync_loss_event);
+
+  a_sync_loss_running :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_csr_sync_loss_event |-> running);
+
+endmodule
+
+bind lx_slot lx_slot_chk u_lx_slot_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .slot_all_timebase       (slot_all_timebase),
+    .slot_ctx_offset         (slot_ctx_offset),
+    .slot_ctx_ds_cycles      (slot_ctx_ds_cycles),
+    .slot_xcfg_prelaunch     (slot_xcfg_prelaunch),
+    .slot_xcfg_data_slot     (slot_xcfg_data_slot),
+    .slot_csr_wait_sync      (slot_csr_wait_sync),
+    .slot_csr_slewing        (slot_csr_slewing),
+    .slot_csr_resync_event   (slot_csr_resync_event),
+    .slot_csr_sync_loss_event(slot_csr_sync_loss_event),
+    .offset_update           (offset_update)
+);

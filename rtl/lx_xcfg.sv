@@ -1,0 +1,201 @@
+// =============================================================================
+// lx_xcfg.sv : crossbar configuration history and launch
+// =============================================================================
+
+module lx_xcfg
+  import lx_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // Only start is used from the timebase, and only ownership from the info
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_timebase_t                    slot_all_timebase,
+    input  logic                            slot_xcfg_prelaunch,
+    input  slot_t                           slot_xcfg_data_slot,
+    input  lx_match_info_t                  merge_all_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lx_out_grant_t  [PORTS-1:0]      merge_all_out_grant,
+    input  port_vec_t                       merge_all_idle,
+    output logic           [PORTS-1:0][5:0] xcfg_select_o,
+    output port_vec_t                       xcfg_parity_o,
+    output logic                            xcfg_valid_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Local constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HISTORY = DELAY_MAX + 1;
+  localparam int unsigned HISTORY_W = $clog2(HISTORY);
+  localparam int unsigned SELECT_W = WIRE_PORT_W;
+  localparam int unsigned WIDE_PORTS = 1 << SELECT_W;
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam int unsigned GROUPS = (PORTS + GROUP - 1) / GROUP;
+
+  typedef logic [SELECT_W-1:0] select_t;
+
+  typedef struct packed {
+    logic  valid;
+    port_t source;
+  } link_t;
+
+  // ---------------------------------------------------------------------------
+  // Matching history by data slot
+  // ---------------------------------------------------------------------------
+  logic      [  HISTORY-1:0]            history_valid_q;
+  tag_t      [  HISTORY-1:0]            history_tag_q;
+  link_t     [  HISTORY-1:0][PORTS-1:0] history_link_q;
+  port_vec_t [  HISTORY-1:0]            history_idle_q;
+
+  logic                                 capture;
+  logic      [HISTORY_W-1:0]            capture_index;
+  logic      [HISTORY_W-1:0]            launch_index;
+  link_t     [    PORTS-1:0]            live_link;
+
+  // M(m) is final from the cycle after its merge, so b(m + 1) always sees it
+  assign capture = slot_all_timebase.start & merge_all_info.valid & merge_all_info.owns_slot;
+  assign capture_index = merge_all_info.data_slot[HISTORY_W-1:0];
+  assign launch_index = slot_xcfg_data_slot[HISTORY_W-1:0];
+
+  always_comb begin
+    for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
+      live_link[output_port].valid  = merge_all_out_grant[output_port].valid;
+      live_link[output_port].source = merge_all_out_grant[output_port].source;
+    end
+  end
+
+  // A launched entry is cleared. Toggling CFG_DELAY between 1 and 7 at every
+  // boundary leaves half the data slots without an owner, and an uncleared
+  // entry would then match its tag again 256 slots later. The clear wins over
+  // a capture of the same entry, which is then launched in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < HISTORY; entry++) begin
+        if (slot_xcfg_prelaunch && launch_index == HISTORY_W'(entry)) begin
+          history_valid_q[entry] <= 1'b0;
+        end else if (capture && capture_index == HISTORY_W'(entry)) begin
+          history_valid_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Payload is qualified by the valid bits above
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < HISTORY; entry++) begin
+      if (capture && capture_index == HISTORY_W'(entry)) begin
+        history_tag_q[entry]  <= merge_all_info.data_slot[TAG_W-1:0];
+        history_link_q[entry] <= live_link;
+        history_idle_q[entry] <= merge_all_idle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word of the data slot being launched
+  // ---------------------------------------------------------------------------
+  logic                  live_hit;
+  logic                  history_hit;
+  link_t     [PORTS-1:0] word_link;
+  port_vec_t             word_idle;
+
+  // With D = 1 and the largest lead in a short slot, the prelaunch is the
+  // start cycle that captures the owner, so the live matching is used.
+  assign live_hit = merge_all_info.valid & merge_all_info.owns_slot &
+      (merge_all_info.data_slot == slot_xcfg_data_slot);
+  assign history_hit = history_valid_q[launch_index] &
+      (history_tag_q[launch_index] == slot_xcfg_data_slot[TAG_W-1:0]);
+
+  always_comb begin
+    if (live_hit) begin
+      word_link = live_link;
+      word_idle = merge_all_idle;
+    end else if (history_hit) begin
+      word_link = history_link_q[launch_index];
+      word_idle = history_idle_q[launch_index];
+    end else begin
+      word_link = '0;
+      word_idle = '1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lowest idle input
+  // ---------------------------------------------------------------------------
+  logic    [    GROUPS-1:0]              group_any;
+  logic    [    GROUPS-1:0][GROUP_W-1:0] group_first;
+  logic    [WIDE_PORTS-1:0]              idle_wide;
+  select_t                               lowest_idle;
+
+  assign idle_wide = WIDE_PORTS'(word_idle);
+
+  // Two levels of eight keep the encoder shallow at 64 ports
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      group_any[group]   = 1'b0;
+      group_first[group] = '0;
+      for (int member = GROUP - 1; member >= 0; member--) begin
+        if (idle_wide[group*GROUP+member]) begin
+          group_any[group]   = 1'b1;
+          group_first[group] = GROUP_W'(member);
+        end
+      end
+    end
+    lowest_idle = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        lowest_idle = select_t'(group * GROUP) | select_t'(group_first[group]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selects and parity
+  // ---------------------------------------------------------------------------
+  select_t   [PORTS-1:0] select_q;
+  select_t   [PORTS-1:0] select_next;
+  port_vec_t             parity_next;
+  port_vec_t             parity_q;
+  logic                  valid_q;
+
+  always_comb begin
+    for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
+      if (word_link[output_port].valid) begin
+        select_next[output_port] = select_t'(word_link[output_port].source);
+      end else if (idle_wide[select_q[output_port]]) begin
+        select_next[output_port] = select_q[output_port];
+      end else begin
+        select_next[output_port] = lowest_idle;
+      end
+      parity_next[output_port] = ^select_next[output_port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_q <= '0;
+      parity_q <= '0;
+    end else if (slot_xcfg_prelaunch) begin
+      select_q <= select_next;
+      parity_q <= parity_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= slot_xcfg_prelaunch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign xcfg_select_o = select_q;
+  assign xcfg_parity_o = parity_q;
+  assign xcfg_valid_o  = valid_q;
+
+endmodule
