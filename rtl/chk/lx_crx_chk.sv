@@ -1,0 +1,106 @@
+// =============================================================================
+// lx_crx_chk.sv : control link receive assertions
+// =============================================================================
+
+module lx_crx_chk
+  import lx_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    // Only the running and last flags are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                        slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input lx_update_t   [PORTS-1:0]            crx_all_update,
+    input port_vec_t                           crx_all_live,
+    input port_vec_t                           crx_csr_phase_valid,
+    input logic         [      4:0][PORTS-1:0] crx_csr_event
+);
+
+  // Assertions are held off through a separate net, because a disable on the
+  // asynchronous reset net itself counts as a synchronous use of it in lint.
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // Restart records seen since reset, one per lane
+  port_vec_t restart_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_seen_q <= '0;
+    end else if (slot_all_timebase.last) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (crx_all_update[port].valid && crx_all_update[port].restart) begin
+          restart_seen_q[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+
+    // -------------------------------------------------------------------------
+    // Update record
+    // -------------------------------------------------------------------------
+    update_only_while_running :
+    assert property (@(posedge clk) disable iff (checks_off)
+        crx_all_update[port].valid |-> slot_all_timebase.running);
+
+    update_changes_at_boundary :
+    assert property (@(posedge clk) disable iff (checks_off) !slot_all_timebase.last |=> $stable(
+        crx_all_update[port]
+    ));
+
+    restart_update_once :
+    assert property (@(posedge clk) disable iff (checks_off)
+        slot_all_timebase.last && crx_all_update[port].valid && crx_all_update[port].restart
+        |-> !restart_seen_q[port]);
+
+    // -------------------------------------------------------------------------
+    // Live flag
+    // -------------------------------------------------------------------------
+    live_never_falls :
+    assert property (@(posedge clk) disable iff (checks_off)
+        crx_all_live[port] |=> crx_all_live[port]);
+
+    live_rises_after_restart :
+    assert property (@(posedge clk) disable iff (checks_off)
+        !crx_all_live[port] ##1 crx_all_live[port] |-> $past(
+        slot_all_timebase.last && crx_all_update[port].valid && crx_all_update[port].restart
+    ));
+
+    live_only_after_restart_record :
+    assert property (@(posedge clk) disable iff (checks_off)
+        crx_all_live[port] |-> restart_seen_q[port]);
+
+    // -------------------------------------------------------------------------
+    // Events and phase
+    // -------------------------------------------------------------------------
+    crc_error_alone :
+    assert property (@(posedge clk) disable iff (checks_off)
+        crx_csr_event[EVT_CRC_ERROR][port] |-> !crx_csr_event[EVT_SEQ_GAP][port] &&
+        !crx_csr_event[EVT_LANE_DROP][port] && !crx_csr_event[EVT_LANE_SLIP][port] &&
+        !crx_csr_event[EVT_FIELD_ERROR][port]);
+
+    slip_and_drop_exclusive :
+    assert property (@(posedge clk) disable iff (checks_off)
+        !(crx_csr_event[EVT_LANE_SLIP][port] && crx_csr_event[EVT_LANE_DROP][port]));
+
+    phase_valid_never_falls :
+    assert property (@(posedge clk) disable iff (checks_off)
+        crx_csr_phase_valid[port] |=> crx_csr_phase_valid[port]);
+
+  end
+
+endmodule
+
+bind lx_crx lx_crx_chk u_lx_crx_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .slot_all_timebase  (slot_all_timebase),
+    .crx_all_update     (crx_all_update),
+    .crx_all_live       (crx_all_live),
+    .crx_csr_phase_valid(crx_csr_phase_valid),
+    .crx_csr_event      (crx_csr_event)
+);

@@ -1,0 +1,156 @@
+// =============================================================================
+// lx_crx_lane_chk.sv : receive lane assertions
+// =============================================================================
+
+module lx_crx_lane_chk
+  import lx_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             timebase_running_q,
+    input logic             timebase_last,
+    input logic       [2:0] frame_q,
+    input logic       [1:0] buffer_count_q,
+    input logic             buffer_push,
+    input logic             buffer_drop,
+    input logic             buffer_slip,
+    input logic             message_end,
+    input logic             message_accept,
+    input logic             awaiting_q,
+    input lx_update_t       lane_update_q,
+    input logic             lane_live_q,
+    input logic             lane_phase_valid_q,
+    input logic       [4:0] lane_event_q
+);
+
+  // Assertions are held off through a separate net, because a disable on the
+  // asynchronous reset net itself counts as a synchronous use of it in lint.
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  localparam logic [2:0] FRAME_LAST = 3'd5;
+  localparam int unsigned CRC_ERROR = 0;
+  localparam int unsigned LANE_DROP = 2;
+  localparam int unsigned FIELD_ERROR = 4;
+
+  // ---------------------------------------------------------------------------
+  // Deframer
+  // ---------------------------------------------------------------------------
+  frame_in_range :
+  assert property (@(posedge clk) disable iff (checks_off) frame_q <= FRAME_LAST);
+
+  frame_idle_until_running :
+  assert property (@(posedge clk) disable iff (checks_off) !timebase_running_q |-> frame_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Lane buffer
+  // ---------------------------------------------------------------------------
+  buffer_at_most_two :
+  assert property (@(posedge clk) disable iff (checks_off) buffer_count_q <= 2'd2);
+
+  empty_pop_gives_no_update :
+  assert property (@(posedge clk) disable iff (checks_off)
+      timebase_last && (buffer_count_q == '0) |=> !lane_update_q.valid);
+
+  full_pop_gives_update :
+  assert property (@(posedge clk) disable iff (checks_off)
+      timebase_last && (buffer_count_q != '0) |=> lane_update_q.valid);
+
+  accept_is_push_or_drop :
+  assert property (@(posedge clk) disable iff (checks_off)
+      message_accept |-> (buffer_push != buffer_drop));
+
+  accept_only_at_message_end :
+  assert property (@(posedge clk) disable iff (checks_off) message_accept |-> message_end);
+
+  drop_needs_full_buffer :
+  assert property (@(posedge clk) disable iff (checks_off)
+      buffer_drop |-> (buffer_count_q == 2'd2) && !timebase_last);
+
+  slip_and_drop_exclusive :
+  assert property (@(posedge clk) disable iff (checks_off) !(buffer_slip && buffer_drop));
+
+  // ---------------------------------------------------------------------------
+  // Update record
+  // ---------------------------------------------------------------------------
+  update_only_while_running :
+  assert property (@(posedge clk) disable iff (checks_off) lane_update_q.valid |-> timebase_running_q);
+
+  update_stable_within_slot :
+  assert property (@(posedge clk) disable iff (checks_off) !timebase_last |=> $stable(
+      lane_update_q
+  ));
+
+  update_fields_in_range :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lane_update_q.valid |->
+      (!lane_update_q.inc[0].valid ||
+       ((lane_update_q.inc[0].count != '0) && (32'(lane_update_q.inc[0].port) < PORTS) &&
+        (32'(lane_update_q.inc[0].cls) < CLASSES))) &&
+      (!lane_update_q.inc[1].valid ||
+       ((lane_update_q.inc[1].count != '0) && (32'(lane_update_q.inc[1].port) < PORTS) &&
+        (32'(lane_update_q.inc[1].cls) < CLASSES))) &&
+      (!lane_update_q.refresh.valid ||
+       ((32'(lane_update_q.refresh.port) < PORTS) && (32'(lane_update_q.refresh.cls) < CLASSES))) &&
+      (!lane_update_q.announce.valid ||
+       ((lane_update_q.announce.bitmap != '0) && (32'(lane_update_q.announce.cls) < CLASSES))));
+
+  // ---------------------------------------------------------------------------
+  // Restart, live and phase
+  // ---------------------------------------------------------------------------
+  awaiting_never_returns :
+  assert property (@(posedge clk) disable iff (checks_off) !awaiting_q |=> !awaiting_q);
+
+  restart_update_once :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lane_update_q.valid && lane_update_q.restart |-> !lane_live_q);
+
+  restart_update_after_restart :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lane_update_q.valid && lane_update_q.restart |-> !awaiting_q);
+
+  live_never_falls :
+  assert property (@(posedge clk) disable iff (checks_off) lane_live_q |=> lane_live_q);
+
+  live_after_restart :
+  assert property (@(posedge clk) disable iff (checks_off) lane_live_q |-> !awaiting_q);
+
+  phase_valid_never_falls :
+  assert property (@(posedge clk) disable iff (checks_off) lane_phase_valid_q |=> lane_phase_valid_q);
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  crc_error_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lane_event_q[CRC_ERROR] |-> (lane_event_q[4:1] == '0));
+
+  field_error_not_dropped :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lane_event_q[FIELD_ERROR] |-> !lane_event_q[LANE_DROP]);
+
+  events_only_while_running :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (lane_event_q != '0) |-> timebase_running_q);
+
+endmodule
+
+bind lx_crx_lane lx_crx_lane_chk u_lx_crx_lane_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .timebase_running_q(timebase_running_q),
+    .timebase_last     (timebase_last),
+    .frame_q           (frame_q),
+    .buffer_count_q    (buffer_count_q),
+    .buffer_push       (buffer_push),
+    .buffer_drop       (buffer_drop),
+    .buffer_slip       (buffer_slip),
+    .message_end       (message_end),
+    .message_accept    (message_accept),
+    .awaiting_q        (awaiting_q),
+    .lane_update_q     (lane_update_q),
+    .lane_live_q       (lane_live_q),
+    .lane_phase_valid_q(lane_phase_valid_q),
+    .lane_event_q      (lane_event_q)
+);
