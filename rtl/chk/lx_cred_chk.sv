@@ -1,0 +1,86 @@
+// =============================================================================
+// lx_cred_chk.sv : credit unit assertions
+// =============================================================================
+
+module lx_cred_chk
+  import lx_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    // Only some fields of the timebase and the matching are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                          slot_all_timebase,
+    input lx_match_info_t                        merge_all_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input lx_out_grant_t  [PORTS-1:0]            merge_all_out_grant,
+    input port_vec_t                             cred_all_in_mask,
+    input port_vec_t                             cred_all_out_mask,
+    input logic           [      1:0][PORTS-1:0] cred_csr_event,
+    input port_vec_t                             granted,
+    input slot_t                                 highest_q
+);
+
+  logic      capture;
+  port_vec_t grant_valid;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      grant_valid[port] = merge_all_out_grant[port].valid;
+    end
+  end
+
+  assign capture = slot_all_timebase.running && slot_all_timebase.start;
+
+  // ---- Masks --------------------------------------------------------------------
+  a_masks_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !slot_all_timebase.running
+                   |-> ((cred_all_in_mask == '0) && (cred_all_out_mask == '0)));
+
+  a_masks_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !capture |=> ($stable(
+      cred_all_in_mask
+  ) && $stable(
+      cred_all_out_mask
+  )));
+
+  // The mask still shows M(m) in c0 of slot m + 1, when M(m) is applied.
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture |-> ((granted & ~cred_all_out_mask) == '0));
+
+  a_grant_is_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture && merge_all_info.valid && !merge_all_info.owns_slot
+                   |-> (grant_valid == '0));
+
+  // ---- Data slots -----------------------------------------------------------------
+  a_data_slot_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture && merge_all_info.valid && merge_all_info.owns_slot
+                   |-> ((merge_all_info.data_slot - highest_q) != '0)
+                       && ((merge_all_info.data_slot - highest_q) < slot_t'(16'h8000)));
+
+  // ---- Events -------------------------------------------------------------------
+  a_event_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cred_csr_event != '0) |-> (slot_all_timebase.cycle == cycle_t'(1)));
+
+  a_event_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cred_csr_event[0] & cred_csr_event[1]) == '0);
+
+endmodule
+
+bind lx_cred lx_cred_chk u_lx_cred_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .slot_all_timebase  (slot_all_timebase),
+    .merge_all_info     (merge_all_info),
+    .merge_all_out_grant(merge_all_out_grant),
+    .cred_all_in_mask   (cred_all_in_mask),
+    .cred_all_out_mask  (cred_all_out_mask),
+    .cred_csr_event     (cred_csr_event),
+    .granted            (granted),
+    .highest_q          (highest_q)
+);

@@ -1,0 +1,265 @@
+// =============================================================================
+// lx_cred.sv : egress credits and eligibility masks
+// =============================================================================
+
+module lx_cred
+  import lx_pkg::*;
+(
+    input  logic                                  clk,
+    // The bound checker samples the reset in its disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                  rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only running, start and cycle of the timebase, the enables of the
+    // configuration, the credit reports and the data slot ownership are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_timebase_t                          slot_all_timebase,
+    input  lx_cfg_t                               csr_all_cfg,
+    input  lx_update_t     [PORTS-1:0]            crx_all_update,
+    input  port_vec_t                             crx_all_live,
+    input  lx_match_info_t                        merge_all_info,
+    input  lx_out_grant_t  [PORTS-1:0]            merge_all_out_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output port_vec_t                             cred_all_in_mask,
+    output port_vec_t                             cred_all_out_mask,
+    output logic           [      1:0][PORTS-1:0] cred_csr_event
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WINDOW = HISTORY_SLOTS;
+  localparam int unsigned INDEX_W = $clog2(WINDOW);
+  localparam int unsigned GRANTS_W = $clog2(WINDOW);
+  localparam int unsigned BALANCE_W = CREDIT_W + 1;
+  localparam int unsigned EVENT_CREDIT_DROP = 0;
+  localparam int unsigned EVENT_CREDIT_CLIP = 1;
+
+  typedef logic [WINDOW-1:0] window_t;
+  typedef logic signed [BALANCE_W-1:0] balance_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage enables
+  // ---------------------------------------------------------------------------
+  logic capture_enable;
+  logic window_enable;
+  logic count_enable;
+  logic balance_enable;
+
+  assign capture_enable = slot_all_timebase.running && slot_all_timebase.start;
+  assign window_enable  = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(1));
+  assign count_enable   = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(2));
+  assign balance_enable = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(3));
+
+  // ---------------------------------------------------------------------------
+  // Data slot ownership of the final matching
+  // ---------------------------------------------------------------------------
+  // The final matching seen in c0 of slot m + 1 is M(m). Data slots skipped
+  // between two owned ones are cleared so that stale grants from sixteen data
+  // slots back are never counted.
+  logic    owns;
+  slot_t   highest_q;
+  slot_t   highest_next;
+  slot_t   gap;
+  window_t clear_mask;
+  window_t owned_onehot;
+
+  assign owns         = merge_all_info.valid && merge_all_info.owns_slot;
+  assign highest_next = owns ? merge_all_info.data_slot : highest_q;
+  assign gap          = merge_all_info.data_slot - highest_q;
+
+  always_comb begin
+    for (int index = 0; index < WINDOW; index++) begin
+      logic [INDEX_W-1:0] offset;
+      offset = INDEX_W'(index) - highest_q[INDEX_W-1:0];
+      clear_mask[index]   = owns
+                          && ((gap >= slot_t'(WINDOW))
+                              || ((offset != '0) && (slot_t'(offset) <= gap)));
+      owned_onehot[index] = (merge_all_info.data_slot[INDEX_W-1:0] == INDEX_W'(index));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      highest_q <= '0;
+    end else if (capture_enable) begin
+      highest_q <= highest_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Report capture
+  // ---------------------------------------------------------------------------
+  port_vec_t             report_valid_q;
+  credit_t   [PORTS-1:0] report_free_q;
+  tag_t      [PORTS-1:0] report_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_q <= '0;
+      report_free_q  <= '0;
+      report_tag_q   <= '0;
+    end else if (capture_enable) begin
+      for (int port = 0; port < PORTS; port++) begin
+        report_valid_q[port] <= crx_all_update[port].valid;
+        report_free_q[port]  <= crx_all_update[port].credit.free;
+        report_tag_q[port]   <= crx_all_update[port].credit.tag;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per output history and credit
+  // ---------------------------------------------------------------------------
+  port_vec_t granted;
+  port_vec_t drop_event_d;
+  port_vec_t clip_event_d;
+  port_vec_t credit_positive;
+  port_vec_t drop_event_q;
+  port_vec_t clip_event_q;
+
+  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
+    window_t                 history_q;
+    credit_t                 credit_q;
+    window_t                 window_q;
+    logic     [GRANTS_W-1:0] grants_q;
+    balance_t                balance_q;
+    balance_t                balance_less_q;
+    tag_t                    distance_before;
+    tag_t                    distance_after;
+    window_t                 window_d;
+    logic     [GRANTS_W-1:0] grants_d;
+    logic                    report_used;
+    balance_t                balance_after;
+    credit_t                 credit_d;
+
+    assign granted[output_port] = owns && merge_all_out_grant[output_port].valid;
+
+    // History update with M(m)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        history_q <= '0;
+      end else if (capture_enable) begin
+        history_q <= (history_q & ~clear_mask) | (granted[output_port] ? owned_onehot : '0);
+      end
+    end
+
+    // c1 window of data slots after the tag
+    // The window ends at the highest data slot owned so far, so it is taken
+    // before M(m + 1) is known and only the grant of M(m + 1) is added later.
+    assign distance_before = highest_q[TAG_W-1:0] - report_tag_q[output_port];
+
+    always_comb begin
+      for (int index = 0; index < WINDOW; index++) begin
+        logic [INDEX_W-1:0] age;
+        age             = highest_q[INDEX_W-1:0] - INDEX_W'(index);
+        window_d[index] = (distance_before < tag_t'(WINDOW)) && (tag_t'(age) < distance_before);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_q <= '0;
+      end else if (window_enable) begin
+        window_q <= window_d & history_q;
+      end
+    end
+
+    // c2 grants in the window
+    always_comb begin
+      grants_d = '0;
+      for (int index = 0; index < WINDOW; index++) begin
+        grants_d = grants_d + GRANTS_W'(window_q[index]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grants_q <= '0;
+      end else if (count_enable) begin
+        grants_q <= grants_d;
+      end
+    end
+
+    // c3 balance with and without the next grant
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        balance_q      <= '0;
+        balance_less_q <= '0;
+      end else if (balance_enable) begin
+        balance_q <= balance_t'({1'b0, report_free_q[output_port]}) - balance_t'(grants_q);
+        balance_less_q <= balance_t'({1'b0, report_free_q[output_port]}) - balance_t'(grants_q)
+                        - balance_t'(1);
+      end
+    end
+
+    // c0 credit after the final matching
+    assign distance_after = highest_next[TAG_W-1:0] - report_tag_q[output_port];
+    assign report_used = report_valid_q[output_port] && (distance_after < tag_t'(WINDOW));
+    assign balance_after  = (granted[output_port] && (distance_after != '0)) ? balance_less_q
+                                                                              : balance_q;
+
+    always_comb begin
+      clip_event_d[output_port] = 1'b0;
+      if (report_used) begin
+        if (balance_after < 0) begin
+          credit_d                  = '0;
+          clip_event_d[output_port] = 1'b1;
+        end else begin
+          credit_d = balance_after[CREDIT_W-1:0];
+        end
+      end else begin
+        credit_d = credit_q - CREDIT_W'(granted[output_port]);
+      end
+    end
+
+    assign drop_event_d[output_port]    = report_valid_q[output_port] && !report_used;
+    assign credit_positive[output_port] = (credit_d != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_q <= '0;
+      end else if (capture_enable) begin
+        credit_q <= credit_d;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Masks for the next matching
+  // ---------------------------------------------------------------------------
+  port_vec_t in_mask_q;
+  port_vec_t out_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_mask_q  <= '0;
+      out_mask_q <= '0;
+    end else if (capture_enable) begin
+      in_mask_q <= {PORTS{csr_all_cfg.enable}} & csr_all_cfg.in_enable & crx_all_live;
+      out_mask_q <= {PORTS{csr_all_cfg.enable}} & csr_all_cfg.out_enable & crx_all_live
+                  & credit_positive;
+    end
+  end
+
+  assign cred_all_in_mask  = in_mask_q;
+  assign cred_all_out_mask = out_mask_q;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_event_q <= '0;
+      clip_event_q <= '0;
+    end else begin
+      drop_event_q <= capture_enable ? drop_event_d : '0;
+      clip_event_q <= capture_enable ? clip_event_d : '0;
+    end
+  end
+
+  assign cred_csr_event[EVENT_CREDIT_DROP] = drop_event_q;
+  assign cred_csr_event[EVENT_CREDIT_CLIP] = clip_event_q;
+
+endmodule

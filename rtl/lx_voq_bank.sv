@@ -1,0 +1,326 @@
+// =============================================================================
+// lx_voq_bank.sv : VOQ counter bank of two inputs
+// =============================================================================
+
+module lx_voq_bank
+  import lx_pkg::*;
+#(
+    parameter  int unsigned MEMBERS   = 2,
+    localparam int unsigned DEPTH     = MEMBERS * PORTS,
+    localparam int unsigned ADDRESS_W = $clog2(DEPTH),
+    localparam int unsigned CLEAR_W   = PORT_W + 1
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    // The slot number and last flag of the timebase are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_timebase_t                                slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                        clear_enable,
+    input  logic         [CLEAR_W-1:0]                  clear_address,
+    input  logic         [MEMBERS-1:0]                  grant_valid,
+    input  lx_uc_match_t [MEMBERS-1:0]                  grant_match,
+    // Only the message valid, the increments and the refresh are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_update_t   [MEMBERS-1:0]                  member_update,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [MEMBERS-1:0]                  refresh_accept,
+    input  logic         [MEMBERS-1:0]                  refresh_clamp,
+    input  logic         [MEMBERS-1:0][VOQ_COUNT_W-1:0] refresh_value,
+    output voq_row_t     [MEMBERS-1:0]                  member_request_q,
+    output logic         [MEMBERS-1:0]                  member_clamp_q
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  // Operations of one input, in schedule order. A merged entry is written by
+  // its last operation, so the refresh always writes its own entry and has the
+  // longest time for its correction.
+  localparam int unsigned OPERATIONS = 4;
+  localparam int unsigned OP_GRANT = 0;
+  localparam int unsigned OP_INC0 = 1;
+  localparam int unsigned OP_INC1 = 2;
+  localparam int unsigned OP_REFRESH = 3;
+  localparam int unsigned RMW_SLOTS = 2 * OPERATIONS;
+  localparam int unsigned DELTA_W = INC_W + 2;
+  localparam int unsigned SUM_W = VOQ_COUNT_W + 2;
+  localparam int unsigned WIDTH = CLASSES * VOQ_COUNT_W;
+
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic [VOQ_COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 leader;
+    port_t                port;
+    delta_t [CLASSES-1:0] delta;
+    logic [CLASSES-1:0]   refresh;
+  } operation_t;
+
+  // ---------------------------------------------------------------------------
+  // Operation table
+  // ---------------------------------------------------------------------------
+  logic                                     capture_enable;
+  logic       [MEMBERS-1:0][OPERATIONS-1:0] op_valid;
+  port_t      [MEMBERS-1:0][OPERATIONS-1:0] op_port;
+  class_t     [MEMBERS-1:0][OPERATIONS-1:0] op_class;
+  delta_t     [MEMBERS-1:0][OPERATIONS-1:0] op_amount;
+  operation_t [MEMBERS-1:0][OPERATIONS-1:0] table_d;
+  operation_t [MEMBERS-1:0][OPERATIONS-1:0] table_q;
+
+  assign capture_enable = slot_all_timebase.running && slot_all_timebase.start;
+
+  always_comb begin
+    for (int member = 0; member < MEMBERS; member++) begin
+      op_valid[member][OP_GRANT] = grant_valid[member] && grant_match[member].valid;
+      op_port[member][OP_GRANT] = grant_match[member].port;
+      op_class[member][OP_GRANT] = grant_match[member].cls;
+      op_amount[member][OP_GRANT] = -delta_t'(1);
+
+      op_valid[member][OP_INC0] = member_update[member].valid && member_update[member].inc[0].valid;
+      op_port[member][OP_INC0] = member_update[member].inc[0].port;
+      op_class[member][OP_INC0] = member_update[member].inc[0].cls;
+      op_amount[member][OP_INC0] = delta_t'(member_update[member].inc[0].count);
+
+      op_valid[member][OP_INC1] = member_update[member].valid && member_update[member].inc[1].valid;
+      op_port[member][OP_INC1] = member_update[member].inc[1].port;
+      op_class[member][OP_INC1] = member_update[member].inc[1].cls;
+      op_amount[member][OP_INC1] = delta_t'(member_update[member].inc[1].count);
+
+      op_valid[member][OP_REFRESH] = refresh_accept[member];
+      op_port[member][OP_REFRESH] = member_update[member].refresh.port;
+      op_class[member][OP_REFRESH] = member_update[member].refresh.cls;
+      op_amount[member][OP_REFRESH] = '0;
+    end
+  end
+
+  // Merge per entry
+  always_comb begin
+    for (int member = 0; member < MEMBERS; member++) begin
+      for (int op = 0; op < OPERATIONS; op++) begin
+        table_d[member][op].valid  = op_valid[member][op];
+        table_d[member][op].leader = op_valid[member][op];
+        table_d[member][op].port   = op_port[member][op];
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          table_d[member][op].delta[cls]   = '0;
+          table_d[member][op].refresh[cls] = 1'b0;
+        end
+        for (int other = 0; other < OPERATIONS; other++) begin
+          if (op_valid[member][other] && (op_port[member][other] == op_port[member][op])) begin
+            if (other > op) begin
+              table_d[member][op].leader = 1'b0;
+            end
+            for (int cls = 0; cls < CLASSES; cls++) begin
+              if (op_class[member][other] == class_t'(cls)) begin
+                table_d[member][op].delta[cls] = table_d[member][op].delta[cls]
+                                               + op_amount[member][other];
+                if (other == OP_REFRESH) begin
+                  table_d[member][op].refresh[cls] = 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q <= '0;
+    end else if (capture_enable) begin
+      table_q <= table_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read schedule
+  // ---------------------------------------------------------------------------
+  // Slot s reads operation s / 2 of member s % 2 in cycle s. Slot 0 reads in
+  // the capture cycle and takes its entry straight from the inputs.
+  logic             schedule_active;
+  logic             slot_member;
+  logic       [1:0] slot_operation;
+  operation_t       slot_entry;
+  logic             slot_present;
+
+  assign schedule_active = slot_all_timebase.running
+                        && (slot_all_timebase.cycle < cycle_t'(RMW_SLOTS));
+  assign slot_member = slot_all_timebase.cycle[0];
+  assign slot_operation = slot_all_timebase.cycle[2:1];
+  assign slot_present = (MEMBERS > 1) || !slot_member;
+
+  always_comb begin
+    slot_entry = '0;
+    if (slot_present) begin
+      if (slot_all_timebase.cycle == '0) begin
+        slot_entry = table_d[0][OP_GRANT];
+      end else begin
+        slot_entry = table_q[slot_member][slot_operation];
+      end
+    end
+  end
+
+  function automatic logic [ADDRESS_W-1:0] entry_address(input port_t port, input logic member);
+    if (MEMBERS > 1) begin
+      return ADDRESS_W'({port, member});
+    end else begin
+      return ADDRESS_W'(port);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+  logic                 write_valid_q;
+  logic                 write_member_q;
+  port_t                write_port_q;
+  delta_t [CLASSES-1:0] write_delta_q;
+  logic   [CLASSES-1:0] write_refresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= schedule_active && slot_entry.valid && slot_entry.leader;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_member_q  <= 1'b0;
+      write_port_q    <= '0;
+      write_delta_q   <= '0;
+      write_refresh_q <= '0;
+    end else if (schedule_active) begin
+      write_member_q  <= slot_member;
+      write_port_q    <= slot_entry.port;
+      write_delta_q   <= slot_entry.delta;
+      write_refresh_q <= slot_entry.refresh;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter RAM
+  // ---------------------------------------------------------------------------
+  logic                   read_enable;
+  logic   [ADDRESS_W-1:0] read_address;
+  logic   [    WIDTH-1:0] read_data;
+  logic                   ram_write_enable;
+  logic   [ADDRESS_W-1:0] ram_write_address;
+  logic   [    WIDTH-1:0] ram_write_data;
+  logic                   clear_write;
+  count_t [  CLASSES-1:0] update_value;
+  logic   [  CLASSES-1:0] update_clamp;
+
+  assign read_enable = schedule_active && slot_entry.valid;
+  assign read_address = entry_address(slot_entry.port, slot_member);
+
+  assign ram_write_enable = clear_write || write_valid_q;
+  assign ram_write_address = clear_enable ? ADDRESS_W'(clear_address) : entry_address(
+      write_port_q, write_member_q
+  );
+  assign ram_write_data = clear_enable ? '0 : update_value;
+
+  // A bank of one input holds half the addresses of the clear sweep.
+  if (MEMBERS > 1) begin : g_clear_full
+    assign clear_write = clear_enable;
+  end else begin : g_clear_half
+    assign clear_write = clear_enable && (clear_address < CLEAR_W'(DEPTH));
+  end
+
+  lx_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk          (clk),
+      .read_enable  (read_enable),
+      .read_address (read_address),
+      .read_data    (read_data),
+      .write_enable (ram_write_enable),
+      .write_address(ram_write_address),
+      .write_data   (ram_write_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Update and clamp
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      logic signed [SUM_W-1:0] sum;
+      sum = $signed({2'b00, read_data[cls*VOQ_COUNT_W+:VOQ_COUNT_W]}) + SUM_W'(write_delta_q[cls]);
+      if (write_refresh_q[cls]) begin
+        update_value[cls] = refresh_value[write_member_q];
+        update_clamp[cls] = refresh_clamp[write_member_q];
+      end else if (sum < 0) begin
+        update_value[cls] = '0;
+        update_clamp[cls] = 1'b1;
+      end else if (sum > SUM_W'(VOQ_COUNT_MAX)) begin
+        update_value[cls] = count_t'(VOQ_COUNT_MAX);
+        update_clamp[cls] = 1'b1;
+      end else begin
+        update_value[cls] = sum[VOQ_COUNT_W-1:0];
+        update_clamp[cls] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request flags
+  // ---------------------------------------------------------------------------
+  voq_row_t [MEMBERS-1:0] nonzero_q;
+  voq_row_t [MEMBERS-1:0] two_or_more_q;
+
+  for (genvar member = 0; member < MEMBERS; member++) begin : g_member
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      logic flag_enable;
+
+      assign flag_enable = write_valid_q
+                        && (write_member_q == 1'(member))
+                        && (write_port_q == port_t'(port));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nonzero_q[member][port]     <= '0;
+          two_or_more_q[member][port] <= '0;
+        end else if (flag_enable) begin
+          for (int cls = 0; cls < CLASSES; cls++) begin
+            nonzero_q[member][port][cls]     <= (update_value[cls] != '0);
+            two_or_more_q[member][port][cls] <= (update_value[cls] > count_t'(1));
+          end
+        end
+      end
+    end
+
+    // Request capture
+    voq_row_t granted;
+
+    always_comb begin
+      granted = '0;
+      if (grant_valid[member] && grant_match[member].valid) begin
+        granted[grant_match[member].port][grant_match[member].cls] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        member_request_q[member] <= '0;
+      end else if (capture_enable) begin
+        member_request_q[member] <= nonzero_q[member] & ~(granted & ~two_or_more_q[member]);
+      end
+    end
+
+    // Clamp event
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        member_clamp_q[member] <= 1'b0;
+      end else begin
+        member_clamp_q[member] <= write_valid_q
+                               && (write_member_q == 1'(member))
+                               && (|update_clamp);
+      end
+    end
+  end
+
+endmodule
