@@ -1,0 +1,177 @@
+// =============================================================================
+// lx_merge_chk.sv : final matching assertions
+// =============================================================================
+
+module lx_merge_chk
+  import lx_pkg::*;
+(
+    input logic                         clk,
+    // The disable condition samples the asynchronous reset of the design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                         rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                 slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [DELAY_W-1:0] slot_all_delay,
+    input port_vec_t                    cred_all_in_mask,
+    input port_vec_t                    cred_all_out_mask,
+    input lx_match_info_t               merge_all_info,
+    input lx_in_grant_t   [  PORTS-1:0] merge_all_in_grant,
+    input lx_out_grant_t  [  PORTS-1:0] merge_all_out_grant,
+    input port_vec_t                    merge_all_idle
+);
+
+  logic merge_cycle;
+
+  assign merge_cycle = slot_all_timebase.running
+                       && (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+
+  // ---------------------------------------------------------------------------
+  // Views of the final matching
+  // ---------------------------------------------------------------------------
+  port_vec_t in_granted;
+  port_vec_t out_granted;
+  logic      any_grant;
+  logic      output_twice;
+  logic      input_both;
+  logic      views_differ;
+  logic      idle_wrong;
+
+  always_comb begin
+    out_granted  = '0;
+    output_twice = 1'b0;
+    input_both   = 1'b0;
+    views_differ = 1'b0;
+    idle_wrong   = 1'b0;
+
+    // Input view
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      lx_in_grant_t grant;
+      grant                  = merge_all_in_grant[input_port];
+      in_granted[input_port] = grant.uc.valid || (grant.mc_served != '0);
+      if (grant.uc.valid && (grant.mc_served != '0)) begin
+        input_both = 1'b1;
+      end
+      if (merge_all_idle[input_port] == in_granted[input_port]) begin
+        idle_wrong = 1'b1;
+      end
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        logic claims;
+        claims = grant.mc_served[output_port]
+                 || (grant.uc.valid && (grant.uc.port == PORT_W'(output_port)));
+        if (claims) begin
+          if (out_granted[output_port]) begin
+            output_twice = 1'b1;
+          end
+          out_granted[output_port] = 1'b1;
+        end
+      end
+      if (grant.uc.valid && (32'(grant.uc.port) >= PORTS)) begin
+        views_differ = 1'b1;
+      end
+    end
+
+    // Output view against the input view
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      lx_out_grant_t out_grant;
+      lx_in_grant_t  source_grant;
+      out_grant    = merge_all_out_grant[output_port];
+      source_grant = merge_all_in_grant[out_grant.source];
+      if (out_grant.valid != out_granted[output_port]) begin
+        views_differ = 1'b1;
+      end
+      if (out_grant.valid) begin
+        if (32'(out_grant.source) >= PORTS) begin
+          views_differ = 1'b1;
+        end else if (out_grant.mc && !source_grant.mc_served[output_port]) begin
+          views_differ = 1'b1;
+        end else if (!out_grant.mc && !(source_grant.uc.valid
+                                        && (source_grant.uc.port == PORT_W'(output_port)))) begin
+          views_differ = 1'b1;
+        end
+      end
+    end
+
+    any_grant = (in_granted != '0) || (out_granted != '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Conflicts and consistency
+  // ---------------------------------------------------------------------------
+  a_output_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !output_twice);
+
+  a_input_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !input_both);
+
+  a_views_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) !views_differ);
+
+  a_idle_vector :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_wrong);
+
+  // ---------------------------------------------------------------------------
+  // Eligibility, seen against the masks of the merge cycle
+  // ---------------------------------------------------------------------------
+  a_inputs_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (in_granted & ~$past(
+      cred_all_in_mask
+  )) == '0);
+
+  a_outputs_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (out_granted & ~$past(
+      cred_all_out_mask
+  )) == '0);
+
+  // ---------------------------------------------------------------------------
+  // Empty matchings and timing
+  // ---------------------------------------------------------------------------
+  a_no_grant_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_all_info.valid |-> !any_grant);
+
+  a_valid_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_all_info.valid |-> slot_all_timebase.running);
+
+  a_empty_grants_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_all_info.owns_slot |-> !any_grant);
+
+  a_valid_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_all_info.valid |=> merge_all_info.valid);
+
+  a_data_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_all_info.valid |-> merge_all_info.data_slot - merge_all_info.slot
+                               inside {[SLOT_W'(1 + DELAY_MIN) : SLOT_W'(1 + DELAY_MAX)]});
+
+  a_merge_edge_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_cycle |=> $stable(
+      merge_all_info
+  ) && $stable(
+      merge_all_in_grant
+  ) && $stable(
+      merge_all_out_grant
+  ) && $stable(
+      merge_all_idle
+  ));
+
+  a_delay_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_cycle |-> slot_all_delay >= DELAY_W'(DELAY_MIN));
+
+endmodule
+
+bind lx_merge lx_merge_chk u_lx_merge_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .slot_all_timebase  (slot_all_timebase),
+    .slot_all_delay     (slot_all_delay),
+    .cred_all_in_mask   (cred_all_in_mask),
+    .cred_all_out_mask  (cred_all_out_mask),
+    .merge_all_info     (merge_all_info),
+    .merge_all_in_grant (merge_all_in_grant),
+    .merge_all_out_grant(merge_all_out_grant),
+    .merge_all_idle     (merge_all_idle)
+);

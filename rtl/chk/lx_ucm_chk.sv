@@ -1,0 +1,135 @@
+// =============================================================================
+// lx_ucm_chk.sv : unicast matcher assertions
+// =============================================================================
+
+module lx_ucm_chk
+  import lx_pkg::*;
+(
+    input logic                                  clk,
+    // The disable condition samples the asynchronous reset of the design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                                  rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                          slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input voq_row_t     [PORTS-1:0]              voq_ucm_request,
+    input port_vec_t                             cred_all_in_mask,
+    input port_vec_t                             cred_all_out_mask,
+    input lx_uc_match_t [PORTS-1:0]              ucm_merge_match,
+    input port_t        [PORTS-1:0][CLASSES-1:0] grant_pointer_q,
+    input port_t        [PORTS-1:0][CLASSES-1:0] accept_pointer_q
+);
+
+  logic merge_cycle;
+
+  assign merge_cycle = slot_all_timebase.running
+                       && (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+
+  // ---------------------------------------------------------------------------
+  // Match bookkeeping
+  // ---------------------------------------------------------------------------
+  port_vec_t output_used;
+  logic      output_twice;
+  port_vec_t pair_requested;
+  port_vec_t pair_eligible;
+  port_vec_t pair_top_class;
+  logic      pointer_range_error;
+
+  always_comb begin
+    output_used  = '0;
+    output_twice = 1'b0;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      port_t      match_port;
+      class_t     match_class;
+      class_vec_t pair_request;
+      match_port   = ucm_merge_match[input_port].port;
+      match_class  = ucm_merge_match[input_port].cls;
+      pair_request = '0;
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        if (match_port == PORT_W'(output_port)) begin
+          pair_request = voq_ucm_request[input_port][output_port];
+        end
+      end
+
+      pair_requested[input_port] = pair_request[match_class];
+      pair_top_class[input_port] = 1'b1;
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        if ((CLASS_W'(cls) > match_class) && pair_request[cls]) begin
+          pair_top_class[input_port] = 1'b0;
+        end
+      end
+      pair_eligible[input_port] = cred_all_in_mask[input_port]
+                                  && (32'(match_port) < PORTS)
+                                  && cred_all_out_mask[match_port];
+
+      if (ucm_merge_match[input_port].valid && (32'(match_port) < PORTS)) begin
+        if (output_used[match_port]) begin
+          output_twice = 1'b1;
+        end
+        output_used[match_port] = 1'b1;
+      end
+    end
+
+    pointer_range_error = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        if ((32'(grant_pointer_q[port][cls]) >= PORTS)
+            || (32'(accept_pointer_q[port][cls]) >= PORTS)) begin
+          pointer_range_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Matched pairs
+  // ---------------------------------------------------------------------------
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
+    a_pair_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && ucm_merge_match[input_port].valid |-> pair_requested[input_port]);
+
+    a_pair_top_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && ucm_merge_match[input_port].valid |-> pair_top_class[input_port]);
+
+    a_pair_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && ucm_merge_match[input_port].valid |-> pair_eligible[input_port]);
+
+    a_match_class_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ucm_merge_match[input_port].valid |-> 32'(ucm_merge_match[input_port].cls) < CLASSES);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Exclusive outputs and pointer range
+  // ---------------------------------------------------------------------------
+  a_output_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !output_twice);
+
+  a_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !pointer_range_error);
+
+  a_idle_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slot_all_timebase.running |-> ucm_merge_match == '0);
+
+  a_clear_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_all_timebase.start |=> ucm_merge_match == '0);
+
+endmodule
+
+bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_all_timebase(slot_all_timebase),
+    .voq_ucm_request  (voq_ucm_request),
+    .cred_all_in_mask (cred_all_in_mask),
+    .cred_all_out_mask(cred_all_out_mask),
+    .ucm_merge_match  (ucm_merge_match),
+    .grant_pointer_q  (grant_pointer_q),
+    .accept_pointer_q (accept_pointer_q)
+);

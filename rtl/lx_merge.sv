@@ -1,0 +1,242 @@
+// =============================================================================
+// lx_merge.sv : multicast and unicast merge into the final matching
+// =============================================================================
+
+module lx_merge
+  import lx_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Only MC_SLOTS is read from the configuration, because lx_cred applies the
+    // enables. The last-cycle flag of the timebase is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_timebase_t                 slot_all_timebase,
+    input  lx_cfg_t                      csr_all_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [DELAY_W-1:0] slot_all_delay,
+    input  lx_uc_match_t   [  PORTS-1:0] ucm_merge_match,
+    input  port_vec_t      [  PORTS-1:0] mcsel_merge_grant,
+    input  port_vec_t                    cred_all_in_mask,
+    input  port_vec_t                    cred_all_out_mask,
+    input  port_vec_t                    crx_all_live,
+    output lx_match_info_t               merge_all_info,
+    output lx_in_grant_t   [  PORTS-1:0] merge_all_in_grant,
+    output lx_out_grant_t  [  PORTS-1:0] merge_all_out_grant,
+    output port_vec_t                    merge_all_idle,
+    output port_vec_t                    merge_all_live
+);
+
+  localparam int unsigned PLAN_CYCLE = 1;
+  localparam int unsigned ACC_W = $clog2(MC_SLOTS_PERIOD);
+  localparam int unsigned ACC_SUM_W = ACC_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Stage enables
+  // ---------------------------------------------------------------------------
+  logic running;
+  logic ratio_enable;
+  logic plan_enable;
+  logic merge_enable;
+
+  assign running      = slot_all_timebase.running;
+  assign ratio_enable = running && slot_all_timebase.start;
+  assign plan_enable  = running && (slot_all_timebase.cycle == CYCLE_W'(PLAN_CYCLE));
+  assign merge_enable = running && (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+
+  // ---------------------------------------------------------------------------
+  // Slot ratio accumulator, at b(m)
+  // ---------------------------------------------------------------------------
+  logic [    ACC_W-1:0] accumulator_q;
+  logic                 mc_first_q;
+  logic [ACC_SUM_W-1:0] mc_slots_limited;
+  logic [ACC_SUM_W-1:0] accumulator_sum;
+  logic                 mc_first_d;
+
+  always_comb begin
+    if (csr_all_cfg.mc_slots > MC_SLOTS_W'(MC_SLOTS_PERIOD)) begin
+      mc_slots_limited = ACC_SUM_W'(MC_SLOTS_PERIOD);
+    end else begin
+      mc_slots_limited = ACC_SUM_W'(csr_all_cfg.mc_slots);
+    end
+    accumulator_sum = ACC_SUM_W'(accumulator_q) + mc_slots_limited;
+    mc_first_d      = accumulator_sum[ACC_W];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accumulator_q <= '0;
+      mc_first_q    <= 1'b0;
+    end else if (ratio_enable) begin
+      accumulator_q <= accumulator_sum[ACC_W-1:0];
+      mc_first_q    <= mc_first_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data slot and ownership, in c1
+  // ---------------------------------------------------------------------------
+  slot_t slot_q;
+  slot_t data_slot_q;
+  logic  owns_slot_q;
+  slot_t highest_owned_q;
+  logic  owned_any_q;
+  slot_t data_slot_d;
+  slot_t owned_distance;
+  logic  owns_slot_d;
+
+  // Slot numbers wrap, so the data slot is above the highest owned one when
+  // their difference is positive as a signed number.
+  always_comb begin
+    data_slot_d    = slot_all_timebase.slot + SLOT_W'(1) + SLOT_W'(slot_all_delay);
+    owned_distance = data_slot_d - highest_owned_q;
+    owns_slot_d    = !owned_any_q || ((owned_distance != '0) && !owned_distance[SLOT_W-1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q      <= '0;
+      data_slot_q <= '0;
+      owns_slot_q <= 1'b0;
+    end else if (plan_enable) begin
+      slot_q      <= slot_all_timebase.slot;
+      data_slot_q <= data_slot_d;
+      owns_slot_q <= owns_slot_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      highest_owned_q <= '0;
+      owned_any_q     <= 1'b0;
+    end else if (merge_enable && owns_slot_q) begin
+      highest_owned_q <= data_slot_q;
+      owned_any_q     <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Eligible grants
+  // ---------------------------------------------------------------------------
+  port_vec_t [PORTS-1:0] mc_grant;
+  port_vec_t [PORTS-1:0] uc_target;
+  port_vec_t             uc_valid;
+  port_vec_t             mc_in;
+  port_vec_t             mc_out;
+  port_vec_t             uc_out;
+
+  always_comb begin
+    mc_in  = '0;
+    uc_out = '0;
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        mc_grant[output_port][input_port] = owns_slot_q
+            && mcsel_merge_grant[output_port][input_port]
+            && cred_all_in_mask[input_port] && cred_all_out_mask[output_port];
+        uc_target[input_port][output_port] = owns_slot_q && ucm_merge_match[input_port].valid
+            && (ucm_merge_match[input_port].port == PORT_W'(output_port))
+            && cred_all_in_mask[input_port] && cred_all_out_mask[output_port];
+      end
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      uc_valid[port] = |uc_target[port];
+      mc_out[port]   = |mc_grant[port];
+      for (int other = 0; other < PORTS; other++) begin
+        mc_in[port]  = mc_in[port] | mc_grant[other][port];
+        uc_out[port] = uc_out[port] | uc_target[other][port];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Conflict resolution
+  // ---------------------------------------------------------------------------
+  port_vec_t [PORTS-1:0] mc_keep;
+  port_vec_t             uc_keep;
+
+  always_comb begin
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      if (mc_first_q) begin
+        uc_keep[input_port] = uc_valid[input_port] && !mc_in[input_port]
+                              && !(|(uc_target[input_port] & mc_out));
+      end else begin
+        uc_keep[input_port] = uc_valid[input_port];
+      end
+    end
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      if (mc_first_q) begin
+        mc_keep[output_port] = mc_grant[output_port];
+      end else if (uc_out[output_port]) begin
+        mc_keep[output_port] = '0;
+      end else begin
+        mc_keep[output_port] = mc_grant[output_port] & ~uc_valid;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final matching, both views
+  // ---------------------------------------------------------------------------
+  function automatic port_t one_hot_index(input port_vec_t vector);
+    port_t index;
+    index = '0;
+    for (int position = 0; position < PORTS; position++) begin
+      if (vector[position]) begin
+        index = index | PORT_W'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  lx_in_grant_t  [PORTS-1:0] in_grant_d;
+  lx_out_grant_t [PORTS-1:0] out_grant_d;
+  port_vec_t                 idle_d;
+
+  always_comb begin
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        in_grant_d[input_port].mc_served[output_port] = mc_keep[output_port][input_port];
+      end
+      if (uc_keep[input_port]) begin
+        in_grant_d[input_port].uc = ucm_merge_match[input_port];
+      end else begin
+        in_grant_d[input_port].uc = '0;
+      end
+      idle_d[input_port] = !uc_keep[input_port] && !(|in_grant_d[input_port].mc_served);
+    end
+
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      port_vec_t source_vector;
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        source_vector[input_port] = mc_keep[output_port][input_port]
+            || (uc_keep[input_port] && uc_target[input_port][output_port]);
+      end
+      out_grant_d[output_port].valid  = |source_vector;
+      out_grant_d[output_port].mc     = |mc_keep[output_port];
+      out_grant_d[output_port].source = one_hot_index(source_vector);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final matching registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_all_info      <= '0;
+      merge_all_in_grant  <= '0;
+      merge_all_out_grant <= '0;
+      merge_all_idle      <= '1;
+      merge_all_live      <= '0;
+    end else if (merge_enable) begin
+      merge_all_info.valid     <= 1'b1;
+      merge_all_info.owns_slot <= owns_slot_q;
+      merge_all_info.mc_first  <= mc_first_q;
+      merge_all_info.slot      <= slot_q;
+      merge_all_info.data_slot <= data_slot_q;
+      merge_all_in_grant       <= in_grant_d;
+      merge_all_out_grant      <= out_grant_d;
+      merge_all_idle           <= idle_d;
+      merge_all_live           <= crx_all_live;
+    end
+  end
+
+endmodule

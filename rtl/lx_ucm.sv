@@ -1,0 +1,223 @@
+// =============================================================================
+// lx_ucm.sv : prioritized request-grant-accept unicast matcher
+// =============================================================================
+
+module lx_ucm
+  import lx_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Only running, start and cycle are read from the timebase.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_timebase_t               slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  voq_row_t       [PORTS-1:0] voq_ucm_request,
+    input  port_vec_t                  cred_all_in_mask,
+    input  port_vec_t                  cred_all_out_mask,
+    // Only the valid bit of the info is read, because an empty matching grants nothing.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_match_info_t             merge_all_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lx_in_grant_t   [PORTS-1:0] merge_all_in_grant,
+    input  lx_out_grant_t  [PORTS-1:0] merge_all_out_grant,
+    output lx_uc_match_t   [PORTS-1:0] ucm_merge_match
+);
+
+  localparam int unsigned LAST_GRANT_CYCLE = 2 * UC_ITERATIONS - 1;
+  localparam int unsigned LAST_ACCEPT_CYCLE = 2 * UC_ITERATIONS;
+  localparam int unsigned FIRST_ACCEPT_CYCLE = 2;
+
+  // ---------------------------------------------------------------------------
+  // Stage enables
+  // ---------------------------------------------------------------------------
+  logic   running;
+  cycle_t cycle;
+  logic   clear_enable;
+  logic   grant_enable;
+  logic   accept_enable;
+  logic   pointer_enable;
+  logic   first_iteration;
+
+  assign running = slot_all_timebase.running;
+  assign cycle = slot_all_timebase.cycle;
+  assign clear_enable = slot_all_timebase.start;
+  assign grant_enable = running && cycle[0] && (cycle <= CYCLE_W'(LAST_GRANT_CYCLE));
+  assign accept_enable   = running && !cycle[0] && (cycle >= CYCLE_W'(FIRST_ACCEPT_CYCLE))
+                           && (cycle <= CYCLE_W'(LAST_ACCEPT_CYCLE));
+  assign first_iteration = (cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE));
+  assign pointer_enable = running && slot_all_timebase.start && merge_all_info.valid;
+
+  // ---------------------------------------------------------------------------
+  // Iteration state
+  // ---------------------------------------------------------------------------
+  lx_uc_match_t [PORTS-1:0]              match_q;
+  logic         [PORTS-1:0]              grant_valid_q;
+  port_t        [PORTS-1:0]              grant_source_q;
+
+  port_t        [PORTS-1:0][CLASSES-1:0] grant_pointer_q;
+  port_t        [PORTS-1:0][CLASSES-1:0] accept_pointer_q;
+
+  port_vec_t                             in_free;
+  port_vec_t                             out_taken;
+  port_vec_t                             out_free;
+
+  always_comb begin
+    out_taken = '0;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      in_free[input_port] = cred_all_in_mask[input_port] && !match_q[input_port].valid;
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        if (match_q[input_port].valid && (match_q[input_port].port == PORT_W'(output_port))) begin
+          out_taken[output_port] = 1'b1;
+        end
+      end
+    end
+    out_free = cred_all_out_mask & ~out_taken;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grant arbiters, one per output
+  // ---------------------------------------------------------------------------
+  port_vec_t             grant_pick_valid;
+  port_t     [PORTS-1:0] grant_pick_index;
+  // The accept side recovers the class from its own request row.
+  /* verilator lint_off UNUSEDSIGNAL */
+  class_t    [PORTS-1:0] grant_pick_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_grant
+    port_vec_t [CLASSES-1:0] column_request;
+
+    always_comb begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        for (int input_port = 0; input_port < PORTS; input_port++) begin
+          column_request[cls][input_port] = voq_ucm_request[input_port][output_port][cls]
+                                            && in_free[input_port];
+        end
+      end
+    end
+
+    lx_ucm_arbiter u_arbiter (
+        .request   (column_request),
+        .pointer   (grant_pointer_q[output_port]),
+        .pick_valid(grant_pick_valid[output_port]),
+        .pick_index(grant_pick_index[output_port]),
+        .pick_class(grant_pick_class[output_port])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q  <= '0;
+      grant_source_q <= '0;
+    end else if (grant_enable) begin
+      grant_valid_q  <= grant_pick_valid & out_free;
+      grant_source_q <= grant_pick_index;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accept arbiters, one per input
+  // ---------------------------------------------------------------------------
+  port_vec_t             accept_pick_valid;
+  port_t     [PORTS-1:0] accept_pick_index;
+  class_t    [PORTS-1:0] accept_pick_class;
+
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept
+    port_vec_t               granted;
+    port_vec_t [CLASSES-1:0] row_request;
+
+    // The grant carries no class because the granting output chose the
+    // highest class of this input, which the request row alone reproduces.
+    always_comb begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        granted[output_port] = grant_valid_q[output_port]
+                               && (grant_source_q[output_port] == PORT_W'(input_port));
+      end
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        for (int output_port = 0; output_port < PORTS; output_port++) begin
+          row_request[cls][output_port] = voq_ucm_request[input_port][output_port][cls]
+                                          && granted[output_port];
+        end
+      end
+    end
+
+    lx_ucm_arbiter u_arbiter (
+        .request   (row_request),
+        .pointer   (accept_pointer_q[input_port]),
+        .pick_valid(accept_pick_valid[input_port]),
+        .pick_index(accept_pick_index[input_port]),
+        .pick_class(accept_pick_class[input_port])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        match_q[input_port] <= '0;
+      end else if (clear_enable) begin
+        match_q[input_port] <= '0;
+      end else if (accept_enable && accept_pick_valid[input_port]) begin
+        match_q[input_port].valid <= 1'b1;
+        match_q[input_port].port  <= accept_pick_index[input_port];
+        match_q[input_port].cls   <= accept_pick_class[input_port];
+        match_q[input_port].first <= first_iteration;
+      end
+    end
+  end
+
+  assign ucm_merge_match = match_q;
+
+  // ---------------------------------------------------------------------------
+  // Pointer update from the final matching
+  // ---------------------------------------------------------------------------
+  function automatic port_t next_port(input port_t port);
+    return (port == PORT_W'(PORTS - 1)) ? '0 : port + 1'b1;
+  endfunction
+
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept_pointer
+    lx_uc_match_t final_match;
+
+    assign final_match = merge_all_in_grant[input_port].uc;
+
+    for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
+      logic update;
+
+      assign update = pointer_enable && final_match.valid && final_match.first
+                      && (final_match.cls == CLASS_W'(cls));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          accept_pointer_q[input_port][cls] <= '0;
+        end else if (update) begin
+          accept_pointer_q[input_port][cls] <= next_port(final_match.port);
+        end
+      end
+    end
+  end
+
+  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_grant_pointer
+    lx_out_grant_t out_grant;
+    logic          source_valid;
+    logic          source_first;
+    class_t        source_class;
+
+    assign out_grant    = merge_all_out_grant[output_port];
+    assign source_valid = merge_all_in_grant[out_grant.source].uc.valid;
+    assign source_first = merge_all_in_grant[out_grant.source].uc.first;
+    assign source_class = merge_all_in_grant[out_grant.source].uc.cls;
+
+    for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
+      logic update;
+
+      assign update = pointer_enable && out_grant.valid && !out_grant.mc && source_valid
+                      && source_first && (source_class == CLASS_W'(cls));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grant_pointer_q[output_port][cls] <= '0;
+        end else if (update) begin
+          grant_pointer_q[output_port][cls] <= next_port(out_grant.source);
+        end
+      end
+    end
+  end
+
+endmodule
