@@ -1,0 +1,137 @@
+// =============================================================================
+// lx_mcib_chk.sv : multicast input block port assertions and HOL bound
+// =============================================================================
+
+module lx_mcib_chk
+  import lx_pkg::*;
+(
+    input logic                               clk,
+    // The disable condition samples the asynchronous reset of the design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                               rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // The slot number is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                       slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                               merge_all_info_valid,
+    input port_vec_t                          cred_all_in_mask,
+    input port_vec_t                          cred_all_out_mask,
+    input lx_mc_request_t [        PORTS-1:0] mcib_mcsel_request,
+    input lx_mc_status_t  [        PORTS-1:0] mcib_ctx_status,
+    input port_vec_t                          mcib_csr_event,
+    input port_vec_t                          restart_q,
+    input logic           [WEIGHT_COEF_W-1:0] weight_a_q,
+    input logic           [WEIGHT_COEF_W-1:0] weight_f_q
+);
+
+  // The HOL bound holds only for multicast-only traffic at j = PORTS with
+  // credits to spare, so tests that meet that premise turn it on with
+  // +lx_hol_bound.
+  logic hol_bound_enable;
+
+  initial begin
+    hol_bound_enable = $test$plusargs("lx_hol_bound") != 0;
+  end
+
+  logic commit_stage;
+  logic request_window;
+
+  assign commit_stage   = slot_all_timebase.running && slot_all_timebase.start && merge_all_info_valid;
+  assign request_window = slot_all_timebase.running && (slot_all_timebase.cycle >= CYCLE_W'(3));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+
+    // -------------------------------------------------------------------------
+    // Status of the merged matching
+    // -------------------------------------------------------------------------
+    status_empty_without_hol :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_stage && !mcib_ctx_status[port].hol_valid |->
+        (mcib_ctx_status[port].cls == '0) && (mcib_ctx_status[port].hol_seq == '0) &&
+        (mcib_ctx_status[port].residue_left == '0) && !mcib_ctx_status[port].retire);
+
+    retire_exactly_when_residue_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_stage |-> mcib_ctx_status[port].retire ==
+        (mcib_ctx_status[port].hol_valid && (mcib_ctx_status[port].residue_left == '0)));
+
+    // -------------------------------------------------------------------------
+    // Request to the selector
+    // -------------------------------------------------------------------------
+    request_valid_is_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_window && mcib_mcsel_request[port].valid |->
+        cred_all_in_mask[port] && ((mcib_mcsel_request[port].request & ~cred_all_out_mask) == '0) &&
+        (mcib_mcsel_request[port].request != '0));
+
+    request_stable_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_window && !slot_all_timebase.last |=> $stable(
+        mcib_mcsel_request[port]
+    ));
+
+    event_follows_commit :
+    assert property (@(posedge clk) disable iff (!rst_n) mcib_csr_event[port] |-> $past(
+        commit_stage
+    ));
+
+    // -------------------------------------------------------------------------
+    // Residue seen across matchings
+    // -------------------------------------------------------------------------
+    logic                     previous_hol_q;
+    logic      [MC_SEQ_W-1:0] previous_seq_q;
+    port_vec_t                previous_residue_q;
+    logic      [     AGE_W:0] held_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        previous_hol_q     <= 1'b0;
+        previous_seq_q     <= '0;
+        previous_residue_q <= '0;
+        held_q             <= '0;
+      end else if (commit_stage) begin
+        previous_hol_q     <= mcib_ctx_status[port].hol_valid && !mcib_ctx_status[port].retire &&
+            !restart_q[port];
+        previous_seq_q <= mcib_ctx_status[port].hol_seq;
+        previous_residue_q <= mcib_ctx_status[port].residue_left;
+        if (mcib_ctx_status[port].hol_valid && !mcib_ctx_status[port].retire && !restart_q[port]) begin
+          held_q <= held_q + 1'b1;
+        end else begin
+          held_q <= '0;
+        end
+      end
+    end
+
+    residue_shrinks_across_matchings :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_stage && previous_hol_q |->
+        mcib_ctx_status[port].hol_valid && (mcib_ctx_status[port].hol_seq == previous_seq_q) &&
+        ((mcib_ctx_status[port].residue_left & ~previous_residue_q) == '0));
+
+    // -------------------------------------------------------------------------
+    // HOL bound M + f*N/a - 1, with M = N = PORTS, kept free of a divide
+    // -------------------------------------------------------------------------
+    hol_wait_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hol_bound_enable && commit_stage && (weight_a_q != '0) && mcib_ctx_status[port].hol_valid |->
+        (32'(weight_a_q) * 32'(held_q)) <= (32'(weight_a_q) * (PORTS - 1) + 32'(weight_f_q) * PORTS));
+
+  end
+
+endmodule
+
+bind lx_mcib lx_mcib_chk u_lx_mcib_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .slot_all_timebase   (slot_all_timebase),
+    .merge_all_info_valid(merge_all_info.valid),
+    .cred_all_in_mask    (cred_all_in_mask),
+    .cred_all_out_mask   (cred_all_out_mask),
+    .mcib_mcsel_request  (mcib_mcsel_request),
+    .mcib_ctx_status     (mcib_ctx_status),
+    .mcib_csr_event      (mcib_csr_event),
+    .restart_q           (restart_q),
+    .weight_a_q          (weight_a_q),
+    .weight_f_q          (weight_f_q)
+);

@@ -1,0 +1,211 @@
+// =============================================================================
+// lx_mcib_input.sv : multicast queue, HOL residue, age and weight
+// =============================================================================
+
+module lx_mcib_input
+  import lx_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               commit_stage,
+    input  logic                               fanout_stage,
+    input  logic                               weight_stage,
+    input  port_vec_t                          out_enable,
+    input  logic           [WEIGHT_COEF_W-1:0] weight_a,
+    input  logic           [WEIGHT_COEF_W-1:0] weight_f,
+    input  logic                               update_restart,
+    input  lx_announce_t                       update_announce,
+    input  port_vec_t                          served,
+    input  logic                               in_eligible,
+    input  port_vec_t                          out_mask,
+    output lx_mc_request_t                     request,
+    output lx_mc_status_t                      status,
+    output logic                               announce_drop
+);
+
+  localparam int unsigned WAIT_DEPTH = MC_QUEUE_DEPTH - 1;
+  localparam int unsigned WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [MC_SEQ_W-1:0] seq;
+    class_t              cls;
+    port_vec_t           bitmap;
+  } cell_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [MC_SEQ_W-1:0] seq;
+    class_t              cls;
+    port_vec_t           residue;
+    logic [AGE_W-1:0]    age;
+  } hol_t;
+
+  // ---------------------------------------------------------------------------
+  // Queue state
+  // ---------------------------------------------------------------------------
+  hol_t                         hol_q;
+  hol_t                         hol_d;
+  cell_t     [  WAIT_DEPTH-1:0] wait_q;
+  cell_t     [  WAIT_DEPTH-1:0] wait_d;
+  logic      [WAIT_COUNT_W-1:0] wait_count_q;
+  logic      [WAIT_COUNT_W-1:0] wait_count_d;
+  logic      [    MC_SEQ_W-1:0] expected_seq_q;
+  logic      [    MC_SEQ_W-1:0] expected_seq_d;
+
+  // ---------------------------------------------------------------------------
+  // Residue, retire and promote for the final matching
+  // ---------------------------------------------------------------------------
+  port_vec_t                    residue_left;
+  logic                         retire;
+  hol_t                         step_hol;
+  cell_t     [  WAIT_DEPTH-1:0] step_wait;
+  logic      [WAIT_COUNT_W-1:0] step_wait_count;
+  logic      [    MC_SEQ_W-1:0] step_expected_seq;
+  logic                         queue_room;
+  logic                         accept;
+  cell_t                        announced_cell;
+
+  assign residue_left = hol_q.valid ? (hol_q.residue & ~served & out_enable) : '0;
+  assign retire = hol_q.valid && (residue_left == '0);
+
+  assign announced_cell = '{
+          seq: update_announce.seq,
+          cls: update_announce.cls,
+          bitmap: update_announce.bitmap
+      };
+
+  always_comb begin
+    step_hol          = hol_q;
+    step_wait         = wait_q;
+    step_wait_count   = wait_count_q;
+    step_expected_seq = expected_seq_q;
+
+    // Restart empties the queue ahead of the announce check
+    if (update_restart) begin
+      step_hol          = '0;
+      step_wait_count   = '0;
+      step_expected_seq = '0;
+    end else if (retire) begin
+      step_hol = '0;
+      if (wait_count_q != '0) begin
+        step_hol.valid   = 1'b1;
+        step_hol.seq     = wait_q[0].seq;
+        step_hol.cls     = wait_q[0].cls;
+        step_hol.residue = wait_q[0].bitmap;
+        step_wait_count  = wait_count_q - 1'b1;
+      end
+      for (int entry = 0; entry < WAIT_DEPTH - 1; entry++) begin
+        step_wait[entry] = wait_q[entry+1];
+      end
+    end else if (hol_q.valid) begin
+      step_hol.residue = residue_left;
+      if (hol_q.age != AGE_W'(AGE_MAX)) begin
+        step_hol.age = hol_q.age + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Announce
+  // ---------------------------------------------------------------------------
+  assign queue_room = !(step_hol.valid && (step_wait_count == WAIT_COUNT_W'(WAIT_DEPTH)));
+  assign accept = update_announce.valid && (update_announce.seq == step_expected_seq) && queue_room;
+
+  always_comb begin
+    hol_d          = step_hol;
+    wait_d         = step_wait;
+    wait_count_d   = step_wait_count;
+    expected_seq_d = step_expected_seq;
+
+    if (accept) begin
+      expected_seq_d = step_expected_seq + 1'b1;
+      if (!step_hol.valid) begin
+        hol_d.valid   = 1'b1;
+        hol_d.seq     = announced_cell.seq;
+        hol_d.cls     = announced_cell.cls;
+        hol_d.residue = announced_cell.bitmap;
+        hol_d.age     = '0;
+      end else begin
+        wait_d[step_wait_count] = announced_cell;
+        wait_count_d            = step_wait_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hol_q          <= '0;
+      wait_q         <= '0;
+      wait_count_q   <= '0;
+      expected_seq_q <= '0;
+      announce_drop  <= 1'b0;
+    end else begin
+      if (commit_stage) begin
+        hol_q          <= hol_d;
+        wait_q         <= wait_d;
+        wait_count_q   <= wait_count_d;
+        expected_seq_q <= expected_seq_d;
+      end
+      announce_drop <= commit_stage && update_announce.valid && !accept;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status of the matching just merged
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    status              = '0;
+    status.hol_valid    = hol_q.valid;
+    status.expected_seq = expected_seq_d;
+    if (hol_q.valid) begin
+      status.cls          = hol_q.cls;
+      status.hol_seq      = hol_q.seq;
+      status.residue_left = residue_left;
+      status.retire       = retire;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fanout (c1)
+  // ---------------------------------------------------------------------------
+  logic [FANOUT_W-1:0] fanout;
+  logic [FANOUT_W-1:0] fanout_q;
+
+  lx_mc_popcount #(
+      .WIDTH  (PORTS),
+      .COUNT_W(FANOUT_W)
+  ) u_fanout (
+      .bits (hol_q.residue),
+      .count(fanout)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fanout_q <= '0;
+    end else if (fanout_stage) begin
+      fanout_q <= fanout;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Valid, request row and weight (c2)
+  // ---------------------------------------------------------------------------
+  port_vec_t                request_row;
+  logic      [WEIGHT_W-1:0] age_term;
+  logic      [WEIGHT_W-1:0] fanout_term;
+
+  assign request_row = hol_q.residue & out_mask;
+  assign age_term    = WEIGHT_W'(weight_a) * WEIGHT_W'(hol_q.age);
+  assign fanout_term = WEIGHT_W'(weight_f) * WEIGHT_W'(FANOUT_W'(PORTS) - fanout_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request <= '0;
+    end else if (weight_stage) begin
+      request.valid   <= in_eligible && hol_q.valid && (request_row != '0);
+      request.request <= request_row;
+      request.weight  <= age_term + fanout_term;
+    end
+  end
+
+endmodule

@@ -1,0 +1,176 @@
+// =============================================================================
+// lx_mcsel_pick.sv : weighted pick and round-robin completion per output
+// =============================================================================
+
+module lx_mcsel_pick
+  import lx_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               tree_stage,
+    input  logic                               final_stage,
+    input  logic                               complete_stage,
+    input  port_vec_t                          column,
+    input  logic      [ PORTS-1:0][PORT_W-1:0] rank,
+    input  logic      [MC_J_W-1:0]             iterations,
+    input  port_vec_t                          pointer_after,
+    output port_vec_t                          grant
+);
+
+  // Four-way minimum tree, all levels but the last in c5 and the last in c6
+  localparam int unsigned LEVELS = ($clog2(PORTS) + 1) / 2;
+  localparam int unsigned LEAVES = 1 << (2 * LEVELS);
+  localparam int unsigned INDEX_W = 2 * LEVELS;
+
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_W-1:0]  rank;
+    logic [INDEX_W-1:0] index;
+  } key_t;
+
+  localparam int unsigned KEY_W = $bits(key_t);
+
+  // ---------------------------------------------------------------------------
+  // Lower levels (c5)
+  // ---------------------------------------------------------------------------
+  // The index of a key only rides along
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic precedes(input key_t first, input key_t second);
+    return first.valid && (!second.valid || (first.rank < second.rank));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Each node takes the least of four keys. Of equal keys the one on the lower
+  // branch wins, so exactly one branch select is set.
+  key_t [LEAVES-1:0] leaves;
+  key_t [       3:0] partial;
+  key_t [       3:0] partial_q;
+
+  always_comb begin
+    leaves = '0;
+    for (int leaf = 0; leaf < PORTS; leaf++) begin
+      leaves[leaf].valid = column[leaf];
+      leaves[leaf].rank  = rank[leaf];
+      leaves[leaf].index = INDEX_W'(leaf);
+    end
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned NODES = LEAVES >> (2 * (level + 1));
+
+    key_t [4*NODES-1:0] keys;
+    key_t [  NODES-1:0] least;
+
+    if (level == 0) begin : g_leaves
+      assign keys = leaves;
+    end else if (level == LEVELS - 1) begin : g_root
+      assign keys = partial_q;
+    end else begin : g_inner
+      assign keys = g_level[level-1].least;
+    end
+
+    for (genvar node = 0; node < NODES; node++) begin : g_node
+      key_t [3:0] branch;
+      logic [3:0] wins;
+
+      assign branch = keys[4*node+:4];
+      assign wins[0] = !precedes(
+          branch[1], branch[0]
+      ) && !precedes(
+          branch[2], branch[0]
+      ) && !precedes(
+          branch[3], branch[0]
+      );
+      assign wins[1] = precedes(
+          branch[1], branch[0]
+      ) && !precedes(
+          branch[2], branch[1]
+      ) && !precedes(
+          branch[3], branch[1]
+      );
+      assign wins[2] = precedes(
+          branch[2], branch[0]
+      ) && precedes(
+          branch[2], branch[1]
+      ) && !precedes(
+          branch[3], branch[2]
+      );
+      assign wins[3] = precedes(
+          branch[3], branch[0]
+      ) && precedes(
+          branch[3], branch[1]
+      ) && precedes(
+          branch[3], branch[2]
+      );
+
+      assign least[node] = key_t'(({KEY_W{wins[0]}} & branch[0]) |
+                                  ({KEY_W{wins[1]}} & branch[1]) |
+                                  ({KEY_W{wins[2]}} & branch[2]) |
+                                  ({KEY_W{wins[3]}} & branch[3]));
+    end
+  end
+
+  assign partial = g_level[LEVELS-2].least;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_q <= '0;
+    end else if (tree_stage) begin
+      partial_q <= partial;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Root and the j limit (c6)
+  // ---------------------------------------------------------------------------
+  key_t               root;
+  logic               weighted_valid_q;
+  logic [INDEX_W-1:0] weighted_index_q;
+
+  assign root = g_level[LEVELS-1].least[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weighted_valid_q <= 1'b0;
+      weighted_index_q <= '0;
+    end else if (final_stage) begin
+      weighted_valid_q <= root.valid && (MC_J_W'(root.rank) < iterations);
+      weighted_index_q <= root.index;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round-robin completion (c7)
+  // ---------------------------------------------------------------------------
+  function automatic port_vec_t lowest_set(input port_vec_t vector);
+    port_vec_t below;
+    below = vector << 1;
+    for (int shift = 1; shift < PORTS; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
+  port_vec_t column_after;
+  port_vec_t round_robin;
+  port_vec_t weighted;
+
+  assign column_after = column & pointer_after;
+  assign round_robin  = (column_after != '0) ? lowest_set(column_after) : lowest_set(column);
+
+  always_comb begin
+    weighted = '0;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      weighted[input_port] = weighted_valid_q && (weighted_index_q == INDEX_W'(input_port));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant <= '0;
+    end else if (complete_stage) begin
+      grant <= weighted_valid_q ? weighted : round_robin;
+    end
+  end
+
+endmodule

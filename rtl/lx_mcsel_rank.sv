@@ -1,0 +1,108 @@
+// =============================================================================
+// lx_mcsel_rank.sv : pairwise weight compare and input rank
+// =============================================================================
+
+module lx_mcsel_rank
+  import lx_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      compare_stage,
+    input  logic                                      rank_stage,
+    input  lx_mc_request_t [   PORTS-1:0]             request,
+    input  port_vec_t                                 pointer_above,
+    output logic           [   PORTS-1:0][PORT_W-1:0] rank,
+    output logic           [FANOUT_W-1:0]             valid_count
+);
+
+  localparam int unsigned PAIRS = (PORTS * (PORTS - 1)) / 2;
+
+  port_vec_t request_valid;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      request_valid[port] = request[port].valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pairwise compare (c3)
+  // ---------------------------------------------------------------------------
+  // Only pairs i < k are stored. On equal weights the lower input wins unless
+  // the rotating pointer lies in (i, k], which is (i - rp) mod PORTS being less
+  // than (k - rp) mod PORTS without a modulo.
+  logic [PAIRS-1:0] lower_wins;
+  logic [PAIRS-1:0] lower_wins_q;
+
+  always_comb begin
+    int pair;
+    pair = 0;
+    for (int lower = 0; lower < PORTS; lower++) begin
+      for (int upper = lower + 1; upper < PORTS; upper++) begin
+        lower_wins[pair] = (request[lower].weight > request[upper].weight) ||
+            ((request[lower].weight == request[upper].weight) &&
+             !(pointer_above[lower] && !pointer_above[upper]));
+        pair++;
+      end
+    end
+  end
+
+  logic [FANOUT_W-1:0] valid_count_d;
+
+  lx_mc_popcount #(
+      .WIDTH  (PORTS),
+      .COUNT_W(FANOUT_W)
+  ) u_valid_count (
+      .bits (request_valid),
+      .count(valid_count_d)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lower_wins_q <= '0;
+      valid_count  <= '0;
+    end else if (compare_stage) begin
+      lower_wins_q <= lower_wins;
+      valid_count  <= valid_count_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rank (c4)
+  // ---------------------------------------------------------------------------
+  logic [PORTS-1:0][PORTS-1:0] beaten_by;
+
+  always_comb begin
+    int pair;
+    pair      = 0;
+    beaten_by = '0;
+    for (int lower = 0; lower < PORTS; lower++) begin
+      for (int upper = lower + 1; upper < PORTS; upper++) begin
+        beaten_by[upper][lower] = lower_wins_q[pair] && request_valid[lower];
+        beaten_by[lower][upper] = !lower_wins_q[pair] && request_valid[upper];
+        pair++;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_rank
+    logic [PORT_W-1:0] rank_d;
+
+    lx_mc_popcount #(
+        .WIDTH  (PORTS),
+        .COUNT_W(PORT_W)
+    ) u_rank_count (
+        .bits (beaten_by[port]),
+        .count(rank_d)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rank[port] <= '0;
+      end else if (rank_stage) begin
+        rank[port] <= request_valid[port] ? rank_d : '0;
+      end
+    end
+  end
+
+endmodule
