@@ -81,7 +81,7 @@ module lx_csr
   assign counter_index    = apb_paddr_i[5:2];
   assign is_counter       = (apb_paddr_i[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6])
                           && (counter_index < 4'(EVENTS));
-  assign port_index       = apb_paddr_i[9:2];
+  assign port_index       = {2'b00, apb_paddr_i[7:2]};
   assign is_offset        = (apb_paddr_i[APB_ADDR_W-1:8] == REG_OFFSET_BASE[APB_ADDR_W-1:8])
                           && (port_index < 8'(PORTS));
   assign is_phase         = (apb_paddr_i[APB_ADDR_W-1:8] == REG_PHASE_BASE[APB_ADDR_W-1:8])

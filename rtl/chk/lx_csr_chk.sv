@@ -1,0 +1,176 @@
+// =============================================================================
+// lx_csr_chk.sv : register block and APB assertions
+// =============================================================================
+
+module lx_csr_chk
+  import lx_pkg::*;
+(
+    input logic                          clk,
+    // The disable condition samples the asynchronous reset of the design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only last is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                  slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          voq_csr_init_busy,
+    input logic                          apb_psel_i,
+    input logic                          apb_penable_i,
+    input logic                          apb_pwrite_i,
+    input logic         [APB_ADDR_W-1:0] apb_paddr_i,
+    input logic         [          31:0] apb_pwdata_i,
+    input logic         [           3:0] apb_pstrb_i,
+    input logic         [          31:0] apb_prdata_o,
+    input logic                          apb_pready_o,
+    input logic                          apb_pslverr_o,
+    input logic                          irq_o,
+    input lx_cfg_t                       csr_all_cfg,
+    input logic                          is_staged,
+    input logic                          is_commit,
+    input logic                          is_mapped,
+    input logic                          write_done,
+    input logic                          commit_write,
+    input logic                          commit_pending_q,
+    input logic         [    EVENTS-1:0] int_status_q,
+    input logic         [    EVENTS-1:0] int_enable_q,
+    input logic         [    EVENTS-1:0] status_clear
+);
+
+  // ---------------------------------------------------------------------------
+  // Previous-cycle values
+  // ---------------------------------------------------------------------------
+  // Registered with reset rather than $past, so no attempt spans a reset
+  logic                     armed_q;
+  logic                     last_q;
+  logic                     pending_q;
+  logic                     commit_write_q;
+  logic                     irq_expected_q;
+  logic                     wait_q;
+  logic    [APB_ADDR_W-1:0] paddr_q;
+  logic                     pwrite_q;
+  logic    [          31:0] pwdata_q;
+  logic    [           3:0] pstrb_q;
+  lx_cfg_t                  cfg_q;
+  logic    [    EVENTS-1:0] int_status_prev_q;
+  logic    [    EVENTS-1:0] status_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q           <= 1'b0;
+      last_q            <= 1'b0;
+      pending_q         <= 1'b0;
+      commit_write_q    <= 1'b0;
+      irq_expected_q    <= 1'b0;
+      wait_q            <= 1'b0;
+      paddr_q           <= '0;
+      pwrite_q          <= 1'b0;
+      pwdata_q          <= '0;
+      pstrb_q           <= '0;
+      cfg_q             <= '0;
+      int_status_prev_q <= '0;
+      status_clear_q    <= '0;
+    end else begin
+      armed_q           <= 1'b1;
+      last_q            <= slot_all_timebase.last;
+      pending_q         <= commit_pending_q;
+      commit_write_q    <= commit_write;
+      irq_expected_q    <= |(int_status_q & int_enable_q);
+      wait_q            <= apb_psel_i && apb_penable_i && !apb_pready_o;
+      paddr_q           <= apb_paddr_i;
+      pwrite_q          <= apb_pwrite_i;
+      pwdata_q          <= apb_pwdata_i;
+      pstrb_q           <= apb_pstrb_i;
+      cfg_q             <= csr_all_cfg;
+      int_status_prev_q <= int_status_q;
+      status_clear_q    <= status_clear;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB handshake
+  // ---------------------------------------------------------------------------
+  no_ready_while_init :
+  assert property (@(posedge clk) disable iff (!rst_n) voq_csr_init_busy |-> !apb_pready_o);
+
+  held_write_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending_q && apb_psel_i && apb_penable_i && apb_pwrite_i && (is_staged || is_commit)
+      |-> !apb_pready_o);
+
+  no_staged_write_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending_q && write_done |-> !(is_staged || is_commit));
+
+  requester_holds_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_q |-> apb_psel_i && apb_penable_i && (apb_paddr_i == paddr_q)
+          && (apb_pwrite_i == pwrite_q) && (apb_pwdata_i == pwdata_q)
+          && (apb_pstrb_i == pstrb_q));
+
+  error_only_on_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pslverr_o |-> apb_psel_i && apb_penable_i && !is_mapped);
+
+  read_data_only_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(apb_psel_i && apb_penable_i && !apb_pwrite_i) |-> (apb_prdata_o == '0));
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+  pending_clears_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q && !commit_pending_q |-> last_q);
+
+  pending_set_by_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pending_q && commit_pending_q |-> commit_write_q);
+
+  active_changes_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && (csr_all_cfg != cfg_q) |-> pending_q && last_q);
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+  irq_follows_status :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_o == irq_expected_q);
+
+  for (genvar index = 0; index < EVENTS; index++) begin : g_event
+    status_clears_by_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int_status_prev_q[index] && !int_status_q[index] |-> status_clear_q[index]);
+  end
+
+  // The enable is read back from the same flops
+  enable_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(int_enable_q));
+
+endmodule
+
+bind lx_csr lx_csr_chk u_lx_csr_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_all_timebase(slot_all_timebase),
+    .voq_csr_init_busy(voq_csr_init_busy),
+    .apb_psel_i       (apb_psel_i),
+    .apb_penable_i    (apb_penable_i),
+    .apb_pwrite_i     (apb_pwrite_i),
+    .apb_paddr_i      (apb_paddr_i),
+    .apb_pwdata_i     (apb_pwdata_i),
+    .apb_pstrb_i      (apb_pstrb_i),
+    .apb_prdata_o     (apb_prdata_o),
+    .apb_pready_o     (apb_pready_o),
+    .apb_pslverr_o    (apb_pslverr_o),
+    .irq_o            (irq_o),
+    .csr_all_cfg      (csr_all_cfg),
+    .is_staged        (is_staged),
+    .is_commit        (is_commit),
+    .is_mapped        (is_mapped),
+    .write_done       (write_done),
+    .commit_write     (commit_write),
+    .commit_pending_q (commit_pending_q),
+    .int_status_q     (int_status_q),
+    .int_enable_q     (int_enable_q),
+    .status_clear     (status_clear)
+);

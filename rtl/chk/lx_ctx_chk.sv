@@ -1,0 +1,107 @@
+// =============================================================================
+// lx_ctx_chk.sv : grant message builder assertions
+// =============================================================================
+
+module lx_ctx_chk
+  import lx_pkg::*;
+#(
+    parameter int unsigned ENTRY_W = 2
+) (
+    input logic                         clk,
+    // The disable condition samples the asynchronous reset of the design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                         rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only running and start are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                 slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input offset_t        [  PORTS-1:0] slot_ctx_offset,
+    // Only valid is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_match_info_t               merge_all_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         build,
+    input logic           [ENTRY_W-1:0] build_entry_q,
+    input word_t          [  PORTS-1:0] gnt_word_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Cycles since the last build
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GAP_W = CYCLE_W + 1;
+
+  logic [  GAP_W-1:0] build_gap_q;
+  logic               built_q;
+  logic               valid_q;
+  logic               build_q;
+  logic [ENTRY_W-1:0] entry_q;
+
+  // Registered with reset rather than $past, so no attempt spans a reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      build_q <= 1'b0;
+      entry_q <= '0;
+    end else begin
+      valid_q <= merge_all_info.valid;
+      build_q <= build;
+      entry_q <= build_entry_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_gap_q <= '0;
+      built_q     <= 1'b0;
+    end else if (build) begin
+      build_gap_q <= GAP_W'(1);
+      built_q     <= 1'b1;
+    end else if (build_gap_q != '1) begin
+      build_gap_q <= build_gap_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Build
+  // ---------------------------------------------------------------------------
+  build_in_start_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build |-> slot_all_timebase.running && slot_all_timebase.start);
+
+  matching_stays_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> merge_all_info.valid);
+
+  // A slot is never shorter than S - 1 cycles, which sizes the buffers
+  build_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build && built_q |-> (build_gap_q >= GAP_W'(SLOT_CYCLES - 1)));
+
+  build_entry_advances :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_q |-> (build_entry_q == entry_q + 1'b1));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    offset_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        build |-> (slot_ctx_offset[port] <= OFFSET_W'(OFFSET_MAX)));
+
+    idle_while_stopped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !slot_all_timebase.running |-> (gnt_word_o[port] == IDLE_WORD));
+  end
+
+endmodule
+
+bind lx_ctx lx_ctx_chk #(
+    .ENTRY_W(ENTRY_W)
+) u_lx_ctx_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_all_timebase(slot_all_timebase),
+    .slot_ctx_offset  (slot_ctx_offset),
+    .merge_all_info   (merge_all_info),
+    .build            (build),
+    .build_entry_q    (build_entry_q),
+    .gnt_word_o       (gnt_word_o)
+);

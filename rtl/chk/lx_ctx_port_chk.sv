@@ -1,0 +1,188 @@
+// =============================================================================
+// lx_ctx_port_chk.sv : grant link sender assertions
+// =============================================================================
+
+module lx_ctx_port_chk
+  import lx_pkg::*;
+#(
+    parameter int unsigned ENTRY_W = 2
+) (
+    input logic                   clk,
+    // The disable condition samples the asynchronous reset of the design
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                   rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                   build,
+    input logic  [   ENTRY_W-1:0] build_entry,
+    input logic  [GNT_BUFFER-1:0] entry_valid_q,
+    input logic  [GNT_BUFFER-1:0] entry_due,
+    input logic  [   ENTRY_W-1:0] head_q,
+    input logic                   head_due,
+    input logic                   head_pop,
+    input logic                   send_active_q,
+    input logic  [           2:0] send_index_q,
+    input logic                   send_continue,
+    input word_t                  gnt_word_o
+);
+
+  // Build to last word, with the largest offset
+  localparam int unsigned LIFETIME_MAX = GNT_LAUNCH_LATENCY + OFFSET_MAX + GNT_WORDS;
+  localparam int unsigned ENTRY_AGE_W = $clog2(LIFETIME_MAX + 2);
+  localparam logic [2:0] CRC_INDEX = 3'(GNT_WORDS - 1);
+
+  // ---------------------------------------------------------------------------
+  // Shadow CRC and fields of the message on the pin
+  // ---------------------------------------------------------------------------
+  logic [15:0] shadow_crc_q;
+  logic [15:0] shadow_crc_d;
+  logic        shadow_hol_q;
+  logic        shadow_grant_q;
+  logic        shadow_served_q;
+  logic        continue_q;
+  logic [ 2:0] index_q;
+
+  assign shadow_crc_d = crc16_word((send_index_q == '0) ? CRC_INIT : shadow_crc_q, gnt_word_o);
+
+  // Registered with reset rather than $past, so no attempt spans a reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      continue_q <= 1'b0;
+      index_q    <= '0;
+    end else begin
+      continue_q <= send_continue;
+      index_q    <= send_index_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_crc_q    <= CRC_INIT;
+      shadow_hol_q    <= 1'b0;
+      shadow_grant_q  <= 1'b0;
+      shadow_served_q <= 1'b0;
+    end else if (send_active_q) begin
+      shadow_crc_q <= shadow_crc_d;
+      if (send_index_q == 3'd2) begin
+        shadow_hol_q   <= gnt_word_o[GT2_MC_HOL];
+        shadow_grant_q <= gnt_word_o[GT2_MC_GRANT];
+      end
+      if (send_index_q == 3'd3) begin
+        shadow_served_q <= |gnt_word_o;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry ages
+  // ---------------------------------------------------------------------------
+  logic [GNT_BUFFER-1:0][ENTRY_AGE_W-1:0] entry_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_age_q <= '0;
+    end else begin
+      for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+        if (!entry_valid_q[entry]) begin
+          entry_age_q[entry] <= '0;
+        end else if (entry_age_q[entry] != '1) begin
+          entry_age_q[entry] <= entry_age_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer
+  // ---------------------------------------------------------------------------
+  no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) build |-> !entry_valid_q[build_entry]);
+
+  pop_of_valid_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> entry_valid_q[head_q]);
+
+  launch_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) head_due |-> !send_continue);
+
+  for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_entry
+    due_only_at_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_due[entry] |-> (head_q == ENTRY_W'(entry)));
+
+    lifetime_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_age_q[entry] <= ENTRY_AGE_W'(LIFETIME_MAX));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Words on the pin
+  // ---------------------------------------------------------------------------
+  output_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(gnt_word_o));
+
+  idle_between_messages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !send_active_q |-> (gnt_word_o == IDLE_WORD));
+
+  start_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == '0) |-> (gnt_word_o[31:16] == GNT_START_CODE));
+
+  eight_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      continue_q |-> send_active_q && (send_index_q == index_q + 3'd1));
+
+  word2_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == 3'd2) |-> (gnt_word_o[GT2_MC_EXP_SEQ-1:0] == '0));
+
+  no_mc_fields_without_hol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == 3'd2) && !gnt_word_o[GT2_MC_HOL] |->
+      (gnt_word_o[31:GT2_MC_EXP_SEQ+MC_SEQ_W] == '0));
+
+  no_bitmaps_without_hol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q inside {3'd3, 3'd4, 3'd5, 3'd6}) && !shadow_hol_q |->
+      (gnt_word_o == '0));
+
+  grant_matches_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == 3'd4) |->
+      (shadow_grant_q == (shadow_served_q || (gnt_word_o != '0))));
+
+  crc_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == CRC_INDEX) |->
+      (gnt_word_o == {16'h0000, crc16_half(
+      shadow_crc_q, 16'h0000
+  )}));
+
+  for (genvar bit_index = 0; bit_index < WIRE_BITMAP_W; bit_index++) begin : g_bitmap
+    if (bit_index >= PORTS) begin : g_absent
+      absent_port_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          send_active_q && (send_index_q inside {3'd3, 3'd4, 3'd5, 3'd6}) &&
+          (send_index_q[0] == (bit_index >= WORD_W)) |->
+          !gnt_word_o[bit_index%WORD_W]);
+    end
+  end
+
+endmodule
+
+bind lx_ctx_port lx_ctx_port_chk #(
+    .ENTRY_W(ENTRY_W)
+) u_lx_ctx_port_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .build        (build),
+    .build_entry  (build_entry),
+    .entry_valid_q(entry_valid_q),
+    .entry_due    (entry_due),
+    .head_q       (head_q),
+    .head_due     (head_due),
+    .head_pop     (head_pop),
+    .send_active_q(send_active_q),
+    .send_index_q (send_index_q),
+    .send_continue(send_continue),
+    .gnt_word_o   (gnt_word_o)
+);

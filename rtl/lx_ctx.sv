@@ -1,0 +1,124 @@
+// =============================================================================
+// lx_ctx.sv : grant message builder and link launch
+// =============================================================================
+
+module lx_ctx
+  import lx_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Only running and start are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_timebase_t               slot_all_timebase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  offset_t        [PORTS-1:0] slot_ctx_offset,
+    input  logic           [      7:0] slot_ctx_ds_cycles,
+    // Only valid and the low bits of the slot numbers are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_match_info_t             merge_all_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lx_in_grant_t   [PORTS-1:0] merge_all_in_grant,
+    input  port_vec_t                  merge_all_live,
+    input  lx_mc_status_t  [PORTS-1:0] mcib_ctx_status,
+    // Only valid and seq are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_update_t     [PORTS-1:0] crx_all_update,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output word_t          [PORTS-1:0] gnt_word_o
+);
+
+  localparam int unsigned ENTRY_W = $clog2(GNT_BUFFER);
+  localparam int unsigned DS_W = 8;
+
+  // A stamp must not wrap between the build and word 0, which is at most
+  // 1 + OFFSET_MAX cycles later.
+  localparam int unsigned STAMP_W = $clog2(OFFSET_MAX + 2);
+
+  // ---------------------------------------------------------------------------
+  // Build strobe and stamp timer
+  // ---------------------------------------------------------------------------
+  logic               build;
+  logic [ENTRY_W-1:0] build_entry_q;
+  logic [STAMP_W-1:0] timer_q;
+
+  assign build = slot_all_timebase.running && slot_all_timebase.start && merge_all_info.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= '0;
+    end else begin
+      timer_q <= timer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_entry_q <= '0;
+    end else if (build) begin
+      build_entry_q <= build_entry_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared ring of per-matching fields
+  // ---------------------------------------------------------------------------
+  tag_t [GNT_BUFFER-1:0]           ring_slot_tag_q;
+  tag_t [GNT_BUFFER-1:0]           ring_data_tag_q;
+  logic [GNT_BUFFER-1:0][DS_W-1:0] ring_ds_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_slot_tag_q <= '0;
+      ring_data_tag_q <= '0;
+      ring_ds_base_q  <= '0;
+    end else if (build) begin
+      ring_slot_tag_q[build_entry_q] <= merge_all_info.slot[TAG_W-1:0];
+      ring_data_tag_q[build_entry_q] <= merge_all_info.data_slot[TAG_W-1:0];
+      ring_ds_base_q[build_entry_q]  <= slot_ctx_ds_cycles - DS_W'(GNT_LAUNCH_LATENCY);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Echoed request sequence numbers
+  // ---------------------------------------------------------------------------
+  // Captured at b(m), so the start cycle b(m + 1) still sees the seq of slot m
+  // while crx already shows the update of slot m + 1.
+  logic [PORTS-1:0][REQ_SEQ_W-1:0] echo_seq_q;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_echo
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        echo_seq_q[port] <= '0;
+      end else if (slot_all_timebase.running && slot_all_timebase.start
+                   && crx_all_update[port].valid) begin
+        echo_seq_q[port] <= crx_all_update[port].seq;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Links
+  // ---------------------------------------------------------------------------
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    lx_ctx_port #(
+        .ENTRY_W(ENTRY_W),
+        .STAMP_W(STAMP_W)
+    ) u_port (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .build             (build),
+        .build_entry       (build_entry_q),
+        .timer             (timer_q),
+        .slot_ctx_offset   (slot_ctx_offset[port]),
+        .merge_all_live    (merge_all_live[port]),
+        .echo_seq          (echo_seq_q[port]),
+        .merge_all_in_grant(merge_all_in_grant[port]),
+        .mcib_ctx_status   (mcib_ctx_status[port]),
+        .ring_slot_tag     (ring_slot_tag_q),
+        .ring_data_tag     (ring_data_tag_q),
+        .ring_ds_base      (ring_ds_base_q),
+        .gnt_word_o        (gnt_word_o[port])
+    );
+  end
+
+endmodule
