@@ -290,7 +290,8 @@ M(m − 1):
 * a refresh of that VOQ replaces the counter as in section 6.2, and then the increments and the
   grant above are not applied to it.
 
-The result is computed exactly and then clamped to 0 to 4095. A clamped counter raises VOQ_CLAMP.
+The result is computed exactly and then clamped to 0 to 4095. VOQ_CLAMP is raised once for each
+(input, output) pair of which at least one counter was clamped in the slot.
 The two increments of a message may name the same VOQ, and both are added.
 
 6.2 Refresh
@@ -477,7 +478,10 @@ that owns x, or, if none does, an empty matching, which is the case for d data s
 CFG_DELAY rises by d, and for data slots 1 to D(0).
 
 In the launch cycle ``xcfg_valid_o`` is 1 and ``xcfg_select_o`` and ``xcfg_parity_o`` show the new
-word. They hold it until the next launch. ``xcfg_valid_o`` is 0 in every other cycle.
+word. They hold it until the next launch. ``xcfg_valid_o`` is 0 in every other cycle. A word is
+normally held for a whole slot. When CFG_LEAD rises by r, the word before is held r cycles less,
+as little as one cycle, so software should raise CFG_LEAD only while the crossbar is idle or in
+steps that leave the settling time it needs.
 
 12.2 Selects
 ------------
@@ -607,7 +611,7 @@ of any value with at least one strobe set.
 ==========================
 
 Every event has a counter and an interrupt status bit. An event is counted once per lane, port or
-counter it concerns, so one cycle can add several counts. Counts and status bits appear within a
+pair it concerns, so one cycle can add several counts. Counts and status bits appear within a
 few cycles of the event, and they are exact in any read made once the block has had no event for a
 slot. Any count sets the status bit, which is cleared by writing 1 to it. A count in the cycle of
 a counter clear is lost. ``irq_o`` is 1 from the cycle after (INT_STATUS & INT_ENABLE) becomes
@@ -622,7 +626,7 @@ Number  Event           Raised by
 3       LANE_SLIP       a message placed behind another in the lane buffer
 4       FIELD_ERROR     a message with at least one bad field
 5       REFRESH_DROP    a refresh whose ack tag is older than the history
-6       VOQ_CLAMP       a VOQ counter clamped at 0 or 4095
+6       VOQ_CLAMP       a VOQ (input, output) pair with a counter clamped
 7       CREDIT_DROP     a credit report whose tag is outside the history
 8       CREDIT_CLIP     a credit report below the grants in flight
 9       ANNOUNCE_DROP   an announce out of order or to a full queue
@@ -705,8 +709,8 @@ Unit        Drives
 ==========  ================================================================================
 lx_slot     lx_timebase_t, D(m), active offsets, ds_delay base, configuration launch strobe,
             sync status and events
-lx_crx      one lx_update_t per lane for the current slot, live ports, echo sequence numbers,
-            lane phases, lane events
+lx_crx      one lx_update_t per lane for the current slot, live ports, lane phases, lane
+            events
 lx_voq      request matrix (voq_row_t per input), init busy, VOQ events
 lx_cred     input and output eligibility masks, credit events
 lx_mcib     lx_mc_request_t per input to lx_mcsel, lx_mc_status_t per input to lx_ctx,
