@@ -227,7 +227,8 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
     // grant of the previous matching
     if (last_uc_port[input] >= 0) find(last_uc_port[input], last_uc_class[input]).delta -= 1;
 
-    // write back with clamp
+    // write back with clamp, one event per (input, output) entry
+    uint64_t clamped_outputs = 0;
     for (int index = 0; index < touch_count; ++index) {
       const Touch& touch = touched[index];
       int64_t value =
@@ -236,10 +237,11 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
               : static_cast<int64_t>(count(input, touch.output, touch.cls)) + touch.delta;
       if (value < 0 || value > kVoqMax) {
         value = value < 0 ? 0 : kVoqMax;
-        ++events.voq_clamp;
+        clamped_outputs |= 1ull << touch.output;
       }
       set_count(input, touch.output, touch.cls, static_cast<uint32_t>(value));
     }
+    events.voq_clamp += static_cast<uint32_t>(__builtin_popcountll(clamped_outputs));
   }
 }
 
