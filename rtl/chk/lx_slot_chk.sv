@@ -19,7 +19,8 @@ module lx_slot_chk
     input logic                     slot_csr_slewing,
     input logic                     slot_csr_resync_event,
     input logic                     slot_csr_sync_loss_event,
-    input logic                     offset_update
+    input logic                     offset_update,
+    input logic                     enable
 );
 
   // ---------------------------------------------------------------------------
@@ -98,7 +99,7 @@ module lx_slot_chk
   assert property (@(posedge clk) disable iff (!rst_n) running |=> running);
 
   a_wait_sync :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_csr_wait_sync == !running);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_csr_wait_sync == (enable && !running));
 
   // ---------------------------------------------------------------------------
   // Slot numbers
@@ -181,5 +182,6 @@ bind lx_slot lx_slot_chk u_lx_slot_chk (
     .slot_csr_slewing        (slot_csr_slewing),
     .slot_csr_resync_event   (slot_csr_resync_event),
     .slot_csr_sync_loss_event(slot_csr_sync_loss_event),
-    .offset_update           (offset_update)
+    .offset_update           (offset_update),
+    .enable                  (csr_all_cfg.enable)
 );
