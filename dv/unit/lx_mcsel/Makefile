@@ -1,0 +1,81 @@
+# =============================================================================
+# Makefile : lx_mcsel unit testbench
+# =============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT      ?= $(abspath ../../..)
+RTL_DIR   ?= $(ROOT)/rtl
+BUILD_DIR ?= $(ROOT)/build/mcsel
+JOBS      ?= 2
+SEED      ?= 1
+SLOTS     ?= 2000
+
+# ---- Builds ------------------------------------------------------------------
+# Each build is named ports_classes_slotcycles
+CONFIGS ?= 8_1_10 24_2_16 64_4_12
+
+# Builds listed here leave out the bound checker, for quick local runs. The
+# default keeps it in every build, although at 64 ports it lengthens the
+# build from about three minutes to five.
+NO_CHECKER ?=
+
+DESIGN  := $(RTL_DIR)/lx_pkg.sv \
+           $(RTL_DIR)/lx_mc_popcount.sv \
+           $(RTL_DIR)/lx_mcsel_rank.sv \
+           $(RTL_DIR)/lx_mcsel_pick.sv \
+           $(RTL_DIR)/lx_mcsel.sv
+CHECKER := $(RTL_DIR)/chk/lx_mcsel_chk.sv
+BENCH   := $(ROOT)/dv/unit/lx_mcsel/tb_lx_mcsel.cpp
+
+# At 64 ports the generated C++ is large, so it is split finely and
+# compiled at -O1.
+VERILATOR_FLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                   --output-split 20000 --output-split-cfuncs 2000 --top-module lx_mcsel
+
+field   = $(word $(2),$(subst _, ,$(1)))
+defines = -DLX_PORTS=$(call field,$(1),1) -DLX_CLASSES=$(call field,$(1),2) \
+          -DLX_SLOT_CYCLES=$(call field,$(1),3)
+sources = $(DESIGN) $(if $(filter $(1),$(NO_CHECKER)),,$(CHECKER))
+
+.PHONY: build test clean
+.SECONDARY:
+
+build: $(foreach config,$(CONFIGS),$(BUILD_DIR)/$(config)/Vlx_mcsel)
+
+test: $(foreach config,$(CONFIGS),$(BUILD_DIR)/$(config)/run.log)
+	@for config in $(CONFIGS); do \
+	  echo "== $$config"; \
+	  grep -hE '^(PASS|FAIL|ERROR)|Assertion|%Error' $(BUILD_DIR)/$$config/run.log | head -n 40 || true; \
+	done
+	@for config in $(CONFIGS); do \
+	  grep -hE '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/$$config/run.log \
+	    || echo "0 passed, 1 failed"; \
+	done | awk '{ passed += $$1; failed += $$3 } \
+	  END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }'
+
+# ---- Build and run each configuration ---------------------------------------
+$(BUILD_DIR)/%/Vlx_mcsel: $(DESIGN) $(CHECKER) $(BENCH)
+	@mkdir -p $(BUILD_DIR)/$*
+	@start=$$SECONDS; \
+	if verilator $(VERILATOR_FLAGS) -Mdir $(BUILD_DIR)/$* $(call defines,$*) \
+	    -CFLAGS "-O1 $(call defines,$*)" $(call sources,$*) $(BENCH) \
+	    > $(BUILD_DIR)/$*/build.log 2>&1; then \
+	  echo "build $*: $$((SECONDS - start)) s$(if $(filter $*,$(NO_CHECKER)), without the checker)"; \
+	else \
+	  tail -n 30 $(BUILD_DIR)/$*/build.log; \
+	  echo "build $*: FAILED"; \
+	  exit 1; \
+	fi
+
+# A run that crashes or stops early leaves no closing count, which the test
+# summary takes as a failure.
+$(BUILD_DIR)/%/run.log: $(BUILD_DIR)/%/Vlx_mcsel FORCE
+	@$(BUILD_DIR)/$*/Vlx_mcsel +seed=$(SEED) +slots=$(SLOTS) > $@ 2>&1 || true
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+.PHONY: FORCE
+FORCE:

@@ -1,0 +1,554 @@
+// =============================================================================
+// tb_lx_mcsel.cpp : lx_mcsel unit testbench with a sequential WRRM
+// =============================================================================
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vlx_mcsel.h"
+#include "verilated.h"
+
+// ---- Build parameters ---------------------------------------------------------
+#ifndef LX_PORTS
+#define LX_PORTS 64
+#endif
+#ifndef LX_SLOT_CYCLES
+#define LX_SLOT_CYCLES 12
+#endif
+
+namespace {
+
+constexpr int kPorts = LX_PORTS;
+constexpr int kSlotCycles = LX_SLOT_CYCLES;
+constexpr int kRequestCycle = 3;
+constexpr int kMergeCycle = kSlotCycles - 2;
+constexpr int kSlotNumbers = 1 << 16;
+
+// ---- Wire formats from lx_pkg ------------------------------------------------------
+constexpr int kWeightW = 14;
+constexpr int kRequestW = 1 + kPorts + kWeightW;
+constexpr int kRequestValid = kRequestW - 1;
+constexpr int kRequestRow = kWeightW;
+
+constexpr int kTimebaseRunning = 23;
+constexpr int kTimebaseStart = 22;
+constexpr int kTimebaseLast = 21;
+constexpr int kTimebaseCycle = 16;
+
+// lx_cfg_t from the least significant end: launch_offset, out_enable,
+// in_enable, mc_slots, weight_f, weight_a, mc_j and 22 bits above it
+constexpr int kMcJW = 7;
+constexpr int kCfgMcJ = 8 * kPorts + 13;
+constexpr int kCfgW = kCfgMcJ + kMcJW + 22;
+constexpr int kMcJMax = 64;
+
+// Largest weight that lx_mcib can form: a and f of 15, age 1023, fanout 1
+constexpr int kWeightMax = 15 * 1023 + 15 * (kPorts - 1);
+
+using Row = uint64_t;
+constexpr Row kAllOutputs = (kPorts == 64) ? ~Row(0) : ((Row(1) << kPorts) - 1);
+
+template <typename T>
+constexpr int words_of() {
+  return static_cast<int>((sizeof(T) + 3) / 4);
+}
+
+// ---- Bit access on Verilator signals -------------------------------------------
+template <typename T>
+void put_bits(T& signal, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    const T mask = static_cast<T>(T(1) << (lsb + bit));
+    signal = ((value >> bit) & 1) ? (signal | mask) : (signal & ~mask);
+  }
+}
+
+template <std::size_t N>
+void put_bits(VlWide<N>& signal, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    const int position = lsb + bit;
+    const uint32_t mask = 1u << (position % 32);
+    if ((value >> bit) & 1) {
+      signal[position / 32] |= mask;
+    } else {
+      signal[position / 32] &= ~mask;
+    }
+  }
+}
+
+// Every bit above the signal width is kept clear, as Verilator expects
+template <typename T>
+void fill_bits(T& signal, int width, std::mt19937& random) {
+  const uint64_t value = (static_cast<uint64_t>(random()) << 32) | random();
+  signal = static_cast<T>((width >= 64) ? value : (value & ((1ull << width) - 1)));
+}
+
+template <std::size_t N>
+void fill_bits(VlWide<N>& signal, int width, std::mt19937& random) {
+  for (int word = 0; word < static_cast<int>(N); word++) {
+    const int bits = std::min(32, width - 32 * word);
+    signal[word] = (bits <= 0) ? 0 : (bits == 32 ? random() : (random() & ((1u << bits) - 1)));
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& signal, int lsb, int width) {
+  return (static_cast<uint64_t>(signal) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& signal, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    const int position = lsb + bit;
+    value |= static_cast<uint64_t>((signal[position / 32] >> (position % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+// ---- Reference WRRM ----------------------------------------------------------------
+struct Request {
+  bool valid = false;
+  Row row = 0;
+  int weight = 0;
+};
+
+struct Selection {
+  std::vector<int> grant = std::vector<int>(kPorts, -1);
+  int valid_count = 0;
+  int iterations = 0;
+  int opi = 0;
+};
+
+// j sequential iterations, each giving the heaviest remaining input every free
+// output it requests, then round robin from the input after the OPI.
+Selection select_wrrm(const std::vector<Request>& request, int mc_j, int rp) {
+  Selection result;
+  const int j = std::min(mc_j, kMcJMax);
+
+  std::vector<bool> remaining(kPorts);
+  for (int i = 0; i < kPorts; i++) {
+    remaining[i] = request[i].valid;
+    if (request[i].valid) result.valid_count++;
+  }
+
+  Row free_outputs = kAllOutputs;
+  result.opi = rp;
+  for (int iteration = 0; iteration < j; iteration++) {
+    int heaviest = -1;
+    for (int step = 0; step < kPorts; step++) {
+      const int i = (rp + step) % kPorts;
+      if (remaining[i] && (heaviest < 0 || request[i].weight > request[heaviest].weight)) {
+        heaviest = i;
+      }
+    }
+    if (heaviest < 0) break;
+    remaining[heaviest] = false;
+    result.iterations++;
+    result.opi = heaviest;
+    const Row won = request[heaviest].row & free_outputs;
+    for (int o = 0; o < kPorts; o++) {
+      if ((won >> o) & 1) result.grant[o] = heaviest;
+    }
+    free_outputs &= ~won;
+  }
+
+  for (int o = 0; o < kPorts; o++) {
+    if (!((free_outputs >> o) & 1)) continue;
+    for (int step = 1; step <= kPorts; step++) {
+      const int i = (result.opi + step) % kPorts;
+      if (request[i].valid && ((request[i].row >> o) & 1)) {
+        result.grant[o] = i;
+        break;
+      }
+    }
+  }
+  return result;
+}
+
+// ---- Slot stimulus -----------------------------------------------------------------
+struct SlotPlan {
+  std::vector<Request> request = std::vector<Request>(kPorts);
+  int mc_j = 0;
+};
+
+using Planner = std::function<SlotPlan(int slot_index)>;
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint32_t seed)
+      : context_(context), random_(seed), dut_(new Vlx_mcsel(context)) {
+    static_assert(words_of<decltype(Vlx_mcsel::csr_all_cfg)>() == (kCfgW + 31) / 32,
+                  "lx_cfg_t width differs from the bench layout");
+    static_assert(words_of<decltype(Vlx_mcsel::mcib_mcsel_request)>() ==
+                      (kPorts * kRequestW + 31) / 32,
+                  "lx_mc_request_t width differs from the bench layout");
+    static_assert(words_of<decltype(Vlx_mcsel::mcsel_merge_grant)>() ==
+                      (kPorts * kPorts + 31) / 32,
+                  "grant width differs from the bench layout");
+  }
+
+  int passed() const { return passed_; }
+  int failed() const { return failed_; }
+
+  void run(int slots) {
+    reset(3);
+    stopped_slots(3);
+
+    scenario("random", slots, [&](int) { return random_plan(); });
+    scenario("j_sweep", 256, [&](int index) {
+      SlotPlan plan = random_plan();
+      plan.mc_j = index % 128;
+      return plan;
+    });
+    scenario("equal_weights", slots / 2, [&](int) { return equal_weight_plan(); });
+    scenario("few_weights", slots / 2, [&](int) { return few_weight_plan(); });
+    scenario("broadcast", slots / 4, [&](int index) { return broadcast_plan(index); });
+    scenario("single_valid", slots / 4, [&](int) { return single_valid_plan(); });
+    scenario("no_valid", 64, [&](int) {
+      SlotPlan plan;
+      plan.mc_j = random_int(0, 127);
+      return plan;
+    });
+    scenario("j_change", slots / 2, [&](int index) { return j_change_plan(index); });
+    reset_scenario(slots / 4);
+    // At 64 ports rp equals the slot number modulo PORTS, and the 786,000
+    // cycles to the wrap take a quarter of an hour, so the wrap runs only
+    // at smaller builds.
+    if (kPorts < 64) wrap_scenario();
+  }
+
+ private:
+  VerilatedContext* context_;
+  std::mt19937 random_;
+  std::unique_ptr<Vlx_mcsel> dut_;
+  bool running_ = false;
+  uint32_t slot_number_ = 0;
+  int rp_ = 0;
+  int mismatches_ = 0;
+  int passed_ = 0;
+  int failed_ = 0;
+
+  int random_int(int low, int high) {
+    return low + static_cast<int>(random_() % static_cast<uint32_t>(high - low + 1));
+  }
+  bool chance(int percent) { return random_int(0, 99) < percent; }
+  Row random_row() { return ((static_cast<Row>(random_()) << 32) | random_()) & kAllOutputs; }
+
+  // ---- Clock, reset and timebase ------------------------------------------------
+  void clock() {
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+  }
+
+  void reset(int cycles) {
+    running_ = false;
+    slot_number_ = 0;
+    rp_ = 0;
+    dut_->clk = 0;
+    dut_->rst_n = 0;
+    drive_noise();
+    dut_->eval();
+    for (int cycle = 0; cycle < cycles; cycle++) clock();
+    dut_->rst_n = 1;
+    dut_->eval();
+  }
+
+  void drive_timebase(int cycle, int length) {
+    uint32_t timebase = 0;
+    put_bits(timebase, kTimebaseRunning, 1, running_);
+    put_bits(timebase, kTimebaseStart, 1, cycle == 0);
+    put_bits(timebase, kTimebaseLast, 1, cycle == length - 1);
+    put_bits(timebase, kTimebaseCycle, 5, cycle);
+    put_bits(timebase, 0, 16, running_ ? slot_number_ : 0);
+    dut_->slot_all_timebase = timebase;
+  }
+
+  // Only MC_J is read, so every other field carries noise. The active
+  // registers change only at a boundary, so the whole word is held through
+  // the slot.
+  void drive_config(int mc_j) {
+    fill_bits(dut_->csr_all_cfg, kCfgW, random_);
+    put_bits(dut_->csr_all_cfg, kCfgMcJ, kMcJW, static_cast<uint64_t>(mc_j));
+  }
+
+  void drive_request(const std::vector<Request>& request) {
+    for (int i = 0; i < kPorts; i++) {
+      const int base = i * kRequestW;
+      put_bits(dut_->mcib_mcsel_request, base + kRequestValid, 1, request[i].valid);
+      if (request[i].valid) {
+        put_bits(dut_->mcib_mcsel_request, base + kRequestRow, kPorts, request[i].row);
+        put_bits(dut_->mcib_mcsel_request, base, kWeightW, static_cast<uint64_t>(request[i].weight));
+      } else {
+        // Rows and weights of invalid inputs take no part
+        put_bits(dut_->mcib_mcsel_request, base + kRequestRow, kPorts, random_row());
+        put_bits(dut_->mcib_mcsel_request, base, kWeightW, random_());
+      }
+    }
+  }
+
+  // Requests are defined only from c3 to c(S - 2)
+  void drive_noise() {
+    fill_bits(dut_->mcib_mcsel_request, kPorts * kRequestW, random_);
+  }
+
+  int slot_length() {
+    const int roll = random_int(0, 9);
+    if (roll == 0) return kSlotCycles - 1;
+    if (roll == 1) return kSlotCycles + 1;
+    return kSlotCycles;
+  }
+
+  // ---- Slot sequences ------------------------------------------------------------
+  // The last stopped slot is cut short, as a sync pulse that starts the
+  // scheduler would do.
+  void stopped_slots(int count) {
+    for (int slot = 0; slot < count; slot++) {
+      const int length = (slot == count - 1) ? random_int(1, kSlotCycles) : kSlotCycles;
+      drive_config(random_int(0, 127));
+      for (int cycle = 0; cycle < length; cycle++) {
+        drive_timebase(cycle, length);
+        drive_noise();
+        dut_->eval();
+        clock();
+      }
+    }
+    running_ = true;
+    slot_number_ = 0;
+    rp_ = 0;
+  }
+
+  void running_slot(const SlotPlan& plan, bool check) {
+    const int length = slot_length();
+    const Selection expected = select_wrrm(plan.request, plan.mc_j, rp_);
+
+    drive_config(plan.mc_j);
+    for (int cycle = 0; cycle < length; cycle++) {
+      drive_timebase(cycle, length);
+      if (cycle >= kRequestCycle && cycle <= kMergeCycle) {
+        drive_request(plan.request);
+      } else {
+        drive_noise();
+      }
+      dut_->eval();
+      if (check && cycle == kMergeCycle) compare(plan, expected);
+      clock();
+    }
+
+    slot_number_ = (slot_number_ + 1) % kSlotNumbers;
+    rp_ = (rp_ + 1) % kPorts;
+  }
+
+  // ---- Checks --------------------------------------------------------------------
+  void compare(const SlotPlan& plan, const Selection& expected) {
+    bool slot_reported = false;
+    for (int o = 0; o < kPorts; o++) {
+      const Row seen = get_bits(dut_->mcsel_merge_grant, o * kPorts, kPorts);
+      const int want = expected.grant[o];
+      const Row want_row = (want < 0) ? 0 : (Row(1) << want);
+      if (seen == want_row) continue;
+      mismatches_++;
+      if (mismatches_ > 20) continue;
+      if (!slot_reported) {
+        std::printf("ERROR slot %u rp %d MC_J %d: %d valid inputs, %d weighted iterations, OPI %d\n",
+                    slot_number_, rp_, plan.mc_j, expected.valid_count, expected.iterations,
+                    expected.opi);
+        for (int i = 0; i < kPorts; i++) {
+          if (!plan.request[i].valid) continue;
+          std::printf("      input %2d weight %5d row %016llx\n", i, plan.request[i].weight,
+                      static_cast<unsigned long long>(plan.request[i].row));
+        }
+        slot_reported = true;
+      }
+      std::printf("ERROR slot %u output %d: expected input %d, seen grant %016llx\n", slot_number_,
+                  o, want, static_cast<unsigned long long>(seen));
+    }
+  }
+
+  void scenario(const char* name, int slots, const Planner& planner) {
+    const int mismatches_before = mismatches_;
+    const uint64_t assertions_before = context_->errorCount();
+    for (int index = 0; index < slots; index++) running_slot(planner(index), true);
+    finish(name, slots, mismatches_ - mismatches_before,
+           context_->errorCount() - assertions_before);
+  }
+
+  void finish(const char* name, int slots, int mismatches, uint64_t assertions) {
+    const bool pass = mismatches == 0 && assertions == 0 && slots > 0;
+    std::printf("%s %-14s %6d slots, %d mismatches, %llu assertion failures\n",
+                pass ? "PASS" : "FAIL", name, slots, mismatches,
+                static_cast<unsigned long long>(assertions));
+    if (pass) {
+      passed_++;
+    } else {
+      failed_++;
+    }
+  }
+
+  // Reset lands at a random cycle of a running slot, then rp restarts at 0
+  void reset_scenario(int slots) {
+    const int mismatches_before = mismatches_;
+    const uint64_t assertions_before = context_->errorCount();
+    int checked = 0;
+    for (int round = 0; round < 8; round++) {
+      const int length = kSlotCycles;
+      const int stop_cycle = random_int(0, length - 1);
+      const SlotPlan plan = random_plan();
+      drive_config(plan.mc_j);
+      for (int cycle = 0; cycle < stop_cycle; cycle++) {
+        drive_timebase(cycle, length);
+        drive_request(plan.request);
+        dut_->eval();
+        clock();
+      }
+      reset(random_int(1, 4));
+      stopped_slots(random_int(1, 3));
+      for (int index = 0; index < slots / 8; index++) {
+        running_slot(random_plan(), true);
+        checked++;
+      }
+    }
+    finish("reset", checked, mismatches_ - mismatches_before,
+           context_->errorCount() - assertions_before);
+  }
+
+  // rp runs modulo PORTS while the slot number wraps at 65536, which differ
+  // unless PORTS is a power of two. Slots before the wrap carry no request.
+  void wrap_scenario() {
+    const int mismatches_before = mismatches_;
+    const uint64_t assertions_before = context_->errorCount();
+    SlotPlan empty;
+    int checked = 0;
+    while (slot_number_ != kSlotNumbers - 32) {
+      empty.mc_j = random_int(0, 127);
+      running_slot(empty, (slot_number_ % 4096) == 0);
+    }
+    for (int index = 0; index < 96; index++) {
+      running_slot(chance(50) ? equal_weight_plan() : random_plan(), true);
+      checked++;
+    }
+    finish("slot_wrap", checked, mismatches_ - mismatches_before,
+           context_->errorCount() - assertions_before);
+  }
+
+  // ---- Request sets -------------------------------------------------------------
+  int random_j() {
+    const int roll = random_int(0, 9);
+    if (roll < 6) return random_int(0, std::min(kPorts, 12));
+    if (roll < 9) return random_int(0, kMcJMax);
+    return random_int(kMcJMax + 1, 127);
+  }
+
+  Row random_row_with(int density) {
+    Row row = 0;
+    for (int o = 0; o < kPorts; o++) {
+      if (chance(density)) row |= Row(1) << o;
+    }
+    if (row == 0) row = Row(1) << random_int(0, kPorts - 1);
+    return row;
+  }
+
+  int random_weight() {
+    const int roll = random_int(0, 9);
+    if (roll == 0) return 0;
+    if (roll == 1) return kWeightMax;
+    if (roll < 5) return random_int(0, 31);
+    return random_int(0, kWeightMax);
+  }
+
+  SlotPlan random_plan() {
+    static const int kValidShare[] = {5, 25, 50, 90, 100};
+    static const int kDensity[] = {2, 6, 15, 40, 80};
+    SlotPlan plan;
+    const int valid_share = kValidShare[random_int(0, 4)];
+    const int density = kDensity[random_int(0, 4)];
+    for (Request& request : plan.request) {
+      request.valid = chance(valid_share);
+      request.row = random_row_with(density);
+      request.weight = random_weight();
+    }
+    plan.mc_j = random_j();
+    return plan;
+  }
+
+  SlotPlan equal_weight_plan() {
+    SlotPlan plan = random_plan();
+    const int weight = random_weight();
+    for (Request& request : plan.request) request.weight = weight;
+    return plan;
+  }
+
+  SlotPlan few_weight_plan() {
+    SlotPlan plan = random_plan();
+    const int base = random_int(0, kWeightMax - 2);
+    for (Request& request : plan.request) request.weight = base + random_int(0, 2);
+    return plan;
+  }
+
+  // Odd slots: every valid input broadcasts. Even slots: one input broadcasts
+  // among inputs with ordinary rows.
+  SlotPlan broadcast_plan(int index) {
+    SlotPlan plan = (index % 3 == 0) ? equal_weight_plan() : random_plan();
+    if (index % 2) {
+      for (Request& request : plan.request) request.row = kAllOutputs;
+    } else {
+      Request& chosen = plan.request[random_int(0, kPorts - 1)];
+      chosen.valid = true;
+      chosen.row = kAllOutputs;
+    }
+    return plan;
+  }
+
+  SlotPlan single_valid_plan() {
+    SlotPlan plan;
+    Request& chosen = plan.request[random_int(0, kPorts - 1)];
+    chosen.valid = true;
+    chosen.row = chance(20) ? kAllOutputs : random_row_with(random_int(1, 60));
+    chosen.weight = random_weight();
+    plan.mc_j = random_j();
+    return plan;
+  }
+
+  // j moves between extremes and the values around V from slot to slot
+  SlotPlan j_change_plan(int index) {
+    SlotPlan plan = random_plan();
+    int valid_count = 0;
+    for (const Request& request : plan.request) valid_count += request.valid;
+    const int choices[] = {0, 1, valid_count - 1, valid_count, valid_count + 1, kMcJMax, 127};
+    plan.mc_j = std::max(0, choices[(index * 5 + random_int(0, 1)) % 7]);
+    return plan;
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::unique_ptr<VerilatedContext> context(new VerilatedContext);
+  context->commandArgs(argc, argv);
+  // Checker failures are counted per scenario. The run stops at the 200th,
+  // which leaves no closing count and so fails.
+  context->errorLimit(200);
+
+  uint32_t seed = 1;
+  int slots = 2000;
+  for (int index = 1; index < argc; index++) {
+    const std::string argument = argv[index];
+    if (argument.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(argument.substr(6)));
+    if (argument.rfind("+slots=", 0) == 0) slots = std::stoi(argument.substr(7));
+  }
+
+  std::printf("lx_mcsel PORTS %d SLOT_CYCLES %d seed %u\n", kPorts, kSlotCycles, seed);
+  Bench bench(context.get(), seed);
+  bench.run(slots);
+
+  std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());
+  return bench.failed() == 0 && bench.passed() > 0 ? 0 : 1;
+}

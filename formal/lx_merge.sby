@@ -1,0 +1,30 @@
+# =============================================================================
+# lx_merge.sby : lx_merge exclusion properties at eight ports
+# =============================================================================
+
+# The prove task is a k-induction proof whose base case runs 24 steps, more
+# than two slots of S + 1 cycles. The cover task shows that a merge with
+# grants is reached, so the proof is not vacuous.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 24
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D LX_PORTS=8 -D LX_CLASSES=4 -D LX_SLOT_CYCLES=10 --top lx_merge_formal lx_pkg.sv lx_merge.sv lx_formal_timebase.sv lx_merge_formal.sv
+prep -top lx_merge_formal
+
+[files]
+../rtl/lx_pkg.sv
+../rtl/lx_merge.sv
+lx_formal_timebase.sv
+lx_merge_formal.sv

@@ -1,0 +1,131 @@
+// =============================================================================
+// lx_merge_formal.sv : lx_merge proof harness
+// =============================================================================
+
+// Each assertion below is also a concurrent assertion of lx_merge_chk, which
+// runs in simulation:
+//   output_one_source  a_output_once
+//   input_one_kind     a_input_one_kind
+
+module lx_merge_formal
+  import lx_pkg::*;
+(
+    input logic                       clk,
+    input logic                       start_request,
+    input logic         [        1:0] length_choice,
+    input lx_cfg_t                    cfg_in,
+    input logic         [DELAY_W-1:0] delay_in,
+    input lx_uc_match_t [  PORTS-1:0] match_in,
+    input port_vec_t    [  PORTS-1:0] mc_grant_in,
+    input port_vec_t                  in_mask_in,
+    input port_vec_t                  out_mask_in,
+    input port_vec_t                  live_in
+);
+
+  logic                         rst_n;
+  lx_timebase_t                 timebase;
+  lx_match_info_t               info;
+  lx_in_grant_t   [  PORTS-1:0] in_grant;
+  lx_out_grant_t  [  PORTS-1:0] out_grant;
+  port_vec_t                    idle;
+  port_vec_t                    live;
+  lx_cfg_t                      cfg_q;
+  logic           [DELAY_W-1:0] delay_q;
+  logic                         merge_cycle;
+
+  lx_formal_timebase u_timebase (
+      .clk          (clk),
+      .start_request(start_request),
+      .length_choice(length_choice),
+      .rst_n        (rst_n),
+      .timebase     (timebase)
+  );
+
+  lx_merge u_merge (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .slot_all_timebase  (timebase),
+      .csr_all_cfg        (cfg_in),
+      .slot_all_delay     (delay_in),
+      .ucm_merge_match    (match_in),
+      .mcsel_merge_grant  (mc_grant_in),
+      .cred_all_in_mask   (in_mask_in),
+      .cred_all_out_mask  (out_mask_in),
+      .crx_all_live       (live_in),
+      .merge_all_info     (info),
+      .merge_all_in_grant (in_grant),
+      .merge_all_out_grant(out_grant),
+      .merge_all_idle     (idle),
+      .merge_all_live     (live)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Input constraints
+  // ---------------------------------------------------------------------------
+  assign merge_cycle = timebase.running && (timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+
+  always_ff @(posedge clk) begin
+    cfg_q   <= cfg_in;
+    delay_q <= delay_in;
+  end
+
+  // Registers and D(m) change only at a boundary. At the merge the unicast
+  // pairs form a matching and each multicast column is one-hot or empty.
+  always_comb begin
+    if (rst_n && !timebase.start) begin
+      assume (cfg_in == cfg_q);
+      assume (delay_in == delay_q);
+    end
+    if (rst_n) begin
+      assume (delay_in >= DELAY_W'(DELAY_MIN));
+    end
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      if (rst_n && merge_cycle) begin
+        assume ((mc_grant_in[output_port] & (mc_grant_in[output_port] - 1'b1)) == '0);
+      end
+    end
+    for (int first = 0; first < PORTS; first++) begin
+      for (int second = first + 1; second < PORTS; second++) begin
+        if (rst_n && merge_cycle && match_in[first].valid && match_in[second].valid) begin
+          assume (match_in[first].port != match_in[second].port);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final matching properties
+  // ---------------------------------------------------------------------------
+  port_vec_t [PORTS-1:0] claims;
+
+  always_comb begin
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        claims[output_port][input_port] = in_grant[input_port].mc_served[output_port]
+            || (in_grant[input_port].uc.valid
+                && (in_grant[input_port].uc.port == PORT_W'(output_port)));
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    always_comb begin
+      if (rst_n) begin
+        output_one_source : assert ((claims[port] & (claims[port] - 1'b1)) == '0);
+        input_one_kind : assert (!(in_grant[port].uc.valid && (in_grant[port].mc_served != '0)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // A final matching that mixes both kinds must be reachable, so that the
+  // proof is not vacuous.
+  always_comb begin
+    if (rst_n && info.valid) begin
+      mixed_matching : cover (in_grant[0].uc.valid && (in_grant[1].mc_served != '0));
+    end
+  end
+
+endmodule
