@@ -1,0 +1,412 @@
+// =============================================================================
+// lx_bench.cpp : cycle loop tying DUT, model, line cards and checks
+// =============================================================================
+
+#include "lx_bench.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace lxtb {
+
+namespace {
+
+const char* const kEventNames[lx::kEvents] = {
+    "CRC_ERROR",   "SEQ_GAP",     "LANE_DROP",     "LANE_SLIP", "FIELD_ERROR", "REFRESH_DROP",
+    "VOQ_CLAMP",   "CREDIT_DROP", "CREDIT_CLIP",   "ANNOUNCE_DROP", "RESYNC",  "SYNC_LOSS",
+};
+
+Context make_context(const lx::Params& params, uint64_t seed) {
+  Context context;
+  context.params = params;
+  context.traffic_rng.reseed(seed * 3 + 1);
+  context.error_rng.reseed(seed * 3 + 2);
+  context.drain_rng.reseed(seed * 3 + 3);
+  return context;
+}
+
+void mix(uint64_t& digest, uint64_t value) {
+  digest ^= value;
+  digest *= 1099511628211ull;
+}
+
+}  // namespace
+
+const char* event_name(int event) { return event >= 0 && event < lx::kEvents ? kEventNames[event] : "?"; }
+
+Bench::Bench(const lx::Params& parameters, std::unique_ptr<Dut> device, uint64_t seed)
+    : params(parameters),
+      context(make_context(parameters, seed)),
+      dut(std::move(device)),
+      model(parameters),
+      fabric(context),
+      scoreboard(context) {
+  links.resize(params.ports);
+  cards.reserve(params.ports);
+  for (int port = 0; port < params.ports; ++port) cards.emplace_back(context, fabric, port);
+}
+
+// ---- Cycle loop ------------------------------------------------------------------------
+
+void Bench::cycle() {
+  const int ports = params.ports;
+  DutInputs inputs;
+  inputs.rst_n    = rst_n;
+  inputs.sync_pin = timing.level(context.cycle);
+  for (int port = 0; port < ports; ++port) {
+    cards[port].step(links[port]);
+    inputs.ctl[port] = links[port].next_word();
+  }
+  for (int port = ports; port < lx::kMaxPorts; ++port) inputs.ctl[port] = kIdleWord;
+  apb.drive(inputs);
+
+  // State of the current cycle, before the model steps
+  const bool running      = model.running();
+  const uint32_t slot16   = model.slot();
+  const uint32_t in_slot  = model.cycle_in_slot();
+  const uint32_t length   = model.slot_length();
+  if (running) {
+    full_slot_ += static_cast<uint16_t>(slot16 - last_slot16_);
+    if (in_slot == 0) account_slot();
+  } else {
+    full_slot_ = 0;
+  }
+  last_slot16_ = slot16;
+
+  DutOutputs outputs;
+  dut->eval(inputs, outputs);
+
+  // APB handshake and data against the model
+  if (apb.in_access()) {
+    const ApbTransfer* transfer = apb.current();
+    const bool ready            = model.pready(transfer->addr, transfer->write);
+    if (ready != outputs.pready) {
+      context.fail(strf("APB %s 0x%03x: PREADY expected %d seen %d", transfer->write ? "write" : "read",
+                        transfer->addr, ready, outputs.pready));
+    } else if (ready) {
+      const bool error = model.pslverr(transfer->addr, transfer->write);
+      if (error != outputs.pslverr) {
+        context.fail(strf("APB %s 0x%03x: PSLVERR expected %d seen %d", transfer->write ? "write" : "read",
+                          transfer->addr, error, outputs.pslverr));
+      }
+      if (!transfer->write) {
+        const uint32_t data = model.read(transfer->addr);
+        if (data != outputs.prdata) {
+          context.fail(strf("APB read 0x%03x: PRDATA expected %08x seen %08x", transfer->addr, data, outputs.prdata));
+        }
+      }
+    }
+  }
+  ApbTransfer finished;
+  const bool completed = apb.sample(outputs, context.cycle, finished);
+  if (completed) {
+    last_transfer_ = finished;
+    ++apb_transfers;
+  }
+
+  // Reference model
+  lx::CycleIn cycle_in;
+  cycle_in.rst_n     = inputs.rst_n;
+  cycle_in.sync_pin  = inputs.sync_pin;
+  cycle_in.ctl       = inputs.ctl;
+  cycle_in.apb_write = completed && finished.write;
+  cycle_in.apb_read  = completed && !finished.write;
+  cycle_in.apb_addr  = completed ? finished.addr : 0;
+  cycle_in.apb_wdata = completed && finished.write ? finished.wdata : 0;
+  cycle_in.apb_strb  = completed && finished.write ? finished.strb : 0;
+  lx::CycleOut expected;
+  model.step(cycle_in, expected);
+
+  const std::string difference = compare_outputs(params, expected, outputs.link);
+  if (!difference.empty()) {
+    context.fail(strf("slot %u cycle-in-slot %u: %s (%s against model)", slot16, in_slot, difference.c_str(),
+                      dut->name().c_str()));
+  }
+  const std::string design_error = dut->error();
+  if (!design_error.empty()) context.fail(design_error);
+
+  // Monitors on the DUT outputs
+  for (int port = 0; port < ports; ++port) {
+    scoreboard.on_grant_word(port, outputs.link.gnt[port]);
+    cards[port].on_grant_word(outputs.link.gnt[port]);
+    mix(digest, outputs.link.gnt[port]);
+    mix(digest, outputs.link.select[port]);
+  }
+  mix(digest, (outputs.link.xcfg_valid ? 1 : 0) | (outputs.link.irq ? 2 : 0) | (outputs.pready ? 4 : 0));
+  if (outputs.link.xcfg_valid) fabric.on_config(outputs.link.select);
+  for (const lx::MatchRecord& record : model.take_matchings()) {
+    scoreboard.on_record(record);
+    fabric.on_matching(record);
+    if (on_record) on_record(record);
+  }
+
+  // Sync pulses seen in this cycle, and the boundary each one points at
+  while (rises_seen_ < timing.rises.size() && timing.rises[rises_seen_] + kSyncLatency <= context.cycle) {
+    if (timing.rises[rises_seen_] + kSyncLatency == context.cycle && running) {
+      const int64_t nearest = full_slot_ + (2 * (int64_t(in_slot) + 1) < int64_t(length) ? 0 : 1);
+      pulse_boundaries.push_back(nearest);
+      if (context.verbose) {
+        printf("sync seen cycle %lld slot %lld in_slot %u length %u nearest %lld\n", static_cast<long long>(context.cycle),
+               static_cast<long long>(full_slot_), in_slot, length, static_cast<long long>(nearest));
+      }
+      if (on_sync_seen) on_sync_seen(context.cycle);
+    }
+    ++rises_seen_;
+  }
+
+  dut->clock();
+  fabric.tick();
+  scoreboard.tick(running && rst_n);
+  ++context.cycle;
+}
+
+void Bench::account_slot() {
+  Figures& figures = context.figures;
+  uint64_t total   = 0;
+  for (const LineCard& card : cards) {
+    total += card.unicast_cells();
+    figures.input_max = std::max<uint64_t>(figures.input_max, card.unicast_cells());
+  }
+  figures.occupancy_sum += static_cast<double>(total) / params.ports;
+  ++figures.occupancy_samples;
+}
+
+bool Bench::run_cycles(int64_t cycles) {
+  for (int64_t index = 0; index < cycles && !context.failed; ++index) cycle();
+  return !context.failed;
+}
+
+bool Bench::run_slots(int64_t slots) {
+  if (!model.running()) return run_cycles(slots * params.slot_cycles);
+  const int64_t target = full_slot_ + slots;
+  return run_until([&] { return full_slot_ >= target; }, (slots + 2) * (params.slot_cycles + 1),
+                   strf("%lld slots", static_cast<long long>(slots)));
+}
+
+bool Bench::run_until(const std::function<bool()>& done, int64_t max_cycles, const std::string& what) {
+  for (int64_t index = 0; index < max_cycles; ++index) {
+    if (context.failed) return false;
+    if (done()) return true;
+    cycle();
+  }
+  if (context.failed) return false;
+  if (done()) return true;
+  context.fail("timed out waiting for " + what);
+  return false;
+}
+
+// ---- Registers -------------------------------------------------------------------------
+
+uint32_t Bench::read(uint16_t addr) {
+  ApbTransfer transfer;
+  transfer.write = false;
+  transfer.addr  = addr;
+  const uint64_t before = apb.completed_count() + 1;
+  apb.issue(transfer);
+  run_until([&] { return apb.completed_count() >= before; }, 4 * params.ports + 64 * params.slot_cycles,
+            strf("APB read of 0x%03x", addr));
+  return last_transfer_.rdata;
+}
+
+bool Bench::write(uint16_t addr, uint32_t data, uint8_t strb) {
+  ApbTransfer transfer;
+  transfer.write = true;
+  transfer.addr  = addr;
+  transfer.wdata = data;
+  transfer.strb  = strb;
+  const uint64_t before = apb.completed_count() + 1;
+  apb.issue(transfer);
+  return run_until([&] { return apb.completed_count() >= before; }, 4 * params.ports + 64 * params.slot_cycles,
+                   strf("APB write of 0x%03x", addr));
+}
+
+bool Bench::commit() { return write(kRegCommit, 1); }
+
+bool Bench::write_enables(uint16_t low, uint64_t mask) {
+  return write(low, static_cast<uint32_t>(mask)) && write(uint16_t(low + 4), static_cast<uint32_t>(mask >> 32));
+}
+
+// ---- Phases ----------------------------------------------------------------------------
+
+void Bench::assert_reset(int cycles) {
+  rst_n = false;
+  fabric.reset();
+  scoreboard.reset();
+  run_cycles(cycles);
+  rst_n = true;
+}
+
+void Bench::start_sync(int period_slots, int64_t first_delay) {
+  timing.start(context.cycle + first_delay, int64_t(period_slots) * params.slot_cycles);
+}
+
+bool Bench::bring_up(const Setup& setup) {
+  context.out_enable = setup.out_enable & context.all_ports();
+  for (EgressBuffer& buffer : fabric.egress) {
+    buffer.capacity   = setup.egress_capacity;
+    buffer.drain_rate = setup.egress_drain;
+  }
+
+  // Reset, then the first access waits out the RAM clear
+  rst_n = false;
+  run_cycles(setup.reset_cycles);
+  rst_n = true;
+  const uint32_t id = read(kRegId);
+  if (!ok()) return false;
+  if (id != kIdValue) {
+    context.fail(strf("ID reads %08x", id));
+    return false;
+  }
+  const uint32_t build = read(kRegBuild);
+  const uint32_t expected_build =
+      uint32_t(params.ports) | (uint32_t(params.classes) << 8) | (uint32_t(params.slot_cycles) << 16);
+  if (ok() && build != expected_build) {
+    context.fail(strf("BUILD reads %08x, the bench runs %d/%d/%d", build, params.ports, params.classes,
+                      params.slot_cycles));
+    return false;
+  }
+
+  // Staged registers, then one commit
+  write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead));
+  write(kRegMcCtrl, mc_ctrl_value(setup.mc_j, setup.weight_a, setup.weight_f, setup.mc_slots));
+  write(kRegSyncCtrl, sync_ctrl_value(setup.sync_tolerance, setup.sync_confirm, setup.sync_loss));
+  if ((setup.in_enable & context.all_ports()) != context.all_ports()) write_enables(kRegInEnableLo, setup.in_enable);
+  if ((setup.out_enable & context.all_ports()) != context.all_ports()) write_enables(kRegOutEnableLo, setup.out_enable);
+  for (size_t port = 0; port < setup.launch_offset.size() && port < size_t(params.ports); ++port) {
+    if (setup.launch_offset[port] != 0) write(uint16_t(kRegOffsetBase + 4 * port), setup.launch_offset[port]);
+  }
+  write(kRegCtrl, 1);
+  commit();
+  if (!ok()) return false;
+
+  start_sync(setup.sync_period_slots, setup.sync_first);
+  if (!run_until([&] { return model.running(); }, (setup.sync_period_slots + 4) * params.slot_cycles + 64,
+                 "the scheduler to start")) {
+    return false;
+  }
+  return wait_live(24);
+}
+
+bool Bench::wait_live(int64_t max_slots) {
+  const uint64_t all = context.all_ports();
+  return run_until([&] { return (model.live_mask() & all) == all; }, max_slots * (params.slot_cycles + 1) + 64,
+                   "every port to finish the restart handshake");
+}
+
+bool Bench::drain(int64_t max_slots) {
+  context.traffic.active = false;
+  const bool finished = run_until(
+      [&] {
+        for (const LineCard& card : cards) {
+          if (!card.empty()) return false;
+        }
+        return fabric.idle() && context.mc_origins.empty();
+      },
+      max_slots * (params.slot_cycles + 1), "the queues to drain");
+  if (!finished) {
+    if (context.failure.find("timed out") == std::string::npos) return false;
+    std::string detail;
+    for (int port = 0; port < params.ports && detail.size() < 400; ++port) {
+      if (!cards[port].empty()) {
+        detail += strf(" port %d (%llu unicast, %zu multicast);", port,
+                       static_cast<unsigned long long>(cards[port].unicast_cells()), cards[port].multicast_cells());
+      }
+    }
+    context.failure += ": cells stuck at" + detail + strf(" %zu multicast cells undelivered", context.mc_origins.size());
+    return false;
+  }
+  const Figures& figures = context.figures;
+  if (figures.uc_offered != figures.uc_delivered + figures.uc_lost_in_reset) {
+    context.fail(strf("unicast ledger: %llu offered, %llu delivered, %llu lost in reset",
+                      static_cast<unsigned long long>(figures.uc_offered),
+                      static_cast<unsigned long long>(figures.uc_delivered),
+                      static_cast<unsigned long long>(figures.uc_lost_in_reset)));
+    return false;
+  }
+  return true;
+}
+
+bool Bench::expect_zero_counters(uint32_t events, const std::string& when) {
+  for (int event = 0; event < lx::kEvents; ++event) {
+    if (!((events >> event) & 1)) continue;
+    const uint32_t value = read_counter(event);
+    if (!ok()) return false;
+    if (value != 0) {
+      context.fail(strf("counter %s is %u %s", event_name(event), value, when.c_str()));
+      return false;
+    }
+  }
+  return true;
+}
+
+// ---- Figures ---------------------------------------------------------------------------
+
+void Bench::open_window() {
+  window_open_       = true;
+  window_start_slot_ = full_slot_;
+  window_offered_    = context.figures.uc_offered;
+  window_delivered_  = context.figures.uc_delivered;
+  context.figures.occupancy_sum     = 0.0;
+  context.figures.occupancy_samples = 0;
+}
+
+double Bench::window_slots() const { return static_cast<double>(full_slot_ - window_start_slot_); }
+
+double Bench::window_offered() const {
+  return static_cast<double>(context.figures.uc_offered - window_offered_) / (window_slots() * params.ports);
+}
+
+double Bench::window_accepted() const {
+  return static_cast<double>(context.figures.uc_delivered - window_delivered_) / (window_slots() * params.ports);
+}
+
+void Bench::print_figures() {
+  const Figures& figures = context.figures;
+  printf("figure cycles                 %lld\n", static_cast<long long>(context.cycle));
+  printf("figure slots_running          %lld\n", static_cast<long long>(full_slot_));
+  printf("figure unicast_offered        %llu\n", static_cast<unsigned long long>(figures.uc_offered));
+  printf("figure unicast_delivered      %llu\n", static_cast<unsigned long long>(figures.uc_delivered));
+  if (figures.mc_delay_count) {
+    printf("figure mc_cell_delay_mean     %.3f slots\n", figures.mc_delay_sum / figures.mc_delay_count);
+  }
+  if (figures.uc_lost_in_reset) {
+    printf("figure unicast_lost_in_reset  %llu\n", static_cast<unsigned long long>(figures.uc_lost_in_reset));
+  }
+  if (window_open_ && window_slots() > 0) {
+    printf("figure offered_load           %.4f\n", window_offered());
+    printf("figure accepted_load          %.4f\n", window_accepted());
+  }
+  if (figures.occupancy_samples) {
+    printf("figure voq_mean_per_input     %.3f\n", figures.occupancy_sum / figures.occupancy_samples);
+  }
+  printf("figure voq_max                %llu\n", static_cast<unsigned long long>(figures.voq_max));
+  printf("figure input_backlog_max      %llu\n", static_cast<unsigned long long>(figures.input_max));
+  if (figures.latency_count) {
+    printf("figure request_grant_min      %lld matchings (launch %lld slots after the request)\n",
+           static_cast<long long>(figures.latency_min), static_cast<long long>(figures.latency_min + 1));
+    printf("figure request_grant_mean     %.3f matchings\n", figures.latency_sum / figures.latency_count);
+    printf("figure request_grant_max      %lld matchings\n", static_cast<long long>(figures.latency_max));
+  }
+  if (figures.mc_offered) {
+    printf("figure multicast_offered      %llu\n", static_cast<unsigned long long>(figures.mc_offered));
+    printf("figure multicast_copies       %llu\n", static_cast<unsigned long long>(figures.mc_copies_delivered));
+    printf("figure multicast_reannounced  %llu\n", static_cast<unsigned long long>(figures.mc_reannounced));
+    printf("figure multicast_pruned       %llu\n", static_cast<unsigned long long>(figures.mc_copies_pruned));
+  }
+  if (scoreboard.hol.cells) {
+    printf("figure hol_cells              %llu\n", static_cast<unsigned long long>(scoreboard.hol.cells));
+    printf("figure hol_latency_mean       %.3f slots, first HOL matching to the retiring one\n",
+           scoreboard.hol.wait_sum / scoreboard.hol.cells + 1.0);
+    printf("figure hol_wait_max           %lld matchings before the retiring one (input %d)\n",
+           static_cast<long long>(scoreboard.hol.wait_max), scoreboard.hol.wait_max_port);
+  }
+  if (figures.grant_messages_lost) {
+    printf("figure grant_messages_lost    %llu\n", static_cast<unsigned long long>(figures.grant_messages_lost));
+  }
+  printf("figure egress_max             %llu\n", static_cast<unsigned long long>(figures.egress_max));
+  printf("figure matchings_checked      %llu\n", static_cast<unsigned long long>(scoreboard.matchings_checked));
+  printf("figure apb_transfers          %llu\n", static_cast<unsigned long long>(apb_transfers));
+  printf("digest %016llx\n", static_cast<unsigned long long>(digest));
+}
+
+}  // namespace lxtb

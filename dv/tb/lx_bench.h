@@ -1,0 +1,162 @@
+// =============================================================================
+// lx_bench.h : cycle loop tying DUT, model, line cards and checks
+// =============================================================================
+
+#ifndef LX_BENCH_H
+#define LX_BENCH_H
+
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "lx_apb.h"
+#include "lx_context.h"
+#include "lx_dut.h"
+#include "lx_fabric.h"
+#include "lx_line_card.h"
+#include "lx_tb_links.h"
+#include "lx_model.h"
+#include "lx_scoreboard.h"
+#include "lx_timing_card.h"
+
+namespace lxtb {
+
+// ---- Register map ------------------------------------------------------------------
+
+enum Register : uint16_t {
+  kRegId           = 0x000,
+  kRegBuild        = 0x004,
+  kRegCtrl         = 0x008,
+  kRegCommit       = 0x00C,
+  kRegStatus       = 0x010,
+  kRegSlot         = 0x014,
+  kRegSyncCtrl     = 0x018,
+  kRegTiming       = 0x01C,
+  kRegMcCtrl       = 0x020,
+  kRegInEnableLo   = 0x030,
+  kRegInEnableHi   = 0x034,
+  kRegOutEnableLo  = 0x038,
+  kRegOutEnableHi  = 0x03C,
+  kRegIntStatus    = 0x040,
+  kRegIntEnable    = 0x044,
+  kRegCounterBase  = 0x080,
+  kRegOffsetBase   = 0x100,
+  kRegPhaseBase    = 0x200,
+};
+
+enum StatusBit : uint32_t {
+  kStatusCommitPending = 1u << 0,
+  kStatusRunning       = 1u << 1,
+  kStatusWaitSync      = 1u << 2,
+  kStatusSyncLost      = 1u << 3,
+  kStatusSlewing       = 1u << 4,
+  kStatusInitBusy      = 1u << 5,
+};
+
+constexpr uint32_t kIdValue = 0x4C580100u;
+
+inline uint32_t timing_value(int delay, int lead) { return uint32_t(delay & 7) | (uint32_t(lead & 0xF) << 8); }
+inline uint32_t mc_ctrl_value(int j, int weight_a, int weight_f, int mc_slots) {
+  return uint32_t(j & 0x7F) | (uint32_t(weight_a & 0xF) << 8) | (uint32_t(weight_f & 0xF) << 12) |
+         (uint32_t(mc_slots & 0x1F) << 16);
+}
+inline uint32_t sync_ctrl_value(int tolerance, int confirm, int loss) {
+  return uint32_t(tolerance & 3) | (uint32_t(confirm & 0xF) << 8) | (uint32_t(loss & 0xFF) << 16);
+}
+
+const char* event_name(int event);
+
+// ---- Bring-up settings ---------------------------------------------------------------
+
+struct Setup {
+  int reset_cycles     = 4;
+  int cfg_delay        = 2;
+  int cfg_lead         = 0;
+  int mc_j             = 8;
+  int weight_a         = 1;
+  int weight_f         = 1;
+  int mc_slots         = 8;
+  int sync_tolerance   = 1;
+  int sync_confirm     = 3;
+  int sync_loss        = 16;
+  uint64_t in_enable   = ~0ull;
+  uint64_t out_enable  = ~0ull;
+  std::vector<int> launch_offset;  // per port, empty for all 0
+  int sync_period_slots = 1;
+  int64_t sync_first   = 7;        // cycles after programming of the first pulse
+  int egress_capacity  = 32;
+  double egress_drain  = 1.0;
+};
+
+// ---- Bench ---------------------------------------------------------------------------------
+
+class Bench {
+ public:
+  Bench(const lx::Params& params, std::unique_ptr<Dut> dut, uint64_t seed);
+
+  // Cycle loop
+  void cycle();
+  bool run_cycles(int64_t cycles);
+  bool run_slots(int64_t slots);
+  bool run_until(const std::function<bool()>& done, int64_t max_cycles, const std::string& what);
+  bool ok() const { return !context.failed; }
+
+  // Registers
+  uint32_t read(uint16_t addr);
+  bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
+  bool commit();
+  uint32_t read_counter(int event) { return read(uint16_t(kRegCounterBase + 4 * event)); }
+  bool write_enables(uint16_t low, uint64_t mask);
+
+  // Phases of a test
+  bool bring_up(const Setup& setup);
+  void assert_reset(int cycles);
+  bool wait_live(int64_t max_slots);
+  bool drain(int64_t max_slots);
+  bool expect_zero_counters(uint32_t events, const std::string& when);
+  void start_sync(int period_slots, int64_t first_delay);
+
+  // Measurement window
+  void open_window();
+  double window_slots() const;
+  double window_offered() const;
+  double window_accepted() const;
+  int64_t slot() const { return full_slot_; }
+  void print_figures();
+
+  lx::Params params;
+  Context context;
+  std::unique_ptr<Dut> dut;
+  lx::Model model;
+  Fabric fabric;
+  Scoreboard scoreboard;
+  TimingCard timing;
+  ApbMaster apb;
+  std::vector<PcsLink> links;
+  std::vector<LineCard> cards;
+
+  std::function<void(const lx::MatchRecord&)> on_record;
+  std::function<void(int64_t)> on_sync_seen;  // cycle in which a regular pulse is seen
+  std::vector<int64_t> pulse_boundaries;      // nearest boundary of each seen regular pulse
+
+  bool rst_n = false;
+  uint64_t digest = 1469598103934665603ull;
+  uint64_t apb_transfers = 0;
+
+ private:
+  void account_slot();
+
+  int64_t full_slot_          = 0;   // slot number without wrap while running
+  uint32_t last_slot16_       = 0;
+  bool window_open_           = false;
+  int64_t window_start_slot_  = 0;
+  uint64_t window_offered_    = 0;
+  uint64_t window_delivered_  = 0;
+  size_t rises_seen_          = 0;
+  ApbTransfer last_transfer_;
+};
+
+}  // namespace lxtb
+
+#endif  // LX_BENCH_H

@@ -1,0 +1,103 @@
+// =============================================================================
+// lx_context.h : state shared by the harness components
+// =============================================================================
+
+#ifndef LX_CONTEXT_H
+#define LX_CONTEXT_H
+
+#include <cstdint>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "lx_model.h"
+#include "lx_tb_util.h"
+
+namespace lxtb {
+
+// ---- Traffic -------------------------------------------------------------------
+
+struct Traffic {
+  bool active          = false;
+  uint64_t input_mask  = ~0ull;  // inputs that receive arrivals
+  double uc_load       = 0.0;    // unicast cells per input and slot
+  uint64_t uc_dest_mask = ~0ull;
+  double hot_fraction  = 0.0;    // share of unicast cells sent to hot_output
+  int hot_output       = 0;
+  std::vector<double> class_weights;  // unicast class mix, empty for uniform
+  double mc_rate       = 0.0;    // multicast cells per input and slot
+  double mc_fanout     = 4.0;    // mean fanout
+  bool mc_broadcast    = false;  // every multicast cell goes to every output of mc_dest_mask
+  uint64_t mc_dest_mask = ~0ull;
+  int mc_class         = -1;     // -1 for a uniform class
+};
+
+// ---- Delivery ledger -----------------------------------------------------------
+
+struct McOrigin {
+  uint64_t want      = 0;  // destinations of the cell as it arrived
+  uint64_t delivered = 0;
+  uint64_t pruned    = 0;  // given up by OUT_ENABLE
+  uint64_t lost      = 0;  // in flight across a reset
+};
+
+// ---- Figures ---------------------------------------------------------------------
+
+struct Figures {
+  uint64_t uc_offered        = 0;
+  uint64_t uc_delivered      = 0;
+  uint64_t uc_lost_in_reset  = 0;
+  uint64_t mc_offered        = 0;
+  uint64_t mc_copies_delivered = 0;
+  uint64_t mc_copies_lost_in_reset = 0;
+  uint64_t mc_reannounced    = 0;
+  uint64_t mc_copies_pruned  = 0;
+  uint64_t grant_messages_lost = 0;
+  double mc_delay_sum     = 0.0;  // multicast cell delay, arrival to retire
+  uint64_t mc_delay_count = 0;
+
+  // request to earliest grant, in matchings after the slot of the request message
+  int64_t latency_min   = INT64_MAX;
+  int64_t latency_max   = 0;
+  double latency_sum    = 0.0;
+  uint64_t latency_count = 0;
+
+  // occupancy sampled once per slot
+  double occupancy_sum        = 0.0;  // cells per input
+  uint64_t occupancy_samples  = 0;
+  uint64_t voq_max            = 0;    // largest single VOQ
+  uint64_t input_max          = 0;    // largest input total
+
+  uint64_t egress_max = 0;
+};
+
+// ---- Context --------------------------------------------------------------------
+
+struct Context {
+  lx::Params params;
+  int64_t cycle = 0;
+  Rng traffic_rng{1};
+  Rng error_rng{2};
+  Rng drain_rng{3};
+  Traffic traffic;
+  Figures figures;
+  uint64_t out_enable = ~0ull;  // OUT_ENABLE as line cards are told it
+  uint64_t next_cell_id = 1;
+  std::unordered_map<uint64_t, McOrigin> mc_origins;
+
+  bool failed = false;
+  std::string failure;
+  bool verbose = false;
+
+  void fail(const std::string& text) {
+    if (failed) return;
+    failed  = true;
+    failure = strf("cycle %lld: ", static_cast<long long>(cycle)) + text;
+  }
+
+  uint64_t all_ports() const { return port_mask(params.ports); }
+};
+
+}  // namespace lxtb
+
+#endif  // LX_CONTEXT_H

@@ -1,0 +1,82 @@
+// =============================================================================
+// lx_fabric.h : crossbar data plane and egress buffers
+// =============================================================================
+
+#ifndef LX_FABRIC_H
+#define LX_FABRIC_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "lx_context.h"
+
+namespace lxtb {
+
+// ---- Egress buffer -------------------------------------------------------------
+
+struct EgressBuffer {
+  int capacity       = 32;
+  int occupancy      = 0;
+  double drain_rate  = 1.0;  // probability of sending one cell per slot
+};
+
+// ---- Cells sent by one input in one data slot ----------------------------------
+
+struct CellSend {
+  bool multicast    = false;
+  uint64_t outputs  = 0;
+  uint64_t cell_id  = 0;  // unicast cell or multicast origin
+};
+
+class Fabric {
+ public:
+  explicit Fabric(Context& context);
+
+  // A configuration word on the bus; it belongs to the next data slot.
+  void on_config(const std::array<uint8_t, lx::kMaxPorts>& select);
+  // A matching that owns data slot record.data_slot.
+  void on_matching(const lx::MatchRecord& record);
+  // Line card 'input' sends 'cell' in data slot 'data_slot'.
+  void send(int input, int64_t data_slot, const CellSend& cell);
+  // Resolves every data slot whose grants must all be known by now.
+  void tick();
+  // DUT reset: cells still in flight are lost and data slots are numbered anew.
+  void reset();
+
+  int credit_free(int port) const;
+  uint8_t credit_tag() const { return static_cast<uint8_t>(last_resolved_); }
+  int64_t data_slot_estimate() const { return config_count_; }
+  int64_t last_resolved() const { return last_resolved_; }
+  bool idle() const { return sends_.empty(); }
+
+  std::vector<EgressBuffer> egress;
+
+ private:
+  struct ConfigWord {
+    int64_t data_slot = 0;
+    int64_t launch    = 0;
+    std::array<uint8_t, lx::kMaxPorts> select{};
+  };
+  struct Ownership {
+    std::vector<int> out_source;
+    uint64_t idle_inputs = 0;
+  };
+
+  void resolve(const ConfigWord& word);
+  void deliver(int output, int input, const CellSend& cell, int64_t data_slot);
+
+  Context& context_;
+  std::deque<ConfigWord> words_;
+  std::map<int64_t, std::vector<std::pair<int, CellSend>>> sends_;
+  std::map<uint32_t, Ownership> owners_;
+  int64_t config_count_  = 0;
+  int64_t last_resolved_ = 0;
+  int64_t resolve_delay_ = 0;
+};
+
+}  // namespace lxtb
+
+#endif  // LX_FABRIC_H

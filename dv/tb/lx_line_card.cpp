@@ -1,0 +1,435 @@
+// =============================================================================
+// lx_line_card.cpp : line card with true VOQs and a multicast FIFO
+// =============================================================================
+
+#include "lx_line_card.h"
+
+#include <algorithm>
+
+namespace lxtb {
+
+namespace {
+
+int64_t floor_divide(int64_t numerator, int64_t denominator) {
+  int64_t quotient = numerator / denominator;
+  if ((numerator % denominator != 0) && ((numerator < 0) != (denominator < 0))) --quotient;
+  return quotient;
+}
+
+}  // namespace
+
+LineCard::LineCard(Context& context, Fabric& fabric, int port) : context_(context), fabric_(fabric), port_(port) {
+  const int queues = context.params.ports * context.params.classes;
+  voq_.resize(queues);
+  reported_.assign(queues, 0);
+  listed_.assign(queues, false);
+  phase = (context.params.slot_cycles - 4) / 2;
+}
+
+// ---- Timing ------------------------------------------------------------------------
+
+int64_t LineCard::boundary(int64_t slot) const {
+  return anchor_cycle_ + (slot - anchor_slot_) * context_.params.slot_cycles;
+}
+
+int64_t LineCard::unwrap_slot(uint8_t tag) const {
+  const int8_t delta = static_cast<int8_t>(tag - static_cast<uint8_t>(last_slot_));
+  return last_slot_ + delta;
+}
+
+void LineCard::step(PcsLink& link) {
+  const int slot_cycles = context_.params.slot_cycles;
+  if (!anchored_) return;
+
+  // The grant link went quiet (a reset of the block): forget the timing until it sends again.
+  if (context_.cycle - last_grant_ > 4 * slot_cycles + 8) {
+    anchored_ = false;
+    deframer_.reset();
+    return;
+  }
+  if (!send_requests || link.busy()) return;
+
+  const int64_t slot  = last_sent_ + 1;
+  const int64_t start = boundary(slot) + phase - (kRequestWords - 1);
+  if (context_.cycle < start) return;
+  build_message(link, slot);
+  last_sent_ = slot;
+}
+
+// ---- Arrivals ------------------------------------------------------------------------
+
+void LineCard::mark_unreported(int index) {
+  if (listed_[index]) return;
+  listed_[index] = true;
+  unreported_.push_back(index);
+}
+
+void LineCard::add_unicast(int output, int cls) {
+  UnicastCell cell;
+  cell.id    = context_.next_cell_id++;
+  const int index = voq_index(output, cls);
+  voq_[index].push_back(cell);
+  ++unicast_cells_;
+  ++context_.figures.uc_offered;
+  context_.figures.voq_max = std::max<uint64_t>(context_.figures.voq_max, voq_[index].size());
+  mark_unreported(index);
+}
+
+void LineCard::add_multicast(uint64_t bitmap, int cls) {
+  MulticastCell cell;
+  cell.origin  = context_.next_cell_id++;
+  cell.pending = bitmap;
+  cell.cls     = static_cast<uint8_t>(cls);
+  cell.arrival = last_sent_ + 1;
+  McOrigin origin;
+  origin.want = bitmap;
+  context_.mc_origins[cell.origin] = origin;
+  multicast_.push_back(cell);
+  ++context_.figures.mc_offered;
+}
+
+void LineCard::arrivals() {
+  const Traffic& traffic = context_.traffic;
+  const int ports        = context_.params.ports;
+  const int classes      = context_.params.classes;
+  Rng& rng               = context_.traffic_rng;
+  if (!traffic.active || !((traffic.input_mask >> port_) & 1)) return;
+
+  // Unicast
+  if (rng.bernoulli(traffic.uc_load)) {
+    int output = traffic.hot_output;
+    if (!rng.bernoulli(traffic.hot_fraction)) {
+      std::vector<int> allowed;
+      for (int index = 0; index < ports; ++index) {
+        if ((traffic.uc_dest_mask >> index) & 1) allowed.push_back(index);
+      }
+      output = allowed.empty() ? 0 : allowed[rng.below(static_cast<int>(allowed.size()))];
+    }
+    int cls = rng.below(classes);
+    if (!traffic.class_weights.empty()) {
+      double total = 0.0;
+      for (int index = 0; index < classes; ++index) total += traffic.class_weights[index];
+      double pick = rng.uniform() * total;
+      for (cls = 0; cls < classes - 1; ++cls) {
+        pick -= traffic.class_weights[cls];
+        if (pick < 0.0) break;
+      }
+    }
+    add_unicast(output, cls);
+  }
+
+  // Multicast
+  if (rng.bernoulli(traffic.mc_rate)) {
+    const uint64_t allowed_mask = traffic.mc_dest_mask & port_mask(ports);
+    uint64_t bitmap = 0;
+    if (traffic.mc_broadcast) {
+      bitmap = allowed_mask;
+    } else {
+      // Fanout 1 + Binomial(n - 1, (mean - 1) / (n - 1)), destinations uniform without repeats
+      std::vector<int> allowed;
+      for (int index = 0; index < ports; ++index) {
+        if ((allowed_mask >> index) & 1) allowed.push_back(index);
+      }
+      const int count = static_cast<int>(allowed.size());
+      int fanout      = 1;
+      const double probability = count > 1 ? (traffic.mc_fanout - 1.0) / (count - 1) : 0.0;
+      for (int index = 1; index < count; ++index) fanout += rng.bernoulli(probability) ? 1 : 0;
+      for (int index = 0; index < fanout; ++index) {
+        const int pick = index + rng.below(count - index);
+        std::swap(allowed[index], allowed[pick]);
+        bitmap |= 1ull << allowed[index];
+      }
+    }
+    const int cls = traffic.mc_class >= 0 ? traffic.mc_class : rng.below(classes);
+    if (bitmap != 0) add_multicast(bitmap, cls);
+  }
+}
+
+// ---- Request messages ----------------------------------------------------------------
+
+void LineCard::build_message(PcsLink& link, int64_t slot) {
+  const int classes = context_.params.classes;
+  const int queues  = context_.params.ports * classes;
+  arrivals();
+
+  RequestMessage message;
+  if (context_.error_rng.bernoulli(errors.seq_gap_rate)) ++request_seq_;
+  message.seq     = request_seq_++;
+  message.ack_tag = ack_tag_;
+
+  // Increments
+  for (int entry = 0; entry < 2 && !unreported_.empty();) {
+    const int index   = unreported_.front();
+    const int pending = static_cast<int>(voq_[index].size()) - reported_[index];
+    if (pending <= 0) {
+      unreported_.pop_front();
+      listed_[index] = false;
+      continue;
+    }
+    const int count = std::min(pending, 15);
+    message.inc[entry].port  = static_cast<uint8_t>(index / classes);
+    message.inc[entry].cls   = static_cast<uint8_t>(index % classes);
+    message.inc[entry].count = static_cast<uint8_t>(count);
+    for (int cell = reported_[index]; cell < reported_[index] + count; ++cell) voq_[index][cell].report_slot = slot;
+    reported_[index] += count;
+    if (reported_[index] == static_cast<int>(voq_[index].size())) {
+      unreported_.pop_front();
+      listed_[index] = false;
+    }
+    ++entry;
+  }
+
+  // Refresh in rotation
+  const int refresh       = refresh_index_;
+  refresh_index_          = (refresh_index_ + 1) % queues;
+  message.refresh_valid   = true;
+  message.refresh_port    = static_cast<uint8_t>(refresh / classes);
+  message.refresh_class   = static_cast<uint8_t>(refresh % classes);
+  message.refresh_count   = static_cast<uint16_t>(std::min(reported_[refresh], 4095));
+
+  // Credit report of the egress buffer
+  message.credit_free = static_cast<uint8_t>(fabric_.credit_free(port_));
+  message.credit_tag  = fabric_.credit_tag();
+  message.restart_ack = state_ == State::kAcking;
+
+  // Multicast announce
+  const int window = std::min<int>(announce_window, static_cast<int>(multicast_.size()));
+  if (next_announce_ < window) {
+    MulticastCell& cell     = multicast_[next_announce_];
+    message.announce_valid  = true;
+    message.announce_seq    = static_cast<uint8_t>((base_seq_ + next_announce_) & 15);
+    message.announce_class  = cell.cls;
+    message.announce_bitmap = cell.pending;
+    cell.sent_slot          = slot;
+    ++next_announce_;
+    announced_ = std::max(announced_, next_announce_);
+  }
+
+  link.send(encode_request(message), context_.error_rng, errors.pcs);
+}
+
+// ---- Grant messages --------------------------------------------------------------------
+
+void LineCard::on_grant_word(uint32_t word) {
+  GrantMessage message;
+  if (!deframer_.push(word, context_.cycle, message)) return;
+  if (!message.crc_good) return;
+  if (context_.error_rng.bernoulli(errors.grant_crc_rate)) {
+    ++context_.figures.grant_messages_lost;
+    return;
+  }
+  apply_grant(message);
+}
+
+void LineCard::apply_grant(const GrantMessage& message) {
+  const int slot_cycles = context_.params.slot_cycles;
+
+  // The first restart request after running normally starts a new numbering of slots
+  if (message.restart && state_ != State::kAcking) anchored_ = false;
+  const int64_t slot = anchored_ ? unwrap_slot(message.slot_tag) : message.slot_tag;
+  const int delay       = static_cast<uint8_t>(message.data_tag - message.slot_tag - 1);
+  const int64_t data_slot = slot + 1 + delay;
+  const int64_t data_boundary = message.start_cycle + message.ds_delay;
+
+  // Timing from the grant link
+  if (!anchored_) {
+    anchored_     = true;
+    anchor_slot_  = data_slot;
+    anchor_cycle_ = data_boundary;
+    const int64_t lead = context_.cycle - anchor_cycle_ - phase + (kRequestWords - 1);
+    last_sent_ = anchor_slot_ + floor_divide(lead + slot_cycles - 1, slot_cycles) - 1;
+  } else if (follow_timing && data_slot >= anchor_slot_) {
+    anchor_slot_  = data_slot;
+    anchor_cycle_ = data_boundary;
+  }
+  last_grant_ = context_.cycle;
+  last_slot_  = slot;
+
+  // Restart handshake
+  if (message.restart) {
+    if (message.uc_valid || message.mc_grant) {
+      context_.fail(strf("port %d: grant message of M(%lld) carries restart and a grant", port_,
+                         static_cast<long long>(slot)));
+    }
+    if (state_ != State::kAcking) enter_acking();
+    ack_tag_ = message.slot_tag;
+    return;
+  }
+  state_   = State::kNormal;
+  ack_tag_ = message.slot_tag;
+
+  // Unicast grant
+  if (message.uc_valid) {
+    const int output = message.uc_port;
+    const int cls    = message.uc_class;
+    if (output >= context_.params.ports || cls >= context_.params.classes) {
+      context_.fail(strf("port %d: unicast grant of M(%lld) to output %d class %d out of range", port_,
+                         static_cast<long long>(slot), output, cls));
+      return;
+    }
+    const int index = voq_index(output, cls);
+    if (voq_[index].empty() || reported_[index] == 0) {
+      context_.fail(strf("port %d: M(%lld) grants output %d class %d without a pending cell (queue %zu, reported %d)",
+                         port_, static_cast<long long>(slot), output, cls, voq_[index].size(), reported_[index]));
+      return;
+    }
+    const UnicastCell cell = voq_[index].front();
+    voq_[index].pop_front();
+    --reported_[index];
+    --unicast_cells_;
+    if (cell.report_slot >= 0) {
+      Figures& figures     = context_.figures;
+      const int64_t latency = slot - cell.report_slot;
+      figures.latency_min   = std::min(figures.latency_min, latency);
+      figures.latency_max   = std::max(figures.latency_max, latency);
+      figures.latency_sum  += static_cast<double>(latency);
+      ++figures.latency_count;
+    }
+    CellSend send;
+    send.outputs = 1ull << output;
+    send.cell_id = cell.id;
+    fabric_.send(port_, data_slot, send);
+  }
+
+  apply_multicast(message, slot, data_slot);
+}
+
+void LineCard::enter_acking() {
+  state_ = State::kAcking;
+
+  // Request state restarts: every queued cell is reported again.
+  unreported_.clear();
+  for (size_t index = 0; index < voq_.size(); ++index) {
+    reported_[index] = 0;
+    listed_[index]   = false;
+    if (!voq_[index].empty()) mark_unreported(static_cast<int>(index));
+  }
+
+  // Multicast numbering restarts at the HOL cell.
+  while (!multicast_.empty() && multicast_.front().pending == 0) multicast_.pop_front();
+  for (auto& cell : multicast_) cell.sent_slot = -1;
+  base_seq_       = 0;
+  next_announce_  = 0;
+  announced_      = 0;
+  previous_valid_ = false;
+}
+
+void LineCard::reannounce(uint64_t outputs, uint8_t cls, uint64_t origin) {
+  const uint64_t enabled = outputs & context_.out_enable;
+  const uint64_t pruned  = outputs & ~context_.out_enable;
+  if (pruned != 0) {
+    context_.figures.mc_copies_pruned += popcount64(pruned);
+    auto found = context_.mc_origins.find(origin);
+    if (found != context_.mc_origins.end()) {
+      found->second.pruned |= pruned;
+      const McOrigin& state = found->second;
+      if ((state.delivered | state.pruned | state.lost) == state.want) context_.mc_origins.erase(found);
+    }
+  }
+  if (enabled == 0) return;
+  MulticastCell cell;
+  cell.origin  = origin;
+  cell.pending = enabled;
+  cell.cls     = cls;
+  multicast_.push_back(cell);
+  ++context_.figures.mc_reannounced;
+}
+
+void LineCard::retire_front(bool lost_copies) {
+  const MulticastCell cell = multicast_.front();
+  multicast_.pop_front();
+  base_seq_      = (base_seq_ + 1) & 15;
+  announced_     = std::max(0, announced_ - 1);
+  next_announce_ = std::max(0, next_announce_ - 1);
+  if (lost_copies && cell.pending != 0) reannounce(cell.pending, cell.cls, cell.origin);
+}
+
+void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_t data_slot) {
+  // Retires that lost grant messages hid
+  if (message.mc_hol) {
+    int index = (message.mc_hol_seq - base_seq_) & 15;
+    if (index >= announced_ || multicast_.empty()) {
+      context_.fail(strf("port %d: M(%lld) reports HOL cell %d, which the line card never announced (front %d, %d announced)",
+                         port_, static_cast<long long>(slot), message.mc_hol_seq, base_seq_, announced_));
+      return;
+    }
+    while (index-- > 0) retire_front(true);
+  } else if (previous_valid_ && previous_slot_ == slot - 1) {
+    int index = (previous_expected_ - base_seq_) & 15;
+    if (index > announced_) {
+      context_.fail(strf("port %d: expected sequence %d of M(%lld) is beyond the announced cells", port_,
+                         previous_expected_, static_cast<long long>(slot - 1)));
+      return;
+    }
+    while (index-- > 0) retire_front(true);
+  }
+
+  // HOL cell
+  if (message.mc_hol) {
+    MulticastCell& cell = multicast_.front();
+    if (message.mc_served & ~cell.pending) {
+      context_.fail(strf("port %d: M(%lld) serves outputs %016llx that the HOL cell does not wait for (%016llx)", port_,
+                         static_cast<long long>(slot), static_cast<unsigned long long>(message.mc_served),
+                         static_cast<unsigned long long>(cell.pending)));
+      return;
+    }
+    if (message.mc_grant != (message.mc_served != 0)) {
+      context_.fail(strf("port %d: M(%lld) mc.grant %d with served %016llx", port_, static_cast<long long>(slot),
+                         message.mc_grant, static_cast<unsigned long long>(message.mc_served)));
+      return;
+    }
+    if (message.mc_served != 0) {
+      cell.pending &= ~message.mc_served;
+      CellSend send;
+      send.multicast = true;
+      send.outputs   = message.mc_served;
+      send.cell_id   = cell.origin;
+      fabric_.send(port_, data_slot, send);
+    }
+    if (message.mc_residue & ~cell.pending) {
+      context_.fail(strf("port %d: M(%lld) residue %016llx holds outputs already sent", port_,
+                         static_cast<long long>(slot), static_cast<unsigned long long>(message.mc_residue)));
+      return;
+    }
+    const uint64_t gone = cell.pending & ~message.mc_residue;
+    if (gone != 0) {
+      cell.pending = message.mc_residue;
+      reannounce(gone, cell.cls, cell.origin);
+    }
+    if (message.mc_retire) {
+      // Cell delay from the slot whose update carries the arrival, as the slot-level study counts it
+      if (cell.arrival >= 0) {
+        context_.figures.mc_delay_sum += static_cast<double>(slot - cell.arrival - 1);
+        ++context_.figures.mc_delay_count;
+      }
+      retire_front(false);
+    }
+  } else if (message.mc_grant || message.mc_served != 0) {
+    context_.fail(strf("port %d: M(%lld) serves a multicast cell without a HOL cell", port_, static_cast<long long>(slot)));
+    return;
+  }
+
+  // Go-back-N on the expected sequence number
+  const int expected = (message.mc_expected_seq - base_seq_) & 15;
+  if (expected > announced_) {
+    context_.fail(strf("port %d: M(%lld) expects multicast sequence %d, beyond the announced cells", port_,
+                       static_cast<long long>(slot), message.mc_expected_seq));
+    return;
+  }
+  if (expected > next_announce_) {
+    next_announce_ = expected;
+  } else if (expected < next_announce_ && multicast_[expected].sent_slot <= slot - 2) {
+    next_announce_ = expected;
+  }
+  previous_valid_    = true;
+  previous_slot_     = slot;
+  previous_expected_ = message.mc_expected_seq;
+}
+
+uint64_t LineCard::largest_voq() const {
+  uint64_t largest = 0;
+  for (const auto& queue : voq_) largest = std::max<uint64_t>(largest, queue.size());
+  return largest;
+}
+
+}  // namespace lxtb

@@ -1,0 +1,116 @@
+// =============================================================================
+// lx_line_card.h : line card with true VOQs and a multicast FIFO
+// =============================================================================
+
+#ifndef LX_LINE_CARD_H
+#define LX_LINE_CARD_H
+
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "lx_context.h"
+#include "lx_fabric.h"
+#include "lx_tb_links.h"
+
+namespace lxtb {
+
+struct UnicastCell {
+  uint64_t id          = 0;
+  int64_t report_slot  = -1;  // slot of the request message that reported it
+};
+
+struct MulticastCell {
+  uint64_t origin     = 0;
+  uint64_t pending    = 0;  // outputs the line card still has to send
+  uint8_t cls         = 0;
+  int64_t sent_slot   = -1;  // slot of its latest announce
+  int64_t arrival     = -1;  // slot of the request message built at its arrival
+};
+
+// Line-card faults injected by a test.
+struct LineCardErrors {
+  double grant_crc_rate = 0.0;  // grant messages seen with a bad CRC, so lost
+  double seq_gap_rate   = 0.0;  // sequence numbers skipped
+  PcsErrors pcs;
+};
+
+class LineCard {
+ public:
+  LineCard(Context& context, Fabric& fabric, int port);
+
+  // Starts a request message when one is due.
+  void step(PcsLink& link);
+  // One word of the grant link, as the line card receives it.
+  void on_grant_word(uint32_t word);
+
+  // Arrivals placed by directed tests.
+  void add_unicast(int output, int cls);
+  void add_multicast(uint64_t bitmap, int cls);
+  int64_t current_slot() const { return last_sent_; }
+
+  bool empty() const { return unicast_cells_ == 0 && multicast_.empty(); }
+  uint64_t unicast_cells() const { return unicast_cells_; }
+  size_t multicast_cells() const { return multicast_.size(); }
+  uint64_t largest_voq() const;
+  bool acking() const { return state_ == State::kAcking; }
+  bool timed() const { return anchored_; }
+
+  LineCardErrors errors;
+  int phase = 0;  // cycle in slot at which request messages complete
+  int announce_window = 4;  // cells announced ahead of the oldest one not known retired
+  bool send_requests = true;
+  bool follow_timing = true;  // false keeps the first boundary seen and counts S-cycle slots from it
+
+ private:
+  enum class State { kNormal, kAcking };
+
+  int voq_index(int output, int cls) const { return output * context_.params.classes + cls; }
+  int64_t boundary(int64_t slot) const;
+  int64_t unwrap_slot(uint8_t tag) const;
+  void arrivals();
+  void build_message(PcsLink& link, int64_t slot);
+  void apply_grant(const GrantMessage& message);
+  void apply_multicast(const GrantMessage& message, int64_t slot, int64_t data_slot);
+  void enter_acking();
+  void retire_front(bool lost_copies);
+  void reannounce(uint64_t outputs, uint8_t cls, uint64_t origin);
+  void mark_unreported(int index);
+
+  Context& context_;
+  Fabric& fabric_;
+  int port_;
+
+  // Unicast state
+  std::vector<std::deque<UnicastCell>> voq_;
+  std::vector<int> reported_;      // cells the scheduler was told of and not granted as seen here
+  std::vector<bool> listed_;
+  std::deque<int> unreported_;     // VOQs with cells not yet sent as increments
+  uint64_t unicast_cells_ = 0;
+  int refresh_index_      = 0;
+
+  // Multicast state
+  std::deque<MulticastCell> multicast_;
+  uint8_t base_seq_     = 0;  // number of the front cell
+  int next_announce_    = 0;  // index of the next cell to announce
+  int announced_        = 0;  // cells announced at least once, counted from the front
+  bool previous_valid_  = false;
+  int64_t previous_slot_ = 0;
+  uint8_t previous_expected_ = 0;
+
+  // Link and timing
+  GrantDeframer deframer_;
+  State state_          = State::kNormal;
+  bool anchored_        = false;
+  int64_t anchor_slot_  = 0;
+  int64_t anchor_cycle_ = 0;
+  int64_t last_grant_   = 0;
+  int64_t last_slot_    = 0;  // slot of the latest applied grant message
+  int64_t last_sent_    = 0;  // slot of the latest request message
+  uint8_t request_seq_  = 0;
+  uint8_t ack_tag_      = 0;
+};
+
+}  // namespace lxtb
+
+#endif  // LX_LINE_CARD_H

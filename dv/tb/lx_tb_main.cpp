@@ -1,0 +1,95 @@
+// =============================================================================
+// lx_tb_main.cpp : test selection, DUT choice and verdict
+// =============================================================================
+
+#include <cstdio>
+#include <string>
+
+#include "lx_bench.h"
+#include "lx_dut.h"
+#include "lx_tests.h"
+
+using namespace lxtb;
+
+namespace {
+
+bool parse_params(const std::string& text, lx::Params& params) {
+  int ports = 0, classes = 0, slot_cycles = 0;
+  if (sscanf(text.c_str(), "%d_%d_%d", &ports, &classes, &slot_cycles) != 3 &&
+      sscanf(text.c_str(), "%d/%d/%d", &ports, &classes, &slot_cycles) != 3) {
+    return false;
+  }
+  if (ports < 8 || ports > 64 || classes < 1 || classes > 4 || slot_cycles < 10 || slot_cycles > 16) return false;
+  params.ports       = ports;
+  params.classes     = classes;
+  params.slot_cycles = slot_cycles;
+  return true;
+}
+
+int verdict(const std::string& name, bool passed, const std::string& reason) {
+  if (passed) {
+    printf("PASS %s\n", name.c_str());
+    return 0;
+  }
+  printf("FAIL %s: %s\n", name.c_str(), reason.c_str());
+  return 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Args args;
+  std::string error;
+  if (!args.parse(argc, argv, error)) return verdict("(arguments)", false, error);
+
+  const std::string name     = args.text("name", args.text("scenario", "unnamed"));
+  const std::string scenario = args.text("scenario", "");
+  const uint64_t seed        = static_cast<uint64_t>(args.integer("seed", 1));
+  const bool model_only      = args.has("model-only");
+  const std::string dump     = args.text("dump", "");
+
+  auto found = scenarios().find(scenario);
+  if (found == scenarios().end()) {
+    std::string known;
+    for (const auto& entry : scenarios()) known += " " + entry.first;
+    return verdict(name, false, "unknown scenario '" + scenario + "'; known:" + known);
+  }
+
+  // Parameter set: the Verilator build fixes it, the model takes any
+  lx::Params params = verilated_dut_available() && !model_only ? verilated_params() : lx::Params();
+  const std::string requested = args.text("params", "");
+  if (!requested.empty()) {
+    lx::Params wanted;
+    if (!parse_params(requested, wanted)) return verdict(name, false, "bad --params '" + requested + "'");
+    if (verilated_dut_available() && !model_only &&
+        (wanted.ports != params.ports || wanted.classes != params.classes ||
+         wanted.slot_cycles != params.slot_cycles)) {
+      return verdict(name, false, "this binary is built for " + std::to_string(params.ports) + "_" +
+                                      std::to_string(params.classes) + "_" + std::to_string(params.slot_cycles));
+    }
+    params = wanted;
+  }
+
+  std::unique_ptr<Dut> dut;
+  if (model_only) {
+    dut = make_model_dut(params);
+  } else if (verilated_dut_available()) {
+    dut = make_verilated_dut(params, argc, argv);
+  } else {
+    return verdict(name, false, "this binary has no RTL; run it with --model-only");
+  }
+
+  printf("test %s scenario %s params %d_%d_%d seed %llu against %s\n", name.c_str(), scenario.c_str(), params.ports,
+         params.classes, params.slot_cycles, static_cast<unsigned long long>(seed), dut->name().c_str());
+  Bench bench(params, std::move(dut), seed);
+  bench.context.verbose = args.has("verbose");
+  if (!dump.empty() && !bench.scoreboard.open_dump(dump)) return verdict(name, false, "cannot write " + dump);
+
+  const bool passed = found->second(bench, args) && bench.ok();
+  const std::vector<std::string> unused = args.unused();
+  if (passed && !unused.empty()) return verdict(name, false, "unknown option --" + unused.front());
+  if (!passed && !bench.context.failed) bench.context.fail("scenario returned failure without a reason");
+  printf("cycles %lld digest %016llx\n", static_cast<long long>(bench.context.cycle),
+         static_cast<unsigned long long>(bench.digest));
+  return verdict(name, passed, bench.context.failure);
+}

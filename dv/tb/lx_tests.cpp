@@ -1,0 +1,876 @@
+// =============================================================================
+// lx_tests.cpp : top-level test scenarios
+// =============================================================================
+
+#include "lx_tests.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <sstream>
+
+namespace lxtb {
+
+namespace {
+
+// ---- Event groups ------------------------------------------------------------------
+
+constexpr uint32_t bit(int event) { return 1u << event; }
+
+// Events that a clean run must never raise
+constexpr uint32_t kCleanEvents = bit(lx::kCrcError) | bit(lx::kSeqGap) | bit(lx::kLaneDrop) | bit(lx::kLaneSlip) |
+                                  bit(lx::kFieldError) | bit(lx::kRefreshDrop) | bit(lx::kVoqClamp) |
+                                  bit(lx::kCreditDrop) | bit(lx::kCreditClip) | bit(lx::kAnnounceDrop);
+
+// Events that injected link and grant errors must still never raise
+constexpr uint32_t kNeverEvents = bit(lx::kLaneDrop) | bit(lx::kLaneSlip) | bit(lx::kFieldError) |
+                                  bit(lx::kVoqClamp) | bit(lx::kCreditClip);
+
+// ---- Argument helpers ------------------------------------------------------------------
+
+Setup setup_from(const Args& args) {
+  Setup setup;
+  setup.cfg_delay         = static_cast<int>(args.integer("delay", setup.cfg_delay));
+  setup.cfg_lead          = static_cast<int>(args.integer("lead", setup.cfg_lead));
+  setup.mc_j              = static_cast<int>(args.integer("mc-j", setup.mc_j));
+  setup.weight_a          = static_cast<int>(args.integer("weight-a", setup.weight_a));
+  setup.weight_f          = static_cast<int>(args.integer("weight-f", setup.weight_f));
+  setup.mc_slots          = static_cast<int>(args.integer("mc-slots", setup.mc_slots));
+  setup.egress_capacity   = static_cast<int>(args.integer("egress-capacity", setup.egress_capacity));
+  setup.egress_drain      = args.real("egress-drain", setup.egress_drain);
+  setup.sync_period_slots = static_cast<int>(args.integer("sync-period", setup.sync_period_slots));
+  setup.reset_cycles      = static_cast<int>(args.integer("reset-cycles", setup.reset_cycles));
+  setup.sync_tolerance    = static_cast<int>(args.integer("sync-tolerance", setup.sync_tolerance));
+  setup.sync_confirm      = static_cast<int>(args.integer("sync-confirm", setup.sync_confirm));
+  setup.sync_loss         = static_cast<int>(args.integer("sync-loss", setup.sync_loss));
+  if (args.has("offset")) setup.launch_offset.assign(lx::kMaxPorts, static_cast<int>(args.integer("offset", 0)));
+  return setup;
+}
+
+void traffic_from(Bench& bench, const Args& args) {
+  Traffic& traffic     = bench.context.traffic;
+  traffic.uc_load      = args.real("uc-load", 0.0);
+  traffic.mc_rate      = args.real("mc-rate", 0.0);
+  traffic.mc_fanout    = args.real("mc-fanout", 4.0);
+  traffic.mc_broadcast = args.integer("broadcast", 0) != 0;
+  traffic.hot_fraction = args.real("hot-fraction", 0.0);
+  traffic.hot_output   = static_cast<int>(args.integer("hot-output", 0));
+  traffic.mc_class     = static_cast<int>(args.integer("mc-class", -1));
+  traffic.active       = true;
+}
+
+int64_t drain_limit(const Bench& bench, const Args& args) {
+  const int64_t rotation = int64_t(bench.params.ports) * bench.params.classes;
+  return args.integer("drain-slots", 2000 + 2 * rotation);
+}
+
+bool check_latency(Bench& bench, bool exact) {
+  const Figures& figures = bench.context.figures;
+  if (figures.latency_count == 0) {
+    bench.context.fail("no unicast cell was granted, so the request-to-grant latency was not measured");
+    return false;
+  }
+  if (figures.latency_min != 2) {
+    bench.context.fail(strf("request-to-earliest-grant latency is %lld matchings (launch %lld slots), expected 2 (3)",
+                            static_cast<long long>(figures.latency_min),
+                            static_cast<long long>(figures.latency_min + 1)));
+    return false;
+  }
+  if (exact && figures.latency_max != 2) {
+    bench.context.fail(strf("an uncontended cell waited %lld matchings, expected exactly 2",
+                            static_cast<long long>(figures.latency_max)));
+    return false;
+  }
+  return true;
+}
+
+// Common end of a test: drain every queue, then the counters that must stay zero.
+bool finish(Bench& bench, const Args& args, uint32_t zero_events) {
+  if (!bench.ok()) return false;
+  if (!bench.drain(drain_limit(bench, args))) return false;
+  return bench.expect_zero_counters(zero_events, "at the end of the test");
+}
+
+uint64_t mask_argument(const Args& args, const std::string& key, uint64_t fallback) {
+  return static_cast<uint64_t>(std::stoull(args.text(key, strf("0x%llx", static_cast<unsigned long long>(fallback))),
+                                           nullptr, 0));
+}
+
+std::vector<int> list_argument(const Args& args, const std::string& key, const std::string& fallback) {
+  std::vector<int> values;
+  std::stringstream stream(args.text(key, fallback));
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    if (!item.empty()) values.push_back(std::stoi(item));
+  }
+  return values;
+}
+
+bool wait_status(Bench& bench, uint32_t mask, bool set, int64_t max_slots, const std::string& what) {
+  for (int64_t slot = 0; slot < max_slots && bench.ok(); ++slot) {
+    const uint32_t status = bench.read(kRegStatus);
+    if (((status & mask) != 0) == set) return true;
+    bench.run_slots(1);
+  }
+  if (bench.ok()) bench.context.fail("timed out waiting for " + what);
+  return false;
+}
+
+// ---- Unicast Bernoulli and throughput ---------------------------------------------------
+
+bool unicast(Bench& bench, const Args& args) {
+  const int64_t slots   = args.integer("slots", 2000);
+  const int64_t warmup  = args.integer("warmup", 200);
+  const double min_ratio = args.real("min-accept", 0.0);
+  const double backlog_bound = args.real("backlog-bound", 0.0);
+  if (!bench.bring_up(setup_from(args))) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(warmup)) return false;
+
+  // Two halves of the window show whether the backlog grows
+  Figures& figures = bench.context.figures;
+  bench.open_window();
+  if (!bench.run_slots(slots / 2)) return false;
+  const double first_half = figures.occupancy_samples ? figures.occupancy_sum / figures.occupancy_samples : 0.0;
+  const double offered_half  = bench.window_offered();
+  const double accepted_half = bench.window_accepted();
+  figures.occupancy_sum     = 0.0;
+  figures.occupancy_samples = 0;
+  if (!bench.run_slots(slots - slots / 2)) return false;
+  const double second_half = figures.occupancy_samples ? figures.occupancy_sum / figures.occupancy_samples : 0.0;
+
+  const double ratio = bench.window_offered() > 0 ? bench.window_accepted() / bench.window_offered() : 0.0;
+  printf("figure accepted_over_offered  %.4f (first half %.4f)\n", ratio,
+         offered_half > 0 ? accepted_half / offered_half : 0.0);
+  printf("figure voq_mean_first_half    %.3f cells per input\n", first_half);
+  printf("figure voq_mean_second_half   %.3f cells per input\n", second_half);
+  bench.print_figures();
+
+  if (ratio < min_ratio) {
+    bench.context.fail(strf("accepted throughput %.4f of offered, below %.4f", ratio, min_ratio));
+    return false;
+  }
+  if (backlog_bound > 0.0) {
+    if (second_half > 1.5 * first_half + 1.0 || static_cast<double>(figures.input_max) > backlog_bound) {
+      bench.context.fail(strf("VOQ occupancy not bounded: mean %.3f then %.3f cells per input, largest input %llu",
+                              first_half, second_half, static_cast<unsigned long long>(figures.input_max)));
+      return false;
+    }
+  }
+  if (!check_latency(bench, false)) return false;
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Fixed request-to-grant latency -------------------------------------------------------
+
+bool latency(Bench& bench, const Args& args) {
+  const int64_t cells = args.integer("cells", 200);
+  const double load   = args.real("uc-load", 0.2);
+  if (!bench.bring_up(setup_from(args))) return false;
+
+  // Isolated cells: nothing competes, so every one is granted by the earliest matching.
+  Rng& rng = bench.context.traffic_rng;
+  for (int64_t cell = 0; cell < cells && bench.ok(); ++cell) {
+    bench.cards[rng.below(bench.params.ports)].add_unicast(rng.below(bench.params.ports),
+                                                          rng.below(bench.params.classes));
+    bench.run_slots(2 + rng.below(3));
+  }
+  bench.run_slots(8);
+  if (!bench.ok() || !check_latency(bench, true)) return false;
+  printf("figure isolated_cells         %lld, every one granted 2 matchings after its request (launch 3 slots)\n",
+         static_cast<long long>(cells));
+
+  // Bernoulli load: the minimum stays at the earliest matching
+  bench.context.traffic.uc_load = load;
+  bench.context.traffic.active  = true;
+  if (!bench.run_slots(args.integer("slots", 1000))) return false;
+  bench.print_figures();
+  if (!check_latency(bench, false)) return false;
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Credits exhausted by a slow egress ---------------------------------------------------
+
+bool credits(Bench& bench, const Args& args) {
+  const int ports = bench.params.ports;
+  const uint64_t slow = mask_argument(args, "slow-outputs", 0x0F) & bench.context.all_ports();
+  const double slow_drain = args.real("slow-drain", 0.2);
+  const int64_t slots = args.integer("slots", 1500);
+  Setup setup = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  for (int output = 0; output < ports; ++output) {
+    if ((slow >> output) & 1) bench.fabric.egress[output].drain_rate = slow_drain;
+  }
+  traffic_from(bench, args);
+
+  // Watch the credits of the slow outputs reach zero
+  uint64_t exhausted = 0;
+  for (int64_t slot = 0; slot < slots && bench.ok(); ++slot) {
+    bench.run_slots(1);
+    for (int output = 0; output < ports; ++output) {
+      if (((slow >> output) & 1) && bench.model.credit(output) == 0) exhausted |= 1ull << output;
+    }
+  }
+  if (!bench.ok()) return false;
+  bench.print_figures();
+  printf("figure credits_exhausted      %d of %d slow outputs\n", popcount64(exhausted), popcount64(slow));
+  if (exhausted != slow) {
+    bench.context.fail(strf("slow outputs %016llx never ran out of credit (saw %016llx)",
+                            static_cast<unsigned long long>(slow), static_cast<unsigned long long>(exhausted)));
+    return false;
+  }
+  if (bench.context.figures.egress_max > static_cast<uint64_t>(setup.egress_capacity)) return false;
+  for (auto& buffer : bench.fabric.egress) buffer.drain_rate = 1.0;
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Control-link errors healed by refresh ------------------------------------------------
+
+bool link_errors(Bench& bench, const Args& args) {
+  const int ports = bench.params.ports;
+  const int64_t error_slots = args.integer("error-slots", 1000);
+  const int64_t heal_slots  = args.integer("heal-slots", 300);
+  LineCardErrors errors;
+  errors.pcs.crc_rate   = args.real("crc-rate", 0.02);
+  errors.pcs.loss_rate  = args.real("loss-rate", 0.02);
+  errors.seq_gap_rate   = args.real("seq-gap-rate", 0.005);
+  const bool multicast  = args.real("mc-rate", 0.0) > 0.0;
+  if (!bench.bring_up(setup_from(args))) return false;
+  traffic_from(bench, args);
+
+  for (auto& card : bench.cards) card.errors = errors;
+  if (!bench.run_slots(error_slots)) return false;
+  for (auto& card : bench.cards) card.errors = LineCardErrors();
+  if (!bench.run_slots(heal_slots)) return false;
+  if (!bench.drain(drain_limit(bench, args))) return false;
+  bench.print_figures();
+
+  // One lost increment, healed only by the refresh rotation
+  const int input  = 3 % ports;
+  const int output = 5 % ports;
+  const int64_t rotation = int64_t(ports) * bench.params.classes;
+  bench.context.figures.latency_max   = 0;
+  bench.context.figures.latency_count = 0;
+  bench.context.figures.latency_sum   = 0.0;
+  bench.context.figures.latency_min   = INT64_MAX;
+  bench.cards[input].add_unicast(output, 0);
+  bench.links[input].force_loss = true;
+  const uint64_t delivered      = bench.context.figures.uc_delivered;
+  if (!bench.run_until([&] { return bench.context.figures.uc_delivered > delivered; },
+                       (rotation + 16) * (bench.params.slot_cycles + 1), "the lost increment to heal")) {
+    return false;
+  }
+  printf("figure lost_increment_healed  after %lld matchings\n", static_cast<long long>(bench.context.figures.latency_max));
+  if (bench.context.figures.latency_max <= 2) {
+    bench.context.fail("the cell of a lost request message was granted as if the message had arrived");
+    return false;
+  }
+
+  const uint32_t crc_errors = bench.read_counter(lx::kCrcError);
+  const uint32_t seq_gaps   = bench.read_counter(lx::kSeqGap);
+  printf("figure crc_errors             %u\n", crc_errors);
+  printf("figure seq_gaps               %u\n", seq_gaps);
+  if ((errors.pcs.crc_rate > 0 && crc_errors == 0) || (errors.pcs.loss_rate + errors.seq_gap_rate > 0 && seq_gaps == 0)) {
+    bench.context.fail("the injected errors were not counted");
+    return false;
+  }
+  uint32_t zero = kNeverEvents | bit(lx::kRefreshDrop) | bit(lx::kCreditDrop);
+  if (!multicast) zero |= bit(lx::kAnnounceDrop);
+  return finish(bench, args, zero);
+}
+
+// ---- Lost grant messages -------------------------------------------------------------------
+
+bool grant_loss(Bench& bench, const Args& args) {
+  const int64_t error_slots = args.integer("error-slots", 1000);
+  const double rate         = args.real("grant-error-rate", 0.02);
+  const bool multicast      = args.real("mc-rate", 0.0) > 0.0;
+  if (!bench.bring_up(setup_from(args))) return false;
+  traffic_from(bench, args);
+  for (auto& card : bench.cards) card.errors.grant_crc_rate = rate;
+  if (!bench.run_slots(error_slots)) return false;
+  for (auto& card : bench.cards) card.errors.grant_crc_rate = 0.0;
+  if (!bench.drain(drain_limit(bench, args))) return false;
+  bench.print_figures();
+  if (bench.context.figures.grant_messages_lost == 0) {
+    bench.context.fail("no grant message was lost");
+    return false;
+  }
+  if (multicast && bench.context.figures.mc_reannounced == 0) {
+    bench.context.fail("no multicast copy was announced again after a lost grant message");
+    return false;
+  }
+  return finish(bench, args, kNeverEvents | bit(lx::kCreditDrop) | bit(lx::kCrcError));
+}
+
+// ---- Reset in mid-traffic -------------------------------------------------------------------
+
+bool configure(Bench& bench, const Setup& setup) {
+  bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead));
+  bench.write(kRegMcCtrl, mc_ctrl_value(setup.mc_j, setup.weight_a, setup.weight_f, setup.mc_slots));
+  bench.write(kRegCtrl, 1);
+  bench.commit();
+  return bench.ok();
+}
+
+bool reset_mid_traffic(Bench& bench, const Args& args) {
+  const int64_t slots = args.integer("slots", 400);
+  const int full_output = static_cast<int>(args.integer("full-output", 7)) % bench.params.ports;
+  Setup setup = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(slots)) return false;
+
+  // Reset 1: egress buffer of one output full, and a staged write held across the reset
+  bench.fabric.egress[full_output].drain_rate = 0.0;
+  if (!bench.run_slots(60)) return false;
+
+  // Commit just after a boundary, so the staged write behind it waits most of a slot
+  if (!bench.run_until([&] { return bench.model.cycle_in_slot() == 0; }, 2 * bench.params.slot_cycles, "a boundary")) {
+    return false;
+  }
+  if (!bench.commit()) return false;
+  ApbTransfer held;
+  held.write = true;
+  held.addr  = kRegTiming;
+  held.wdata = timing_value(setup.cfg_delay, setup.cfg_lead);
+  bench.apb.issue(held);
+  const uint64_t before = bench.apb.completed_count();
+  bench.run_cycles(2);
+  if (bench.apb.completed_count() != before || !bench.apb.in_access()) {
+    bench.context.fail("the staged write after COMMIT was not held");
+    return false;
+  }
+  bench.assert_reset(static_cast<int>(args.integer("reset-cycles", 5)));
+  if (!bench.run_until([&] { return bench.apb.completed_count() > before; }, 4 * bench.params.ports + 64,
+                       "the held write to complete after reset")) {
+    return false;
+  }
+  if (bench.model.init_busy() || bench.model.in_reset()) {
+    bench.context.fail("an APB transfer completed while the block was in reset or clearing its RAM");
+    return false;
+  }
+  printf("figure held_write_completed   cycle %lld\n", static_cast<long long>(bench.context.cycle));
+  if (!configure(bench, setup)) return false;
+  bench.start_sync(setup.sync_period_slots, 3);
+  if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) return false;
+  if (!bench.wait_live(24)) return false;
+  if (!bench.run_slots(200)) return false;
+  bench.fabric.egress[full_output].drain_rate = 1.0;
+  if (!bench.run_slots(slots)) return false;
+
+  // Reset 2: an access in the first cycle after rst_n rises and in the first cycle after the clear
+  bench.rst_n = false;
+  bench.fabric.reset();
+  bench.scoreboard.reset();
+  bench.run_cycles(static_cast<int>(args.integer("reset-cycles", 5)));
+  bench.rst_n = true;
+  ApbTransfer first;
+  first.addr = kRegStatus;
+  bench.apb.issue(first);
+  const uint64_t first_done = bench.apb.completed_count() + 1;
+  if (!bench.run_until([&] { return bench.apb.completed_count() >= first_done; }, 4 * bench.params.ports + 64,
+                       "the first read after reset")) {
+    return false;
+  }
+  if (!bench.run_until([&] { return !bench.model.init_busy(); }, 4 * bench.params.ports + 64, "the RAM clear")) {
+    return false;
+  }
+  ApbTransfer after_clear;
+  after_clear.addr = kRegId;
+  bench.apb.issue(after_clear);
+  const uint64_t second_done = bench.apb.completed_count() + 1;
+  int64_t issued_at = bench.context.cycle;
+  if (!bench.run_until([&] { return bench.apb.completed_count() >= second_done; }, 16, "the read after the clear")) {
+    return false;
+  }
+  printf("figure read_after_clear       %lld cycles from setup to completion\n",
+         static_cast<long long>(bench.context.cycle - issued_at));
+  if (bench.context.cycle - issued_at != 2) {
+    bench.context.fail("the first access after the RAM clear took a wait state");
+    return false;
+  }
+  if (!configure(bench, setup)) return false;
+  if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) return false;
+  if (!bench.wait_live(24)) return false;
+  if (!bench.run_slots(slots)) return false;
+
+  bench.print_figures();
+  return finish(bench, args, kNeverEvents);
+}
+
+// ---- Re-sync under traffic --------------------------------------------------------------------
+
+bool check_sync_count(Bench& bench, size_t from, size_t to, int period_slots, const std::string& segment) {
+  const auto& boundaries = bench.pulse_boundaries;
+  if (to <= from + 1) {
+    bench.context.fail("no sync pulse was seen in segment " + segment);
+    return false;
+  }
+  for (size_t index = from + 1; index < to; ++index) {
+    const int64_t slots = boundaries[index] - boundaries[from];
+    const int64_t pulses = static_cast<int64_t>(index - from);
+    if (slots != pulses * period_slots) {
+      bench.context.fail(strf("%s: %lld sync periods span %lld slots, expected %lld", segment.c_str(),
+                              static_cast<long long>(pulses), static_cast<long long>(slots),
+                              static_cast<long long>(pulses * period_slots)));
+      return false;
+    }
+  }
+  printf("figure sync_count_%-12s %zu pulses, %lld slots\n", segment.c_str(), to - from - 1,
+         static_cast<long long>(boundaries[to - 1] - boundaries[from]));
+  return true;
+}
+
+bool resync(Bench& bench, const Args& args) {
+  const int slot_cycles = bench.params.slot_cycles;
+  Setup setup           = setup_from(args);
+  const int period      = setup.sync_period_slots;
+  const int drift_period = static_cast<int>(args.integer("drift-period", 16));
+  if (!args.has("sync-loss")) setup.sync_loss = std::min(255, 2 * std::max(period, drift_period) + 4);
+  const int64_t hold    = args.integer("hold-slots", 120);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  // Late and early phase steps
+  size_t segment = bench.pulse_boundaries.size();
+  const std::vector<int> steps = list_argument(args, "steps", "3,-4,2,-1");
+  for (int step : steps) {
+    bench.timing.step_phase(step);
+    if (!bench.run_slots(hold)) return false;
+  }
+  if (!check_sync_count(bench, segment, bench.pulse_boundaries.size(), period, "steps")) return false;
+
+  // Drift both ways: a pulse every S * K + 1 cycles, then S * K - 1
+  const int64_t next_rise = bench.timing.rises.back() + int64_t(period) * slot_cycles;
+  bench.timing.start(next_rise, int64_t(drift_period) * slot_cycles);
+  bench.run_slots(period + 1);
+  segment = bench.pulse_boundaries.size();
+  for (int sign : {1, -1}) {
+    bench.timing.set_drift(sign);
+    if (!bench.run_slots(int64_t(drift_period) * args.integer("drift-pulses", 12))) return false;
+  }
+  bench.timing.set_drift(0);
+  if (!bench.run_slots(int64_t(drift_period) * 6)) return false;
+  if (!check_sync_count(bench, segment, bench.pulse_boundaries.size(), drift_period, "drift")) return false;
+
+  // Stray pulses between regular ones
+  bench.timing.start(bench.timing.rises.back() + int64_t(drift_period) * slot_cycles, int64_t(period) * slot_cycles);
+  bench.run_slots(drift_period + 1);
+  segment = bench.pulse_boundaries.size();
+  for (int glitch = 0; glitch < 3; ++glitch) {
+    bench.timing.glitch(bench.context.cycle + 5 + glitch * 3 * slot_cycles);
+    if (!bench.run_slots(period + 8)) return false;
+  }
+  if (!bench.run_slots(hold)) return false;
+  if (!check_sync_count(bench, segment, bench.pulse_boundaries.size(), period, "glitches")) return false;
+
+  // Sync loss, then pulses again at another phase
+  bench.timing.stop();
+  if (!wait_status(bench, kStatusSyncLost, true, 64 + period, "SYNC_LOST")) return false;
+  bench.start_sync(period, slot_cycles / 2);
+  if (!wait_status(bench, kStatusSyncLost, false, 64 + period, "SYNC_LOST to clear")) return false;
+  if (!bench.run_slots(hold)) return false;
+  segment = bench.pulse_boundaries.size();
+  if (!bench.run_slots(hold)) return false;
+  if (!check_sync_count(bench, segment, bench.pulse_boundaries.size(), period, "after_loss")) return false;
+
+  bench.print_figures();
+  const uint32_t resyncs = bench.read_counter(lx::kResync);
+  const uint32_t losses  = bench.read_counter(lx::kSyncLoss);
+  printf("figure resync_events          %u\n", resyncs);
+  printf("figure sync_loss_events       %u\n", losses);
+  if (resyncs < steps.size() || losses != 1) {
+    bench.context.fail("the phase steps and the one sync loss were not counted as such");
+    return false;
+  }
+  if (!check_latency(bench, false)) return false;
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Port enables and pause under traffic ------------------------------------------------------
+
+bool enables(Bench& bench, const Args& args) {
+  const uint64_t all  = bench.context.all_ports();
+  const int64_t hold  = args.integer("hold-slots", 150);
+  const uint64_t in_off  = mask_argument(args, "inputs-off", 0x0Cull) & all;
+  const uint64_t out_off = mask_argument(args, "outputs-off", 0x30ull) & all;
+  if (!bench.bring_up(setup_from(args))) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  // Inputs and outputs disabled: their multicast copies are pruned
+  bench.context.out_enable = all & ~out_off;
+  bench.write_enables(kRegInEnableLo, all & ~in_off);
+  bench.write_enables(kRegOutEnableLo, all & ~out_off);
+  bench.commit();
+  if (!bench.run_slots(hold)) return false;
+
+  // Pause with ENABLE low, then run again
+  bench.write(kRegCtrl, 0);
+  bench.commit();
+  if (!bench.run_slots(hold / 3)) return false;
+  bench.write(kRegCtrl, 1);
+  bench.write_enables(kRegInEnableLo, all);
+  bench.write_enables(kRegOutEnableLo, all);
+  bench.commit();
+  bench.context.out_enable = all;
+  if (!bench.run_slots(hold)) return false;
+
+  bench.print_figures();
+  if (bench.context.traffic.mc_rate > 0.0 && bench.context.figures.mc_copies_pruned == 0) {
+    bench.context.fail("no multicast copy was pruned by OUT_ENABLE");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Register map sweep ----------------------------------------------------------------------
+
+// Every read and write is checked against the model by the bench, so the sweep only drives them.
+bool register_map(Bench& bench, const Args& args) {
+  const int passes = static_cast<int>(args.integer("passes", 2));
+  Setup setup      = setup_from(args);
+  bench.rst_n = false;
+  bench.run_cycles(setup.reset_cycles);
+  bench.rst_n = true;
+
+  Rng& rng = bench.context.traffic_rng;
+  for (int pass = 0; pass < passes && bench.ok(); ++pass) {
+    for (uint32_t addr = 0; addr < 0x1000 && bench.ok(); addr += 4) bench.read(static_cast<uint16_t>(addr));
+
+    // Writes with all strobes, then random data and strobes, to every address but COMMIT and CTRL
+    for (uint32_t addr = 0; addr < 0x1000 && bench.ok(); addr += 4) {
+      if (addr == kRegCommit || addr == kRegCtrl) continue;
+      const uint32_t data = pass == 0 ? 0xFFFFFFFFu : static_cast<uint32_t>(rng.next());
+      const uint8_t strb  = pass == 0 ? 0xF : static_cast<uint8_t>(rng.below(16));
+      bench.write(static_cast<uint16_t>(addr), data, strb);
+      bench.read(static_cast<uint16_t>(addr));
+    }
+    bench.commit();
+    for (uint32_t addr = 0; addr < 0x300 && bench.ok(); addr += 4) bench.read(static_cast<uint16_t>(addr));
+    // PADDR 1:0 are ignored
+    bench.read(static_cast<uint16_t>(kRegSyncCtrl | 3));
+    bench.write(static_cast<uint16_t>(kRegIntEnable | 2), 0x5A5, 0xF);
+    bench.read(kRegIntEnable);
+  }
+  printf("figure apb_transfers          %llu\n", static_cast<unsigned long long>(bench.apb_transfers));
+  return bench.ok();
+}
+
+// ---- Lane completing at the cut-off --------------------------------------------------------
+
+bool lane_phase(Bench& bench, const Args& args) {
+  const int port     = static_cast<int>(args.integer("lane-port", 5)) % bench.params.ports;
+  const int64_t hold = args.integer("hold-slots", 100);
+  Setup setup = setup_from(args);
+  // The lane keeps its own slot clock, so slews move its messages against the boundaries.
+  bench.cards[port].phase = static_cast<int>(args.integer("lane-phase", bench.params.slot_cycles - 3));
+  bench.cards[port].follow_timing = false;
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  // Slews in both directions move the lane's messages across the cut-off
+  for (int step : list_argument(args, "steps", "-3,3")) {
+    bench.timing.step_phase(step);
+    if (!bench.run_slots(hold)) return false;
+  }
+  bench.print_figures();
+  const uint32_t slips = bench.read_counter(lx::kLaneSlip);
+  const uint32_t drops = bench.read_counter(lx::kLaneDrop);
+  printf("figure lane_slips             %u\n", slips);
+  printf("figure lane_drops             %u\n", drops);
+  printf("figure lane_phase_register    %u\n", bench.read(uint16_t(kRegPhaseBase + 4 * port)));
+  if (slips == 0) {
+    bench.context.fail("no message of the lane crossed the cut-off");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents & ~(bit(lx::kLaneSlip) | bit(lx::kLaneDrop) | bit(lx::kSeqGap)) &
+                                 ~(bit(lx::kRefreshDrop) | bit(lx::kAnnounceDrop)));
+}
+
+// ---- Register changes under traffic ---------------------------------------------------------
+
+bool registers(Bench& bench, const Args& args) {
+  const int ports       = bench.params.ports;
+  const int slot_cycles = bench.params.slot_cycles;
+  const int64_t hold    = args.integer("hold-slots", 60);
+  Setup setup           = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  auto set_offsets = [&](const std::function<int(int)>& value) {
+    for (int port = 0; port < ports; ++port) bench.write(uint16_t(kRegOffsetBase + 4 * port), value(port));
+    bench.commit();
+    return bench.run_slots(hold);
+  };
+  auto set_timing = [&](int delay, int lead) {
+    bench.write(kRegTiming, timing_value(delay, lead));
+    bench.commit();
+    return bench.run_slots(hold);
+  };
+
+  // Launch offsets up, to the limit and down
+  if (!set_offsets([&](int port) { return (port * 7) % (2 * slot_cycles + 1); })) return false;
+  if (!set_offsets([&](int) { return 2 * slot_cycles; })) return false;
+  if (!set_offsets([&](int port) { return port % 3; })) return false;
+  if (!set_offsets([&](int) { return 63; })) return false;
+  if (!set_offsets([&](int) { return 0; })) return false;
+
+  // CFG_LEAD and CFG_DELAY up and down
+  if (!set_timing(2, slot_cycles - 2)) return false;
+  if (!set_timing(2, 15)) return false;
+  if (!set_timing(2, 1)) return false;
+  if (!set_timing(6, 1)) return false;
+  if (!set_timing(1, 1)) return false;
+  if (!set_timing(7, 0)) return false;
+  if (!set_timing(0, 3)) return false;
+  if (!set_timing(3, 0)) return false;
+
+  // Commit during a slew, of values staged before it
+  bench.write(kRegTiming, timing_value(4, 2));
+  for (int port = 0; port < ports; ++port) bench.write(uint16_t(kRegOffsetBase + 4 * port), (port * 5) % 20);
+  bench.timing.step_phase(slot_cycles / 2 - 1);
+  if (!bench.run_until([&] { return bench.read(kRegStatus) & kStatusSlewing; }, 64 * (slot_cycles + 1), "a slew")) {
+    return false;
+  }
+  bench.commit();
+  const uint32_t status = bench.read(kRegStatus);
+  printf("figure commit_in_slew         status %02x after the commit\n", status);
+  if (!(status & kStatusSlewing)) {
+    bench.context.fail("the commit did not land inside the slew; shorten the test's register writes");
+    return false;
+  }
+  if (!wait_status(bench, kStatusSlewing, false, 64, "the slew to end")) return false;
+  if (!set_offsets([&](int) { return 0; })) return false;
+  if (!set_timing(2, 0)) return false;
+
+  bench.print_figures();
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Multicast --------------------------------------------------------------------------------
+
+bool multicast(Bench& bench, const Args& args) {
+  const int ports    = bench.params.ports;
+  const int64_t slots = args.integer("slots", 2000);
+  const std::string pattern = args.text("pattern", "bernoulli");
+  Setup setup = setup_from(args);
+  const bool bound = args.integer("hol-bound", 0) != 0;
+  const bool r1    = args.integer("r1", 0) != 0;
+  const std::vector<int> j_steps = list_argument(args, "j-steps", "");
+  if (!bench.bring_up(setup)) return false;
+  if (bound) {
+    const int effective_j = std::min(setup.mc_j, 64);
+    if (effective_j < ports || setup.weight_a == 0) {
+      bench.context.fail("the HOL bound holds only at j = PORTS with a nonzero WEIGHT_A");
+      return false;
+    }
+    bench.scoreboard.hol_bound = ports + (int64_t(setup.weight_f) * ports) / setup.weight_a - 1;
+    printf("figure hol_bound              %lld matchings\n", static_cast<long long>(bench.scoreboard.hol_bound));
+  }
+  traffic_from(bench, args);
+
+  // Design review R1: class 3 stream from input 1 against a class 0 cell of input 0, both to output 1
+  if (r1) {
+    bench.context.traffic.input_mask = ~3ull;
+    bench.context.traffic.mc_dest_mask = ~2ull;
+  }
+
+  const int64_t step_length = j_steps.empty() ? slots : std::max<int64_t>(1, slots / int64_t(j_steps.size()));
+  size_t next_step = 0;
+  for (int64_t slot = 0; slot < slots && bench.ok(); ++slot) {
+    if (!j_steps.empty() && slot % step_length == 0 && next_step < j_steps.size()) {
+      bench.write(kRegMcCtrl, mc_ctrl_value(j_steps[next_step], setup.weight_a, setup.weight_f, setup.mc_slots));
+      bench.commit();
+      ++next_step;
+    }
+    if (pattern == "equal_weights" && slot % (2 * ports) == 0 && slot + 2 * ports <= slots) {
+      for (auto& card : bench.cards) card.add_multicast(bench.context.all_ports(), 0);
+    }
+    if (r1) {
+      bench.cards[1].add_multicast(1ull << 1, std::min(3, bench.params.classes - 1));
+      if (slot % 200 == 10) bench.cards[0].add_multicast(0x3Eull & bench.context.all_ports(), 0);
+    }
+    bench.run_slots(1);
+  }
+  if (!bench.ok()) return false;
+  bench.print_figures();
+  if (r1) {
+    printf("figure r1_input0_wait_max     %lld matchings\n", static_cast<long long>(bench.scoreboard.hol.port_max[0]));
+  }
+  if (bench.context.figures.mc_offered == 0 || bench.scoreboard.hol.cells == 0) {
+    bench.context.fail("no multicast cell retired");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Multicast age saturation ----------------------------------------------------------------
+
+bool mc_age_saturation(Bench& bench, const Args& args) {
+  const int ports    = bench.params.ports;
+  const int blocked  = static_cast<int>(args.integer("blocked-output", 1)) % ports;
+  const int64_t slots = args.integer("slots", 1300);
+  Setup setup = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  bench.context.traffic.input_mask   = ~1ull;
+  bench.context.traffic.mc_dest_mask = ~(1ull << blocked);
+  bench.context.traffic.uc_dest_mask = ~(1ull << blocked);
+
+  // Output 'blocked' never drains, so its credit runs out and input 0 waits at the HOL
+  bench.fabric.egress[blocked].drain_rate = 0.0;
+  bench.cards[0].add_multicast((1ull << blocked) | (1ull << ((blocked + 1) % ports)), 0);
+  for (int cell = 0; cell < bench.fabric.egress[blocked].capacity + 4; ++cell) {
+    bench.cards[(cell % (ports - 1)) + 1].add_multicast(1ull << blocked, 0);
+  }
+  if (!bench.run_slots(slots)) return false;
+  printf("figure max_age                %lld\n", static_cast<long long>(bench.scoreboard.max_age));
+  printf("figure saturated_records      %llu\n", static_cast<unsigned long long>(bench.scoreboard.age_saturated_records));
+  if (bench.scoreboard.max_age != 1023 || bench.scoreboard.age_saturated_records == 0) {
+    bench.context.fail("the HOL age never saturated at 1023");
+    return false;
+  }
+  bench.fabric.egress[blocked].drain_rate = 1.0;
+  bench.print_figures();
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Multicast credits exhausted mid-residue -------------------------------------------------
+
+bool mc_credit_residue(Bench& bench, const Args& args) {
+  const int ports = bench.params.ports;
+  const uint64_t blocked = mask_argument(args, "blocked-outputs", 0x6) & bench.context.all_ports();
+  const int64_t slots = args.integer("slots", 600);
+  Setup setup = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+
+  bool split = false;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    for (int input = 0; input < ports; ++input) {
+      if (record.mc.size() > size_t(input) && record.mc[input].grant && (record.mc[input].residue & blocked)) split = true;
+    }
+  };
+  for (int round = 0; round < 3 && bench.ok(); ++round) {
+    for (int output = 0; output < ports; ++output) {
+      if ((blocked >> output) & 1) bench.fabric.egress[output].drain_rate = 0.0;
+    }
+    bench.run_slots(slots / 6);
+    for (auto& buffer : bench.fabric.egress) buffer.drain_rate = 1.0;
+    bench.run_slots(slots / 6);
+  }
+  bench.on_record = nullptr;
+  if (!bench.ok()) return false;
+  bench.print_figures();
+  if (!split) {
+    bench.context.fail("no multicast cell was served while its residue waited on an output without credit");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Multicast target against the pure WBA study ---------------------------------------------
+
+bool read_study(const std::string& path, const std::string& metric, double& load, double& mean, std::string& error) {
+  std::ifstream file(path);
+  if (!file) {
+    error = "cannot open the WBA study output " + path;
+    return false;
+  }
+  const std::string key = "wba_reference_" + metric + " ";
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.rfind(key, 0) != 0) continue;
+    if (line.find("load=none") != std::string::npos) {
+      error = "the WBA study names no load at which pure WBA reaches the 10-slot mean (" + line + ")";
+      return false;
+    }
+    if (sscanf(line.c_str() + key.size(), "load=%lf mean=%lf", &load, &mean) == 2) return true;
+    error = "cannot read '" + line + "'";
+    return false;
+  }
+  error = "no " + key + "line in " + path;
+  return false;
+}
+
+bool mc_target(Bench& bench, const Args& args) {
+  const std::string study  = args.text("study", "");
+  const std::string metric = args.text("metric", "hol");
+  double load = 0.0;
+  double reference = 0.0;
+  std::string error;
+  if (metric != "hol" && metric != "delay") {
+    bench.context.fail("--metric is hol or delay");
+    return false;
+  }
+  if (!read_study(study, metric, load, reference, error)) {
+    bench.context.fail(error);
+    return false;
+  }
+  const int64_t warmup = args.integer("warmup", 1000);
+  const int64_t slots  = args.integer("slots", 6000);
+  const double margin  = args.real("margin", 0.15);
+  Setup setup = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  bench.context.traffic.active    = true;
+  bench.context.traffic.mc_rate   = load / 4.0;
+  bench.context.traffic.mc_fanout = 4.0;
+  if (!bench.run_slots(warmup)) return false;
+  bench.scoreboard.hol = HolFigures();
+  bench.scoreboard.hol.port_max.assign(bench.params.ports, 0);
+  bench.context.figures.mc_delay_sum   = 0.0;
+  bench.context.figures.mc_delay_count = 0;
+  if (!bench.run_slots(slots)) return false;
+  bench.print_figures();
+
+  // HOL latency counts the retiring matching too; cell delay starts at the slot of the announce.
+  const HolFigures& hol = bench.scoreboard.hol;
+  const Figures& figures = bench.context.figures;
+  const double hol_latency = hol.cells ? hol.wait_sum / hol.cells + 1.0 : 0.0;
+  const double delay = figures.mc_delay_count ? figures.mc_delay_sum / figures.mc_delay_count : 0.0;
+  const double measured = metric == "hol" ? hol_latency : delay;
+  printf("figure study_load             %.4f\n", load);
+  printf("figure study_%-5s_pure_wba    %.3f slots\n", metric.c_str(), reference);
+  printf("figure rtl_hol_latency        %.3f slots\n", hol_latency);
+  printf("figure rtl_cell_delay         %.3f slots\n", delay);
+  printf("figure rtl_over_study         %.3f (j = %d, %s)\n", measured / reference, std::min(setup.mc_j, 64),
+         metric.c_str());
+  if (std::fabs(measured - reference) > margin * reference) {
+    bench.context.fail(strf("mean %s %.3f slots at j = %d is not within %.0f%% of pure WBA %.3f at load %.4f",
+                            metric == "hol" ? "HOL latency" : "cell delay", measured, setup.mc_j, 100.0 * margin,
+                            reference, load));
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+}  // namespace
+
+const std::map<std::string, Scenario>& scenarios() {
+  static const std::map<std::string, Scenario> table = {
+      {"unicast", unicast},
+      {"latency", latency},
+      {"credits", credits},
+      {"link_errors", link_errors},
+      {"grant_loss", grant_loss},
+      {"reset", reset_mid_traffic},
+      {"resync", resync},
+      {"registers", registers},
+      {"lane_phase", lane_phase},
+      {"register_map", register_map},
+      {"enables", enables},
+      {"multicast", multicast},
+      {"mc_age_saturation", mc_age_saturation},
+      {"mc_credit_residue", mc_credit_residue},
+      {"mc_target", mc_target},
+  };
+  return table;
+}
+
+}  // namespace lxtb
