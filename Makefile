@@ -1,0 +1,435 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and implementation runs
+# =============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+# ---- Settings ----------------------------------------------------------------
+TOP          ?= lx_top
+RTL_DIR      ?= rtl
+BUILD_ROOT   ?= build
+JOBS         ?= 2
+COMPILE_JOBS ?= 1
+TOP_LIST     ?= dv/tests/cases/top.list
+LOG_TAIL     ?= 30
+
+# Shipped builds, each named ports_classes_slotcycles
+BUILDS      ?= 64_4_12 8_1_10 24_4_16 64_4_10
+ELAB_BUILDS ?= 64_4_12 8_1_10
+ELAB_FLAT   ?= 8_1_10
+
+# Wrapper shapes linted alone, each named depth x width
+WRAPPER_SHAPES ?= 128x48 100x13 300x70 1x8
+
+# Implementation runs
+SYNTH_PORTS       ?= 64
+SYNTH_CLASSES     ?= 4
+SYNTH_SLOT_CYCLES ?= 12
+PNR_PORTS         ?= 16
+PNR_CLASSES       ?= 4
+PNR_SLOT_CYCLES   ?= 12
+PNR_UNITS         ?= lx_slot lx_crx lx_voq lx_cred lx_mcib lx_mcsel lx_ucm lx_merge \
+                     lx_xcfg lx_ctx lx_csr
+
+# ---- Derived -----------------------------------------------------------------
+RTL_F        = $(RTL_DIR)/lx.f
+CHK_F        = $(RTL_DIR)/lx_chk.f
+LINT_WAIVERS = scripts/lx_lint.vlt
+LINT_DIR     = $(BUILD_ROOT)/lint
+ELAB_DIR     = $(BUILD_ROOT)/elab
+RESULTS      = $(BUILD_ROOT)/test/results
+
+build_field  = $(word $2,$(subst _, ,$1))
+define_args  = $(1)LX_PORTS=$(call build_field,$2,1) \
+               $(1)LX_CLASSES=$(call build_field,$2,2) \
+               $(1)LX_SLOT_CYCLES=$(call build_field,$2,3)
+# Top-level list lines are: name ports_classes_slotcycles seed options
+TOP_ENTRIES := $(if $(wildcard $(TOP_LIST)),$(shell awk '!/^[[:space:]]*(\#|$$)/ && NF >= 4 \
+                 && $$2 ~ /^[0-9]+_[0-9]+_[0-9]+$$/ { print $$1 "@" $$2 }' $(TOP_LIST)))
+TOP_BAD     := $(if $(wildcard $(TOP_LIST)),$(shell awk '!/^[[:space:]]*(\#|$$)/ && (NF < 4 \
+                 || $$2 !~ /^[0-9]+_[0-9]+_[0-9]+$$/) { print NR }' $(TOP_LIST)))
+TOP_SETS    := $(sort $(foreach entry,$(TOP_ENTRIES),$(word 2,$(subst @, ,$(entry)))))
+top_set      = $(word 2,$(subst @, ,$(filter $1@%,$(TOP_ENTRIES))))
+
+UNIT_NAMES := $(patsubst dv/unit/%/Makefile,%,$(wildcard dv/unit/*/Makefile))
+ALL_TESTS  := $(addprefix unit/,$(UNIT_NAMES)) \
+              $(foreach entry,$(TOP_ENTRIES),top/$(firstword $(subst @, ,$(entry))))
+
+# The top-level harness keeps every product under BUILD_ROOT
+DV_VARS = RTL_DIR=$(abspath $(RTL_DIR)) \
+          DV_BUILD=$(abspath $(BUILD_ROOT)/dv) \
+          RESULTS=$(abspath $(BUILD_ROOT)/dv/results) \
+          TB_BUILD=$(abspath $(BUILD_ROOT)/tb) \
+          JOBS=$(COMPILE_JOBS)
+dv_set_vars = BUILD_DIR=$(abspath $(BUILD_ROOT)/dv/$1) $(call define_args,,$1)
+
+ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
+SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
+             LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
+
+.PHONY: all lint lint-wrappers elab test test-results test-summary test-one \
+        test-list check-flow synth pnr coverage formal mutants model clean FORCE
+
+all: lint elab test
+
+# ---- Lint --------------------------------------------------------------------
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) \
+	  $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) lint-wrappers
+	@echo "lint: $(words $(BUILDS)) builds and the wrappers are clean"
+
+lint-verilator-%: FORCE
+	@mkdir -p $(LINT_DIR)/$*
+	@if verilator --lint-only -Wall --quiet --top-module $(TOP) --Mdir $(LINT_DIR)/$*/obj \
+	    $(call define_args,+define+,$*) $(LINT_WAIVERS) -F $(RTL_F) -F $(CHK_F) \
+	    > $(LINT_DIR)/$*/verilator.log 2>&1; then \
+	  echo "lint verilator $*: clean"; \
+	else \
+	  cat $(LINT_DIR)/$*/verilator.log; \
+	  echo "lint verilator $*: FAILED"; \
+	  exit 1; \
+	fi
+
+lint-slang-%: FORCE
+	@mkdir -p $(LINT_DIR)/$*
+	@if slang -q -Werror --top $(TOP) $(call define_args,-D,$*) -F $(RTL_F) -F $(CHK_F) \
+	    > $(LINT_DIR)/$*/slang.log 2>&1; then \
+	  echo "lint slang $*: clean"; \
+	else \
+	  cat $(LINT_DIR)/$*/slang.log; \
+	  echo "lint slang $*: FAILED"; \
+	  exit 1; \
+	fi
+
+# The macro branch of lx_ram_1r1w is compiled only here and in synthesis.
+lint-wrappers:
+	@mkdir -p $(LINT_DIR)/wrappers
+	@log=$(LINT_DIR)/wrappers/lint.log; \
+	: > $$log; \
+	fail() { cat $$log; echo "lint wrappers: FAILED"; exit 1; }; \
+	for shape in $(WRAPPER_SHAPES); do \
+	  depth=$${shape%x*}; \
+	  width=$${shape#*x}; \
+	  for macro in "" LX_RAM_MACRO; do \
+	    sources="$(RTL_DIR)/lx_ram_1r1w.sv $${macro:+$(RTL_DIR)/sim/fakeregfile_128x64.sv}"; \
+	    verilator --lint-only -Wall --quiet --top-module lx_ram_1r1w -GDEPTH=$$depth -GWIDTH=$$width \
+	      $${macro:++define+$$macro} $$sources >> $$log 2>&1 || fail; \
+	    slang -q -Werror --top lx_ram_1r1w -G DEPTH=$$depth -G WIDTH=$$width \
+	      $${macro:+-D $$macro} $$sources >> $$log 2>&1 || fail; \
+	  done; \
+	done; \
+	for width in 1 5; do \
+	  verilator --lint-only -Wall --quiet --top-module lx_sync -GWIDTH=$$width \
+	    $(RTL_DIR)/lx_sync.sv >> $$log 2>&1 || fail; \
+	  slang -q -Werror --top lx_sync -G WIDTH=$$width $(RTL_DIR)/lx_sync.sv >> $$log 2>&1 || fail; \
+	done; \
+	verilator --lint-only -Wall --quiet $(RTL_DIR)/lx_rst_sync.sv >> $$log 2>&1 || fail; \
+	slang -q -Werror $(RTL_DIR)/lx_rst_sync.sv >> $$log 2>&1 || fail; \
+	echo "lint wrappers: clean"
+
+# ---- Elaboration -------------------------------------------------------------
+# Builds outside ELAB_FLAT keep their hierarchy, which halves the memory that
+# read_slang takes at 64 ports. Nested port loops run to 4,096 iterations at
+# 64 ports, past the default unroll limit of read_slang. Yosys must not run
+# abc with a long TMPDIR.
+SLANG_UNROLL = --unroll-limit 262144
+
+elab:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix elab-,$(ELAB_BUILDS))
+
+elab-%: FORCE
+	@mkdir -p $(ELAB_DIR)/$*
+	@export TMPDIR=/tmp ELAB_TOP=$(TOP) ELAB_RTLIL=$(abspath $(ELAB_DIR)/$*/design.il); \
+	export ELAB_SLANG_ARGS="--top $(TOP) $(SLANG_UNROLL) $(if $(filter $*,$(ELAB_FLAT)),,--keep-hierarchy) \
+	  $(call define_args,-D,$*) -F $(RTL_F)"; \
+	start=$$SECONDS; \
+	if yosys -q -l $(ELAB_DIR)/$*/yosys.log -c scripts/elab.tcl > /dev/null 2>&1; then \
+	  echo "elab $*: clean in $$((SECONDS - start)) s"; \
+	else \
+	  tail -n 60 $(ELAB_DIR)/$*/yosys.log; \
+	  echo "elab $*: FAILED"; \
+	  exit 1; \
+	fi
+
+# ---- Tests -------------------------------------------------------------------
+# make test runs every unit testbench and the top-level list side by side. The
+# parameter sets of the list are built in parallel first, so that the harness
+# finds them up to date.
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(if $(TOP_BAD),echo "FAIL 0 1 $(TOP_LIST)" > $(RESULTS)/list.result; \
+	  echo "test: $(TOP_LIST) lines $(TOP_BAD) do not follow the list format")
+	@$(MAKE) --no-print-directory -j$(JOBS) test-results
+	@$(MAKE) --no-print-directory test-summary
+
+test-results: $(addprefix $(RESULTS)/unit/,$(addsuffix .result,$(UNIT_NAMES))) \
+              $(if $(TOP_ENTRIES),$(RESULTS)/top.result)
+
+test-summary:
+	@shopt -s globstar nullglob; \
+	results=($(RESULTS)/**/*.result); \
+	if [ $${#results[@]} -eq 0 ]; then \
+	  echo "test: no unit tests and no top-level list found"; \
+	  echo "0 passed, 0 failed"; \
+	  exit 1; \
+	fi; \
+	for result in "$${results[@]}"; do \
+	  read -r status passed failed log < $$result; \
+	  if [ $$status != PASS ] && [ -f "$$log" ] && [ $(LOG_TAIL) -gt 0 ]; then \
+	    echo "---- $${result#$(RESULTS)/} ($$status) ----"; \
+	    tail -n $(LOG_TAIL) "$$log"; \
+	  fi; \
+	done; \
+	awk '{ name = FILENAME; sub(/.*\/results\//, "", name); sub(/\.result$$/, "", name); \
+	       printf "%-12s %-24s %4d passed %4d failed  %s\n", $$1, name, $$2, $$3, \
+	         ($$1 == "PASS") ? "" : $$4; \
+	       passed += $$2; failed += $$3 } \
+	     END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0) }' \
+	  "$${results[@]}"
+
+test-list:
+	@printf '%s\n' $(ALL_TESTS)
+
+test-one:
+	@$(if $(filter $(TEST),$(ALL_TESTS)),,echo "test-one: TEST must be one of: $(ALL_TESTS)"; exit 2)
+	@rm -f $(RESULTS)/$(TEST).result
+	@$(MAKE) --no-print-directory $(RESULTS)/$(TEST).result
+	@read -r status passed failed log < $(RESULTS)/$(TEST).result; \
+	echo "$(TEST): $$status ($$log)"; \
+	[ "$$status" = PASS ]
+
+# A testbench may have a build target, so that a compile error is told apart
+# from a failing test. Its last closing count is taken where it prints one,
+# and otherwise its exit status counts as one test.
+define count_result
+count=$$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 || true); \
+passed=$$(echo "$$count" | sed -nE 's/^([A-Za-z]+: )?([0-9]+) passed.*/\2/p'); \
+failed=$$(echo "$$count" | sed -nE 's/.* ([0-9]+) failed.*/\1/p'); \
+passed=$${passed:-0}; \
+failed=$${failed:-0}; \
+if [ $$status = PASS ] && [ $$failed -gt 0 ]; then status=FAIL; fi; \
+if [ $$status = PASS ] && [ $$passed -eq 0 ]; then passed=1; fi; \
+if [ $$status != PASS ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+echo "$$status $$passed $$failed $$log" > $@
+endef
+
+$(RESULTS)/unit/%.result: FORCE
+	@mkdir -p $(@D) $(BUILD_ROOT)/unit/$*
+	@log=$(abspath $(BUILD_ROOT)/unit/$*/test.log); \
+	vars="BUILD_DIR=$(abspath $(BUILD_ROOT)/unit/$*) RTL_DIR=$(abspath $(RTL_DIR)) JOBS=$(COMPILE_JOBS)"; \
+	: > $$log; \
+	status=PASS; \
+	if grep -qE '^build[[:space:]]*:' dv/unit/$*/Makefile \
+	    && ! $(MAKE) --no-print-directory -C dv/unit/$* build $$vars >> $$log 2>&1 < /dev/null; then \
+	  status=BUILD-ERROR; \
+	elif ! $(MAKE) --no-print-directory -C dv/unit/$* test $$vars >> $$log 2>&1 < /dev/null; then \
+	  status=FAIL; \
+	fi; \
+	$(count_result)
+
+$(RESULTS)/top.result: $(addprefix $(BUILD_ROOT)/test/sets/,$(addsuffix .status,$(TOP_SETS)))
+	@mkdir -p $(@D)
+	@log=$(abspath $(BUILD_ROOT)/test/top.log); \
+	status=PASS; \
+	$(MAKE) --no-print-directory -C dv test $(DV_VARS) > $$log 2>&1 < /dev/null || status=FAIL; \
+	$(count_result)
+
+$(BUILD_ROOT)/test/sets/%.status: FORCE
+	@mkdir -p $(@D) $(BUILD_ROOT)/dv/$*
+	@if $(MAKE) --no-print-directory -C dv build $(DV_VARS) $(call dv_set_vars,$*) \
+	    > $(BUILD_ROOT)/dv/$*/build.log 2>&1 < /dev/null; then \
+	  echo PASS > $@; \
+	else \
+	  echo BUILD-ERROR > $@; \
+	fi
+
+# One test of the list, as run by the mutant script. The WBA study is made
+# first where the test reads it.
+.SECONDEXPANSION:
+$(RESULTS)/top/%.result: $(BUILD_ROOT)/test/sets/$$(call top_set,$$*).status FORCE
+	@mkdir -p $(@D)
+	@set_dir=$(abspath $(BUILD_ROOT)/dv/$(call top_set,$*)); \
+	log=$$set_dir/results/$*.log; \
+	if [ "$$(cat $<)" != PASS ]; then \
+	  echo "BUILD-ERROR 0 1 $$set_dir/build.log" > $@; \
+	  exit 0; \
+	fi; \
+	if awk -v name=$* '$$1 == name' $(TOP_LIST) | grep -q STUDY; then \
+	  $(MAKE) --no-print-directory -C dv study $(DV_VARS) > $$set_dir/study.log 2>&1 < /dev/null; \
+	fi; \
+	if $(MAKE) --no-print-directory -C dv run TEST=$* $(DV_VARS) $(call dv_set_vars,$(call top_set,$*)) \
+	    > $$set_dir/run-$*.log 2>&1 < /dev/null; then \
+	  echo "PASS 1 0 $$log" > $@; \
+	else \
+	  echo "FAIL 0 1 $$log" > $@; \
+	fi
+
+# ---- Implementation (outside CI) ---------------------------------------------
+# FLOW_HOME is the flow directory of the OpenROAD flow scripts.
+check-flow:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "FLOW_HOME must name the OpenROAD flow directory"; exit 2; }
+
+# Synthesis of the full design, then timing of its netlist before placement
+synth: check-flow
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(SYNTH_VARS) synth-report < /dev/null
+	$(MAKE) -C $(FLOW_HOME) $(SYNTH_VARS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
+	  RUN_LOG_NAME_STEM=1_3_timing < /dev/null
+
+# Past 40,000 cells the design is placed and routed unit by unit at 16 ports,
+# each unit from the same config and SDC.
+pnr: check-flow
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  name=$${unit}_$(PNR_PORTS)_$(PNR_CLASSES)_$(PNR_SLOT_CYCLES); \
+	  echo "pnr $$name"; \
+	  if TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_VARS) DESIGN_NAME=$$unit \
+	      LX_PORTS=$(PNR_PORTS) LX_CLASSES=$(PNR_CLASSES) LX_SLOT_CYCLES=$(PNR_SLOT_CYCLES) \
+	      WORK_HOME=$(abspath $(BUILD_ROOT)/pnr) finish < /dev/null \
+	    && python3 scripts/pnr_check.py $(BUILD_ROOT)/pnr/logs/asap7/$$name/base; then \
+	    echo "pnr $$name: clean"; \
+	  else \
+	    failed="$$failed $$name"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+# ---- Not yet available -------------------------------------------------------
+mutants:
+	@echo "$@: not yet available"
+	@exit 2
+
+# ---- Coverage ----------------------------------------------------------------
+# The harness is built with line, branch and cover-point coverage at two sets,
+# because a 64-port build with coverage takes too long to make twice. The flags
+# are those of the harness build plus coverage and -fno-split: Verilator splits
+# an always_comb block that holds only loops away from its counter, which then
+# counts the first evaluation alone. Only passing tests are merged.
+COV_DIR          ?= $(BUILD_ROOT)/cov
+COV_SETS         ?= 8_1_10 24_4_16
+COV_COMPILE_JOBS ?= 2
+COV_JOBS         ?= 4
+COV_MINIMUM      ?= 90
+COV_WAIVERS       = dv/coverage_waivers.txt
+COV_COVERS        = $(RTL_DIR)/chk/lx_cover.sv
+COV_FLAGS         = --cc --exe -O3 -fno-split --assert --x-assign unique --x-initial unique -Wno-fatal \
+                    -Wno-lint -Wno-style --top-module lx_top --coverage-line --coverage-user \
+                    +define+LX_COVERAGE
+COV_TESTS         = $(foreach entry,$(TOP_ENTRIES),$(if $(filter $(COV_SETS),$(word 2,$(subst @, ,$(entry)))),$(entry)))
+COV_ABS           = $(abspath $(COV_DIR))
+
+coverage:
+	@$(if $(TOP_BAD),echo "coverage: $(TOP_LIST) lines $(TOP_BAD) do not follow the list format"; exit 1)
+	@$(if $(COV_TESTS),,echo "coverage: no test of $(TOP_LIST) runs at $(COV_SETS)"; exit 1)
+	@rm -rf $(COV_DIR)/results $(COV_DIR)/data $(COV_DIR)/merged.dat
+	@mkdir -p $(COV_DIR)/results $(COV_DIR)/data
+	@$(MAKE) --no-print-directory -j$(words $(COV_SETS)) $(addprefix coverage-build-,$(COV_SETS))
+	@printf '%s\n' $(subst @, ,$(COV_TESTS)) | xargs -n 2 -P $(COV_JOBS) sh -c \
+	  'dv/tb/run_test.sh $(TOP_LIST) "$$0" $(COV_ABS)/"$$1"/lx_tb $(COV_ABS)/results \
+	     +verilator+coverage+file+$(COV_ABS)/data/"$$0".dat'
+	@results=$$(ls $(COV_DIR)/results/*.result 2> /dev/null | wc -l); \
+	if [ $$results -ne $(words $(COV_TESTS)) ]; then \
+	  echo "coverage: $$results results for $(words $(COV_TESTS)) tests"; \
+	  exit 1; \
+	fi; \
+	data=""; \
+	while read -r status name log; do \
+	  if [ "$$status" != PASS ]; then \
+	    echo "coverage: $$name failed and is not merged ($$log)"; \
+	  elif [ -s $(COV_DIR)/data/$$name.dat ]; then \
+	    data="$$data $(COV_DIR)/data/$$name.dat"; \
+	  else \
+	    echo "coverage: $$name passed but wrote no coverage"; \
+	    exit 1; \
+	  fi; \
+	done < <(cat $(COV_DIR)/results/*.result); \
+	if [ -z "$$data" ]; then echo "coverage: no test passed"; exit 1; fi; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "coverage: merge FAILED"; exit 1; }
+	@python3 scripts/coverage.py $(COV_DIR)/merged.dat --waivers $(COV_WAIVERS) \
+	  --covers $(COV_COVERS) --minimum $(COV_MINIMUM) | tee $(COV_DIR)/report.txt
+
+# The harness build does not follow its flags, so a change of them starts over.
+coverage-build-%: FORCE
+	@mkdir -p $(COV_DIR)/$*
+	@echo "$(COV_FLAGS)" | cmp -s - $(COV_DIR)/$*/flags \
+	  || { rm -rf $(COV_DIR)/$*/obj; echo "$(COV_FLAGS)" > $(COV_DIR)/$*/flags; }
+	@start=$$SECONDS; \
+	if $(MAKE) --no-print-directory -f dv/Makefile build $(call define_args,,$*) \
+	    BUILD_DIR=$(COV_ABS)/$* RTL_DIR=$(abspath $(RTL_DIR)) JOBS=$(COV_COMPILE_JOBS) \
+	    VERILATOR_FLAGS="$(COV_FLAGS)" > $(COV_DIR)/$*/build.log 2>&1 < /dev/null; then \
+	  echo "coverage build $*: done in $$((SECONDS - start)) s"; \
+	else \
+	  tail -n 40 $(COV_DIR)/$*/build.log; \
+	  echo "coverage build $*: FAILED"; \
+	  exit 1; \
+	fi
+
+# ---- Formal ------------------------------------------------------------------
+# Every SymbiYosys file under formal/ has a prove task, run to a k-induction
+# proof, and a cover task that shows the properties are not vacuous. A task
+# that ends in anything but PASS, or runs past FORMAL_TIMEOUT seconds, fails.
+FORMAL_DIR     ?= $(BUILD_ROOT)/formal
+FORMAL_TIMEOUT ?= 1800
+FORMAL_FILES    = $(wildcard formal/*.sby)
+
+formal:
+	@$(if $(FORMAL_FILES),,echo "formal: no SymbiYosys files under formal/"; exit 2)
+	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 2; }
+	@mkdir -p $(FORMAL_DIR)
+	@export TMPDIR=/tmp; \
+	passed=0; \
+	failed=0; \
+	for file in $(notdir $(FORMAL_FILES)); do \
+	  name=$${file%.sby}; \
+	  for task in prove cover; do \
+	    work=$(abspath $(FORMAL_DIR))/$${name}_$$task; \
+	    start=$$SECONDS; \
+	    if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$file $$task) \
+	        > $(FORMAL_DIR)/$${name}_$$task.log 2>&1 \
+	        && grep -q 'DONE (PASS' $(FORMAL_DIR)/$${name}_$$task.log; then \
+	      echo "formal $$name $$task: PASS in $$((SECONDS - start)) s"; \
+	      passed=$$((passed + 1)); \
+	    else \
+	      tail -n 20 $(FORMAL_DIR)/$${name}_$$task.log; \
+	      echo "formal $$name $$task: FAILED"; \
+	      failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# ---- Protocol models (outside CI) --------------------------------------------
+MODELS         = $(wildcard model/*.m)
+MODEL_DIR      = $(BUILD_ROOT)/murphi
+MODEL_THREADS ?= 2
+MODEL_TIMEOUT ?= 300
+
+model:
+	@$(if $(MODELS),,echo "model: no Murphi models under model/"; exit 2)
+	@command -v rumur > /dev/null || { echo "model: rumur is not installed"; exit 2; }
+	@mkdir -p $(MODEL_DIR)
+	@failed=0; \
+	for source in $(MODELS); do \
+	  name=$$(basename $$source .m); \
+	  out=$(MODEL_DIR)/$$name; \
+	  rumur --quiet --threads $(MODEL_THREADS) --output $$out.c $$source; \
+	  cc -O2 -mcx16 -pthread -o $$out $$out.c; \
+	  if timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1 && grep -q "No error found" $$out.log; then \
+	    echo "model $$name: $$(grep -Eo '[0-9]+ states' $$out.log | tail -n 1), no error"; \
+	  else \
+	    tail -n 40 $$out.log; \
+	    echo "model $$name: FAILED (error, deadlock or over $(MODEL_TIMEOUT) s), see $$out.log"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+clean:
+	rm -rf $(BUILD_ROOT)
+
+FORCE:

@@ -1,0 +1,63 @@
+# =============================================================================
+# config.mk : OpenROAD flow set-up for ASAP7
+# =============================================================================
+
+# ---- Design ------------------------------------------------------------------
+# make synth takes lx_top at the build named by SYNTH_PORTS, SYNTH_CLASSES and
+# SYNTH_SLOT_CYCLES (64_4_12 by default). make pnr sets DESIGN_NAME to each
+# unit in turn and LX_PORTS to 16.
+LX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= lx_top
+export LX_PORTS        ?= 64
+export LX_CLASSES      ?= 4
+export LX_SLOT_CYCLES  ?= 12
+export RTL_DIR         ?= $(LX_ROOT)/rtl
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(LX_PORTS)_$(LX_CLASSES)_$(LX_SLOT_CYCLES)
+
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell sed -e 's://.*$$::' $(RTL_DIR)/lx.f))
+export SDC_FILE      = $(LX_ROOT)/syn/constraints.sdc
+
+# The build machine is shared, so OpenROAD takes at most four threads.
+export NUM_CORES ?= 4
+
+# ---- Synthesis ---------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_SLANG_ARGS   = --unroll-limit 262144
+export VERILOG_DEFINES    = -D LX_PORTS=$(LX_PORTS) \
+                            -D LX_CLASSES=$(LX_CLASSES) \
+                            -D LX_SLOT_CYCLES=$(LX_SLOT_CYCLES) \
+                            -D LX_RAM_MACRO
+
+# Modules above the platform's minimum keep size (1,000 NAND2 equivalents)
+# stay whole, so that the area report is given per unit. Smaller modules are
+# flattened into their parent.
+export SYNTH_HIERARCHICAL ?= 1
+
+# The adder map is left empty on purpose, so that Yosys keeps its own adder
+# mapping. Yosys's abc hangs where TMPDIR is long.
+export ADDER_MAP_FILE :=
+export TMPDIR          = /tmp
+
+# ---- Macros ------------------------------------------------------------------
+# lx_ram_1r1w maps every array over 4,096 bits to 128x64 ASAP7 register-file
+# tiles. The PDK has no GDS for them, and its Verilog view is a one-port model
+# that does not match the liberty pins, so simulation uses rtl/sim instead.
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ---- Corners -----------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ---- Floorplan and placement -------------------------------------------------
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
