@@ -694,6 +694,13 @@ The block relies on the following behaviour of line cards, which the testbench m
   its HOL multicast cell 0 and sends restart_ack = 1, with that announce, in every message until a
   grant message with restart = 0 arrives. Only the first such message is the restart message, so
   repeated acknowledgements cannot deliver a cell twice.
+* Retired cells. When mc.hol is 0, the cells numbered below mc.expected_seq − 1 have retired. Cell
+  mc.expected_seq − 1 counts as retired only once an earlier grant message showed the same
+  mc.expected_seq, because an announce taken into an empty queue at b(m + 1) is already counted in
+  the grant message of M(m) but was not yet HOL in M(m).
+* Order. Multicast cells of one input reach each output in announce order as long as no grant
+  message of that input is lost and no copy is pruned. A copy announced again after a lost grant
+  message can reach its output after a later cell.
 
 19 Unit Interfaces
 ==================

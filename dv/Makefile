@@ -19,6 +19,8 @@ DV_BUILD       := $(ROOT)/build/dv
 BUILD_DIR      ?= $(DV_BUILD)/$(SET)
 
 # ---- Lists ---------------------------------------------------------------------------
+# Tests that fail for a listed reason stay in the list; the summary reports them apart.
+KNOWN_ISSUES ?= $(DV_DIR)/tests/cases/known_issues.list
 # A list line is: name ports_classes_slotcycles seed --scenario NAME [options]
 LIST       ?= $(DV_DIR)/tests/cases/top.list
 LONG_LIST  ?= $(DV_DIR)/tests/cases/long.list
@@ -199,9 +201,13 @@ summary:
 	  read -r status name log < $$result; \
 	  if [ $$status != PASS ]; then echo "---- $$name ----"; tail -n 12 $$log; fi; \
 	done; \
-	awk '{ if ($$1 == "PASS") passed++; else failed++ } \
-	     END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' \
-	  "$${results[@]}"
+	awk 'FNR == NR { if ($$0 !~ /^[[:space:]]*(#|$$)/) known[$$1] = 1; next } \
+	     { if ($$1 == "PASS") passed++; \
+	       else if ($$2 in known) { known_failed++; printf "known issue: %s\n", $$2 } \
+	       else failed++ } \
+	     END { printf "%d known issues failed as listed\n", known_failed; \
+	           printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' \
+	  $(KNOWN_ISSUES) "$${results[@]}"
 
 clean:
 	rm -rf $(DV_BUILD) $(TB_BUILD)

@@ -1,0 +1,147 @@
+==========================================
+Landler-XBS Crossbar Scheduler: Design Review
+==========================================
+
+1 Method
+========
+
+The plan was read by reviewers who had no part in it, with only the requirements and the plan in
+hand. They worked concrete cases through it, recomputed its budgets and reported only faults that
+they could show with a failing case. The plan was then fixed, and the specification records the
+result. Each finding has one row below with the test or run that covers it. A second reading of
+the plan added the cases F1 to F4.
+
+2 Findings
+==========
+
+The findings, their fixes and their coverage are given in the table below. Test names refer to
+the top-level test list in ``dv/tests/cases/tests.txt`` and run under ``make test`` unless another
+target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Multicast only, j = 64, a = f = 1. A class-0 cell on input 0 waits behind a class-3 stream
+       from input 1 to the same output past the HOL bound of 127 slots when the rank is class-first.
+     - high
+     - Inputs are ranked by weight alone, ties by the rotating pointer. The class is carried and
+       returned in the grant message only.
+     - ``mc_hol_bound_classes_r1_24_4_16`` and ``mc_hol_bound_64_ports`` (HOL bound assertion in lx_mcib_chk at j = PORTS, multicast only, mixed classes with a class-3 stream)
+   * - R2
+     - S = 12 and the sync arrives one cycle early. Stretching one slot to 22 or 23 cycles spans
+       two timing-card slots with one matching, so a fabric slot goes unscheduled.
+     - high
+     - The timebase slews one cycle per slot in the shorter direction. The decision loop fits
+       S − 1 cycles and CFG_LEAD is at most S − 2.
+     - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``, ``resync_every_fourth_slot_24_4_16`` (every launch cycle against the model); the nine-cycle loop in synthesis timing: see the README
+   * - R3
+     - A lane completes its messages at cycle 0. A lengthened slot takes two messages, the lane
+       buffer applies one per slot and the lane stays one slot late for good; a second event
+       drops a message.
+     - high
+     - Line cards time their requests from the grant links and complete them near mid-window,
+       so a slew moves no message across the cut-off. A crossing is counted (LANE_SLIP) and a slot
+       with no message drains the buffer.
+     - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
+   * - R4
+     - Reset with a full egress buffer grants cells into it; a lost grant message leaks a credit
+       for good; a lost multicast grant clears residue bits whose copies were never sent; after a
+       reset the multicast sequence no longer matches the line card's window.
+     - high
+     - Credits come from an absolute free-count report less the grants in data slots after its
+       tag. Grant messages carry the residue left. A restart handshake after reset keeps a port
+       out of matching until it is acknowledged, and restarts its sequence numbering.
+     - ``reset_mid_traffic_restart_8_1_10``, ``reset_mid_traffic_restart_24_4_16``, ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``, ``credits_exhausted_slow_egress``; ``make model`` (link protocol model)
+   * - R5
+     - An unmatched output keeps its previous select and copies a cell of an input that is now
+       sending to another output.
+     - high
+     - An unmatched output selects an idle input: its previous select if idle, otherwise the
+       lowest-numbered idle input.
+     - the select scoreboard of every top-level test, and the ``a_unmatched_idle`` and ``a_no_shared_input`` assertions of lx_xcfg_chk
+   * - R6
+     - A launch offset falls from 14 to 10 at a commit and a message due before the boundary
+       never leaves; a rise sends one twice; CFG_LEAD and CFG_DELAY changes skip or double words.
+     - medium
+     - Offsets are latched at the message's base boundary and fall by at most S − 1 − 8 per slot.
+       CFG_LEAD is latched one boundary before its word. A CFG_DELAY fall by d leaves d matchings
+       without a data slot; a rise leaves d empty words.
+     - ``register_changes_under_traffic_8_1_10``, ``register_changes_under_traffic_24_4_16``, ``register_changes_under_traffic_64_4_12``
+   * - R7
+     - At the largest offset in shortened slots a four-entry message history is overwritten
+       while its oldest message is still being sent.
+     - medium
+     - Each port holds every message from its build to its last word: at most
+       2 + 2S + 8 cycles, with a new message every S − 1 cycles, which four entries cover.
+     - ``resync_steps_drift_loss_8_1_10`` (offset 20 at S = 10) and ``resync_every_fourth_slot_24_4_16`` (offset 32 at S = 16) during slews, with the no-overwrite assertion of lx_ctx_port_chk
+   * - R8
+     - The cell estimate was three times what routes in an hour at 16 ports.
+     - medium
+     - ``make pnr`` runs at 16 ports unit by unit from one configuration and SDC; ``make synth``
+       plans for about 700,000 cells at 64 ports.
+     - ``make synth`` and ``make pnr``: see the README for what was run
+   * - F1
+     - A far port with two slots of fiber each way predicts the data-slot boundary four slots
+       ahead. A slew shortens the slots under it, and its cells reach the crossbar about four
+       cycles after it has switched.
+     - high
+     - Slot lengths are fixed eight slots ahead, and each grant message carries ds_delay, the
+       exact number of cycles from its first word to the start of its data slot.
+     - the grant-word scoreboard of every top-level test, which checks ds_delay bit for bit against the model, in the resync tests above
+   * - F2
+     - An offset falling from 24 to 0 shortens eight grant intervals to nine cycles. A line card
+       that times its requests from them sends two messages into one slot twice, the lane buffer
+       overflows and the lane stays at four-slot latency.
+     - high
+     - Grant messages carry their active offset, and line cards subtract it, so their request
+       timing does not move when an offset changes.
+     - ``register_changes_under_traffic_*`` with offsets falling by the full step under traffic
+   * - F3
+     - After a reset the line card repeats its restart acknowledgement for a round trip. A later
+       acknowledgement restarts the multicast numbering again and a cell served after the first
+       one is accepted as new and sent twice.
+     - high
+     - Only the first acknowledgement received while the port awaits restart restarts it. Later
+       acknowledgements are ignored, so their repeated announce of number 0 is out of order.
+     - ``reset_mid_traffic_restart_8_1_10`` and ``reset_mid_traffic_restart_24_4_16`` (the line cards repeat the acknowledgement); ``make model``
+   * - F4
+     - A commit is written in cycle 1 of a slot, and writes of the next register group reach the
+       staging copy before the boundary, so part of an uncommitted group takes effect.
+     - medium
+     - While a commit is pending, writes to staged registers and to COMMIT are held with PREADY
+       low until the boundary at which it takes effect.
+     - ``register_changes_under_traffic_*`` and ``register_map_sweep_*`` (writes during a pending commit), and the hold assertion of lx_csr_chk
+   * - M1
+     - Found by ``make model``. A port restarts and M(2) grants its one unicast cell. The block is
+       reset again before that grant message arrives, and the line card, still acknowledging the
+       first restart, sends restart_ack with refresh 1 and free count 1. The new run takes this
+       stale message as its restart: a VOQ count of 1 and a credit of 1 for a line card that has
+       sent its cell and whose egress buffer is full.
+     - high
+     - Not fixed. The proposed fix is a quiet period after b(0), longer than the largest launch
+       offset plus the link round trip, in which lanes ignore every message. The model passes only
+       with that assumption (``QUIET_START``). Listed as a known issue in the README.
+     - ``make model`` with ``QUIET_START false`` shows the trace; no top-level test yet
+   * - M2
+     - Found by ``make model``. Cells A and B of one input both go to output 1. The grant message
+       that serves and retires A is lost, B is served next, and A is announced again behind it, so
+       output 1 receives B before A.
+     - low
+     - The specification states that per-output order holds only while no grant message of the
+       input is lost and no copy is pruned.
+     - ``make model`` (strict order check off by default, on with ``STRICT_ORDER true``)
+   * - M3
+     - Found by ``make model``. An announce taken into an empty queue at b(m + 1) is counted in
+       mc.expected_seq of M(m)'s grant message while mc.hol is 0. A line card that reads this as
+       "the cell retired" announces it again and it is served twice.
+     - high
+     - The line-card rule for mc.hol = 0 is specified: the cell below mc.expected_seq counts as
+       retired only after an earlier grant message showed the same expected number.
+     - ``make model``; the line-card model of the harness
