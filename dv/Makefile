@@ -9,6 +9,8 @@ DV_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT    := $(abspath $(DV_DIR)/..)
 RTL_DIR ?= $(ROOT)/rtl
 JOBS    ?= 2
+# Test runs are single-threaded, so they run one per core
+TEST_JOBS ?= $(shell nproc)
 
 # ---- Parameter set of a single build -----------------------------------------------
 LX_PORTS       ?= 64
@@ -151,7 +153,8 @@ test:
 	    echo "build of $$set failed"; }; \
 	done; \
 	wait
-	@$(MAKE) --no-print-directory -f $(DV_DIR)/Makefile $(addprefix $(RESULTS)/,$(addsuffix .result,$(TEST_NAMES)))
+	@$(MAKE) --no-print-directory -j$(TEST_JOBS) -f $(DV_DIR)/Makefile \
+	  $(addprefix $(RESULTS)/,$(addsuffix .result,$(TEST_NAMES)))
 	@$(MAKE) --no-print-directory -f $(DV_DIR)/Makefile summary SUMMARY_DIR=$(RESULTS)
 
 test-model-only: $(MODEL_BINARY) $(STUDY_FILE)

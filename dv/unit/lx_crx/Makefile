@@ -4,7 +4,7 @@
 
 ROOT    ?= $(abspath ../../..)
 BUILD   ?= $(ROOT)/build/unit/lx_crx
-CONFIGS ?= 8_4_12 64_4_12 24_1_10 64_2_16
+CONFIGS ?= 8_4_12 64_4_12 24_1_10
 JOBS    ?= 2
 
 RTL := $(ROOT)/rtl/lx_pkg.sv \

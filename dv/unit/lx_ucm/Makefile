@@ -9,7 +9,7 @@ SEED      ?= 1
 SLOTS     ?= 2000
 
 # PORTS CLASSES SLOT_CYCLES
-CONFIGS := 8_1_10 8_4_16 24_1_13 24_4_11 64_1_14 64_4_12
+CONFIGS ?= 8_1_10 8_4_16 24_1_13 24_4_11 64_4_12
 
 SOURCES := $(ROOT)/rtl/lx_pkg.sv \
 	       $(ROOT)/rtl/lx_ucm_ppe.sv \

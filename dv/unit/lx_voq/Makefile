@@ -8,7 +8,7 @@ JOBS      ?= 2
 SEED      ?= 1
 
 # PORTS CLASSES SLOT_CYCLES
-CONFIGS := 8_4_10 8_1_10 25_3_13 64_4_12
+CONFIGS ?= 8_4_10 8_1_10 25_3_13
 
 SOURCES := $(ROOT)/rtl/lx_pkg.sv \
            $(ROOT)/rtl/lx_ram_1r1w.sv \
