@@ -1,0 +1,114 @@
+# Landler-XBS crossbar scheduler
+
+Landler-XBS is the central scheduler of a cell-switched optical crossbar. Every slot it reads one
+request message from each of PORTS control links, keeps the request state of every virtual output
+queue, every egress credit and every multicast head-of-line cell, computes one unicast-and-multicast
+matching, and sends one grant message on every grant link and one configuration word to the
+crossbar. The default build has 64 ports, four classes and a slot of twelve cycles at
+585.9375 MHz (20.48 ns).
+
+The specification is `doc/interface.rst`. The design review and its coverage are in
+`doc/design_review.rst`.
+
+## Block diagram
+
+```
+ slot_sync_i ──► lx_slot ──── timebase, offsets, launch strobes ───────────────┐
+                                                                               │
+ ctl_word_i ──► lx_crx ──┬─► lx_voq ──► lx_ucm ─────────┐                      │
+  (PORTS x 32)  lanes,   ├─► lx_cred ── masks ──────────┤                      │
+                CRC,     └─► lx_mcib ──► lx_mcsel ──────┴─► lx_merge ──┬─► lx_xcfg ──► xcfg_select_o,
+                buffers                                  final matching │            xcfg_parity_o,
+                                    ▲                                   │            xcfg_valid_o
+                                    └──── grants of M(m−1) ◄────────────┤
+                                                                        └─► lx_ctx ──► gnt_word_o
+ APB4 ◄──► lx_csr ── staged registers, counters ──► every unit, irq_o                  (PORTS x 32)
+```
+
+## Features
+
+Every feature below is built in RTL and exercised by the tests named in `doc/design_review.rst`
+and `dv/tests/cases/top.list`.
+
+- Any PORTS from 8 to 64, CLASSES from 1 to 4 and SLOT_CYCLES from 10 to 16, set by defines.
+- Control receive with deframing, CRC-16, sequence-gap counting, field checks, a two-message lane
+  buffer with a fixed cut-off, lane phase reports and the restart handshake after reset.
+- VOQ counters (12 bits, 64 x 64 x 4 at the default build) in 1R1W RAM banks of two inputs, merged
+  read-modify-writes, the absolute refresh with a 16-matching grant history, and clamps.
+- Egress credits from tagged free-count reports with a 16-data-slot history, and port enables.
+- Multicast input blocks with four-cell announce queues, residue, fanout, saturating age and the
+  weight a·age + f·(PORTS − fanout).
+- The WRRM selector: pairwise rank with a rotating tie-break, j from 0 to 64 changeable at run
+  time, the OPI and round-robin completion.
+- Prioritized request-grant-accept unicast matching with per-class pointers, floor((S − 3)/2)
+  iterations, merged with multicast by a programmable slot ratio.
+- Configuration words with idle-input selects, parity and a programmable lead, and grant messages
+  with CRC, per-port launch offsets, the exact cycles to the data slot and the active offset.
+- Slot timebase with sync capture, a one-cycle-per-slot slew in the shorter direction with slot
+  lengths fixed eight slots ahead, and sync-loss detection.
+- APB4 registers that take effect together at a slot boundary, with writes held while a commit is
+  pending, twelve event counters and an interrupt.
+
+## Measured results
+
+Each figure names the run that measured it. Runs on the default build are at 64 ports, four
+classes and twelve-cycle slots.
+
+| Target | Figure | Run |
+|---|---|---|
+| Grant messages and configuration words equal to the reference model on every cycle | every top-level test of `top.list` at 8/1/10, 24/4/16 and 64/4/12 | `make test` |
+| Request-to-earliest-grant latency, at most three slots and fixed | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request | `make test` (`latency_fixed_three_slots_*`) |
+| Uniform Bernoulli unicast at 95% load, accepted over offered at least 94% | accepted over offered 0.9997 over 20,000 slots at an offered load of 0.950; mean VOQ occupancy 25.1 cells per input in the first half and 25.3 in the second (bounded); the 4,000-slot CI version gives 0.9986 | `make -C dv test-long` (`throughput_uniform_95_load`) and `make test` (`throughput_uniform_95_load_short`) |
+| Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,229 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report) |
+| HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 127; longest HOL wait 12 matchings | `make test` (`mc_hol_bound_64_ports`) |
+| Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.756 (output load), 9.58 slots | `make -C dv study` |
+| Multicast: RTL at j = 8 within 15% of that delay | missed: 14.16 slots, 48% above (known issue) | `make test` (`mc_target_cell_delay_j8`) |
+| Timing at 585.9375 MHz, ASAP7 slow corner | 16 ports, after synthesis and before placement (no wire delay): no failing path, worst 211 ps slack (APB read path), worst register path 241 ps | `make synth SYNTH_PORTS=16` |
+| Cells at 16 ports | 281,084 cells, 42,561 flops (VOQ counters in flops at this size) | `make synth SYNTH_PORTS=16` |
+
+Not run: `make synth` at 64 ports (expected well over an hour), `make pnr`, and the netlist
+simulation of a release.
+
+## Known issues
+
+- The multicast target is missed. At the load where pure WBA has a mean cell delay of 9.58
+  slots, the RTL at j = 8 has 14.16 slots (the model predicts the same, 13.95, so the selector
+  follows the specification). No tuning of a, f or the completion stage was tried. The tests
+  `mc_target_cell_delay_j8` and `mc_target_hol_latency_j8` stay in the list and are reported as
+  known issues. With HOL time alone (first HOL matching to retire) the mean never reaches ten
+  slots at any load, so that reading of the target names no load.
+- A stale restart acknowledgement can be taken as the restart of a second run after a reset in
+  the first slots of a run (design review M1). The fix, a quiet period after b(0), is not built.
+- `make coverage` and `make mutants` print "not yet available" and fail: no coverage figure has
+  been measured, and no mutant table has been drawn (the drawing and running script,
+  `scripts/mutants.py`, exists). `make formal` passes (lx_mcsel and lx_merge at eight ports, by
+  k-induction) but is not part of `.ci/run` yet.
+- `.ci/run` takes CI_TIME on eight cores, above the ten-minute aim, because the 64-port Verilator
+  models of the top level and of lx_mcsel, lx_ucm and lx_crx take several minutes each to compile.
+- Synthesis at 64 ports and layout have not been run. Reset recovery and removal are not timed
+  (resets are false paths before placement). The APB read data path is combinational from
+  PADDR and is the worst path at 16 ports.
+- The VOQ unit testbench runs at 8 and 25 ports in CI. Its 64-port build is left out for
+  run time; the 64-port top-level tests cover lx_voq at that size.
+
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog sources, `lx.f` (design) and `lx_chk.f` (bound checkers) |
+| `rtl/chk/` | assertion checker modules, bound into the units in simulation |
+| `dv/model/` | C++ transaction-level reference model, its self-test and the WBA study |
+| `dv/tb/` | C++ Verilator harness: line cards, link models, timing card, scoreboards |
+| `dv/unit/` | unit testbenches of lx_crx, lx_voq, lx_ucm and lx_mcsel |
+| `dv/tests/cases/` | top-level test lists |
+| `doc/` | specification and design review |
+| `sw/lx_regs.h` | register header |
+| `syn/` | ASAP7 flow configuration and constraints |
+| `model/` | Murphi model of the link protocol (`make model`, outside CI) |
+| `formal/` | SymbiYosys proofs of lx_mcsel and lx_merge (`make formal`, outside CI) |
+
+## Running
+
+The test command is `make lint elab test`, which `.ci/run` calls after installing what it needs.
+Build products go to `build/`.
