@@ -14,3 +14,4 @@ chk/lx_xcfg_chk.sv
 chk/lx_ctx_port_chk.sv
 chk/lx_ctx_chk.sv
 chk/lx_csr_chk.sv
+chk/lx_cover.sv

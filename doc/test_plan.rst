@@ -1,0 +1,249 @@
+=========================================
+Landler-XBS Crossbar Scheduler: Test Plan
+=========================================
+
+1 Verification Approach
+=======================
+
+The block is verified at the top level by a C++ Verilator harness. Its line-card models keep true
+VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words,
+the configuration bus and the interrupt are compared with the transaction-level reference model in
+every cycle, and every APB read with the model's registers. The scoreboard also checks the
+invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every
+run.
+
+The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel),
+and lx_mcsel and lx_merge are proved with SymbiYosys at eight ports. Expected values come from the
+reference model or from a model in the unit testbench, never from the design.
+
+A test is one line of a test list: name, parameter set (ports_classes_slotcycles), seed, scenario
+and options. ``dv/tests/cases/top.list`` runs under ``make test``, and ``dv/tests/cases/long.list``
+holds longer runs outside CI.
+
+2 Tests by Feature
+==================
+
+The top-level tests are grouped by the feature that they exercise in the table below. A test
+usually touches several features and is listed under its main one. Long runs are marked (long).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Feature
+     - Tests
+     - Also checked by
+   * - Unicast matching and throughput
+     - ``smoke_light_unicast``, ``unicast_bernoulli_64_4_12``, ``unicast_bernoulli_24_4_16``,
+       ``unicast_bernoulli_8_1_10``, ``unicast_bernoulli_64_4_10``,
+       ``unicast_hot_spot_64_4_12``, ``throughput_uniform_95_load_short``,
+       ``throughput_uniform_95_load`` (long), ``throughput_uniform_95_load_seed_101`` (long),
+       ``unicast_bernoulli_90_64_4_10`` (long)
+     - lx_ucm and lx_voq testbenches, SciPy match-size report of the dumps
+   * - Request-to-grant latency
+     - ``latency_fixed_three_slots_64_4_12``, ``latency_fixed_three_slots_8_1_10``,
+       ``latency_fixed_three_slots_24_4_16``
+     -
+   * - Egress credits
+     - ``credits_exhausted_slow_egress``, ``mc_credits_exhausted_mid_residue``
+     -
+   * - Control link errors and refresh
+     - ``crc_errors_lost_requests_healed``, ``crc_errors_lost_requests_healed_64``,
+       ``crc_errors_lost_requests_long`` (long)
+     - lx_crx and lx_voq testbenches
+   * - Lost grant messages
+     - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
+       ``lost_grant_messages_long`` (long)
+     -
+   * - Reset and restart handshake
+     - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``
+     - lx_crx testbench
+   * - Sync capture, slew and sync loss
+     - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
+       ``resync_every_fourth_slot_24_4_16``
+     -
+   * - Lane cut-off and lane buffer
+     - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
+     - lx_crx testbench
+   * - Register changes under traffic
+     - ``register_changes_under_traffic_64_4_12``, ``register_changes_under_traffic_8_1_10``,
+       ``register_changes_under_traffic_24_4_16``
+     -
+   * - Register map and APB
+     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``
+     -
+   * - Port enables and pause
+     - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``
+     - lx_merge proof
+   * - Multicast selection
+     - ``mc_bernoulli_fanout4_j8``, ``mc_bernoulli_fanout4_mixed_24_4_16``,
+       ``mc_broadcast_all_outputs``, ``mc_all_equal_weights``, ``mc_j_changed_under_traffic``
+     - lx_mcsel testbench and proof
+   * - Multicast queue, age and HOL bound
+     - ``mc_age_saturation``, ``mc_hol_bound_classes_r1_24_4_16``, ``mc_hol_bound_64_ports``,
+       ``mc_hol_bound_64_ports_long`` (long)
+     -
+   * - Multicast and unicast merge
+     - ``mc_slots_0_mixed_traffic``, ``mc_slots_8_mixed_traffic``, ``mc_slots_16_mixed_traffic``
+     - lx_merge proof
+   * - Multicast target against pure WBA
+     - ``mc_target_hol_latency_j8``, ``mc_target_cell_delay_j8``,
+       ``mc_target_cell_delay_j8_long`` (long)
+     - WBA study of the reference model
+
+3 Cover Points
+==============
+
+The cover points are the cover properties of ``rtl/chk/lx_cover.sv``, which is bound into lx_top
+and built only for simulation. Each is listed in the table below with the condition that it
+covers. A cover point in a unit is reached through the hierarchy of lx_top, and one that names a
+port is hit when any port meets the condition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Condition
+   * - ``c_slew_long``
+     - A running slot of S + 1 cycles ends (slew up).
+   * - ``c_slew_short``
+     - A running slot of S − 1 cycles ends (slew down).
+   * - ``c_sync_lost``
+     - STATUS.SYNC_LOST rises.
+   * - ``c_sync_regained``
+     - STATUS.SYNC_LOST falls on a seen pulse.
+   * - ``c_commit_in_slew``
+     - A commit takes effect while STATUS.SLEWING is 1.
+   * - ``c_matching_without_data_slot``
+     - A matching owns no data slot, after CFG_DELAY falls.
+   * - ``c_offset_fall_limited``
+     - An active launch offset is held above LAUNCH_OFFSET because it may fall by only
+       OFFSET_STEP per slot.
+   * - ``c_offset_largest``
+     - A grant message is built with the active offset 2·S.
+   * - ``c_restart_message``
+     - The restart message of a port is applied.
+   * - ``c_crc_error``
+     - A request message fails its CRC.
+   * - ``c_seq_gap``
+     - A request message carries a sequence number other than the expected one.
+   * - ``c_lane_slip``
+     - A message is placed behind another in a lane buffer (LANE_SLIP).
+   * - ``c_lane_drop``
+     - A message finds its lane buffer full (LANE_DROP).
+   * - ``c_field_error``
+     - A message has a bad field (FIELD_ERROR).
+   * - ``c_refresh_drop``
+     - A refresh ack tag is older than the grant history (REFRESH_DROP).
+   * - ``c_voq_clamp``
+     - A VOQ counter is clamped at 0 or 4095 (VOQ_CLAMP).
+   * - ``c_credit_clip``
+     - A credit report is below the grants in flight (CREDIT_CLIP).
+   * - ``c_credit_drop``
+     - A credit report tag is outside the history (CREDIT_DROP).
+   * - ``c_announce_drop_full``
+     - An announce in sequence is dropped because the multicast queue is full.
+   * - ``c_announce_drop_order``
+     - An announce is dropped because its sequence number is not the expected one.
+   * - ``c_retire_pruned``
+     - A multicast cell retires because OUT_ENABLE prunes the rest of its residue.
+   * - ``c_age_saturated``
+     - A HOL cell has age 1023.
+   * - ``c_hol_broadcast``
+     - A HOL cell has every output in its residue.
+   * - ``c_fanout_split``
+     - A HOL cell is served by some outputs and keeps others in its residue.
+   * - ``c_mc_j_zero``
+     - The multicast selection runs with j = 0 and at least one valid input.
+   * - ``c_mc_j_at_least_valid``
+     - The multicast selection runs with two or more valid inputs and j at or above their count.
+   * - ``c_mc_first_conflict``
+     - A multicast-first merge removes a unicast pair.
+   * - ``c_uc_first_conflict``
+     - A unicast-first merge removes a multicast grant.
+   * - ``c_pause``
+     - A running slot starts with ENABLE at 0.
+   * - ``c_write_held``
+     - An APB write is held by a pending commit.
+   * - ``c_irq``
+     - ``irq_o`` rises.
+
+A configuration word held for one cycle after a CFG_LEAD rise has no cover point, because no test
+makes one. The word before a rise of r cycles is held len − r cycles, where len is the length of
+that slot, so one cycle needs a rise from 0 to S − 2 that takes effect in a slot slewed down to
+S − 1 cycles. The register tests raise CFG_LEAD from 0 to S − 2 only in slots of S cycles, which
+hold the word two cycles.
+
+4 Coverage
+==========
+
+4.1 Method
+----------
+
+``make coverage`` builds the harness with Verilator line, branch and cover-point coverage at the
+parameter sets 8_1_10 and 24_4_16, runs every test of ``dv/tests/cases/top.list`` at those sets
+and merges the coverage of the tests that pass with ``verilator_coverage``. The 64-port tests are
+not run, because a 64-port build with coverage takes too long to make twice. Counting starts when
+the first reset of a test asserts, so the cycles that the harness runs from random state before it
+are not counted.
+
+Verilator counts a line point per statement block and per case item, and a branch point per arm
+of every if and conditional operator. A point is counted once per source position, whatever the
+parameter set or instance that reached it. Only the design files under ``rtl/`` are counted. The
+coverage build adds ``-fno-split`` to the harness flags, because Verilator otherwise counts an
+always_comb block that holds only loops at its first evaluation alone.
+
+The run passes when the lines and the branches are each covered to 90% or more after exclusions,
+when every cover point is hit, and when every exclusion matches a point. Each exclusion in
+``dv/coverage_waivers.txt`` names a file, a line or range of lines, and its reason. A point is
+never excluded to reach the figure.
+
+4.2 Measured
+------------
+
+The figures of the last run of ``make coverage`` are given in the table below. The run took four
+to six minutes on a shared machine, nearly all of it in the build of the 24-port harness.
+
+==================  ===========  ==========  ========
+Measure             Covered      Total       Figure
+==================  ===========  ==========  ========
+Lines               365          366         99.7%
+Branches            367          370         99.2%
+Excluded points     32
+Cover points hit    22           31
+Tests merged        23           23
+==================  ===========  ==========  ========
+
+The points left uncovered after exclusions are listed in the table below. Each can be reached,
+and none is excluded.
+
+========================  ===================================================================
+Point                     What no test does
+========================  ===================================================================
+lx_csr.sv line 262        commit SYNC_CTRL with CONFIRM 0
+lx_csr.sv line 263        commit SYNC_CTRL with LOSS 0
+lx_slot.sv line 290       run 255 slots without a sync pulse, so that the loss count saturates
+lx_voq_bank.sv line 259   raise a VOQ counter above 4095
+========================  ===================================================================
+
+The cover points that no test of the run hits are listed in the table below. Each is a gap in the
+top-level test list, which the coverage run reports as a failure. The 64-port tests of the list
+were also run once on a build with cover points alone, and of these points they hit only
+``c_mc_j_zero``. The lx_crx testbench raises LANE_DROP and FIELD_ERROR, and the lx_voq testbench
+drives refresh drops and clamps, but ``make coverage`` counts the top-level tests only.
+
+==========================  ================================================================
+Cover point                 Note
+==========================  ================================================================
+c_lane_drop                 The lane tests slip messages across the cut-off but never fill
+                            the lane buffer.
+c_field_error               No test sends a bad port, class or bitmap.
+c_refresh_drop              No test delays a refresh past the 16-slot grant history.
+c_voq_clamp                 No test drives a counter below 0 or above 4095.
+c_credit_clip               No test reports fewer free cells than grants in flight.
+c_credit_drop               No test sends a credit tag outside the history.
+c_announce_drop_full        No test announces into a queue of four cells.
+c_mc_j_zero                 Only ``mc_j_changed_under_traffic`` sets j = 0, at 64 ports.
+c_irq                       No test sets INT_ENABLE while events occur.
+==========================  ================================================================
