@@ -64,6 +64,7 @@ classes and twelve-cycle slots.
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.756 (output load), 9.58 slots | `make -C dv study` |
 | Multicast: RTL at j = 8 within 15% of that delay | missed: 14.16 slots, 48% above (known issue) | `make test` (`mc_target_cell_delay_j8`) |
 | Timing at 585.9375 MHz, ASAP7 slow corner | 16 ports, after synthesis and before placement (no wire delay): no failing path, worst 211 ps slack (APB read path), worst register path 241 ps | `make synth SYNTH_PORTS=16` |
+| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.7% of lines, 99.2% of branches | `make coverage` |
 | Cells at 16 ports | 281,084 cells, 42,561 flops (VOQ counters in flops at this size) | `make synth SYNTH_PORTS=16` |
 
 Not run: `make synth` at 64 ports (expected well over an hour), `make pnr`, and the netlist
@@ -79,10 +80,16 @@ simulation of a release.
   slots at any load, so that reading of the target names no load.
 - A stale restart acknowledgement can be taken as the restart of a second run after a reset in
   the first slots of a run (design review M1). The fix, a quiet period after b(0), is not built.
-- `make coverage` and `make mutants` print "not yet available" and fail: no coverage figure has
-  been measured, and no mutant table has been drawn (the drawing and running script,
-  `scripts/mutants.py`, exists). `make formal` passes (lx_mcsel and lx_merge at eight ports, by
-  k-induction) but is not part of `.ci/run` yet.
+- `make coverage` fails: line and branch coverage reach the 90% target, but 9 of the 31 cover
+  points of `rtl/chk/lx_cover.sv` are hit by no top-level test (lane drop, field error, refresh
+  drop, VOQ clamp, credit clip, credit drop, announce drop to a full queue, j = 0 below 64 ports,
+  interrupt). The unit testbenches of lx_crx and lx_voq raise some of these events, but coverage
+  counts top-level tests only. `doc/test_plan.rst` lists them. It is not part of `.ci/run` yet.
+- `make mutants` prints "not yet available" and fails: no mutant table has been drawn. The
+  drawing and running script, `scripts/mutants.py`, exists, but the unit Makefiles of lx_crx,
+  lx_ucm and lx_voq do not yet build from the `RTL_DIR` copy that a mutant run gives them.
+- `make formal` passes (lx_mcsel and lx_merge at eight ports, by k-induction) but is not part of
+  `.ci/run` yet.
 - `.ci/run` takes CI_TIME on eight cores, above the ten-minute aim, because the 64-port Verilator
   models of the top level and of lx_mcsel, lx_ucm and lx_crx take several minutes each to compile.
 - Synthesis at 64 ports and layout have not been run. Reset recovery and removal are not timed
