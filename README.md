@@ -90,8 +90,11 @@ simulation of a release.
   lx_ucm and lx_voq do not yet build from the `RTL_DIR` copy that a mutant run gives them.
 - `make formal` passes (lx_mcsel and lx_merge at eight ports, by k-induction) but is not part of
   `.ci/run` yet.
-- `.ci/run` takes CI_TIME on eight cores, above the ten-minute aim, because the 64-port Verilator
-  models of the top level and of lx_mcsel, lx_ucm and lx_crx take several minutes each to compile.
+- `.ci/run` took 39 minutes 45 seconds on eight cores in a clean clone (126 passed, 0 failed),
+  while other builds were loading the machine and with two compile jobs per test build, far above
+  the ten-minute aim. The 64-port Verilator models of the top level and of lx_mcsel, lx_ucm and
+  lx_crx take several minutes each to compile; the 64-port harness build alone took 13 to 35
+  minutes.
 - Synthesis at 64 ports and layout have not been run. Reset recovery and removal are not timed
   (resets are false paths before placement). The APB read data path is combinational from
   PADDR and is the worst path at 16 ports.
