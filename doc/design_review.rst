@@ -15,7 +15,7 @@ the plan added the cases F1 to F4.
 ==========
 
 The findings, their fixes and their coverage are given in the table below. Test names refer to
-the top-level test list in ``dv/tests/cases/tests.txt`` and run under ``make test`` unless another
+the top-level test list in ``dv/tests/cases/top.list`` and run under ``make test`` unless another
 target is named.
 
 .. list-table::
