@@ -13,6 +13,7 @@
 
 #include "Vlx_ucm.h"
 #include "verilated.h"
+#include "../lx_signal_bits.h"
 
 // ---- Build parameters ---------------------------------------------------------
 #ifndef LX_PORTS
@@ -44,43 +45,6 @@ constexpr int kClassW = bits_for(kClasses);
 constexpr int kMatchW = 1 + kPortW + kClassW + 1;
 constexpr int kInGrantW = kPorts + kMatchW;
 constexpr int kOutGrantW = 1 + 1 + kPortW;
-
-// ---- Bit access on Verilator signals -------------------------------------------
-template <typename T>
-void put_bits(T& signal, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; bit++) {
-    const T mask = static_cast<T>(T(1) << (lsb + bit));
-    signal = ((value >> bit) & 1) ? (signal | mask) : (signal & ~mask);
-  }
-}
-
-template <std::size_t N>
-void put_bits(VlWide<N>& signal, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; bit++) {
-    const int position = lsb + bit;
-    const uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1) {
-      signal[position / 32] |= mask;
-    } else {
-      signal[position / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename T>
-uint64_t get_bits(const T& signal, int lsb, int width) {
-  return (static_cast<uint64_t>(signal) >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
-}
-
-template <std::size_t N>
-uint64_t get_bits(const VlWide<N>& signal, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; bit++) {
-    const int position = lsb + bit;
-    value |= static_cast<uint64_t>((signal[position / 32] >> (position % 32)) & 1) << bit;
-  }
-  return value;
-}
 
 // ---- Reference matcher -----------------------------------------------------------
 struct Pair {
