@@ -401,18 +401,35 @@ V − 1 for V valid inputs. The class of a multicast cell takes no part in the r
 9.2 Weighted stage
 ------------------
 
-With j = MC_J (0 to 64, larger values act as 64), each output o is granted to the valid input of
-least rank that requests it, if that rank is below j. This is the result of j sequential
-iterations of the weight-based arbiter, each giving the next heaviest input all its still free
-requested outputs. With j ≥ V the result is pure weight-based arbitration.
+Valid input i is effective when it is the valid requester of least rank of at least one output,
+that is, when it wins at least one output under pure weight-based arbitration. With j = MC_J (0 to
+64, larger values act as 64), the threshold T is the rank of the j-th effective input in rank
+order. T is unlimited when fewer than j inputs are effective, and there is no threshold when j is
+0. Each output whose valid requester of least rank has a rank at most T is granted to that
+requester.
+
+This is the result of j iterations of the sequential weight-based arbiter in which the outputs
+granted so far are masked out of the requests. Each iteration gives the heaviest input that still
+has a free requested output all of its free requested outputs, so an input whose requested outputs
+are all taken uses up no iteration. When j is at least the number of effective inputs the result
+is pure weight-based arbitration.
 
 9.3 Round-robin completion
 --------------------------
 
-The output pointer index OPI is the input of rank min(j, V) − 1, or rp when min(j, V) is 0. Each
+The output pointer index OPI is the input of rank T when T is a rank, and rp otherwise. Each
 output left free by the weighted stage that some valid input requests is granted to the first
 requesting valid input in the order OPI + 1, OPI + 2, ... modulo PORTS. Every output granted to
 input i serves i's HOL cell. An input may be served by several outputs (fanout splitting).
+
+9.4 Target metric
+-----------------
+
+The multicast target compares the block at j = 8 with pure weight-based arbitration (j = PORTS) at
+the same WEIGHT_A and WEIGHT_F, under Bernoulli multicast arrivals with mean fanout four. Its
+metric is the mean delay of a multicast cell from its arrival in the line card's FIFO to the
+matching that retires it, and both runs include the block's own fixed latency. The reset values of
+WEIGHT_A and WEIGHT_F are chosen by the study of ``make -C dv study``.
 
 10 Unicast Matching
 ===================
