@@ -30,8 +30,8 @@ in words and W_R = 6 the request message length. Numbers in the form 0x... are h
 =======
 
 The block has one clock domain. Its ports are given in the table below. All inputs other than
-``rst_n`` and ``slot_sync_i`` are sampled on the rising edge of ``clk``. All outputs are driven from
-flops, except the APB read data, ready and error, which follow the address in the access phase.
+``rst_n`` and ``slot_sync_i`` are sampled on the rising edge of ``clk``. All outputs, the APB read
+data, ready and error included, are driven from flops.
 
 ==================  =========  ===============  =================================================
 Port                Direction  Width            Function
@@ -72,8 +72,12 @@ takes 2·PORTS cycles. Until the clear ends (STATUS.INIT_BUSY is 1):
 * control link words are ignored.
 
 Every register returns to its reset value, the scheduler is stopped, and every port is awaiting
-restart (section 5.7). There is one clock domain, so this is the only reset. The first APB access
-after the clear completes in its access phase with no wait state, as in normal operation.
+restart (section 5.7). There is one clock domain, so this is the only reset.
+
+Let T be the first cycle in which INIT_BUSY is 0. ``apb_pready_o`` is also low in T, because it is
+registered from the state of the cycle before, and transfers complete from T + 1 on with the wait
+states of section 14.1. A write whose access phase starts in T therefore has one wait state, and a
+read whose access phase starts in T has its usual one.
 
 4 Slot Timebase
 ===============
@@ -573,9 +577,26 @@ the same way, and it grants nothing.
 
 The APB4 slave decodes PADDR 11:2. PADDR 1:0 and PPROT are ignored. Byte strobes apply to every
 writable field. Reads of unmapped addresses return 0 with PSLVERR, writes to them are ignored with
-PSLVERR. Writes to read-only registers are ignored without error. Each transfer completes in its
-access phase with PREADY high, except in the cases of section 14.2 and during reset and the RAM
-clear.
+PSLVERR. Writes to read-only registers are ignored without error.
+
+PREADY, PRDATA and PSLVERR are registered. PREADY is high only in the cycle in which a transfer
+completes. PRDATA is 0 in every cycle but the completion cycle of a read, and PSLVERR is 0 in every
+cycle but the completion cycle of a transfer to an unmapped address. The completion cycle of each
+kind of transfer is given in the table below, counting the first cycle of the access phase as 1.
+
+======================================  ==========================================================
+Transfer                                Completes in
+======================================  ==========================================================
+write                                   access cycle 1, no wait state
+read                                    access cycle 2, one wait state
+write held by a pending commit          the boundary cycle at which COMMIT_PENDING clears
+                                        (section 14.2)
+any transfer after reset                cycle T + 1 at the earliest (section 3)
+======================================  ==========================================================
+
+A read returns the register contents of its last wait state, the cycle before its completion
+cycle. A write takes effect at the clock edge that ends its completion cycle. An event that reaches
+INT_STATUS in the completion cycle of a write to it leaves its bit set, whatever the written value.
 
 14.2 Staging and commit
 -----------------------
@@ -621,8 +642,9 @@ Reset values are in parentheses. Enable bits of ports at PORTS or above read 0 a
 LAUNCH_OFFSET and LANE_PHASE of a port at PORTS or above are unmapped. Out-of-range values are
 stored as written and act as the limits stated in this document: CFG_DELAY 0 acts as 1, CFG_LEAD
 above S − 2 as S − 2, MC_J above 64 as 64, MC_SLOTS above 16 as 16, LAUNCH_OFFSET above 2·S as 2·S,
-CONFIRM 0 as 1 and LOSS 0 as 1. A counter ("RC") saturates at 0xFFFFFFFF and is cleared by a write
-of any value with at least one strobe set.
+CONFIRM 0 as 1 and LOSS 0 as 1. A counter ("RC") saturates at 0xFFFFFFFF. A read leaves it
+unchanged, and a write of any value with at least one strobe set clears it. A count that reaches
+the counter in the completion cycle of the clearing write is lost.
 
 15 Counters and Interrupts
 ==========================
