@@ -79,6 +79,11 @@ registered from the state of the cycle before, and transfers complete from T + 1
 states of section 14.1. A write whose access phase starts in T therefore has one wait state, and a
 read whose access phase starts in T has its usual one.
 
+A reset in mid-traffic leaves grant messages of the previous run on their way to the line cards,
+and request messages that line cards sent before applying them on their way back. The lanes ignore
+every message in the first QUIET_SLOTS slots of the new run (section 5.7), so that none of these
+messages can restart a port.
+
 4 Slot Timebase
 ===============
 
@@ -259,17 +264,38 @@ An increment with count 0 and a refresh with valid 0 are absent, not bad.
 ---------------------
 
 After reset every port is awaiting restart and takes no part in matching, as input or output.
-While a lane awaits restart it ignores every message that does not carry restart_ack = 1. The
-first CRC-good message with restart_ack = 1 is the restart message of that port. It is placed in
-the lane buffer without a sequence check, the expected sequence number becomes its seq + 1, and
-the lane stops awaiting restart. Later messages are handled normally, and their restart_ack bit is
-ignored.
+The grant messages of every matching in which the port is not yet live carry restart = 1.
+
+The lanes are quiet in slots 0 to Q − 1 of the running scheduler, where Q is
+RESTART_CTRL.QUIET_SLOTS latched at b(0). A CRC-good message whose last word is presented in a
+quiet slot is ignored. Q = 0 gives no quiet slot.
+
+From slot Q on, a lane that awaits restart ignores every message that does not carry
+restart_ack = 1. The first CRC-good message with restart_ack = 1 whose last word is presented in
+slot Q or later is the restart message of that port. It is placed in the lane buffer without a
+sequence check, the expected sequence number becomes its seq + 1, and the lane stops awaiting
+restart. Later messages are handled normally, and their restart_ack bit is ignored.
+
+An ignored message is not placed in the lane buffer, is not checked and raises no event. It still
+sets LANE_PHASE (section 5.8), so line card timing can be checked before any port is live. A
+message with a bad CRC raises CRC_ERROR in a quiet slot as in any other.
 
 When the restart message is applied in slot s (section 5.4), the port's multicast queue is emptied
 and its expected multicast sequence number becomes 0 before the message's own announce is checked,
 its credit report sets the credit of output p (section 7.1), and its increments and refresh are
-applied as usual. The port is live from M(s + 1) on. The grant messages of every matching in which
-the port is not yet live carry restart = 1.
+applied as usual. The port is live from M(s + 1) on. A restart message is presented in slot Q or
+later, so s ≥ Q + 1 and no port is live before M(Q + 2).
+
+The quiet slots keep out acknowledgements that a line card sent before it applied the last grant
+message of the previous run (section 3). Such a message can report a VOQ count and a free count
+that an old grant has already used up, and taken as the restart message it would leave the port
+with a request for a cell that was sent and a credit for a full egress buffer. Let R be the largest
+number of cycles, over every port at its launch offset, from a boundary b(m + 1) to the last word of
+the first request message that the line card completes after applying the grant message of M(m).
+R includes the launch offset, the fiber delay both ways and the wait of the line card for its next
+request. QUIET_SLOTS must be set so that QUIET_SLOTS·(S − 1) ≥ R. The reset value of 16 covers R up
+to 16·(S − 1) cycles (176 at S = 12). A smaller value is safe only where b(0) always comes at least
+R cycles after the reset.
 
 5.8 Lane phase
 --------------
@@ -613,30 +639,31 @@ registers, are not held.
 
 The registers are listed in the table below. "S" marks a staged register.
 
-=======  ===============  ====  ======================================================
-Offset   Name             Type  Fields
-=======  ===============  ====  ======================================================
-0x000    ID               RO    0x4C580100
-0x004    BUILD            RO    6:0 PORTS, 10:8 CLASSES, 20:16 SLOT_CYCLES
-0x008    CTRL             RW S  0 ENABLE (0)
-0x00C    COMMIT           WO    0 COMMIT, reads 0
-0x010    STATUS           RO    0 COMMIT_PENDING, 1 RUNNING, 2 WAIT_SYNC, 3 SYNC_LOST,
-                                4 SLEWING, 5 INIT_BUSY
-0x014    SLOT             RO    15:0 current slot number (0 while stopped)
-0x018    SYNC_CTRL        RW S  1:0 TOLERANCE (1), 11:8 CONFIRM (3), 23:16 LOSS (16)
-0x01C    TIMING           RW S  2:0 CFG_DELAY (2), 11:8 CFG_LEAD (0)
-0x020    MC_CTRL          RW S  6:0 MC_J (8), 11:8 WEIGHT_A (1), 15:12 WEIGHT_F (1),
-                                20:16 MC_SLOTS (8)
-0x030    IN_ENABLE_LO     RW S  31:0 inputs 31 to 0 (all ports 1)
-0x034    IN_ENABLE_HI     RW S  31:0 inputs 63 to 32 (all ports 1)
-0x038    OUT_ENABLE_LO    RW S  31:0 outputs 31 to 0 (all ports 1)
-0x03C    OUT_ENABLE_HI    RW S  31:0 outputs 63 to 32 (all ports 1)
-0x040    INT_STATUS       W1C   11:0 one bit per event (section 15)
-0x044    INT_ENABLE       RW    11:0 (0)
-0x080    COUNTER[0..11]   RC    32-bit event counters, at 0x080 + 4·event
-0x100    LAUNCH_OFFSET[p] RW S  5:0 offset of port p (0), at 0x100 + 4·p
-0x200    LANE_PHASE[p]    RO    4:0 phase, 8 VALID, at 0x200 + 4·p
-=======  ===============  ====  ======================================================
+=======  ================  ====  ======================================================
+Offset   Name              Type  Fields
+=======  ================  ====  ======================================================
+0x000    ID                RO    0x4C580100
+0x004    BUILD             RO    6:0 PORTS, 10:8 CLASSES, 20:16 SLOT_CYCLES
+0x008    CTRL              RW S  0 ENABLE (0)
+0x00C    COMMIT            WO    0 COMMIT, reads 0
+0x010    STATUS            RO    0 COMMIT_PENDING, 1 RUNNING, 2 WAIT_SYNC, 3 SYNC_LOST,
+                                 4 SLEWING, 5 INIT_BUSY
+0x014    SLOT              RO    15:0 current slot number (0 while stopped)
+0x018    SYNC_CTRL         RW S  1:0 TOLERANCE (1), 11:8 CONFIRM (3), 23:16 LOSS (16)
+0x01C    TIMING            RW S  2:0 CFG_DELAY (2), 11:8 CFG_LEAD (0)
+0x020    MC_CTRL           RW S  6:0 MC_J (8), 11:8 WEIGHT_A (1), 15:12 WEIGHT_F (1),
+                                 20:16 MC_SLOTS (8)
+0x024    RESTART_CTRL      RW S  7:0 QUIET_SLOTS (16), latched at b(0) (section 5.7)
+0x030    IN_ENABLE_LO      RW S  31:0 inputs 31 to 0 (all ports 1)
+0x034    IN_ENABLE_HI      RW S  31:0 inputs 63 to 32 (all ports 1)
+0x038    OUT_ENABLE_LO     RW S  31:0 outputs 31 to 0 (all ports 1)
+0x03C    OUT_ENABLE_HI     RW S  31:0 outputs 63 to 32 (all ports 1)
+0x040    INT_STATUS        W1C   11:0 one bit per event (section 15)
+0x044    INT_ENABLE        RW    11:0 (0)
+0x080    COUNTER[0..11]    RC    32-bit event counters, at 0x080 + 4·event
+0x100    LAUNCH_OFFSET[p]  RW S  5:0 offset of port p (0), at 0x100 + 4·p
+0x200    LANE_PHASE[p]     RO    4:0 phase, 8 VALID, at 0x200 + 4·p
+=======  ================  ====  ======================================================
 
 Reset values are in parentheses. Enable bits of ports at PORTS or above read 0 and cannot be set.
 LAUNCH_OFFSET and LANE_PHASE of a port at PORTS or above are unmapped. Out-of-range values are
