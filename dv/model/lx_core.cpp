@@ -54,31 +54,51 @@ WrrmResult wrrm_by_rank(int ports, const std::vector<uint64_t>& request,
     result.rank[input] = rank;
   }
 
-  // weighted stage
+  // least-rank valid requester of every output
   std::vector<uint64_t> column(ports, 0);
   for (int input = 0; input < ports; ++input) {
     for (uint64_t bits = request[input]; bits; bits &= bits - 1) {
       column[__builtin_ctzll(bits)] |= 1ull << input;
     }
   }
+  std::vector<int> root(ports, -1);
+  std::vector<bool> effective(ports, false);
   for (int output = 0; output < ports; ++output) {
-    int best = -1;
     for (uint64_t bits = column[output]; bits; bits &= bits - 1) {
       int input = __builtin_ctzll(bits);
-      if (result.rank[input] >= j) continue;
-      if (best < 0 || result.rank[input] < result.rank[best]) best = input;
+      if (root[output] < 0 || result.rank[input] < result.rank[root[output]]) root[output] = input;
     }
-    result.grant[output] = best;
+    if (root[output] >= 0) effective[root[output]] = true;
+  }
+
+  // threshold: rank of the j-th effective input
+  std::vector<int> by_rank(ports, -1);
+  for (int input = 0; input < ports; ++input) {
+    if (request[input]) by_rank[result.rank[input]] = input;
+  }
+  int threshold  = -1;
+  bool unlimited = false;
+  if (j > 0) {
+    uint32_t counted = 0;
+    for (int rank = 0; rank < valid_count; ++rank) {
+      if (effective[by_rank[rank]] && ++counted == j) {
+        threshold = rank;
+        break;
+      }
+    }
+    unlimited = counted < j;
+  }
+
+  // weighted stage
+  for (int output = 0; output < ports; ++output) {
+    if (root[output] < 0) continue;
+    if (unlimited || static_cast<int>(result.rank[root[output]]) <= threshold) {
+      result.grant[output] = root[output];
+    }
   }
 
   // output pointer index
-  uint32_t limit = std::min<uint32_t>(j, valid_count);
-  result.opi     = static_cast<int>(rp);
-  if (limit > 0) {
-    for (int input = 0; input < ports; ++input) {
-      if (request[input] && result.rank[input] == limit - 1) result.opi = input;
-    }
-  }
+  result.opi = threshold >= 0 ? by_rank[threshold] : static_cast<int>(rp);
 
   // round-robin completion
   int start = (result.opi + 1) % ports;
@@ -97,34 +117,37 @@ std::vector<int> SlotCore::rank_wrrm(int ports, const std::vector<uint64_t>& req
   return wrrm_by_rank(ports, request, weight, rp, j).grant;
 }
 
-// Independent form: j passes, each taking the heaviest input not yet taken.
+// Independent form: j iterations with the granted outputs masked out of the requests. An input
+// left with no free requested output is skipped and does not use up an iteration.
 std::vector<int> SlotCore::sequential_wrrm(int ports, const std::vector<uint64_t>& request,
                                            const std::vector<uint32_t>& weight, uint32_t rp,
                                            uint32_t j) {
   std::vector<int> grant(ports, -1);
-  std::vector<bool> taken(ports, false);
   j = std::min(j, kMcJMax);
 
   uint64_t requested = 0;
   for (int input = 0; input < ports; ++input) requested |= request[input];
   uint64_t free_outputs = requested;
 
-  int opi = static_cast<int>(rp);
-  for (uint32_t pass = 0; pass < j; ++pass) {
+  int last      = -1;
+  uint32_t used = 0;
+  while (used < j) {
     int heaviest = -1;
     for (int input = 0; input < ports; ++input) {
-      if (!request[input] || taken[input]) continue;
+      if (!(request[input] & free_outputs)) continue;
       if (heaviest < 0 || beats(input, heaviest, weight, rp, ports)) heaviest = input;
     }
     if (heaviest < 0) break;
-    taken[heaviest] = true;
     for (uint64_t bits = request[heaviest] & free_outputs; bits; bits &= bits - 1) {
       grant[__builtin_ctzll(bits)] = heaviest;
     }
     free_outputs &= ~request[heaviest];
-    opi = heaviest;
+    last = heaviest;
+    ++used;
   }
 
+  // The pointer falls back to rp when the iterations ran out of inputs before j.
+  int opi = (used == j && last >= 0) ? last : static_cast<int>(rp);
   for (int output = 0; output < ports; ++output) {
     if (!((free_outputs >> output) & 1)) continue;
     for (int step = 1; step <= ports; ++step) {

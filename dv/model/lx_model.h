@@ -231,7 +231,7 @@ class SlotCore {
   uint32_t mc_queue_size(int input) const;
   uint32_t mc_expected_seq(int input) const;
 
-  // Pure weight-based multicast selection of section 9 written as j sequential iterations,
+  // Multicast selection written as j sequential iterations with granted outputs masked out,
   // for cross-checks of the rank form. Returns the grant of each output, -1 if none.
   static std::vector<int> sequential_wrrm(int ports, const std::vector<uint64_t>& request,
                                           const std::vector<uint32_t>& weight, uint32_t rp,

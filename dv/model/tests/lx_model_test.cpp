@@ -253,6 +253,20 @@ void test_wrrm_hand() {
   check(3, {0, 1, 1, 2});
   check(64, {0, 1, 1, 2});
   check(100, {0, 1, 1, 2});
+
+  // input 4 ranks second but loses its only output to input 5, so it uses up no iteration
+  request = {0b001100, 0b010000, 0b110000, 0b000100, 0b000001, 0b000011};
+  weight  = {1, 2, 3, 7, 8, 9};
+  auto six = [&](uint32_t j, std::vector<int> expected) {
+    EXPECT(lx::SlotCore::rank_wrrm(6, request, weight, 0, j) == expected);
+    EXPECT(lx::SlotCore::sequential_wrrm(6, request, weight, 0, j) == expected);
+  };
+  six(0, {4, 5, 3, 0, 1, 2});
+  six(1, {5, 5, 0, 0, 1, 2});
+  six(2, {5, 5, 3, 0, 1, 2});
+  six(3, {5, 5, 3, 0, 2, 2});
+  six(4, {5, 5, 3, 0, 2, 2});
+  six(5, {5, 5, 3, 0, 2, 2});
 }
 
 // ---- Sequential and rank forms agree ----------------------------------------
