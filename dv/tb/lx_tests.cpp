@@ -681,6 +681,49 @@ bool multicast(Bench& bench, const Args& args) {
     bench.context.traffic.mc_dest_mask = ~2ull;
   }
 
+  // Collide: the first inputs keep single-output cells to one shared output, so they rank on top
+  // and all but one win nothing. The records count the matchings that pass over such an input
+  // before the j-th effective one, and those with fewer effective inputs than j.
+  const bool collide = pattern == "collide";
+  const int collide_inputs = std::min(ports - 1, static_cast<int>(args.integer("collide-inputs", 4)));
+  int64_t skip_slots = 0;
+  int64_t above_slots = 0;
+  if (collide) {
+    bench.context.traffic.input_mask &= ~((1ull << collide_inputs) - 1);
+    bench.on_record = [&](const lx::MatchRecord& record) {
+      if (record.mc_j == 0 || record.mc_request.size() < size_t(ports)) return;
+      std::vector<int> by_rank(ports, -1);
+      std::vector<int> root(ports, -1);
+      for (int input = 0; input < ports; ++input) {
+        if (record.mc_request[input] == 0) continue;
+        by_rank[record.mc_rank[input]] = input;
+        for (int output = 0; output < ports; ++output) {
+          if (((record.mc_request[input] >> output) & 1) &&
+              (root[output] < 0 || record.mc_rank[input] < record.mc_rank[root[output]])) {
+            root[output] = input;
+          }
+        }
+      }
+      std::vector<bool> effective(ports, false);
+      for (int output = 0; output < ports; ++output) {
+        if (root[output] >= 0) effective[root[output]] = true;
+      }
+      uint32_t counted = 0;
+      bool passed = false;
+      bool ineffective_seen = false;
+      for (int rank = 0; rank < ports && by_rank[rank] >= 0 && counted < record.mc_j; ++rank) {
+        if (effective[by_rank[rank]]) {
+          ++counted;
+          passed = passed || ineffective_seen;
+        } else {
+          ineffective_seen = true;
+        }
+      }
+      if (passed) ++skip_slots;
+      if (counted > 0 && counted < record.mc_j) ++above_slots;
+    };
+  }
+
   const int64_t step_length = j_steps.empty() ? slots : std::max<int64_t>(1, slots / int64_t(j_steps.size()));
   size_t next_step = 0;
   for (int64_t slot = 0; slot < slots && bench.ok(); ++slot) {
@@ -696,10 +739,25 @@ bool multicast(Bench& bench, const Args& args) {
       bench.cards[1].add_multicast(1ull << 1, std::min(3, bench.params.classes - 1));
       if (slot % 200 == 10) bench.cards[0].add_multicast(0x3Eull & bench.context.all_ports(), 0);
     }
+    if (collide) {
+      const int output = static_cast<int>((slot / 256) % ports);
+      for (int input = 0; input < collide_inputs; ++input) {
+        if (bench.cards[input].multicast_cells() < 2) bench.cards[input].add_multicast(1ull << output, 0);
+      }
+    }
     bench.run_slots(1);
   }
+  bench.on_record = nullptr;
   if (!bench.ok()) return false;
   bench.print_figures();
+  if (collide) {
+    printf("figure collide_skip_matchings %lld\n", static_cast<long long>(skip_slots));
+    printf("figure collide_above_j        %lld\n", static_cast<long long>(above_slots));
+    if (skip_slots < args.integer("min-skip", 1) || above_slots < args.integer("min-above", 0)) {
+      bench.context.fail("the collide pattern did not reach its matchings with a passed-over or missing effective input");
+      return false;
+    }
+  }
   if (r1) {
     printf("figure r1_input0_wait_max     %lld matchings\n", static_cast<long long>(bench.scoreboard.hol.port_max[0]));
   }
