@@ -11,6 +11,7 @@ module lx_crx_lane
     input  logic             timebase_last,
     input  logic             timebase_running_q,
     input  cycle_t           timebase_cycle_q,
+    input  logic             timebase_quiet_q,
     input  word_t            ctl_word_i,
     output lx_update_t       lane_update_q,
     output logic             lane_live_q,
@@ -318,7 +319,7 @@ module lx_crx_lane
 
   assign crc_good = (crc_half_d == word_q[HALF_W-1:0]);
   assign message_good = message_end && crc_good;
-  assign message_accept = message_good && (!awaiting_q || restart_ack_q);
+  assign message_accept = message_good && !timebase_quiet_q && (!awaiting_q || restart_ack_q);
 
   assign announce_present = word_q[RQ5_MC_VALID];
   assign announce_good = announce_present && bitmap_any_q && class_good(

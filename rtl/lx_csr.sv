@@ -4,43 +4,48 @@
 
 module lx_csr
   import lx_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
+#(
+    parameter int unsigned QUIET_W = 8
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // Only last, running and slot are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                 slot_all_timebase,
+    input  lx_timebase_t                             slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         slot_csr_wait_sync,
-    input  logic                         slot_csr_sync_lost,
-    input  logic                         slot_csr_slewing,
-    input  logic                         voq_csr_init_busy,
-    input  logic                         apb_psel_i,
-    input  logic                         apb_penable_i,
-    input  logic                         apb_pwrite_i,
+    input  logic                                     slot_csr_wait_sync,
+    input  logic                                     slot_csr_sync_lost,
+    input  logic                                     slot_csr_slewing,
+    input  logic                                     voq_csr_init_busy,
+    input  logic                                     apb_psel_i,
+    input  logic                                     apb_penable_i,
+    input  logic                                     apb_pwrite_i,
     // Word-aligned accesses; PADDR[1:0] is ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [APB_ADDR_W-1:0]   apb_paddr_i,
+    input  logic         [APB_ADDR_W-1:0]            apb_paddr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [31:0]             apb_pwdata_i,
-    input  logic      [3:0]              apb_pstrb_i,
-    input  logic      [2:0]              apb_pprot_i,
-    input  logic      [4:0][PORTS-1:0]   crx_csr_event,
-    input  logic      [1:0][PORTS-1:0]   voq_csr_event,
-    input  logic      [1:0][PORTS-1:0]   cred_csr_event,
-    input  port_vec_t                    mcib_csr_event,
-    input  logic                         slot_csr_resync_event,
-    input  logic                         slot_csr_sync_loss_event,
-    input  cycle_t    [PORTS-1:0]        crx_csr_phase,
-    input  port_vec_t                    crx_csr_phase_valid,
-    output lx_cfg_t                      csr_all_cfg,
-    output logic      [31:0]             apb_prdata_o,
-    output logic                         apb_pready_o,
-    output logic                         apb_pslverr_o,
-    output logic                         irq_o
+    input  logic         [          31:0]            apb_pwdata_i,
+    input  logic         [           3:0]            apb_pstrb_i,
+    input  logic         [           2:0]            apb_pprot_i,
+    input  logic         [           4:0][PORTS-1:0] crx_csr_event,
+    input  logic         [           1:0][PORTS-1:0] voq_csr_event,
+    input  logic         [           1:0][PORTS-1:0] cred_csr_event,
+    input  port_vec_t                                mcib_csr_event,
+    input  logic                                     slot_csr_resync_event,
+    input  logic                                     slot_csr_sync_loss_event,
+    input  cycle_t       [     PORTS-1:0]            crx_csr_phase,
+    input  port_vec_t                                crx_csr_phase_valid,
+    output lx_cfg_t                                  csr_all_cfg,
+    output logic         [   QUIET_W-1:0]            csr_crx_quiet_slots,
+    output logic         [          31:0]            apb_prdata_o,
+    output logic                                     apb_pready_o,
+    output logic                                     apb_pslverr_o,
+    output logic                                     irq_o
 );
 
   localparam int unsigned WORD_INDEX_W = APB_ADDR_W - 2;
+  localparam logic [APB_ADDR_W-1:0] REG_RESTART_CTRL = 12'h024;
+  localparam logic [QUIET_W-1:0] RESET_QUIET_SLOTS = QUIET_W'(16);
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -51,6 +56,7 @@ module lx_csr
   logic                    is_sync_ctrl;
   logic                    is_timing;
   logic                    is_mc_ctrl;
+  logic                    is_restart_ctrl;
   logic                    is_in_enable_lo;
   logic                    is_in_enable_hi;
   logic                    is_out_enable_lo;
@@ -63,25 +69,26 @@ module lx_csr
   logic                    is_fixed;
   logic                    is_staged;
   logic                    is_mapped;
-  logic [3:0]              counter_index;
-  logic [7:0]              port_index;
+  logic [             3:0] counter_index;
+  logic [             7:0] port_index;
 
-  assign word_index       = apb_paddr_i[APB_ADDR_W-1:2];
-  assign is_ctrl          = (word_index == REG_CTRL[APB_ADDR_W-1:2]);
-  assign is_commit        = (word_index == REG_COMMIT[APB_ADDR_W-1:2]);
-  assign is_sync_ctrl     = (word_index == REG_SYNC_CTRL[APB_ADDR_W-1:2]);
-  assign is_timing        = (word_index == REG_TIMING[APB_ADDR_W-1:2]);
-  assign is_mc_ctrl       = (word_index == REG_MC_CTRL[APB_ADDR_W-1:2]);
-  assign is_in_enable_lo  = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:2]);
-  assign is_in_enable_hi  = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:2]);
+  assign word_index = apb_paddr_i[APB_ADDR_W-1:2];
+  assign is_ctrl = (word_index == REG_CTRL[APB_ADDR_W-1:2]);
+  assign is_commit = (word_index == REG_COMMIT[APB_ADDR_W-1:2]);
+  assign is_sync_ctrl = (word_index == REG_SYNC_CTRL[APB_ADDR_W-1:2]);
+  assign is_timing = (word_index == REG_TIMING[APB_ADDR_W-1:2]);
+  assign is_mc_ctrl = (word_index == REG_MC_CTRL[APB_ADDR_W-1:2]);
+  assign is_restart_ctrl = (word_index == REG_RESTART_CTRL[APB_ADDR_W-1:2]);
+  assign is_in_enable_lo = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:2]);
+  assign is_in_enable_hi = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:2]);
   assign is_out_enable_lo = (word_index == REG_OUT_ENABLE_LO[APB_ADDR_W-1:2]);
   assign is_out_enable_hi = (word_index == REG_OUT_ENABLE_HI[APB_ADDR_W-1:2]);
-  assign is_int_status    = (word_index == REG_INT_STATUS[APB_ADDR_W-1:2]);
-  assign is_int_enable    = (word_index == REG_INT_ENABLE[APB_ADDR_W-1:2]);
-  assign counter_index    = apb_paddr_i[5:2];
+  assign is_int_status = (word_index == REG_INT_STATUS[APB_ADDR_W-1:2]);
+  assign is_int_enable = (word_index == REG_INT_ENABLE[APB_ADDR_W-1:2]);
+  assign counter_index = apb_paddr_i[5:2];
   assign is_counter       = (apb_paddr_i[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6])
                           && (counter_index < 4'(EVENTS));
-  assign port_index       = {2'b00, apb_paddr_i[7:2]};
+  assign port_index = {2'b00, apb_paddr_i[7:2]};
   assign is_offset        = (apb_paddr_i[APB_ADDR_W-1:8] == REG_OFFSET_BASE[APB_ADDR_W-1:8])
                           && (port_index < 8'(PORTS));
   assign is_phase         = (apb_paddr_i[APB_ADDR_W-1:8] == REG_PHASE_BASE[APB_ADDR_W-1:8])
@@ -90,33 +97,51 @@ module lx_csr
                           || (word_index == REG_BUILD[APB_ADDR_W-1:2])
                           || (word_index == REG_STATUS[APB_ADDR_W-1:2])
                           || (word_index == REG_SLOT[APB_ADDR_W-1:2]);
-  assign is_staged        = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_in_enable_lo
-                          || is_in_enable_hi || is_out_enable_lo || is_out_enable_hi || is_offset;
+  assign is_staged        = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_restart_ctrl
+                          || is_in_enable_lo || is_in_enable_hi || is_out_enable_lo
+                          || is_out_enable_hi || is_offset;
   assign is_mapped        = is_staged || is_commit || is_fixed || is_int_status || is_int_enable
                           || is_counter || is_phase;
 
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
-  logic ready_q;
-  logic commit_pending_q;
-  logic access;
-  logic write_done;
-  logic hold;
+  logic        ready_q;
+  logic        ready_d;
+  logic        error_q;
+  logic [31:0] read_data_q;
+  logic [31:0] read_value;
+  logic        commit_pending_q;
+  logic        commit_pending_d;
+  logic        complete;
+  logic        write_done;
+  logic        hold;
+
+  assign complete = apb_psel_i && apb_penable_i && ready_q;
+  assign write_done = complete && apb_pwrite_i;
+
+  // PREADY is decided one cycle ahead, from the setup phase or a wait state. A write that would
+  // join the commit still pending in the next cycle waits for the boundary. A read always takes
+  // one wait state, in which its data is sampled.
+  assign hold = commit_pending_d && apb_pwrite_i && (is_staged || is_commit);
+  assign ready_d    = apb_psel_i && !complete && !voq_csr_init_busy && !hold
+                    && (apb_pwrite_i || apb_penable_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
+      ready_q     <= 1'b0;
+      error_q     <= 1'b0;
+      read_data_q <= '0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q     <= ready_d;
+      error_q     <= ready_d && !is_mapped;
+      read_data_q <= (ready_d && !apb_pwrite_i) ? read_value : '0;
     end
   end
 
-  // A write that would join a pending commit waits for the boundary
-  assign hold         = commit_pending_q && apb_pwrite_i && (is_staged || is_commit);
-  assign apb_pready_o = ready_q && !voq_csr_init_busy && !hold;
-  assign access       = apb_psel_i && apb_penable_i && apb_pready_o;
-  assign write_done   = access && apb_pwrite_i;
+  assign apb_pready_o  = ready_q;
+  assign apb_pslverr_o = error_q;
+  assign apb_prdata_o  = read_data_q;
 
   // ---------------------------------------------------------------------------
   // Byte-strobe merge
@@ -136,20 +161,21 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Staged registers
   // ---------------------------------------------------------------------------
-  logic                     stage_enable_q;
-  logic [1:0]               stage_tolerance_q;
-  logic [3:0]               stage_confirm_q;
-  logic [7:0]               stage_loss_q;
-  logic [DELAY_W-1:0]       stage_delay_q;
-  logic [LEAD_W-1:0]        stage_lead_q;
-  logic [MC_J_W-1:0]        stage_mc_j_q;
-  logic [WEIGHT_COEF_W-1:0] stage_weight_a_q;
-  logic [WEIGHT_COEF_W-1:0] stage_weight_f_q;
-  logic [MC_SLOTS_W-1:0]    stage_mc_slots_q;
-  logic [63:0]              stage_in_enable_q;
-  logic [63:0]              stage_out_enable_q;
-  offset_t [PORTS-1:0]      stage_offset_q;
-  logic [63:0]              port_exists;
+  logic                        stage_enable_q;
+  logic    [              1:0] stage_tolerance_q;
+  logic    [              3:0] stage_confirm_q;
+  logic    [              7:0] stage_loss_q;
+  logic    [      DELAY_W-1:0] stage_delay_q;
+  logic    [       LEAD_W-1:0] stage_lead_q;
+  logic    [       MC_J_W-1:0] stage_mc_j_q;
+  logic    [WEIGHT_COEF_W-1:0] stage_weight_a_q;
+  logic    [WEIGHT_COEF_W-1:0] stage_weight_f_q;
+  logic    [   MC_SLOTS_W-1:0] stage_mc_slots_q;
+  logic    [      QUIET_W-1:0] stage_quiet_slots_q;
+  logic    [             63:0] stage_in_enable_q;
+  logic    [             63:0] stage_out_enable_q;
+  offset_t [        PORTS-1:0] stage_offset_q;
+  logic    [             63:0] port_exists;
 
   always_comb begin
     port_exists = '0;
@@ -167,28 +193,29 @@ module lx_csr
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sync_ctrl_value = {8'd0, stage_loss_q, 4'd0, stage_confirm_q, 6'd0, stage_tolerance_q};
-  assign timing_value    = {20'd0, stage_lead_q, 5'd0, stage_delay_q};
-  assign mc_ctrl_value   = {
+  assign timing_value = {20'd0, stage_lead_q, 5'd0, stage_delay_q};
+  assign mc_ctrl_value = {
     11'd0, stage_mc_slots_q, stage_weight_f_q, stage_weight_a_q, 1'b0, stage_mc_j_q
   };
-  assign sync_ctrl_next  = merge_write(sync_ctrl_value);
-  assign timing_next     = merge_write(timing_value);
-  assign mc_ctrl_next    = merge_write(mc_ctrl_value);
+  assign sync_ctrl_next = merge_write(sync_ctrl_value);
+  assign timing_next = merge_write(timing_value);
+  assign mc_ctrl_next = merge_write(mc_ctrl_value);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_enable_q     <= 1'b0;
-      stage_tolerance_q  <= RESET_SYNC_TOLERANCE;
-      stage_confirm_q    <= RESET_SYNC_CONFIRM;
-      stage_loss_q       <= RESET_SYNC_LOSS;
-      stage_delay_q      <= RESET_CFG_DELAY;
-      stage_lead_q       <= RESET_CFG_LEAD;
-      stage_mc_j_q       <= RESET_MC_J;
-      stage_weight_a_q   <= RESET_WEIGHT_A;
-      stage_weight_f_q   <= RESET_WEIGHT_F;
-      stage_mc_slots_q   <= RESET_MC_SLOTS;
-      stage_in_enable_q  <= port_exists;
-      stage_out_enable_q <= port_exists;
+      stage_enable_q      <= 1'b0;
+      stage_tolerance_q   <= RESET_SYNC_TOLERANCE;
+      stage_confirm_q     <= RESET_SYNC_CONFIRM;
+      stage_loss_q        <= RESET_SYNC_LOSS;
+      stage_delay_q       <= RESET_CFG_DELAY;
+      stage_lead_q        <= RESET_CFG_LEAD;
+      stage_mc_j_q        <= RESET_MC_J;
+      stage_weight_a_q    <= RESET_WEIGHT_A;
+      stage_weight_f_q    <= RESET_WEIGHT_F;
+      stage_mc_slots_q    <= RESET_MC_SLOTS;
+      stage_quiet_slots_q <= RESET_QUIET_SLOTS;
+      stage_in_enable_q   <= port_exists;
+      stage_out_enable_q  <= port_exists;
     end else if (write_done) begin
       if (is_ctrl && apb_pstrb_i[0]) begin
         stage_enable_q <= apb_pwdata_i[0];
@@ -207,6 +234,9 @@ module lx_csr
         stage_weight_a_q <= mc_ctrl_next[8+:WEIGHT_COEF_W];
         stage_weight_f_q <= mc_ctrl_next[12+:WEIGHT_COEF_W];
         stage_mc_slots_q <= mc_ctrl_next[16+:MC_SLOTS_W];
+      end
+      if (is_restart_ctrl && apb_pstrb_i[0]) begin
+        stage_quiet_slots_q <= apb_pwdata_i[QUIET_W-1:0];
       end
       if (is_in_enable_lo) begin
         stage_in_enable_q[31:0] <= merge_write(stage_in_enable_q[31:0]) & port_exists[31:0];
@@ -244,32 +274,39 @@ module lx_csr
   assign commit_write = write_done && is_commit && apb_pstrb_i[0] && apb_pwdata_i[0];
   assign commit_apply = commit_pending_q && slot_all_timebase.last;
 
+  always_comb begin
+    commit_pending_d = commit_pending_q;
+    if (commit_write) begin
+      commit_pending_d = 1'b1;
+    end else if (commit_apply) begin
+      commit_pending_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_pending_q <= 1'b0;
-    end else if (commit_write) begin
-      commit_pending_q <= 1'b1;
-    end else if (commit_apply) begin
-      commit_pending_q <= 1'b0;
+    end else if (commit_write || commit_apply) begin
+      commit_pending_q <= commit_pending_d;
     end
   end
 
   // Acting values of out-of-range fields
   always_comb begin
-    active_d                = active_q;
-    active_d.enable         = stage_enable_q;
+    active_d = active_q;
+    active_d.enable = stage_enable_q;
     active_d.sync_tolerance = stage_tolerance_q;
-    active_d.sync_confirm   = (stage_confirm_q == '0) ? 4'd1 : stage_confirm_q;
-    active_d.sync_loss      = (stage_loss_q == '0) ? 8'd1 : stage_loss_q;
-    active_d.cfg_delay      = (stage_delay_q == '0) ? DELAY_W'(DELAY_MIN) : stage_delay_q;
-    active_d.cfg_lead       = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
-    active_d.mc_j           = (stage_mc_j_q > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : stage_mc_j_q;
-    active_d.weight_a       = stage_weight_a_q;
-    active_d.weight_f       = stage_weight_f_q;
+    active_d.sync_confirm = (stage_confirm_q == '0) ? 4'd1 : stage_confirm_q;
+    active_d.sync_loss = (stage_loss_q == '0) ? 8'd1 : stage_loss_q;
+    active_d.cfg_delay = (stage_delay_q == '0) ? DELAY_W'(DELAY_MIN) : stage_delay_q;
+    active_d.cfg_lead = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+    active_d.mc_j = (stage_mc_j_q > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : stage_mc_j_q;
+    active_d.weight_a = stage_weight_a_q;
+    active_d.weight_f = stage_weight_f_q;
     active_d.mc_slots       = (stage_mc_slots_q > MC_SLOTS_W'(MC_SLOTS_PERIOD))
                             ? MC_SLOTS_W'(MC_SLOTS_PERIOD) : stage_mc_slots_q;
-    active_d.in_enable      = stage_in_enable_q[PORTS-1:0];
-    active_d.out_enable     = stage_out_enable_q[PORTS-1:0];
+    active_d.in_enable = stage_in_enable_q[PORTS-1:0];
+    active_d.out_enable = stage_out_enable_q[PORTS-1:0];
     for (int port = 0; port < PORTS; port++) begin
       active_d.launch_offset[port] = (stage_offset_q[port] > OFFSET_W'(OFFSET_MAX))
                                    ? OFFSET_W'(OFFSET_MAX) : stage_offset_q[port];
@@ -297,11 +334,24 @@ module lx_csr
 
   assign csr_all_cfg = active_q;
 
+  // Kept outside lx_cfg_t because only lx_crx reads it
+  logic [QUIET_W-1:0] active_quiet_slots_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_quiet_slots_q <= RESET_QUIET_SLOTS;
+    end else if (commit_apply) begin
+      active_quiet_slots_q <= stage_quiet_slots_q;
+    end
+  end
+
+  assign csr_crx_quiet_slots = active_quiet_slots_q;
+
   // ---------------------------------------------------------------------------
   // Counters and interrupt status
   // ---------------------------------------------------------------------------
   logic [EVENTS-1:0][PORTS-1:0] event_vec;
-  logic [EVENTS-1:0][31:0]      counter_value;
+  logic [EVENTS-1:0][     31:0] counter_value;
   logic [EVENTS-1:0]            counter_seen;
   logic [EVENTS-1:0]            counter_clear;
   logic [EVENTS-1:0]            int_status_q;
@@ -341,8 +391,8 @@ module lx_csr
 
   // Only the event bits of these words are stored
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0]       status_written;
-  logic [31:0]       enable_written;
+  logic [      31:0] status_written;
+  logic [      31:0] enable_written;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [EVENTS-1:0] status_clear;
 
@@ -369,7 +419,6 @@ module lx_csr
   // ---------------------------------------------------------------------------
   logic [31:0] status_value;
   logic [31:0] build_value;
-  logic [31:0] read_value;
 
   assign status_value = {
     26'd0,
@@ -385,22 +434,23 @@ module lx_csr
   always_comb begin
     read_value = '0;
     unique case (1'b1)
-      (word_index == REG_ID[APB_ADDR_W-1:2]):     read_value = ID_VALUE;
-      (word_index == REG_BUILD[APB_ADDR_W-1:2]):  read_value = build_value;
+      (word_index == REG_ID[APB_ADDR_W-1:2]): read_value = ID_VALUE;
+      (word_index == REG_BUILD[APB_ADDR_W-1:2]): read_value = build_value;
       (word_index == REG_STATUS[APB_ADDR_W-1:2]): read_value = status_value;
-      (word_index == REG_SLOT[APB_ADDR_W-1:2]):   read_value = {16'd0, slot_all_timebase.slot};
-      is_ctrl:          read_value = {31'd0, stage_enable_q};
-      is_sync_ctrl:     read_value = sync_ctrl_value;
-      is_timing:        read_value = timing_value;
-      is_mc_ctrl:       read_value = mc_ctrl_value;
-      is_in_enable_lo:  read_value = stage_in_enable_q[31:0];
-      is_in_enable_hi:  read_value = stage_in_enable_q[63:32];
+      (word_index == REG_SLOT[APB_ADDR_W-1:2]): read_value = {16'd0, slot_all_timebase.slot};
+      is_ctrl: read_value = {31'd0, stage_enable_q};
+      is_sync_ctrl: read_value = sync_ctrl_value;
+      is_timing: read_value = timing_value;
+      is_mc_ctrl: read_value = mc_ctrl_value;
+      is_restart_ctrl: read_value = 32'(stage_quiet_slots_q);
+      is_in_enable_lo: read_value = stage_in_enable_q[31:0];
+      is_in_enable_hi: read_value = stage_in_enable_q[63:32];
       is_out_enable_lo: read_value = stage_out_enable_q[31:0];
       is_out_enable_hi: read_value = stage_out_enable_q[63:32];
-      is_int_status:    read_value = 32'(int_status_q);
-      is_int_enable:    read_value = 32'(int_enable_q);
-      is_counter:       read_value = counter_value[counter_index];
-      is_offset:        read_value = 32'(stage_offset_q[port_index[PORT_W-1:0]]);
+      is_int_status: read_value = 32'(int_status_q);
+      is_int_enable: read_value = 32'(int_enable_q);
+      is_counter: read_value = counter_value[counter_index];
+      is_offset: read_value = 32'(stage_offset_q[port_index[PORT_W-1:0]]);
       is_phase: begin
         read_value = {
           23'd0,
@@ -409,12 +459,9 @@ module lx_csr
           crx_csr_phase[port_index[PORT_W-1:0]]
         };
       end
-      default:          read_value = '0;
+      default: read_value = '0;
     endcase
   end
-
-  assign apb_prdata_o  = (apb_psel_i && apb_penable_i && !apb_pwrite_i) ? read_value : '0;
-  assign apb_pslverr_o = apb_psel_i && apb_penable_i && !is_mapped;
 
   // PPROT carries no meaning for this block
   logic unused_pprot;

@@ -40,7 +40,10 @@ module lx_top
   // ---------------------------------------------------------------------------
   // Unit connections
   // ---------------------------------------------------------------------------
+  localparam int unsigned QUIET_W = 8;
+
   lx_cfg_t                    csr_all_cfg;
+  logic         [QUIET_W-1:0] csr_crx_quiet_slots;
 
   lx_timebase_t               slot_all_timebase;
   logic         [DELAY_W-1:0] slot_all_delay;
@@ -105,10 +108,13 @@ module lx_top
   // ---------------------------------------------------------------------------
   // Control receive
   // ---------------------------------------------------------------------------
-  lx_crx u_crx (
+  lx_crx #(
+      .QUIET_W(QUIET_W)
+  ) u_crx (
       .clk                 (clk),
       .rst_n               (core_rst_n),
       .slot_all_timebase   (slot_all_timebase),
+      .csr_crx_quiet_slots (csr_crx_quiet_slots),
       .ctl_word_i          (ctl_word_i),
       .crx_all_update      (crx_all_update),
       .crx_all_live        (crx_all_live),
@@ -241,7 +247,9 @@ module lx_top
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  lx_csr u_csr (
+  lx_csr #(
+      .QUIET_W(QUIET_W)
+  ) u_csr (
       .clk                      (clk),
       .rst_n                    (core_rst_n),
       .slot_all_timebase        (slot_all_timebase),
@@ -265,6 +273,7 @@ module lx_top
       .crx_csr_phase            (crx_csr_phase),
       .crx_csr_phase_valid      (crx_csr_phase_valid),
       .csr_all_cfg              (csr_all_cfg),
+      .csr_crx_quiet_slots      (csr_crx_quiet_slots),
       .apb_prdata_o             (apb_prdata_o),
       .apb_pready_o             (apb_pready_o),
       .apb_pslverr_o            (apb_pslverr_o),

@@ -15,6 +15,7 @@
 #define LX_REG_SYNC_CTRL           0x018u
 #define LX_REG_TIMING              0x01Cu
 #define LX_REG_MC_CTRL             0x020u
+#define LX_REG_RESTART_CTRL        0x024u
 #define LX_REG_IN_ENABLE_LO        0x030u
 #define LX_REG_IN_ENABLE_HI        0x034u
 #define LX_REG_OUT_ENABLE_LO       0x038u
@@ -95,6 +96,10 @@
 #define LX_MC_CTRL_MC_SLOTS_SHIFT  16u
 #define LX_MC_CTRL_MC_SLOTS_MASK   0x001F0000u
 
+/* ---- RESTART_CTRL (staged, latched at b(0)) --------------------------------- */
+#define LX_RESTART_CTRL_QUIET_SLOTS_SHIFT 0u
+#define LX_RESTART_CTRL_QUIET_SLOTS_MASK  0x000000FFu
+
 /* ---- LAUNCH_OFFSET[p] (staged) and LANE_PHASE[p] ----------------------------- */
 #define LX_LAUNCH_OFFSET_OFFSET_SHIFT 0u
 #define LX_LAUNCH_OFFSET_OFFSET_MASK  0x0000003Fu
@@ -108,6 +113,7 @@
 #define LX_RESET_SYNC_CTRL         0x00100301u
 #define LX_RESET_TIMING            0x00000002u
 #define LX_RESET_MC_CTRL           0x00081108u
+#define LX_RESET_RESTART_CTRL      0x00000010u
 #define LX_RESET_INT_ENABLE        0x00000000u
 #define LX_RESET_LAUNCH_OFFSET     0x00000000u
 

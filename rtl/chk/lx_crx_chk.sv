@@ -14,6 +14,8 @@ module lx_crx_chk
     input lx_update_t   [PORTS-1:0]            crx_all_update,
     input port_vec_t                           crx_all_live,
     input port_vec_t                           crx_csr_phase_valid,
+    input logic                                timebase_quiet_q,
+    input logic                                quiet_done_q,
     input logic         [      4:0][PORTS-1:0] crx_csr_event
 );
 
@@ -38,7 +40,24 @@ module lx_crx_chk
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Quiet slots
+  // ---------------------------------------------------------------------------
+  quiet_only_while_running :
+  assert property (@(posedge clk) disable iff (checks_off)
+      timebase_quiet_q |-> slot_all_timebase.running);
+
+  quiet_never_returns :
+  assert property (@(posedge clk) disable iff (checks_off) quiet_done_q |=> !timebase_quiet_q);
+
+  no_live_port_while_quiet :
+  assert property (@(posedge clk) disable iff (checks_off) timebase_quiet_q |-> (crx_all_live == '0));
+
   for (genvar port = 0; port < PORTS; port++) begin : g_port
+
+    no_update_while_quiet :
+    assert property (@(posedge clk) disable iff (checks_off)
+        timebase_quiet_q |-> !crx_all_update[port].valid);
 
     // -------------------------------------------------------------------------
     // Update record
@@ -102,5 +121,7 @@ bind lx_crx lx_crx_chk u_lx_crx_chk (
     .crx_all_update     (crx_all_update),
     .crx_all_live       (crx_all_live),
     .crx_csr_phase_valid(crx_csr_phase_valid),
+    .timebase_quiet_q   (timebase_quiet_q),
+    .quiet_done_q       (quiet_done_q),
     .crx_csr_event      (crx_csr_event)
 );

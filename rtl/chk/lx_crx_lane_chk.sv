@@ -9,6 +9,7 @@ module lx_crx_lane_chk
     input logic             rst_n,
     input logic             timebase_running_q,
     input logic             timebase_last,
+    input logic             timebase_quiet_q,
     input logic       [2:0] frame_q,
     input logic       [1:0] buffer_count_q,
     input logic             buffer_push,
@@ -16,6 +17,7 @@ module lx_crx_lane_chk
     input logic             buffer_slip,
     input logic             message_end,
     input logic             message_accept,
+    input lx_update_t       message,
     input logic             awaiting_q,
     input lx_update_t       lane_update_q,
     input logic             lane_live_q,
@@ -99,6 +101,12 @@ module lx_crx_lane_chk
   // ---------------------------------------------------------------------------
   // Restart, live and phase
   // ---------------------------------------------------------------------------
+  no_accept_while_quiet :
+  assert property (@(posedge clk) disable iff (checks_off) timebase_quiet_q |-> !message_accept);
+
+  awaiting_through_quiet :
+  assert property (@(posedge clk) disable iff (checks_off) timebase_quiet_q |-> awaiting_q);
+
   awaiting_never_returns :
   assert property (@(posedge clk) disable iff (checks_off) !awaiting_q |=> !awaiting_q);
 
@@ -134,6 +142,60 @@ module lx_crx_lane_chk
   assert property (@(posedge clk) disable iff (checks_off)
       (lane_event_q != '0) |-> timebase_running_q);
 
+  // ---------------------------------------------------------------------------
+  // Lane buffer order
+  // ---------------------------------------------------------------------------
+  // A reference queue of the accepted messages, popped at the end of every
+  // slot and filled after the pop of the same edge.
+  localparam int unsigned LANE_SLIP = 3;
+
+  lx_update_t [1:0] reference_q;
+  logic       [1:0] reference_count_q;
+  logic             reference_pop;
+  logic       [1:0] reference_held;
+  logic             reference_push;
+  lx_update_t       expected_update_q;
+  logic             expected_drop_q;
+  logic             expected_slip_q;
+
+  assign reference_pop  = timebase_last && (reference_count_q != '0);
+  assign reference_held = reference_count_q - {1'b0, reference_pop};
+  assign reference_push = message_accept && (reference_held != 2'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_q       <= '0;
+      reference_count_q <= '0;
+      expected_update_q <= '0;
+      expected_drop_q   <= 1'b0;
+      expected_slip_q   <= 1'b0;
+    end else begin
+      reference_count_q <= reference_held + {1'b0, reference_push};
+      if (reference_pop) begin
+        reference_q[0] <= reference_q[1];
+      end
+      if (reference_push) begin
+        reference_q[reference_held[0]] <= message;
+      end
+      if (timebase_last) begin
+        expected_update_q <= reference_pop ? reference_q[0] : '0;
+      end
+      expected_drop_q <= message_accept && (reference_held == 2'd2);
+      expected_slip_q <= message_accept && (reference_held == 2'd1);
+    end
+  end
+
+  update_in_order :
+  assert property (@(posedge clk) disable iff (checks_off) lane_update_q == expected_update_q);
+
+  drop_counted :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lane_event_q[LANE_DROP] == expected_drop_q);
+
+  slip_counted :
+  assert property (@(posedge clk) disable iff (checks_off)
+      lane_event_q[LANE_SLIP] == expected_slip_q);
+
 endmodule
 
 bind lx_crx_lane lx_crx_lane_chk u_lx_crx_lane_chk (
@@ -141,6 +203,7 @@ bind lx_crx_lane lx_crx_lane_chk u_lx_crx_lane_chk (
     .rst_n             (rst_n),
     .timebase_running_q(timebase_running_q),
     .timebase_last     (timebase_last),
+    .timebase_quiet_q  (timebase_quiet_q),
     .frame_q           (frame_q),
     .buffer_count_q    (buffer_count_q),
     .buffer_push       (buffer_push),
@@ -148,6 +211,7 @@ bind lx_crx_lane lx_crx_lane_chk u_lx_crx_lane_chk (
     .buffer_slip       (buffer_slip),
     .message_end       (message_end),
     .message_accept    (message_accept),
+    .message           (message),
     .awaiting_q        (awaiting_q),
     .lane_update_q     (lane_update_q),
     .lane_live_q       (lane_live_q),

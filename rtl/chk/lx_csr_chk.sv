@@ -4,7 +4,9 @@
 
 module lx_csr_chk
   import lx_pkg::*;
-(
+#(
+    parameter int unsigned QUIET_W = 8
+) (
     input logic                          clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
@@ -26,6 +28,8 @@ module lx_csr_chk
     input logic                          apb_pslverr_o,
     input logic                          irq_o,
     input lx_cfg_t                       csr_all_cfg,
+    input logic         [   QUIET_W-1:0] csr_crx_quiet_slots,
+    input logic         [          31:0] read_value,
     input logic                          is_staged,
     input logic                          is_commit,
     input logic                          is_mapped,
@@ -47,6 +51,10 @@ module lx_csr_chk
   logic                     commit_write_q;
   logic                     irq_expected_q;
   logic                     wait_q;
+  logic                     setup_q;
+  logic                     init_busy_q;
+  logic    [          31:0] read_value_q;
+  logic    [   QUIET_W-1:0] quiet_slots_q;
   logic    [APB_ADDR_W-1:0] paddr_q;
   logic                     pwrite_q;
   logic    [          31:0] pwdata_q;
@@ -63,6 +71,10 @@ module lx_csr_chk
       commit_write_q    <= 1'b0;
       irq_expected_q    <= 1'b0;
       wait_q            <= 1'b0;
+      setup_q           <= 1'b0;
+      init_busy_q       <= 1'b0;
+      read_value_q      <= '0;
+      quiet_slots_q     <= '0;
       paddr_q           <= '0;
       pwrite_q          <= 1'b0;
       pwdata_q          <= '0;
@@ -77,6 +89,10 @@ module lx_csr_chk
       commit_write_q    <= commit_write;
       irq_expected_q    <= |(int_status_q & int_enable_q);
       wait_q            <= apb_psel_i && apb_penable_i && !apb_pready_o;
+      setup_q           <= apb_psel_i && !apb_penable_i;
+      init_busy_q       <= voq_csr_init_busy;
+      read_value_q      <= read_value;
+      quiet_slots_q     <= csr_crx_quiet_slots;
       paddr_q           <= apb_paddr_i;
       pwrite_q          <= apb_pwrite_i;
       pwdata_q          <= apb_pwdata_i;
@@ -93,6 +109,38 @@ module lx_csr_chk
   no_ready_while_init :
   assert property (@(posedge clk) disable iff (!rst_n) voq_csr_init_busy |-> !apb_pready_o);
 
+  no_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy_q |-> !apb_pready_o);
+
+  no_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> !apb_pready_o);
+
+  ready_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready_o |-> apb_psel_i && apb_penable_i);
+
+  ready_for_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready_o |=> !apb_pready_o);
+
+  write_without_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup_q && apb_psel_i && apb_penable_i && apb_pwrite_i && !init_busy_q
+      && !(commit_pending_q && (is_staged || is_commit))
+      |-> apb_pready_o);
+
+  read_first_access_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup_q && apb_psel_i && apb_penable_i && !apb_pwrite_i |-> !apb_pready_o);
+
+  read_completes_after_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup_q && apb_psel_i && apb_penable_i && !apb_pwrite_i && !voq_csr_init_busy
+      |=> apb_pready_o);
+
+  read_returns_last_wait_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready_o && !apb_pwrite_i |-> wait_q && (apb_prdata_o == read_value_q));
+
   held_write_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_pending_q && apb_psel_i && apb_penable_i && apb_pwrite_i && (is_staged || is_commit)
@@ -108,13 +156,16 @@ module lx_csr_chk
           && (apb_pwrite_i == pwrite_q) && (apb_pwdata_i == pwdata_q)
           && (apb_pstrb_i == pstrb_q));
 
-  error_only_on_unmapped :
+  error_at_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apb_pslverr_o |-> apb_psel_i && apb_penable_i && !is_mapped);
+      apb_pready_o |-> (apb_pslverr_o == !is_mapped));
 
-  read_data_only_in_read :
+  error_only_at_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr_o |-> apb_pready_o);
+
+  read_data_only_at_read_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(apb_psel_i && apb_penable_i && !apb_pwrite_i) |-> (apb_prdata_o == '0));
+      !(apb_pready_o && !apb_pwrite_i) |-> (apb_prdata_o == '0));
 
   // ---------------------------------------------------------------------------
   // Commit
@@ -129,6 +180,10 @@ module lx_csr_chk
   active_changes_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       armed_q && (csr_all_cfg != cfg_q) |-> pending_q && last_q);
+
+  quiet_slots_change_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && (csr_crx_quiet_slots != quiet_slots_q) |-> pending_q && last_q);
 
   // ---------------------------------------------------------------------------
   // Interrupt
@@ -148,29 +203,33 @@ module lx_csr_chk
 
 endmodule
 
-bind lx_csr lx_csr_chk u_lx_csr_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .slot_all_timebase(slot_all_timebase),
-    .voq_csr_init_busy(voq_csr_init_busy),
-    .apb_psel_i       (apb_psel_i),
-    .apb_penable_i    (apb_penable_i),
-    .apb_pwrite_i     (apb_pwrite_i),
-    .apb_paddr_i      (apb_paddr_i),
-    .apb_pwdata_i     (apb_pwdata_i),
-    .apb_pstrb_i      (apb_pstrb_i),
-    .apb_prdata_o     (apb_prdata_o),
-    .apb_pready_o     (apb_pready_o),
-    .apb_pslverr_o    (apb_pslverr_o),
-    .irq_o            (irq_o),
-    .csr_all_cfg      (csr_all_cfg),
-    .is_staged        (is_staged),
-    .is_commit        (is_commit),
-    .is_mapped        (is_mapped),
-    .write_done       (write_done),
-    .commit_write     (commit_write),
-    .commit_pending_q (commit_pending_q),
-    .int_status_q     (int_status_q),
-    .int_enable_q     (int_enable_q),
-    .status_clear     (status_clear)
+bind lx_csr lx_csr_chk #(
+    .QUIET_W(QUIET_W)
+) u_lx_csr_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .slot_all_timebase  (slot_all_timebase),
+    .voq_csr_init_busy  (voq_csr_init_busy),
+    .apb_psel_i         (apb_psel_i),
+    .apb_penable_i      (apb_penable_i),
+    .apb_pwrite_i       (apb_pwrite_i),
+    .apb_paddr_i        (apb_paddr_i),
+    .apb_pwdata_i       (apb_pwdata_i),
+    .apb_pstrb_i        (apb_pstrb_i),
+    .apb_prdata_o       (apb_prdata_o),
+    .apb_pready_o       (apb_pready_o),
+    .apb_pslverr_o      (apb_pslverr_o),
+    .irq_o              (irq_o),
+    .csr_all_cfg        (csr_all_cfg),
+    .csr_crx_quiet_slots(csr_crx_quiet_slots),
+    .read_value         (read_value),
+    .is_staged          (is_staged),
+    .is_commit          (is_commit),
+    .is_mapped          (is_mapped),
+    .write_done         (write_done),
+    .commit_write       (commit_write),
+    .commit_pending_q   (commit_pending_q),
+    .int_status_q       (int_status_q),
+    .int_enable_q       (int_enable_q),
+    .status_clear       (status_clear)
 );

@@ -53,11 +53,13 @@ module tb_lx_crx;
   cycle_t       [PORTS-1:0]            crx_csr_phase;
   port_vec_t                           crx_csr_phase_valid;
   logic         [      4:0][PORTS-1:0] crx_csr_event;
+  logic         [      7:0]            quiet_slots = '0;
 
   lx_crx u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .slot_all_timebase  (timebase),
+      .csr_crx_quiet_slots(quiet_slots),
       .ctl_word_i         (ctl_word),
       .crx_all_update     (crx_all_update),
       .crx_all_live       (crx_all_live),
@@ -200,8 +202,15 @@ module tb_lx_crx;
   cycle_t           model_phase        [PORTS];
   bit               model_phase_valid  [PORTS];
   bit         [4:0] model_event        [PORTS];
+  bit               model_pending_quiet[PORTS];
+  bit               model_started;
+  bit               model_quiet_done;
+  int               model_quiet_limit;
 
   function automatic void model_reset();
+    model_started     = 1'b0;
+    model_quiet_done  = 1'b0;
+    model_quiet_limit = 0;
     for (int lane = 0; lane < PORTS; lane++) begin
       model_position[lane] = -1;
       model_pending[lane]  = 1'b0;
@@ -274,8 +283,21 @@ module tb_lx_crx;
     return bad;
   endfunction
 
+  // Quiet slots 0 to Q - 1, with Q taken at b(0)
+  function automatic bit model_quiet(input lx_timebase_t tb);
+    if (!tb.running) return 1'b0;
+    if (!model_started) begin
+      model_started     = 1'b1;
+      model_quiet_limit = int'(quiet_slots);
+    end
+    if (!model_quiet_done && int'(tb.slot) < model_quiet_limit) return 1'b1;
+    model_quiet_done = 1'b1;
+    return 1'b0;
+  endfunction
+
   // Model the clock edge that ends a cycle with the given inputs
   function automatic void model_edge(input lx_timebase_t tb, input word_t [PORTS-1:0] words);
+    bit quiet = model_quiet(tb);
     for (int lane = 0; lane < PORTS; lane++) begin
       bit [4:0] events = '0;
 
@@ -294,7 +316,7 @@ module tb_lx_crx;
         end else begin
           model_phase[lane]       = model_pending_cycle[lane];
           model_phase_valid[lane] = 1'b1;
-          if (!model_awaiting[lane] || w[2][2]) begin
+          if (!model_pending_quiet[lane] && (!model_awaiting[lane] || w[2][2])) begin
             bit restart = model_awaiting[lane];
             if (!restart && w[0][15:8] != model_expected[lane]) events[SEQ_GAP] = 1'b1;
             model_expected[lane] = w[0][15:8] + 8'd1;
@@ -326,6 +348,7 @@ module tb_lx_crx;
             model_pending[lane]       = 1'b1;
             model_pending_words[lane] = model_words[lane];
             model_pending_cycle[lane] = tb.cycle;
+            model_pending_quiet[lane] = quiet;
             model_position[lane]      = -1;
           end
         end
@@ -661,27 +684,35 @@ module tb_lx_crx;
       check("crc_check_value", crc == 16'h29B1);
     end
 
-    // Directed episode at nominal slot length
+    // Directed episode at nominal slot length, without quiet slots
+    quiet_slots = 8'd0;
     plan_directed();
     run_episode(DIRECT_SLOTS);
     check("directed_model_match", mismatches == 0);
     check("directed_plan_placed", place_failures == 0);
     check_directed();
 
-    // Random traffic with slewed slots, cut by a reset in mid-message
+    // Random traffic with slewed slots and three quiet slots, cut by a reset in mid-message
     stray_starts = 1'b1;
+    quiet_slots  = 8'd3;
     prepare_random(RANDOM_SLOTS / 2);
     run_episode(RANDOM_SLOTS / 2);
     check("random_model_match", mismatches == 0);
+    check("quiet_slots_give_no_update", quiet_updates(3) == 0 && quiet_phases() > 0);
     check("random_events_seen",
           event_total[CRC_ERROR] > 0 && event_total[SEQ_GAP] > 0 && event_total[LANE_SLIP] > 0 &&
           event_total[LANE_DROP] > 0 && event_total[FIELD_ERROR] > 0 &&
           random_placed > RANDOM_SLOTS * PORTS / 4);
 
-    // Second random run after the reset
+    // Second random run after the reset. The quiet value falls to 0 in slot 1, which must not
+    // shorten the quiet slots latched at b(0).
+    quiet_slots         = 8'd2;
+    quiet_change_cycle  = RUN_START + S + 2;
+    quiet_changed_value = 8'd0;
     prepare_random(RANDOM_SLOTS / 2);
     run_episode(RANDOM_SLOTS / 2);
     check("reset_mid_traffic_model_match", mismatches == 0);
+    check("quiet_slots_latched_at_start", quiet_updates(2) == 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
@@ -718,6 +749,30 @@ module tb_lx_crx;
     end
   endfunction
 
+  // Updates of slots 1 to quiet, which only messages of quiet slots could fill
+  function automatic int quiet_updates(input int quiet);
+    int count = 0;
+    for (int slot = 1; slot <= quiet; slot++) begin
+      for (int lane = 0; lane < PORTS; lane++) begin
+        if (seen_update.exists(plan_key(slot, lane)) && seen_update[plan_key(slot, lane)].valid)
+          count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Lanes whose phase was set while the lanes were quiet
+  bit quiet_phase_seen[PORTS];
+
+  function automatic int quiet_phases();
+    int count = 0;
+    for (int lane = 0; lane < PORTS; lane++) count += int'(quiet_phase_seen[lane]);
+    return count;
+  endfunction
+
+  int         quiet_change_cycle = -1;
+  logic [7:0] quiet_changed_value = '0;
+
   // Reset is asserted at a negative edge, so it can cut a message in half.
   task automatic run_episode(input int slots);
     bit running = 1'b0;
@@ -731,6 +786,7 @@ module tb_lx_crx;
     mismatches = 0;
     seen_update.delete();
     seen_live.delete();
+    foreach (quiet_phase_seen[lane]) quiet_phase_seen[lane] = 1'b0;
     for (int index = 0; index < 5; index++) event_total[index] = 0;
     foreach (event_lane[lane, index]) event_lane[lane][index] = 0;
     for (int index = 0; index < 3; index++) begin
@@ -759,9 +815,14 @@ module tb_lx_crx;
         ctl_word[lane] = plan.exists(plan_key(cycle, lane)) ? plan[plan_key(cycle, lane)] :
             idle_word(lane);
       end
+      if (cycle == quiet_change_cycle) quiet_slots = quiet_changed_value;
       model_edge(timebase, ctl_word);
 
       @(negedge clk);
+      if (running && slot < model_quiet_limit) begin
+        for (int lane = 0; lane < PORTS; lane++)
+        quiet_phase_seen[lane] |= crx_csr_phase_valid[lane];
+      end
       compare(cycle, slot + (timebase.last ? 1 : 0), running && timebase.last);
 
       if (timebase.last) begin
