@@ -86,6 +86,7 @@ void Model::Impl::lane_cycle(int port, uint32_t word, bool last,
     lane.pending              = true;
     lane.pending_words        = lane.words;
     lane.pending_crc_good     = crc == static_cast<uint16_t>(word & 0xFFFF);
+    lane.pending_quiet        = quiet_left > 0;
     lane.pending_phase        = static_cast<uint8_t>(cycle_in_slot);
     lane.position             = 0;
   }
@@ -98,6 +99,10 @@ void Model::Impl::lane_place(Lane& lane, std::array<uint32_t, kEvents>& events) 
   }
   lane.phase       = lane.pending_phase;
   lane.phase_valid = true;
+
+  // Drop a message that ends in a quiet slot, because it may be a stale acknowledgement of the
+  // previous run.
+  if (lane.pending_quiet) return;
 
   const auto& word = lane.pending_words;
   uint8_t seq      = static_cast<uint8_t>(word[0] >> 8);

@@ -46,6 +46,7 @@ void Model::Impl::full_reset() {
   reset_sync_first  = false;
   reset_sync_second = false;
   init_busy_cycles  = 0;
+  apb_blocked       = true;
   sync_first = sync_second = sync_third = false;
 
   cycle_in_slot = 0;
@@ -61,6 +62,7 @@ void Model::Impl::full_reset() {
   loss_count       = 0;
   pulse_in_slot    = false;
   sync_lost        = false;
+  quiet_left       = 0;
 
   staging        = reset_registers();
   active         = staging;
@@ -68,6 +70,7 @@ void Model::Impl::full_reset() {
   int_status     = 0;
   int_enable     = 0;
   counters.fill(0);
+  counters_cleared = 0;
 
   lanes.assign(ports, Lane{});
   current_updates.assign(ports, SlotUpdate{});
@@ -112,6 +115,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
 
   out           = outputs;
   bool irq_next = (int_status & int_enable) != 0;
+  bool busy_now = init_busy_cycles > 0;
   std::array<uint32_t, kEvents> events{};
 
   // slot events of the previous boundary
@@ -194,6 +198,10 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
     counters[event] = sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(sum);
     int_status |= 1u << event;
   }
+  for (int event = 0; event < kEvents; ++event) {
+    if ((counters_cleared >> event) & 1) counters[event] = 0;
+  }
+  counters_cleared = 0;
 
   // slot boundary
   if (last) {
@@ -206,9 +214,11 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
       out_of_tolerance = 0;
       loss_count       = 0;
       pulse_in_slot    = false;
+      quiet_left       = active.quiet_slots();
     } else if (running) {
       first_slot = false;
       slot       = (slot + 1) & 0xFFFFu;
+      if (quiet_left > 0) --quiet_left;
       plan.pop_front();
       uint32_t planned = slot_cycles;
       if (slew_remaining > 0) {
@@ -271,6 +281,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
   }
   drive_grant_words();
   if (init_busy_cycles > 0) --init_busy_cycles;
+  apb_blocked = busy_now;
 }
 
 // ---- Public wrapper ---------------------------------------------------------
@@ -291,7 +302,7 @@ void Model::step(const CycleIn& in, CycleOut& out) {
 
 bool Model::pready(uint16_t addr, bool write) const {
   const Impl& state = *impl_;
-  if (!state.reset_sync_second || state.init_busy_cycles > 0) return false;
+  if (!state.reset_sync_second || state.init_busy_cycles > 0 || state.apb_blocked) return false;
   uint32_t word = addr & 0xFFCu;
   if (write && state.commit_pending && (Impl::staged_address(word, state.ports) || word == 0x00C)) {
     return false;

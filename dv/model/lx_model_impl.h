@@ -124,12 +124,13 @@ struct SlotCore::Impl {
 
 // ---- Register file ----------------------------------------------------------
 struct RegisterSet {
-  uint32_t ctrl       = 0;
-  uint32_t sync_ctrl  = 0;
-  uint32_t timing     = 0;
-  uint32_t mc_ctrl    = 0;
-  uint64_t in_enable  = 0;
-  uint64_t out_enable = 0;
+  uint32_t ctrl         = 0;
+  uint32_t sync_ctrl    = 0;
+  uint32_t timing       = 0;
+  uint32_t mc_ctrl      = 0;
+  uint32_t restart_ctrl = 0;
+  uint64_t in_enable    = 0;
+  uint64_t out_enable   = 0;
   std::array<uint8_t, kMaxPorts> launch_offset{};
 
   bool enable() const { return ctrl & 1; }
@@ -144,6 +145,7 @@ struct RegisterSet {
   uint32_t weight_a() const { return (mc_ctrl >> 8) & 0xF; }
   uint32_t weight_f() const { return (mc_ctrl >> 12) & 0xF; }
   uint32_t mc_slots() const { return std::min<uint32_t>((mc_ctrl >> 16) & 0x1F, kMcPeriod); }
+  uint32_t quiet_slots() const { return restart_ctrl & 0xFF; }
   uint32_t offset(int port, int slot_cycles) const {
     return std::min<uint32_t>(launch_offset[port], 2 * slot_cycles);
   }
@@ -158,6 +160,7 @@ struct Lane {
   bool pending = false;  // message completed in the previous cycle
   std::array<uint32_t, kReqWords> pending_words{};
   bool pending_crc_good = false;
+  bool pending_quiet    = false;
   uint8_t pending_phase = 0;
 
   std::array<SlotUpdate, 2> buffer;
@@ -190,6 +193,7 @@ struct Model::Impl {
   bool reset_sync_first     = false;
   bool reset_sync_second    = false;
   uint32_t init_busy_cycles = 0;
+  bool apb_blocked          = true;  // in reset or clearing in the previous cycle
   uint64_t cycle            = 0;
 
   // sync capture
@@ -209,6 +213,7 @@ struct Model::Impl {
   uint32_t loss_count       = 0;
   bool     pulse_in_slot    = false;
   bool sync_lost            = false;
+  uint32_t quiet_left       = 0;  // quiet slots of the run from the current one on
 
   // registers
   RegisterSet staging, active;
@@ -216,6 +221,7 @@ struct Model::Impl {
   uint32_t int_status = 0;
   uint32_t int_enable = 0;
   std::array<uint32_t, kEvents> counters{};
+  uint32_t counters_cleared = 0;  // counters written in the current cycle
 
   // lanes and updates
   std::vector<Lane> lanes;

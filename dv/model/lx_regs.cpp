@@ -18,6 +18,7 @@ constexpr uint32_t kRegSlot        = 0x014;
 constexpr uint32_t kRegSyncCtrl    = 0x018;
 constexpr uint32_t kRegTiming      = 0x01C;
 constexpr uint32_t kRegMcCtrl      = 0x020;
+constexpr uint32_t kRegRestartCtrl = 0x024;
 constexpr uint32_t kRegInEnableLo  = 0x030;
 constexpr uint32_t kRegInEnableHi  = 0x034;
 constexpr uint32_t kRegOutEnableLo = 0x038;
@@ -32,6 +33,7 @@ constexpr uint32_t kIdValue      = 0x4C580100;
 constexpr uint32_t kSyncCtrlMask = 0x00FF0F03;
 constexpr uint32_t kTimingMask   = 0x00000F07;
 constexpr uint32_t kMcCtrlMask   = 0x001FFF7F;
+constexpr uint32_t kRestartMask  = 0x000000FF;
 constexpr uint32_t kEventMask    = 0x00000FFF;
 constexpr uint32_t kOffsetMask   = 0x0000003F;
 
@@ -57,6 +59,7 @@ bool Model::Impl::staged_address(uint32_t address, int ports) {
     case kRegSyncCtrl:
     case kRegTiming:
     case kRegMcCtrl:
+    case kRegRestartCtrl:
     case kRegInEnableLo:
     case kRegInEnableHi:
     case kRegOutEnableLo:
@@ -70,7 +73,7 @@ bool Model::Impl::staged_address(uint32_t address, int ports) {
 
 bool Model::Impl::mapped(uint32_t address) const {
   uint32_t word = word_address(address);
-  if (word <= kRegMcCtrl) return true;
+  if (word <= kRegRestartCtrl) return true;
   if (word >= kRegInEnableLo && word <= kRegIntEnable) return true;
   if (word >= kRegCounter && word < kRegCounter + 4u * kEvents) return true;
   if (word >= kRegOffset && word < kRegOffset + 4u * static_cast<uint32_t>(ports)) return true;
@@ -80,12 +83,13 @@ bool Model::Impl::mapped(uint32_t address) const {
 
 RegisterSet Model::Impl::reset_registers() const {
   RegisterSet registers;
-  registers.ctrl       = 0;
-  registers.sync_ctrl  = 1u | (3u << 8) | (16u << 16);
-  registers.timing     = 2u | (0u << 8);
-  registers.mc_ctrl    = 8u | (1u << 8) | (1u << 12) | (8u << 16);
-  registers.in_enable  = port_mask(ports);
-  registers.out_enable = port_mask(ports);
+  registers.ctrl         = 0;
+  registers.sync_ctrl    = 1u | (3u << 8) | (16u << 16);
+  registers.timing       = 2u | (0u << 8);
+  registers.mc_ctrl      = 8u | (1u << 8) | (1u << 12) | (8u << 16);
+  registers.restart_ctrl = 16u;
+  registers.in_enable    = port_mask(ports);
+  registers.out_enable   = port_mask(ports);
   registers.launch_offset.fill(0);
   return registers;
 }
@@ -116,6 +120,8 @@ uint32_t Model::Impl::read(uint32_t address) const {
       return staging.timing;
     case kRegMcCtrl:
       return staging.mc_ctrl;
+    case kRegRestartCtrl:
+      return staging.restart_ctrl;
     case kRegInEnableLo:
       return static_cast<uint32_t>(staging.in_enable);
     case kRegInEnableHi:
@@ -170,6 +176,9 @@ void Model::Impl::write(uint32_t address, uint32_t data, uint8_t strobe) {
     case kRegMcCtrl:
       staging.mc_ctrl = merge(staging.mc_ctrl, kMcCtrlMask);
       return;
+    case kRegRestartCtrl:
+      staging.restart_ctrl = merge(staging.restart_ctrl, kRestartMask);
+      return;
     case kRegInEnableLo:
       staging.in_enable = merge_half(staging.in_enable, false);
       return;
@@ -192,7 +201,7 @@ void Model::Impl::write(uint32_t address, uint32_t data, uint8_t strobe) {
       break;
   }
   if (word >= kRegCounter && word < kRegCounter + 4u * kEvents) {
-    if (strobe & 0xF) counters[(word - kRegCounter) / 4] = 0;
+    if (strobe & 0xF) counters_cleared |= 1u << ((word - kRegCounter) / 4);
     return;
   }
   if (word >= kRegOffset && word < kRegOffset + 4u * static_cast<uint32_t>(ports)) {

@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 
 namespace lxtb {
 
@@ -40,7 +41,8 @@ Bench::Bench(const lx::Params& parameters, std::unique_ptr<Dut> device, uint64_t
       dut(std::move(device)),
       model(parameters),
       fabric(context),
-      scoreboard(context) {
+      scoreboard(context),
+      irq_window_(parameters.slot_cycles + int64_t(kIrqLag)) {
   links.resize(params.ports);
   cards.reserve(params.ports);
   for (int port = 0; port < params.ports; ++port) cards.emplace_back(context, fabric, port);
@@ -76,27 +78,26 @@ void Bench::cycle() {
   DutOutputs outputs;
   dut->eval(inputs, outputs);
 
-  // APB handshake and data against the model
-  if (apb.in_access()) {
-    const ApbTransfer* transfer = apb.current();
-    const bool ready            = model.pready(transfer->addr, transfer->write);
-    if (ready != outputs.pready) {
-      context.fail(strf("APB %s 0x%03x: PREADY expected %d seen %d", transfer->write ? "write" : "read",
-                        transfer->addr, ready, outputs.pready));
-    } else if (ready) {
-      const bool error = model.pslverr(transfer->addr, transfer->write);
-      if (error != outputs.pslverr) {
-        context.fail(strf("APB %s 0x%03x: PSLVERR expected %d seen %d", transfer->write ? "write" : "read",
-                          transfer->addr, error, outputs.pslverr));
-      }
-      if (!transfer->write) {
-        const uint32_t data = model.read(transfer->addr);
-        if (data != outputs.prdata) {
-          context.fail(strf("APB read 0x%03x: PRDATA expected %08x seen %08x", transfer->addr, data, outputs.prdata));
-        }
-      }
-    }
+  // APB handshake and data against the model. The outputs are registered, so a read returns
+  // the contents of its last wait state, and PRDATA and PSLVERR are 0 outside a completion.
+  const ApbTransfer* transfer = apb.in_access() ? apb.current() : nullptr;
+  bool ready = false;
+  if (transfer != nullptr) {
+    const bool waited = transfer->write || transfer->wait_states > 0;
+    ready             = waited && model.pready(transfer->addr, transfer->write);
   }
+  const bool error    = ready && model.pslverr(transfer->addr, transfer->write);
+  const uint32_t data = ready && !transfer->write ? read_data_ : 0;
+  const char* kind    = transfer == nullptr ? "idle" : transfer->write ? "write" : "read";
+  const uint16_t addr = transfer == nullptr ? 0 : transfer->addr;
+  if (ready != outputs.pready) {
+    context.fail(strf("APB %s 0x%03x: PREADY expected %d seen %d", kind, addr, ready, outputs.pready));
+  } else if (error != outputs.pslverr) {
+    context.fail(strf("APB %s 0x%03x: PSLVERR expected %d seen %d", kind, addr, error, outputs.pslverr));
+  } else if (data != outputs.prdata) {
+    context.fail(strf("APB %s 0x%03x: PRDATA expected %08x seen %08x", kind, addr, data, outputs.prdata));
+  }
+  if (transfer != nullptr && !transfer->write) read_data_ = model.read(transfer->addr);
   ApbTransfer finished;
   const bool completed = apb.sample(outputs, context.cycle, finished);
   if (completed) {
@@ -122,13 +123,41 @@ void Bench::cycle() {
     context.fail(strf("slot %u cycle-in-slot %u: %s (%s against model)", slot16, in_slot, difference.c_str(),
                       dut->name().c_str()));
   }
+  // INT_STATUS bits appear within a few cycles of their event, and the event of a slot-level
+  // update can be anywhere in its slot. irq_o is therefore checked irq_window_ cycles late, and
+  // must equal the model's irq_o in some cycle at most irq_window_ cycles away.
+  if (expected.irq && (irq_expected_.empty() || !irq_expected_.back())) irq_rise_expected_ = context.cycle;
+  if (outputs.link.irq && !irq && irq_rise_expected_ >= 0) {
+    irq_skew_max       = std::max(irq_skew_max, std::abs(context.cycle - irq_rise_expected_));
+    irq_rise_expected_ = -1;
+  }
+  irq_expected_.push_back(expected.irq);
+  irq_seen_.push_back(outputs.link.irq);
+  if (irq_expected_.size() > size_t(2 * irq_window_ + 1)) irq_expected_.pop_front();
+  if (irq_seen_.size() > size_t(irq_window_ + 1)) {
+    const bool seen = irq_seen_.front();
+    irq_seen_.pop_front();
+    if (std::find(irq_expected_.begin(), irq_expected_.end(), seen) == irq_expected_.end()) {
+      context.fail(strf("irq_o is %d in cycle %lld, and the model has %d in every cycle at most %lld away", seen,
+                        static_cast<long long>(context.cycle - irq_window_), !seen,
+                        static_cast<long long>(irq_window_)));
+    }
+  }
   const std::string design_error = dut->error();
   if (!design_error.empty()) context.fail(design_error);
 
   // Monitors on the DUT outputs
+  if (outputs.link.irq && !irq) ++irq_rises;
+  irq = outputs.link.irq;
   for (int port = 0; port < ports; ++port) {
     scoreboard.on_grant_word(port, outputs.link.gnt[port]);
-    cards[port].on_grant_word(outputs.link.gnt[port]);
+    if (context.grant_delay > 0) {
+      fiber_[port].push_back(outputs.link.gnt[port]);
+      cards[port].on_grant_word(fiber_[port].front());
+      fiber_[port].pop_front();
+    } else {
+      cards[port].on_grant_word(outputs.link.gnt[port]);
+    }
     mix(digest, outputs.link.gnt[port]);
     mix(digest, outputs.link.select[port]);
   }
@@ -193,6 +222,12 @@ bool Bench::run_until(const std::function<bool()>& done, int64_t max_cycles, con
   if (done()) return true;
   context.fail("timed out waiting for " + what);
   return false;
+}
+
+void Bench::set_grant_delay(int64_t cycles) {
+  context.grant_delay = cycles;
+  fabric.link_delay   = cycles;
+  fiber_.assign(params.ports, std::deque<uint32_t>(static_cast<size_t>(cycles), kIdleWord));
 }
 
 // ---- Registers -------------------------------------------------------------------------
@@ -284,7 +319,7 @@ bool Bench::bring_up(const Setup& setup) {
                  "the scheduler to start")) {
     return false;
   }
-  return wait_live(24);
+  return wait_live(40);
 }
 
 bool Bench::wait_live(int64_t max_slots) {
@@ -392,6 +427,8 @@ void Bench::print_figures() {
     printf("figure multicast_copies       %llu\n", static_cast<unsigned long long>(figures.mc_copies_delivered));
     printf("figure multicast_reannounced  %llu\n", static_cast<unsigned long long>(figures.mc_reannounced));
     printf("figure multicast_pruned       %llu\n", static_cast<unsigned long long>(figures.mc_copies_pruned));
+    printf("figure multicast_in_order     %llu copies, %d inputs exempt\n",
+           static_cast<unsigned long long>(context.mc_order_checked), popcount64(context.mc_order_exempt));
   }
   if (scoreboard.hol.cells) {
     printf("figure hol_cells              %llu\n", static_cast<unsigned long long>(scoreboard.hol.cells));

@@ -5,6 +5,7 @@
 #ifndef LX_BENCH_H
 #define LX_BENCH_H
 
+#include <deque>
 #include <functional>
 #include <memory>
 #include <string>
@@ -22,6 +23,9 @@
 
 namespace lxtb {
 
+// Cycles by which a status bit may follow its event, beyond the slot in which the event falls
+constexpr size_t kIrqLag = 4;
+
 // ---- Register map ------------------------------------------------------------------
 
 enum Register : uint16_t {
@@ -34,6 +38,7 @@ enum Register : uint16_t {
   kRegSyncCtrl     = 0x018,
   kRegTiming       = 0x01C,
   kRegMcCtrl       = 0x020,
+  kRegRestartCtrl  = 0x024,
   kRegInEnableLo   = 0x030,
   kRegInEnableHi   = 0x034,
   kRegOutEnableLo  = 0x038,
@@ -108,6 +113,7 @@ class Bench {
   bool commit();
   uint32_t read_counter(int event) { return read(uint16_t(kRegCounterBase + 4 * event)); }
   bool write_enables(uint16_t low, uint64_t mask);
+  const ApbTransfer& last_transfer() const { return last_transfer_; }
 
   // Phases of a test
   bool bring_up(const Setup& setup);
@@ -143,6 +149,12 @@ class Bench {
   bool rst_n = false;
   uint64_t digest = 1469598103934665603ull;
   uint64_t apb_transfers = 0;
+  bool irq = false;          // irq_o in the latest cycle
+  uint64_t irq_rises = 0;
+  int64_t irq_skew_max = 0;  // cycles between a rise of irq_o and the model's
+
+  // Fiber on every grant link, in cycles; the fabric waits for it before resolving a data slot
+  void set_grant_delay(int64_t cycles);
 
  private:
   void account_slot();
@@ -154,6 +166,12 @@ class Bench {
   uint64_t window_offered_    = 0;
   uint64_t window_delivered_  = 0;
   size_t rises_seen_          = 0;
+  std::vector<std::deque<uint32_t>> fiber_;  // grant words on their way to each line card
+  uint32_t read_data_         = 0;   // register contents in the latest read access cycle
+  std::deque<bool> irq_expected_;    // the model's irq_o in the latest cycles
+  std::deque<bool> irq_seen_;
+  int64_t irq_rise_expected_  = -1;
+  int64_t irq_window_         = 0;
   ApbTransfer last_transfer_;
 };
 

@@ -15,10 +15,14 @@ class ModelDut : public Dut {
   std::string name() const override { return "model"; }
 
   void eval(const DutInputs& inputs, DutOutputs& outputs) override {
+    // A read completes after one wait state with the contents of that wait state
     const bool access = inputs.psel && inputs.penable;
-    outputs.pready    = access ? model_.pready(inputs.paddr, inputs.pwrite) : false;
-    outputs.pslverr   = access && outputs.pready ? model_.pslverr(inputs.paddr, inputs.pwrite) : false;
-    outputs.prdata    = access && outputs.pready && !inputs.pwrite ? model_.read(inputs.paddr) : 0;
+    const bool waited = inputs.pwrite || read_waited_;
+    outputs.pready    = access && waited && model_.pready(inputs.paddr, inputs.pwrite);
+    outputs.pslverr   = outputs.pready && model_.pslverr(inputs.paddr, inputs.pwrite);
+    outputs.prdata    = outputs.pready && !inputs.pwrite ? read_data_ : 0;
+    read_waited_      = access && !inputs.pwrite && !outputs.pready;
+    read_data_        = model_.read(inputs.paddr);
 
     lx::CycleIn cycle;
     cycle.rst_n     = inputs.rst_n;
@@ -36,6 +40,8 @@ class ModelDut : public Dut {
 
  private:
   lx::Model model_;
+  bool read_waited_   = false;
+  uint32_t read_data_ = 0;
 };
 
 }  // namespace

@@ -37,6 +37,11 @@ void Fabric::on_matching(const lx::MatchRecord& record) {
 }
 
 void Fabric::send(int input, int64_t data_slot, const CellSend& cell) {
+  // A grant of the previous run applied after a reset names a data slot that never comes
+  if (cell.granted < reset_cycle_) {
+    lose(cell);
+    return;
+  }
   if (data_slot <= last_resolved_) {
     context_.fail(strf("line card %d learned of its cell for data slot %lld after that slot was resolved", input,
                        static_cast<long long>(data_slot)));
@@ -46,29 +51,31 @@ void Fabric::send(int input, int64_t data_slot, const CellSend& cell) {
 }
 
 void Fabric::tick() {
-  while (!words_.empty() && words_.front().launch + resolve_delay_ <= context_.cycle) {
+  while (!words_.empty() && words_.front().launch + resolve_delay_ + link_delay <= context_.cycle) {
     resolve(words_.front());
     words_.pop_front();
   }
 }
 
+void Fabric::lose(const CellSend& cell) {
+  if (!cell.multicast) {
+    ++context_.figures.uc_lost_in_reset;
+    return;
+  }
+  context_.figures.mc_copies_lost_in_reset += popcount64(cell.outputs);
+  auto origin = context_.mc_origins.find(cell.cell_id);
+  if (origin == context_.mc_origins.end()) return;
+  origin->second.lost |= cell.outputs;
+  if ((origin->second.delivered | origin->second.pruned | origin->second.lost) == origin->second.want) {
+    context_.mc_origins.erase(origin);
+  }
+}
+
 void Fabric::reset() {
   for (auto& entry : sends_) {
-    for (auto& item : entry.second) {
-      const CellSend& cell = item.second;
-      if (!cell.multicast) {
-        ++context_.figures.uc_lost_in_reset;
-        continue;
-      }
-      context_.figures.mc_copies_lost_in_reset += popcount64(cell.outputs);
-      auto origin = context_.mc_origins.find(cell.cell_id);
-      if (origin == context_.mc_origins.end()) continue;
-      origin->second.lost |= cell.outputs;
-      if ((origin->second.delivered | origin->second.pruned | origin->second.lost) == origin->second.want) {
-        context_.mc_origins.erase(origin);
-      }
-    }
+    for (auto& item : entry.second) lose(item.second);
   }
+  reset_cycle_ = context_.cycle;
   sends_.clear();
   words_.clear();
   owners_.clear();
@@ -189,6 +196,23 @@ void Fabric::deliver(int output, int input, const CellSend& cell, int64_t data_s
   if ((origin->second.delivered | origin->second.pruned | origin->second.lost) == origin->second.want) {
     context_.mc_origins.erase(origin);
   }
+  check_order(output, input, cell.cell_id, data_slot);
+}
+
+// Cells of one line card are numbered in arrival order, which is their announce order.
+void Fabric::check_order(int output, int input, uint64_t origin, int64_t data_slot) {
+  if ((context_.mc_order_exempt >> input) & 1) return;
+  std::vector<uint64_t>& last = context_.mc_last_origin;
+  if (last.empty()) last.assign(size_t(lx::kMaxPorts) * lx::kMaxPorts, 0);
+  uint64_t& previous = last[size_t(input) * lx::kMaxPorts + output];
+  if (origin < previous) {
+    context_.fail(strf("data slot %lld: output %d receives multicast cell %llu of input %d after its later cell %llu",
+                       static_cast<long long>(data_slot), output, static_cast<unsigned long long>(origin), input,
+                       static_cast<unsigned long long>(previous)));
+    return;
+  }
+  previous = origin;
+  ++context_.mc_order_checked;
 }
 
 }  // namespace lxtb

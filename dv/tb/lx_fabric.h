@@ -28,7 +28,8 @@ struct EgressBuffer {
 struct CellSend {
   bool multicast    = false;
   uint64_t outputs  = 0;
-  uint64_t cell_id  = 0;  // unicast cell or multicast origin
+  uint64_t cell_id  = 0;   // unicast cell or multicast origin
+  int64_t granted   = 0;   // cycle in which the block sent the grant message
 };
 
 class Fabric {
@@ -53,6 +54,7 @@ class Fabric {
   bool idle() const { return sends_.empty(); }
 
   std::vector<EgressBuffer> egress;
+  int64_t link_delay = 0;  // added to the resolve delay for fiber on the grant links
 
  private:
   struct ConfigWord {
@@ -67,6 +69,8 @@ class Fabric {
 
   void resolve(const ConfigWord& word);
   void deliver(int output, int input, const CellSend& cell, int64_t data_slot);
+  void check_order(int output, int input, uint64_t origin, int64_t data_slot);
+  void lose(const CellSend& cell);
 
   Context& context_;
   std::deque<ConfigWord> words_;
@@ -75,6 +79,7 @@ class Fabric {
   int64_t config_count_  = 0;
   int64_t last_resolved_ = 0;
   int64_t resolve_delay_ = 0;
+  int64_t reset_cycle_   = -1;
 };
 
 }  // namespace lxtb

@@ -47,13 +47,19 @@ void LineCard::step(PcsLink& link) {
     deframer_.reset();
     return;
   }
-  if (!send_requests || link.busy()) return;
+  if (link.busy()) return;
 
   const int64_t slot  = last_sent_ + 1;
   const int64_t start = boundary(slot) + phase - (kRequestWords - 1);
   if (context_.cycle < start) return;
-  build_message(link, slot);
   last_sent_ = slot;
+  if (!send_requests) return;
+  if (faults.skip > 0 && faults.burst == 0) {
+    --faults.skip;
+    return;
+  }
+  build_message(link, slot, true);
+  for (; faults.burst > 0; --faults.burst) build_message(link, slot, false);
 }
 
 // ---- Arrivals ------------------------------------------------------------------------
@@ -147,10 +153,10 @@ void LineCard::arrivals() {
 
 // ---- Request messages ----------------------------------------------------------------
 
-void LineCard::build_message(PcsLink& link, int64_t slot) {
+void LineCard::build_message(PcsLink& link, int64_t slot, bool with_arrivals) {
   const int classes = context_.params.classes;
   const int queues  = context_.params.ports * classes;
-  arrivals();
+  if (with_arrivals) arrivals();
 
   RequestMessage message;
   if (context_.error_rng.bernoulli(errors.seq_gap_rate)) ++request_seq_;
@@ -180,7 +186,7 @@ void LineCard::build_message(PcsLink& link, int64_t slot) {
   }
 
   // Refresh in rotation
-  const int refresh       = refresh_index_;
+  const int refresh       = faults.pinned_refresh >= 0 ? faults.pinned_refresh : refresh_index_;
   refresh_index_          = (refresh_index_ + 1) % queues;
   message.refresh_valid   = true;
   message.refresh_port    = static_cast<uint8_t>(refresh / classes);
@@ -205,7 +211,63 @@ void LineCard::build_message(PcsLink& link, int64_t slot) {
     announced_ = std::max(announced_, next_announce_);
   }
 
+  apply_faults(message);
   link.send(encode_request(message), context_.error_rng, errors.pcs);
+}
+
+void LineCard::apply_faults(RequestMessage& message) {
+  const int ports   = context_.params.ports;
+  const int classes = context_.params.classes;
+
+  if (faults.stale_acks > 0) {
+    --faults.stale_acks;
+    message.ack_tag = static_cast<uint8_t>(ack_tag_ - 20);
+  }
+  if (faults.stale_credits > 0) {
+    --faults.stale_credits;
+    message.credit_tag = static_cast<uint8_t>(message.credit_tag - 40);
+  }
+  if (faults.zero_credits > 0) {
+    --faults.zero_credits;
+    message.credit_free = 0;
+  }
+  if (faults.zero_refresh >= 0) {
+    message.refresh_port  = static_cast<uint8_t>(faults.zero_refresh / classes);
+    message.refresh_class = static_cast<uint8_t>(faults.zero_refresh % classes);
+    message.refresh_count = 0;
+    message.ack_tag       = static_cast<uint8_t>(ack_tag_ - 4);
+    faults.zero_refresh   = -1;
+  }
+  if (message.announce_valid) message.announce_bitmap |= faults.high_bits;
+
+  // Bad fields in rotation, and in a third of the messages every one this build can carry. A
+  // field is made bad only where the message does not use it, so no increment or announce is lost.
+  if (faults.bad_fields > 0) {
+    const int kind = field_rotation_ % 3;
+    const bool all = field_rotation_ % 9 >= 6;
+    bool bad       = false;
+    ++field_rotation_;
+    if ((all || kind == 0) && ports < 64) {
+      message.refresh_valid = true;
+      message.refresh_port  = 63;
+      bad                   = true;
+    }
+    if ((all || kind == 1) && message.inc[1].count == 0 && (ports < 64 || classes < 4)) {
+      message.inc[1].port  = static_cast<uint8_t>(ports < 64 ? 63 : 0);
+      message.inc[1].cls   = static_cast<uint8_t>(ports < 64 ? 0 : classes);
+      message.inc[1].count = 5;
+      bad                  = true;
+    }
+    if ((all || kind == 2) && !message.announce_valid) {
+      message.announce_valid  = true;
+      message.announce_bitmap = 0;
+      bad                     = true;
+    }
+    if (bad) {
+      --faults.bad_fields;
+      ++bad_fields_sent;
+    }
+  }
 }
 
 // ---- Grant messages --------------------------------------------------------------------
@@ -216,6 +278,7 @@ void LineCard::on_grant_word(uint32_t word) {
   if (!message.crc_good) return;
   if (context_.error_rng.bernoulli(errors.grant_crc_rate)) {
     ++context_.figures.grant_messages_lost;
+    context_.mc_order_exempt |= 1ull << port_;
     return;
   }
   apply_grant(message);
@@ -288,6 +351,7 @@ void LineCard::apply_grant(const GrantMessage& message) {
     CellSend send;
     send.outputs = 1ull << output;
     send.cell_id = cell.id;
+    send.granted = message.start_cycle - context_.grant_delay;
     fabric_.send(port_, data_slot, send);
   }
 
@@ -317,6 +381,7 @@ void LineCard::enter_acking() {
 void LineCard::reannounce(uint64_t outputs, uint8_t cls, uint64_t origin) {
   const uint64_t enabled = outputs & context_.out_enable;
   const uint64_t pruned  = outputs & ~context_.out_enable;
+  context_.mc_order_exempt |= 1ull << port_;
   if (pruned != 0) {
     context_.figures.mc_copies_pruned += popcount64(pruned);
     auto found = context_.mc_origins.find(origin);
@@ -384,6 +449,7 @@ void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_
       send.multicast = true;
       send.outputs   = message.mc_served;
       send.cell_id   = cell.origin;
+      send.granted   = message.start_cycle - context_.grant_delay;
       fabric_.send(port_, data_slot, send);
     }
     if (message.mc_residue & ~cell.pending) {

@@ -28,6 +28,20 @@ struct MulticastCell {
   int64_t arrival     = -1;  // slot of the request message built at its arrival
 };
 
+// Faults put into the next request messages by directed tests. Each count is used up one
+// message at a time.
+struct MessageFaults {
+  int burst          = 0;   // messages sent back to back after the next one
+  int skip           = 0;   // slots without a message after a burst
+  int bad_fields     = 0;   // messages with fields out of range
+  int stale_acks     = 0;   // ack tags 20 slots old, so the refresh is dropped
+  int stale_credits  = 0;   // credit tags 40 data slots old, so the report is dropped
+  int zero_credits   = 0;   // credit reports of no free cell
+  int zero_refresh   = -1;  // VOQ whose next refresh reports no cell against a 4-slot-old ack tag
+  int pinned_refresh = -1;  // VOQ refreshed in every message instead of the rotation
+  uint64_t high_bits = 0;   // bits at PORTS or above added to every announce
+};
+
 // Line-card faults injected by a test.
 struct LineCardErrors {
   double grant_crc_rate = 0.0;  // grant messages seen with a bad CRC, so lost
@@ -51,12 +65,15 @@ class LineCard {
 
   bool empty() const { return unicast_cells_ == 0 && multicast_.empty(); }
   uint64_t unicast_cells() const { return unicast_cells_; }
+  uint64_t voq_cells(int output, int cls) const { return voq_[voq_index(output, cls)].size(); }
   size_t multicast_cells() const { return multicast_.size(); }
   uint64_t largest_voq() const;
   bool acking() const { return state_ == State::kAcking; }
   bool timed() const { return anchored_; }
 
   LineCardErrors errors;
+  MessageFaults faults;
+  uint64_t bad_fields_sent = 0;
   int phase = 0;  // cycle in slot at which request messages complete
   int announce_window = 4;  // cells announced ahead of the oldest one not known retired
   bool send_requests = true;
@@ -69,7 +86,8 @@ class LineCard {
   int64_t boundary(int64_t slot) const;
   int64_t unwrap_slot(uint8_t tag) const;
   void arrivals();
-  void build_message(PcsLink& link, int64_t slot);
+  void build_message(PcsLink& link, int64_t slot, bool with_arrivals);
+  void apply_faults(RequestMessage& message);
   void apply_grant(const GrantMessage& message);
   void apply_multicast(const GrantMessage& message, int64_t slot, int64_t data_slot);
   void enter_acking();
@@ -109,6 +127,7 @@ class LineCard {
   int64_t last_sent_    = 0;  // slot of the latest request message
   uint8_t request_seq_  = 0;
   uint8_t ack_tag_      = 0;
+  int field_rotation_   = 0;
 };
 
 }  // namespace lxtb

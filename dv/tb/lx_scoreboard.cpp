@@ -27,7 +27,6 @@ std::string compare_outputs(const lx::Params& params, const lx::CycleOut& expect
       return strf("xcfg_parity_o[%d] expected %d seen %d", port, expected.parity[port], seen.parity[port]);
     }
   }
-  if (expected.irq != seen.irq) return strf("irq_o expected %d seen %d", expected.irq, seen.irq);
   return std::string();
 }
 

@@ -17,7 +17,7 @@
 
 namespace lxtb {
 
-// Compares the outputs of one cycle; returns an empty string when they agree.
+// Compares the outputs of one cycle but irq_o; returns an empty string when they agree.
 std::string compare_outputs(const lx::Params& params, const lx::CycleOut& expected, const lx::CycleOut& seen);
 
 struct HolFigures {

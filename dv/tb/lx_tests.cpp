@@ -355,28 +355,38 @@ bool reset_mid_traffic(Bench& bench, const Args& args) {
   if (!configure(bench, setup)) return false;
   bench.start_sync(setup.sync_period_slots, 3);
   if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) return false;
-  if (!bench.wait_live(24)) return false;
+  if (!bench.wait_live(40)) return false;
   if (!bench.run_slots(200)) return false;
   bench.fabric.egress[full_output].drain_rate = 1.0;
   if (!bench.run_slots(slots)) return false;
 
-  // Reset 2: an access in the first cycle after rst_n rises and in the first cycle after the clear
+  // Reset 2: a write and a read issued in the first cycle after rst_n rises, which complete in
+  // T + 1 at the earliest, T being the first cycle after the RAM clear
   bench.rst_n = false;
   bench.fabric.reset();
   bench.scoreboard.reset();
   bench.run_cycles(static_cast<int>(args.integer("reset-cycles", 5)));
   bench.rst_n = true;
+  const int64_t clear_end = bench.context.cycle + 2 + 2 * bench.params.ports;
   ApbTransfer first;
-  first.addr = kRegStatus;
+  first.write = true;
+  first.addr  = kRegIntEnable;
+  first.wdata = 0x5A5;
   bench.apb.issue(first);
   const uint64_t first_done = bench.apb.completed_count() + 1;
   if (!bench.run_until([&] { return bench.apb.completed_count() >= first_done; }, 4 * bench.params.ports + 64,
-                       "the first read after reset")) {
+                       "the first write after reset")) {
     return false;
   }
-  if (!bench.run_until([&] { return !bench.model.init_busy(); }, 4 * bench.params.ports + 64, "the RAM clear")) {
+  printf("figure write_after_release    completed in cycle T + %lld\n",
+         static_cast<long long>(bench.last_transfer().completed - clear_end));
+  if (bench.last_transfer().completed != clear_end + 1) {
+    bench.context.fail("the write issued as rst_n rose did not complete in the cycle after the RAM clear");
     return false;
   }
+  if (bench.read(kRegIntEnable) != 0x5A5 || !bench.write(kRegIntEnable, 0)) return false;
+
+  // A read after the clear has its one wait state
   ApbTransfer after_clear;
   after_clear.addr = kRegId;
   bench.apb.issue(after_clear);
@@ -387,13 +397,13 @@ bool reset_mid_traffic(Bench& bench, const Args& args) {
   }
   printf("figure read_after_clear       %lld cycles from setup to completion\n",
          static_cast<long long>(bench.context.cycle - issued_at));
-  if (bench.context.cycle - issued_at != 2) {
-    bench.context.fail("the first access after the RAM clear took a wait state");
+  if (bench.context.cycle - issued_at != 3) {
+    bench.context.fail("a read after the RAM clear did not complete after exactly one wait state");
     return false;
   }
   if (!configure(bench, setup)) return false;
   if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) return false;
-  if (!bench.wait_live(24)) return false;
+  if (!bench.wait_live(40)) return false;
   if (!bench.run_slots(slots)) return false;
 
   bench.print_figures();
@@ -765,6 +775,10 @@ bool multicast(Bench& bench, const Args& args) {
     bench.context.fail("no multicast cell retired");
     return false;
   }
+  if (bench.context.mc_order_checked == 0) {
+    bench.context.fail("no multicast copy was checked for per-output order");
+    return false;
+  }
   return finish(bench, args, kCleanEvents);
 }
 
@@ -908,6 +922,293 @@ bool mc_target(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
+// ---- Error events raised on purpose ------------------------------------------------------------
+
+// After a drain, the model's VOQ counts and credits equal the line cards' queues and free counts.
+bool check_healed(Bench& bench) {
+  const int ports = bench.params.ports;
+  if (!bench.run_slots(24)) return false;
+  for (int input = 0; input < ports; ++input) {
+    for (int output = 0; output < ports; ++output) {
+      for (int cls = 0; cls < bench.params.classes; ++cls) {
+        const uint64_t held = bench.cards[input].voq_cells(output, cls);
+        if (bench.model.voq_count(input, output, cls) != held) {
+          bench.context.fail(strf("VOQ %d->%d class %d holds %u in the model, the line card has %llu", input, output,
+                                  cls, bench.model.voq_count(input, output, cls), static_cast<unsigned long long>(held)));
+          return false;
+        }
+      }
+    }
+  }
+  for (int output = 0; output < ports; ++output) {
+    if (bench.model.credit(output) != static_cast<uint32_t>(bench.fabric.credit_free(output))) {
+      bench.context.fail(strf("credit of output %d is %u in the model, its egress buffer has %d free", output,
+                              bench.model.credit(output), bench.fabric.credit_free(output)));
+      return false;
+    }
+  }
+  printf("figure state_healed           every VOQ count and credit equals the line cards\n");
+  return true;
+}
+
+bool error_events(Bench& bench, const Args& args) {
+  const int ports    = bench.params.ports;
+  const int classes  = bench.params.classes;
+  const int64_t hold = args.integer("hold-slots", 40);
+  const int faults   = static_cast<int>(args.integer("faults", 3));
+  if (!bench.bring_up(setup_from(args))) return false;
+  traffic_from(bench, args);
+  for (auto& card : bench.cards) card.faults.high_bits = ~bench.context.all_ports();
+  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(hold)) return false;
+
+  // Each phase clears INT_STATUS, injects one kind of fault and checks what it raised. Counts
+  // are read once the fault has ended and a hold without events has passed.
+  int phases = 0;
+  auto phase = [&](int event, int exact, const std::function<void()>& inject, const std::function<bool()>& done,
+                   int64_t max_slots, const std::function<void()>& end = nullptr) {
+    const uint32_t before = bench.read_counter(event);
+    bench.write(kRegIntStatus, 0xFFF);
+    const uint64_t rises = bench.irq_rises;
+    inject();
+    if (!bench.run_until(done, max_slots * (bench.params.slot_cycles + 1), strf("the %s fault", event_name(event)))) {
+      return false;
+    }
+    if (end) end();
+    if (!bench.run_slots(hold)) return false;
+    const uint32_t count  = bench.read_counter(event) - before;
+    const uint32_t status = bench.read(kRegIntStatus);
+    if (!bench.ok()) return false;
+    printf("figure %-22s %u\n", event_name(event), count);
+    if (count == 0 || (exact > 0 && count != static_cast<uint32_t>(exact))) {
+      bench.context.fail(strf("%s counted %u, expected %s%d", event_name(event), count, exact > 0 ? "" : "at least ",
+                              exact > 0 ? exact : 1));
+      return false;
+    }
+    if (!((status >> event) & 1) || bench.irq_rises == rises || !bench.irq) {
+      bench.context.fail(strf("%s did not set INT_STATUS and raise irq_o", event_name(event)));
+      return false;
+    }
+    ++phases;
+    return true;
+  };
+
+  // Bad fields, stale ack tags and stale credit tags, each counted once per message
+  LineCard& field_card = bench.cards[1 % ports];
+  if (!phase(lx::kFieldError, faults, [&] { field_card.faults.bad_fields = faults; },
+             [&] { return field_card.faults.bad_fields == 0; }, 64)) {
+    return false;
+  }
+  LineCard& ack_card = bench.cards[2 % ports];
+  if (!phase(lx::kRefreshDrop, faults, [&] { ack_card.faults.stale_acks = faults; },
+             [&] { return ack_card.faults.stale_acks == 0; }, 16)) {
+    return false;
+  }
+  LineCard& tag_card = bench.cards[3 % ports];
+  if (!phase(lx::kCreditDrop, faults, [&] { tag_card.faults.stale_credits = faults; },
+             [&] { return tag_card.faults.stale_credits == 0; }, 16)) {
+    return false;
+  }
+
+  // A free count of 0 and a refresh of 0 while grants of that output and VOQ are in flight
+  const int clip_output = 4 % ports;
+  LineCard& clip_card   = bench.cards[clip_output];
+  for (int cell = 0; cell < 12; ++cell) bench.cards[0].add_unicast(clip_output, classes - 1);
+  if (!bench.run_slots(6) || !phase(lx::kCreditClip, 0, [&] { clip_card.faults.zero_credits = 1; },
+                                    [&] { return clip_card.faults.zero_credits == 0; }, 16)) {
+    return false;
+  }
+  const int clamp_output = 5 % ports;
+  for (int cell = 0; cell < 12; ++cell) bench.cards[0].add_unicast(clamp_output, classes - 1);
+  if (!bench.run_slots(6) ||
+      !phase(lx::kVoqClamp, 0, [&] { bench.cards[0].faults.zero_refresh = clamp_output * classes + classes - 1; },
+             [&] { return bench.cards[0].faults.zero_refresh < 0; }, 16)) {
+    return false;
+  }
+
+  // A fifth announce into a queue of four cells whose HOL waits on an output without credit
+  const int blocked  = 7 % ports;
+  LineCard& mc_card  = bench.cards[6 % ports];
+  const uint32_t drops = bench.model.counter(lx::kAnnounceDrop);
+  auto block = [&] {
+    bench.fabric.egress[blocked].drain_rate = 0.0;
+    mc_card.announce_window = kMcQueueDepth + 1;
+    for (int cell = 0; cell < 3 * bench.fabric.egress[blocked].capacity; ++cell) {
+      mc_card.add_multicast(1ull << blocked, 0);
+    }
+  };
+  auto unblock = [&] {
+    bench.fabric.egress[blocked].drain_rate = 1.0;
+    mc_card.announce_window = kMcQueueDepth;
+  };
+  if (!phase(lx::kAnnounceDrop, 0, block, [&] { return bench.model.counter(lx::kAnnounceDrop) > drops; }, 400,
+             unblock)) {
+    return false;
+  }
+
+  // Five messages back to back fill the lane buffer, and three empty slots drain it
+  LineCard& burst_card = bench.cards[2 % ports];
+  auto burst = [&] {
+    burst_card.faults.burst = 4;
+    burst_card.faults.skip  = 3;
+  };
+  if (!phase(lx::kLaneDrop, 0, burst, [&] { return burst_card.faults.burst == 0 && burst_card.faults.skip == 0; },
+             16)) {
+    return false;
+  }
+
+  // The interrupt falls once INT_STATUS is cleared
+  bench.write(kRegIntStatus, 0xFFF);
+  if (!bench.run_slots(2)) return false;
+  printf("figure irq_rises              %llu over %d phases, at most %lld cycles from the model's\n",
+         static_cast<unsigned long long>(bench.irq_rises), phases, static_cast<long long>(bench.irq_skew_max));
+  if (bench.irq) {
+    bench.context.fail("irq_o stays high after INT_STATUS was cleared");
+    return false;
+  }
+  bench.print_figures();
+  if (!finish(bench, args, bit(lx::kCrcError) | bit(lx::kSeqGap) | bit(lx::kResync) | bit(lx::kSyncLoss))) return false;
+  return check_healed(bench);
+}
+
+// ---- Stale restart acknowledgement across a reset (design review M1) ---------------------------
+
+// Resets the block and issues 'transfer' so that its access phase starts in T, the first cycle
+// after the RAM clear. Returns false unless it completes in T + 1.
+bool reset_with_access_at_clear_end(Bench& bench, const ApbTransfer& transfer, int reset_cycles) {
+  bench.rst_n = false;
+  bench.fabric.reset();
+  bench.scoreboard.reset();
+  bench.run_cycles(reset_cycles);
+  bench.rst_n = true;
+  const int64_t clear_end = bench.context.cycle + 2 + 2 * bench.params.ports;
+  if (!bench.run_cycles(clear_end - 1 - bench.context.cycle)) return false;
+  if (!bench.model.init_busy()) {
+    bench.context.fail("the RAM clear ended before the cycle the specification gives");
+    return false;
+  }
+  const uint64_t done = bench.apb.completed_count() + 1;
+  bench.apb.issue(transfer);
+  if (!bench.run_until([&] { return bench.apb.completed_count() >= done; }, 16, "the access at the end of the clear")) {
+    return false;
+  }
+  printf("figure %-22s access from T, completed in T + %lld\n", transfer.write ? "write_at_clear_end" : "read_at_clear_end",
+         static_cast<long long>(bench.last_transfer().completed - clear_end));
+  if (bench.last_transfer().completed != clear_end + 1) {
+    bench.context.fail(strf("an APB %s whose access started in the first cycle after the clear did not complete in the "
+                            "next cycle", transfer.write ? "write" : "read"));
+    return false;
+  }
+  return true;
+}
+
+bool reset_stale_restart_ack(Bench& bench, const Args& args) {
+  const int ports        = bench.params.ports;
+  const int slot_cycles  = bench.params.slot_cycles;
+  const int port         = static_cast<int>(args.integer("stale-port", 2)) % ports;
+  const int output       = static_cast<int>(args.integer("stale-output", port)) % ports;
+  const int voq          = output * bench.params.classes;
+  const int reset_cycles = static_cast<int>(args.integer("reset-cycles", 2));
+  const int64_t fiber    = args.integer("fiber-slots", 6);
+  const int64_t silent   = args.integer("silent-slots", 245 + fiber);
+  Setup setup            = setup_from(args);
+  bench.set_grant_delay(fiber * slot_cycles);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(100)) return false;
+  if (!bench.drain(drain_limit(bench, args))) return false;
+
+  // Reset 1, with a write in the first cycle after the clear. The port holds one cell and stays
+  // silent until late in the run, so that the ack tags of its acknowledgements lie just below the
+  // next run's first slot numbers modulo 256 and fall inside its grant history. Its line card
+  // refreshes the VOQ of that cell in every message.
+  ApbTransfer enable;
+  enable.write = true;
+  enable.addr  = kRegIntEnable;
+  enable.wdata = 0xFFF;
+  if (!reset_with_access_at_clear_end(bench, enable, reset_cycles)) return false;
+  LineCard& card = bench.cards[port];
+  card.send_requests        = false;
+  card.faults.pinned_refresh = voq;
+  card.add_unicast(output, 0);
+  if (!configure(bench, setup)) return false;
+  bench.start_sync(setup.sync_period_slots, 3);
+  if (!bench.run_until([&] { return bench.model.running() && bench.model.slot() >= silent; },
+                       (silent + 20) * (slot_cycles + 1), "the end of the silent slots")) {
+    return false;
+  }
+  card.send_requests = true;
+
+  // The first matching in which the port is live grants the cell
+  int64_t granted_in   = -1;
+  int64_t record_cycle = -1;
+  bool first_live      = false;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    if (granted_in >= 0 || !((record.live_mask >> port) & 1)) return;
+    granted_in   = record.slot;
+    record_cycle = bench.context.cycle;
+    first_live   = record.uc_port.size() > size_t(port) && record.uc_port[port] == output;
+  };
+  if (!bench.run_until([&] { return granted_in >= 0; }, 32 * (slot_cycles + 1), "the restart of the port")) return false;
+  bench.on_record = nullptr;
+  if (!first_live) {
+    bench.context.fail(strf("M(%lld), the first matching with port %d live, does not grant its cell",
+                            static_cast<long long>(granted_in), port));
+    return false;
+  }
+
+  // Reset 2 once that grant message has left the block and before it reaches the line card
+  if (!bench.run_until([&] { return bench.context.cycle > record_cycle + kLaunchLatency + kGrantWords + 1; }, 64,
+                       "the grant message to leave")) {
+    return false;
+  }
+  printf("figure stale_grant            M(%lld) grants %d->%d, reset while the message is on the fiber\n",
+         static_cast<long long>(granted_in), port, output);
+  if (!card.acking()) {
+    bench.context.fail("the line card stopped acknowledging before the reset, so no acknowledgement can be stale");
+    return false;
+  }
+  ApbTransfer status;
+  status.addr = kRegStatus;
+  if (!reset_with_access_at_clear_end(bench, status, reset_cycles)) return false;
+
+  // b(0) at once: acknowledgements that the line card sends before the old grant arrives reach
+  // the new run in its quiet slots
+  const uint64_t lost      = bench.context.figures.uc_lost_in_reset;
+  const int64_t clear_end  = bench.context.cycle;
+  if (!bench.write(kRegCtrl, 1) || !bench.commit()) return false;
+  bench.start_sync(setup.sync_period_slots, 3);
+  if (!bench.run_until([&] { return bench.model.running(); }, 20 * slot_cycles, "the restart")) return false;
+  printf("figure new_run_start          b(0) %lld cycles after the RAM clear\n",
+         static_cast<long long>(bench.context.cycle - clear_end));
+  const bool stale = card.acking() && bench.context.figures.uc_lost_in_reset == lost;
+  if (!stale) {
+    bench.context.fail("the line card applied the old grant before b(0), so no acknowledgement is stale");
+    return false;
+  }
+  if (!bench.run_until([&] { return bench.context.figures.uc_lost_in_reset > lost; }, 32 * (slot_cycles + 1),
+                       "the line card to apply the old grant")) {
+    return false;
+  }
+  printf("figure old_grant_applied      slot %u of the new run, the cell is lost with its data slot\n",
+         bench.model.slot());
+
+  // The port restarts with the state the line card has after the old grant
+  if (!bench.wait_live(40)) return false;
+  if (bench.model.voq_count(port, output, 0) != 0) {
+    bench.context.fail(strf("VOQ %d->%d counts %u after the restart, for a cell already sent", port, output,
+                            bench.model.voq_count(port, output, 0)));
+    return false;
+  }
+  card.faults.pinned_refresh = -1;
+
+  // Traffic again, then every cell accounted for and the state healed
+  bench.context.traffic.active = true;
+  if (!bench.run_slots(args.integer("slots", 300))) return false;
+  bench.print_figures();
+  if (!finish(bench, args, kNeverEvents | bit(lx::kCrcError) | bit(lx::kSeqGap))) return false;
+  return check_healed(bench);
+}
+
 }  // namespace
 
 const std::map<std::string, Scenario>& scenarios() {
@@ -927,6 +1228,8 @@ const std::map<std::string, Scenario>& scenarios() {
       {"mc_age_saturation", mc_age_saturation},
       {"mc_credit_residue", mc_credit_residue},
       {"mc_target", mc_target},
+      {"error_events", error_events},
+      {"reset_stale_restart_ack", reset_stale_restart_ack},
   };
   return table;
 }

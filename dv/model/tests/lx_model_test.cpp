@@ -207,10 +207,11 @@ struct Bench {
   }
 
   // Enables, commits and starts the timebase with a sync pulse. Returns the cycle of b(0).
-  uint64_t start(uint32_t timing = 2, uint32_t mc_ctrl = 0x00081108) {
+  uint64_t start(uint32_t timing = 2, uint32_t mc_ctrl = 0x00081108, uint32_t quiet = 0) {
     while (model.init_busy() || model.in_reset()) step();
     write(0x01C, timing);
     write(0x020, mc_ctrl);
+    write(0x024, quiet);
     write(0x008, 1);
     write(0x00C, 1);
     while (model.read(0x010) & 1) step();
@@ -442,12 +443,15 @@ void test_reset_and_commit() {
   EXPECT(!bench.model.pready(0, false));
   bench.in.rst_n   = true;
   uint64_t release = bench.cycle;
+  // PREADY is registered, so it stays low in the first cycle after the clear too
   while (!bench.model.pready(0, false)) bench.step();
-  EXPECT(bench.cycle == release + 2 + 2 * 8);
+  EXPECT(bench.cycle == release + 3 + 2 * 8);
   EXPECT(bench.model.read(0x000) == 0x4C580100);
   EXPECT(bench.model.read(0x004) == (8u | (2u << 8) | (10u << 16)));
   EXPECT(bench.model.read(0x018) == 0x00100301);
-  EXPECT(bench.model.pslverr(0x024, false) && !bench.model.pslverr(0x11C, false));
+  EXPECT(bench.model.read(0x024) == 16);
+  EXPECT(bench.model.pslverr(0x028, false) && !bench.model.pslverr(0x024, false));
+  EXPECT(!bench.model.pslverr(0x11C, false));
   EXPECT(bench.model.pslverr(0x120, false));
 
   // a commit waits for the first boundary at least two cycles after it
@@ -520,6 +524,48 @@ void test_start_and_launch() {
   }
   EXPECT(bench.model.credit(3) == 27);
   EXPECT(bench.model.live_mask() == 0xFF);
+}
+
+// ---- Quiet slots after b(0)
+// ----------------------------------------------------------------------------
+void test_quiet_slots() {
+  lx::Params params{8, 1, 10};
+  Bench bench(params);
+  bench.reset();
+  bench.start(2, 0x00081108, 2);
+
+  // Acknowledgements ending in slots 0 and 1 are ignored but set LANE_PHASE
+  auto acknowledge = [&](uint8_t seq) {
+    for (int port = 0; port < 8; ++port) {
+      Request request;
+      request.seq          = seq;
+      request.restart_ack  = true;
+      request.credit_free  = 30;
+      request.inc_port[0]  = (port + 1) % 8;
+      request.inc_count[0] = 1;
+      bench.send(port, encode(request));
+    }
+  };
+  acknowledge(40);
+  bench.to_boundary();
+  acknowledge(41);
+  bench.to_boundary();
+  EXPECT(bench.model.slot() == 2 && bench.model.live_mask() == 0);
+  EXPECT(bench.model.lane_phase(3) == (0x100u | 5));
+
+  // The first acknowledgement ending in slot Q restarts the port, so M(Q + 2) is the first live
+  acknowledge(42);
+  bench.steps(10 * 6);
+  for (int port = 0; port < 8; ++port) {
+    auto& list = bench.grants[port];
+    EXPECT(list.size() >= 6);
+    for (size_t index = 0; index < list.size() && index < 6; ++index) {
+      EXPECT(list[index].restart() == (index < 4));
+      EXPECT(list[index].echo_seq() == (index < 3 ? 0 : 42));
+      EXPECT(list[index].uc_valid() == (index == 4));
+    }
+  }
+  for (int event = 0; event < lx::kEvents; ++event) EXPECT(bench.model.counter(event) == 0);
 }
 
 // ---- Multicast fields of the grant message ----------------------------------
@@ -791,6 +837,7 @@ int main() {
   run("refresh_in_flight", test_refresh);
   run("reset_init_commit", test_reset_and_commit);
   run("start_grant_and_config_launch", test_start_and_launch);
+  run("quiet_slots_after_start", test_quiet_slots);
   run("multicast_grant_fields", test_multicast_grant);
   run("lane_cutoff_slip_crc_gap", test_lane_buffer);
   run("offset_and_delay_changes", test_offset_and_delay);
