@@ -51,86 +51,60 @@ module lx_voq_bank
   typedef logic [VOQ_COUNT_W-1:0] count_t;
 
   typedef struct packed {
+    logic   valid;
+    port_t  port;
+    class_t cls;
+  } operation_t;
+
+  // The grant always takes one and the refresh adds nothing, so only the two
+  // increment counts are kept with the operations.
+  typedef struct packed {
+    operation_t [OPERATIONS-1:0] op;
+    logic [1:0][INC_W-1:0]       count;
+  } member_ops_t;
+
+  typedef struct packed {
     logic                 valid;
     logic                 leader;
     port_t                port;
     delta_t [CLASSES-1:0] delta;
     logic [CLASSES-1:0]   refresh;
-  } operation_t;
+  } entry_t;
 
   // ---------------------------------------------------------------------------
-  // Operation table
+  // Operation capture
   // ---------------------------------------------------------------------------
-  logic                                     capture_enable;
-  logic       [MEMBERS-1:0][OPERATIONS-1:0] op_valid;
-  port_t      [MEMBERS-1:0][OPERATIONS-1:0] op_port;
-  class_t     [MEMBERS-1:0][OPERATIONS-1:0] op_class;
-  delta_t     [MEMBERS-1:0][OPERATIONS-1:0] op_amount;
-  operation_t [MEMBERS-1:0][OPERATIONS-1:0] table_d;
-  operation_t [MEMBERS-1:0][OPERATIONS-1:0] table_q;
+  logic                      capture_enable;
+  member_ops_t [MEMBERS-1:0] ops_d;
+  member_ops_t [MEMBERS-1:0] ops_q;
 
   assign capture_enable = slot_all_timebase.running && slot_all_timebase.start;
 
   always_comb begin
     for (int member = 0; member < MEMBERS; member++) begin
-      op_valid[member][OP_GRANT] = grant_valid[member] && grant_match[member].valid;
-      op_port[member][OP_GRANT] = grant_match[member].port;
-      op_class[member][OP_GRANT] = grant_match[member].cls;
-      op_amount[member][OP_GRANT] = -delta_t'(1);
+      ops_d[member].op[OP_GRANT].valid = grant_valid[member] && grant_match[member].valid;
+      ops_d[member].op[OP_GRANT].port  = grant_match[member].port;
+      ops_d[member].op[OP_GRANT].cls   = grant_match[member].cls;
 
-      op_valid[member][OP_INC0] = member_update[member].valid && member_update[member].inc[0].valid;
-      op_port[member][OP_INC0] = member_update[member].inc[0].port;
-      op_class[member][OP_INC0] = member_update[member].inc[0].cls;
-      op_amount[member][OP_INC0] = delta_t'(member_update[member].inc[0].count);
-
-      op_valid[member][OP_INC1] = member_update[member].valid && member_update[member].inc[1].valid;
-      op_port[member][OP_INC1] = member_update[member].inc[1].port;
-      op_class[member][OP_INC1] = member_update[member].inc[1].cls;
-      op_amount[member][OP_INC1] = delta_t'(member_update[member].inc[1].count);
-
-      op_valid[member][OP_REFRESH] = refresh_accept[member];
-      op_port[member][OP_REFRESH] = member_update[member].refresh.port;
-      op_class[member][OP_REFRESH] = member_update[member].refresh.cls;
-      op_amount[member][OP_REFRESH] = '0;
-    end
-  end
-
-  // Merge per entry
-  always_comb begin
-    for (int member = 0; member < MEMBERS; member++) begin
-      for (int op = 0; op < OPERATIONS; op++) begin
-        table_d[member][op].valid  = op_valid[member][op];
-        table_d[member][op].leader = op_valid[member][op];
-        table_d[member][op].port   = op_port[member][op];
-        for (int cls = 0; cls < CLASSES; cls++) begin
-          table_d[member][op].delta[cls]   = '0;
-          table_d[member][op].refresh[cls] = 1'b0;
-        end
-        for (int other = 0; other < OPERATIONS; other++) begin
-          if (op_valid[member][other] && (op_port[member][other] == op_port[member][op])) begin
-            if (other > op) begin
-              table_d[member][op].leader = 1'b0;
-            end
-            for (int cls = 0; cls < CLASSES; cls++) begin
-              if (op_class[member][other] == class_t'(cls)) begin
-                table_d[member][op].delta[cls] = table_d[member][op].delta[cls]
-                                               + op_amount[member][other];
-                if (other == OP_REFRESH) begin
-                  table_d[member][op].refresh[cls] = 1'b1;
-                end
-              end
-            end
-          end
-        end
+      for (int increment = 0; increment < 2; increment++) begin
+        ops_d[member].op[OP_INC0+increment].valid = member_update[member].valid
+                                                 && member_update[member].inc[increment].valid;
+        ops_d[member].op[OP_INC0+increment].port = member_update[member].inc[increment].port;
+        ops_d[member].op[OP_INC0+increment].cls = member_update[member].inc[increment].cls;
+        ops_d[member].count[increment] = member_update[member].inc[increment].count;
       end
+
+      ops_d[member].op[OP_REFRESH].valid = refresh_accept[member];
+      ops_d[member].op[OP_REFRESH].port  = member_update[member].refresh.port;
+      ops_d[member].op[OP_REFRESH].cls   = member_update[member].refresh.cls;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_q <= '0;
+      ops_q <= '0;
     end else if (capture_enable) begin
-      table_q <= table_d;
+      ops_q <= ops_d;
     end
   end
 
@@ -138,12 +112,17 @@ module lx_voq_bank
   // Read schedule
   // ---------------------------------------------------------------------------
   // Slot s reads operation s / 2 of member s % 2 in cycle s. Slot 0 reads in
-  // the capture cycle and takes its entry straight from the inputs.
-  logic             schedule_active;
-  logic             slot_member;
-  logic       [1:0] slot_operation;
-  operation_t       slot_entry;
-  logic             slot_present;
+  // the capture cycle and takes its operations straight from the inputs. Only
+  // the scheduled operation is merged with the others of its entry, so one
+  // merge serves all eight slots.
+  logic              schedule_active;
+  logic              slot_member;
+  logic        [1:0] slot_operation;
+  logic              slot_present;
+  member_ops_t       slot_ops;
+  logic              slot_valid;
+  port_t             slot_port;
+  entry_t            slot_entry;
 
   assign schedule_active = slot_all_timebase.running
                         && (slot_all_timebase.cycle < cycle_t'(RMW_SLOTS));
@@ -152,12 +131,46 @@ module lx_voq_bank
   assign slot_present = (MEMBERS > 1) || !slot_member;
 
   always_comb begin
-    slot_entry = '0;
+    slot_ops = '0;
     if (slot_present) begin
       if (slot_all_timebase.cycle == '0) begin
-        slot_entry = table_d[0][OP_GRANT];
+        slot_ops = ops_d[0];
       end else begin
-        slot_entry = table_q[slot_member][slot_operation];
+        slot_ops = ops_q[slot_member];
+      end
+    end
+  end
+
+  assign slot_valid = slot_ops.op[slot_operation].valid;
+  assign slot_port  = slot_ops.op[slot_operation].port;
+
+  // Merge per entry
+  always_comb begin
+    delta_t amount;
+
+    slot_entry        = '0;
+    slot_entry.valid  = slot_valid;
+    slot_entry.leader = slot_valid;
+    slot_entry.port   = slot_port;
+    for (int other = 0; other < OPERATIONS; other++) begin
+      unique case (other)
+        OP_GRANT: amount = -delta_t'(1);
+        OP_INC0:  amount = delta_t'(slot_ops.count[0]);
+        OP_INC1:  amount = delta_t'(slot_ops.count[1]);
+        default:  amount = '0;
+      endcase
+      if (slot_ops.op[other].valid && (slot_ops.op[other].port == slot_port)) begin
+        if (2'(other) > slot_operation) begin
+          slot_entry.leader = 1'b0;
+        end
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          if (slot_ops.op[other].cls == class_t'(cls)) begin
+            slot_entry.delta[cls] = slot_entry.delta[cls] + amount;
+            if (other == OP_REFRESH) begin
+              slot_entry.refresh[cls] = 1'b1;
+            end
+          end
+        end
       end
     end
   end
