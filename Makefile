@@ -297,10 +297,15 @@ pnr: check-flow
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
-# ---- Not yet available -------------------------------------------------------
+# ---- Mutants -----------------------------------------------------------------
+# Every row of the mutant table is applied to its own copy of rtl/ and run
+# against its test, one mutant per core, each compiling on one job.
+MUTANT_DIR  ?= $(BUILD_ROOT)/mutants
+MUTANT_JOBS ?= $(shell nproc)
+
 mutants:
-	@echo "$@: not yet available"
-	@exit 2
+	@TMPDIR=/tmp python3 scripts/mutants.py --work $(MUTANT_DIR) run --jobs $(MUTANT_JOBS) \
+	  --rtl $(RTL_DIR) < /dev/null
 
 # ---- Coverage ----------------------------------------------------------------
 # The harness is built with line, branch and cover-point coverage at two sets,

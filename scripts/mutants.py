@@ -9,21 +9,33 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 RTL = ROOT / "rtl"
 TABLE = ROOT / "dv" / "mutants.tsv"
-WORK = ROOT / "build" / "mutants"
-COLUMNS = ["id", "file", "line", "old", "new", "test"]
+COLUMNS = ["id", "kind", "file", "line", "operator", "test", "old", "new", "waiver"]
 HEADER = (
-    "# Deliberate test bugs. Each row is applied only to a copy of rtl/ under\n"
-    "# build/mutants/<id>/ and run against the test named in its row.\n"
+    "# Mutant table. Every row is a deliberate test bug, applied by scripts/mutants.py\n"
+    "# to a copy of rtl/ under the build folder and never present in the product.\n"
+    "# test is unit/NAME:SET,SET or top/NAME. A row with a waiver may survive.\n"
     + "\t".join(COLUMNS)
     + "\n"
 )
+MAX_WAIVERS = 2
+
+# Smallest builds of each unit testbench
+UNIT_SETS = {
+    "lx_crx": "8_4_12,24_1_10",
+    "lx_mcsel": "8_1_10,24_2_16",
+    "lx_ucm": "8_1_10,8_4_16",
+    "lx_voq": "8_4_10,8_1_10",
+}
+DEFAULT_TOP = "top/smoke_light_unicast"
 
 # ---- Line selection ----------------------------------------------------------
 SKIPPED = re.compile(
@@ -181,6 +193,8 @@ def read_table():
         if not line or line.startswith("#") or line.startswith("id\t"):
             continue
         fields = line.split("\t")
+        if len(fields) == len(COLUMNS) - 1:
+            fields.append("")
         if len(fields) != len(COLUMNS):
             sys.exit(f"mutants: malformed row in {TABLE.relative_to(ROOT)}: {line}")
         row = dict(zip(COLUMNS, fields))
@@ -192,34 +206,27 @@ def read_table():
 
 def default_test(path):
     stem = Path(path).stem
-    units = [entry.parent.name for entry in (ROOT / "dv" / "unit").glob("*/Makefile")]
-    owners = [name for name in units if stem == name or stem.startswith(name + "_")]
+    owners = [name for name in UNIT_SETS if stem == name or stem.startswith(name + "_")]
     if owners:
-        return "unit/" + max(owners, key=len)
-    listed = subprocess.run(
-        ["make", "-s", "--no-print-directory", "-C", str(ROOT), "test-list"],
-        capture_output=True,
-        text=True,
-        check=False,
-    ).stdout.split()
-    tops = [test for test in listed if test.startswith("top/")]
-    return tops[0] if tops else "all"
+        unit = max(owners, key=len)
+        return f"unit/{unit}:{UNIT_SETS[unit]}"
+    return DEFAULT_TOP
 
 
 # ---- Draw --------------------------------------------------------------------
-def random_source(seed, label):
-    WORK.mkdir(parents=True, exist_ok=True)
-    path = WORK / f"random-{label}.bin"
+def random_source(seed, label, work):
+    work.mkdir(parents=True, exist_ok=True)
+    path = work / f"random-{label}.bin"
     with path.open("wb") as stream:
         for block in range(1 << 14):
             stream.write(hashlib.sha256(f"{seed}:{label}:{block}".encode()).digest())
     return path
 
 
-def shuffle_pick(keys, count, seed, label):
+def shuffle_pick(keys, count, seed, label, work):
     if count <= 0 or not keys:
         return []
-    source = random_source(seed, label)
+    source = random_source(seed, label, work)
     result = subprocess.run(
         ["shuf", "-n", str(count), f"--random-source={source}"],
         input="\n".join(keys) + "\n",
@@ -237,32 +244,39 @@ def draw(arguments):
     control = [key for key in control if key not in taken]
     data = [key for key in data if key not in taken]
 
-    control_count = min(arguments.count // 2, len(control))
-    data_count = min(arguments.count - control_count, len(data))
-    picked = shuffle_pick(control, control_count, arguments.seed, "control")
-    picked += shuffle_pick(data, data_count, arguments.seed, "data")
-    if len(picked) < arguments.count:
-        print(f"mutants: only {len(picked)} lines could be drawn", file=sys.stderr)
+    # Later draws top the table up to the count, keeping half in control logic
+    control_rows = sum(row["kind"] == "control" for row in rows)
+    wanted = max(arguments.count - len(rows), 0)
+    control_count = min(max(arguments.count // 2 - control_rows, 0), wanted, len(control))
+    data_count = min(wanted - control_count, len(data))
+    picked = [("control", key) for key in shuffle_pick(control, control_count, arguments.seed, "control", arguments.work)]
+    picked += [("data", key) for key in shuffle_pick(data, data_count, arguments.seed, "data", arguments.work)]
+    if len(picked) < wanted:
+        print(f"mutants: only {len(picked)} of {wanted} lines could be drawn", file=sys.stderr)
 
     next_number = 1 + max((int(row["id"].lstrip("m")) for row in rows), default=0)
     new_rows = []
-    for key in picked:
+    for kind, key in picked:
         file, number = key.rsplit(":", 1)
         old = (ROOT / file).read_text().splitlines()[int(number) - 1]
         digest = hashlib.sha256(f"{arguments.seed}:{key}".encode()).digest()
-        name, sites = faults(old)[digest[0] % len(faults(old))]
+        choices = faults(old)
+        name, sites = choices[digest[0] % len(choices)]
         new = sites[digest[1] % len(sites)]
         new_rows.append(
             {
                 "id": f"m{next_number:02d}",
+                "kind": kind,
                 "file": file,
                 "line": number,
+                "operator": name,
+                "test": default_test(file),
                 "old": old,
                 "new": new,
-                "test": default_test(file),
+                "waiver": "",
             }
         )
-        print(f"m{next_number:02d} {key} {name}")
+        print(f"m{next_number:02d} {kind:<7} {key} {name}")
         next_number += 1
 
     # Rows are only ever appended
@@ -275,109 +289,218 @@ def draw(arguments):
 
 
 # ---- Run ---------------------------------------------------------------------
-def run_test(test, rtl_dir, build_root, log):
-    variables = [f"RTL_DIR={rtl_dir}", f"BUILD_ROOT={build_root}", "COMPILE_JOBS=1", "JOBS=1"]
-    if test == "all":
-        command = ["make", "--no-print-directory", "-C", str(ROOT), "test", *variables]
-    else:
-        command = ["make", "--no-print-directory", "-C", str(ROOT), "test-one", f"TEST={test}", *variables]
-    with open(log, "w") as stream:
-        subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, check=False)
-    statuses = [
-        path.read_text().split()[0] for path in Path(build_root, "test", "results").rglob("*.result")
+def split_test(test):
+    name, _, sets = test.partition(":")
+    return name, sets.replace(",", " ")
+
+
+def run_test(test, rtl_dir, build_root, log, timeout):
+    name, sets = split_test(test)
+    command = [
+        "make", "--no-print-directory", "-C", str(ROOT), "test-one", f"TEST={name}",
+        f"RTL_DIR={rtl_dir}", f"BUILD_ROOT={build_root}", "COMPILE_JOBS=1", "JOBS=1",
     ]
-    if not statuses:
+    if sets:
+        command.append(f"CONFIGS={sets}")
+    environment = dict(os.environ, TEST_TIMEOUT=str(timeout + 60))
+    with open(log, "w") as stream:
+        process = subprocess.Popen(
+            command, stdout=stream, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+            env=environment, start_new_session=True,
+        )
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+
+    result = Path(build_root, "test", "results", f"{name}.result")
+    status = result.read_text().split()[0] if result.exists() else "BUILD-ERROR"
+    if status == "BUILD-ERROR":
         return "build-error"
-    if "BUILD-ERROR" in statuses:
-        return "build-error"
-    return "pass" if all(status == "PASS" for status in statuses) else "fail"
+
+    # Unit testbenches without a build target report a failed compile as a failed test
+    if name.startswith("unit/"):
+        unit_build = Path(build_root, "unit", name.split("/", 1)[1])
+        for build_set in sets.split():
+            if not any(path.name.startswith("V") for path in unit_build.glob(f"{build_set}/V*") if path.is_file()
+                       and os.access(path, os.X_OK)):
+                return "build-error"
+    return "pass" if status == "PASS" else "fail"
+
+
+# The mutated file must be among the inputs of some Verilator build of the
+# copy, or a testbench that ignores RTL_DIR would let every mutant survive.
+def compiled(build_root, source):
+    needle = str(source).encode()
+    return any(needle in path.read_bytes() for path in Path(build_root).rglob("*__ver.d"))
 
 
 # Compile check at the smallest shipped build, which elaborates in seconds
 def builds(rtl_dir, log):
     command = [
-        "verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "lx_top",
         "+define+LX_PORTS=8", "+define+LX_CLASSES=1", "+define+LX_SLOT_CYCLES=10",
-        "-F", str(Path(rtl_dir, "lx.f")),
+        "-F", str(Path(rtl_dir, "lx.f")), "-F", str(Path(rtl_dir, "lx_chk.f")),
     ]
     with open(log, "w") as stream:
         result = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT, check=False)
     return result.returncode == 0
 
 
-def run_mutant(row, baseline):
-    directory = WORK / row["id"]
+def locate(lines, row):
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+# Keep only logs and results
+def prune(build_root):
+    for path in Path(build_root).rglob("*"):
+        if path.is_file() and path.suffix not in (".log", ".result", ".txt", ".d"):
+            path.unlink()
+
+
+def run_mutant(row, source, work, timeout):
+    directory = work / row["id"]
     shutil.rmtree(directory, ignore_errors=True)
-    shutil.copytree(RTL, directory / "rtl")
+    shutil.copytree(source, directory / "rtl")
     target = directory / row["file"]
     lines = target.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old"]:
-        return "stale"
+    index = locate(lines, row)
+    if index is None:
+        return "stale", 0
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 
-    if baseline.get(row["test"]) != "pass":
-        return "baseline-fails"
+    start = time.monotonic()
     if not builds(directory / "rtl", directory / "lint.log"):
-        return "build-error"
-    outcome = run_test(row["test"], directory / "rtl", directory / "build", directory / "test.log")
-    if outcome == "pass" and not mentions(directory / "build", directory / "rtl"):
-        return "copy-unused"
-    return {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
+        return "build-error", time.monotonic() - start
+    build_root = directory / "build"
+    outcome = run_test(row["test"], directory / "rtl", build_root, directory / "test.log", timeout)
+    if outcome in ("pass", "fail") and not compiled(build_root, target):
+        outcome = "copy-unused"
+    prune(build_root)
+    outcome = {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
+    if outcome == "survived" and row["waiver"]:
+        outcome = "waived"
+    return outcome, time.monotonic() - start
 
 
-# A testbench that ignores RTL_DIR would pass every mutant, so a survivor only
-# counts where some build log names the copy.
-def mentions(directory, rtl_copy):
-    needle = str(rtl_copy).encode()
-    for path in directory.rglob("*.log"):
-        with open(path, "rb") as stream:
-            if needle in stream.read():
-                return True
-    return False
+def label(test):
+    return test.replace("/", "_").replace(":", "_").replace(",", "_")
+
+
+# Top-level tests of one parameter set share the harness build of their baseline
+def baseline_group(tests, source, work, timeout):
+    build_root = work / "baseline" / label(tests[0])
+    shutil.rmtree(build_root, ignore_errors=True)
+    outcomes = [run_test(test, source, build_root, work / f"baseline-{label(test)}.log", timeout) for test in tests]
+    prune(build_root)
+    return outcomes
+
+
+def top_set(test):
+    name = test.partition("/")[2]
+    for line in (ROOT / "dv" / "tests" / "cases" / "top.list").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == name and len(fields) > 1:
+            return fields[1]
+    return test
+
+
+def default_jobs():
+    return max(len(os.sched_getaffinity(0)), 1)
 
 
 def run(arguments):
     rows = read_table()
+    if not rows:
+        sys.exit(f"mutants: {TABLE.relative_to(ROOT)} has no rows")
+    waived = [row["id"] for row in rows if row["waiver"]]
     if arguments.id:
         rows = [row for row in rows if row["id"] in arguments.id]
-    if not rows:
-        sys.exit("mutants: no rows to run")
-    WORK.mkdir(parents=True, exist_ok=True)
+    work = arguments.work
+    work.mkdir(parents=True, exist_ok=True)
 
-    # Unmutated baseline
+    # Compiler cache shared by the nearly identical models of the mutants
+    if shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ["CCACHE_DIR"] = str(work / "ccache")
+        os.environ.setdefault("CCACHE_MAXSIZE", "5G")
+        os.environ["CCACHE_BASEDIR"] = str(work)
+        os.environ["CCACHE_NOHASHDIR"] = "1"
+    else:
+        print("mutants: ccache is not on PATH, so every model is compiled in full")
+
+    start = time.monotonic()
+    tests = sorted({row["test"] for row in rows})
+    groups = {}
+    for test in tests:
+        groups.setdefault(top_set(test) if test.startswith("top/") else test, []).append(test)
     baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        label = test.replace("/", "_")
-        baseline[test] = run_test(test, RTL, WORK / "baseline" / label, WORK / f"baseline-{label}.log")
-        print(f"baseline {test}: {baseline[test]}")
-
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_mutant(row, baseline), rows))
+        results = pool.map(lambda group: baseline_group(group, arguments.rtl, work, arguments.timeout), groups.values())
+        for group, outcomes in zip(groups.values(), results):
+            baseline.update(zip(group, outcomes))
+    for test in tests:
+        print(f"baseline {test:<40} {baseline[test]}", flush=True)
 
-    report = WORK / "report.tsv"
+    def one(row):
+        if baseline[row["test"]] != "pass":
+            return "baseline-fails", 0
+        outcome, seconds = run_mutant(row, arguments.rtl, work, arguments.timeout)
+        print(f"{row['id']}  {outcome:<12} {seconds:6.0f} s  {row['test']}", flush=True)
+        return outcome, seconds
+
+    # Harness builds are the longest, so they are started first
+    order = sorted(range(len(rows)), key=lambda index: not rows[index]["test"].startswith("top/"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        finished = dict(zip(order, pool.map(one, [rows[index] for index in order])))
+    outcomes = [finished[index] for index in range(len(rows))]
+
+    report = work / "report.tsv"
     with report.open("w") as stream:
-        stream.write("id\tfile\tline\ttest\toutcome\n")
-        for row, outcome in zip(rows, outcomes):
-            stream.write(f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\n")
-            print(f"{row['id']}  {outcome:<14} {row['test']:<20} {row['file']}:{row['line']}")
-    totals = {name: outcomes.count(name) for name in sorted(set(outcomes))}
-    print(", ".join(f"{count} {name}" for name, count in totals.items()))
-    return 0 if set(outcomes) == {"killed"} else 1
+        stream.write("id\tfile\tline\ttest\toutcome\tseconds\n")
+        for row, (outcome, seconds) in zip(rows, outcomes):
+            stream.write(f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\t{seconds:.0f}\n")
+
+    # Summary
+    print()
+    for row, (outcome, seconds) in zip(rows, outcomes):
+        print(f"{row['id']}  {outcome:<14} {row['test']:<44} {row['file']}:{row['line']}")
+    names = [outcome for outcome, _ in outcomes]
+    totals = ", ".join(f"{names.count(name)} {name}" for name in sorted(set(names)))
+    passed = sum(name in ("killed", "waived") for name in names)
+    failed = len(names) - passed
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAX_WAIVERS} may be")
+        failed += 1
+    print(f"mutants: {totals} in {time.monotonic() - start:.0f} s on {arguments.jobs} jobs")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 # ---- Command line ------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Draw and run one-line RTL faults.")
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "mutants", help="folder for copies and builds")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="append newly drawn rows to the table")
-    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--count", type=int, default=30, help="rows the table should hold")
     draw_parser.add_argument("--seed", default="1")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--id", nargs="*", help="row ids to run, all by default")
-    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--jobs", type=int, default=default_jobs())
+    run_parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds per test")
+    run_parser.add_argument("--rtl", type=Path, default=RTL, help="design folder that each mutant copies")
     arguments = parser.parse_args()
+    arguments.work = arguments.work.resolve()
+    if arguments.command == "run":
+        arguments.rtl = arguments.rtl.resolve()
     os.environ["TMPDIR"] = "/tmp"
     if arguments.command == "draw":
         draw(arguments)

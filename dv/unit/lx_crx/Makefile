@@ -2,16 +2,18 @@
 # Makefile : lx_crx unit testbench
 # =============================================================================
 
-ROOT    ?= $(abspath ../../..)
-BUILD   ?= $(ROOT)/build/unit/lx_crx
-CONFIGS ?= 8_4_12 64_4_12 24_1_10
-JOBS    ?= 2
+ROOT      ?= $(abspath ../../..)
+RTL_DIR   ?= $(ROOT)/rtl
+BUILD_DIR ?= $(ROOT)/build/unit/lx_crx
+BUILD     ?= $(BUILD_DIR)
+CONFIGS   ?= 8_4_12 64_4_12 24_1_10
+JOBS      ?= 2
 
-RTL := $(ROOT)/rtl/lx_pkg.sv \
-       $(ROOT)/rtl/lx_crx_lane.sv \
-       $(ROOT)/rtl/lx_crx.sv \
-       $(ROOT)/rtl/chk/lx_crx_lane_chk.sv \
-       $(ROOT)/rtl/chk/lx_crx_chk.sv
+RTL := $(RTL_DIR)/lx_pkg.sv \
+       $(RTL_DIR)/lx_crx_lane.sv \
+       $(RTL_DIR)/lx_crx.sv \
+       $(RTL_DIR)/chk/lx_crx_lane_chk.sv \
+       $(RTL_DIR)/chk/lx_crx_chk.sv
 
 TB := $(CURDIR)/tb_lx_crx.sv
 

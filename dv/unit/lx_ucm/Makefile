@@ -3,6 +3,7 @@
 # =============================================================================
 
 ROOT      ?= $(abspath ../../..)
+RTL_DIR   ?= $(ROOT)/rtl
 BUILD_DIR ?= $(ROOT)/build/unit/lx_ucm
 JOBS      ?= 2
 SEED      ?= 1
@@ -11,11 +12,11 @@ SLOTS     ?= 2000
 # PORTS CLASSES SLOT_CYCLES
 CONFIGS ?= 8_1_10 8_4_16 24_1_13 24_4_11 64_4_12
 
-SOURCES := $(ROOT)/rtl/lx_pkg.sv \
-	       $(ROOT)/rtl/lx_ucm_ppe.sv \
-	       $(ROOT)/rtl/lx_ucm_arbiter.sv \
-	       $(ROOT)/rtl/lx_ucm.sv \
-	       $(ROOT)/rtl/chk/lx_ucm_chk.sv
+SOURCES := $(RTL_DIR)/lx_pkg.sv \
+	       $(RTL_DIR)/lx_ucm_ppe.sv \
+	       $(RTL_DIR)/lx_ucm_arbiter.sv \
+	       $(RTL_DIR)/lx_ucm.sv \
+	       $(RTL_DIR)/chk/lx_ucm_chk.sv
 
 BENCH := $(ROOT)/dv/unit/lx_ucm/tb_lx_ucm.cpp
 

@@ -3,6 +3,7 @@
 # =============================================================================
 
 ROOT      ?= $(abspath ../../..)
+RTL_DIR   ?= $(ROOT)/rtl
 BUILD_DIR ?= $(ROOT)/build/unit/lx_voq
 JOBS      ?= 2
 SEED      ?= 1
@@ -10,13 +11,13 @@ SEED      ?= 1
 # PORTS CLASSES SLOT_CYCLES
 CONFIGS ?= 8_4_10 8_1_10 25_3_13
 
-SOURCES := $(ROOT)/rtl/lx_pkg.sv \
-           $(ROOT)/rtl/lx_ram_1r1w.sv \
-           $(ROOT)/rtl/lx_voq_hist.sv \
-           $(ROOT)/rtl/lx_voq_bank.sv \
-           $(ROOT)/rtl/lx_voq.sv \
-           $(ROOT)/rtl/chk/lx_voq_chk.sv \
-           $(ROOT)/rtl/chk/lx_voq_bank_chk.sv \
+SOURCES := $(RTL_DIR)/lx_pkg.sv \
+           $(RTL_DIR)/lx_ram_1r1w.sv \
+           $(RTL_DIR)/lx_voq_hist.sv \
+           $(RTL_DIR)/lx_voq_bank.sv \
+           $(RTL_DIR)/lx_voq.sv \
+           $(RTL_DIR)/chk/lx_voq_chk.sv \
+           $(RTL_DIR)/chk/lx_voq_bank_chk.sv \
            $(ROOT)/dv/unit/lx_voq/tb_lx_voq.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \

@@ -441,6 +441,19 @@ module tb_lx_voq;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cycle watchdog
+  // ---------------------------------------------------------------------------
+  // A stalled run, such as a RAM clear that never ends, fails at twice its
+  // expected length instead of hanging.
+  localparam int WATCHDOG_CYCLES = 2 * PHASES * ((SLOTS_PER_PHASE + 2) * SLOT_CYCLES + 2 * PORTS + 8);
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("0 passed, 1 failed (watchdog after %0d cycles)", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
