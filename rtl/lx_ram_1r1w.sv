@@ -23,7 +23,9 @@ module lx_ram_1r1w #(
   // Implementation select
   // ---------------------------------------------------------------------------
 `ifdef LX_RAM_MACRO
-  localparam int unsigned MACRO_MIN_BITS = 4096;
+  // A tile is smaller than the flops, write enables and read mux of any array
+  // past about 600 bits, so arrays over 1,024 bits take tiles.
+  localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit MACRO_SELECTED = (DEPTH * WIDTH > MACRO_MIN_BITS);
 `else
   localparam bit MACRO_SELECTED = 1'b0;

@@ -42,7 +42,7 @@ export ADDER_MAP_FILE :=
 export TMPDIR          = /tmp
 
 # ---- Macros ------------------------------------------------------------------
-# lx_ram_1r1w maps every array over 4,096 bits to 128x64 ASAP7 register-file
+# lx_ram_1r1w maps every array over 1,024 bits to 128x64 ASAP7 register-file
 # tiles. The PDK has no GDS for them, and its Verilog view is a one-port model
 # that does not match the liberty pins, so simulation uses rtl/sim instead.
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
