@@ -125,10 +125,11 @@ target is named.
        stale message as its restart: a VOQ count of 1 and a credit of 1 for a line card that has
        sent its cell and whose egress buffer is full.
      - high
-     - Not fixed. The proposed fix is a quiet period after b(0), longer than the largest launch
-       offset plus the link round trip, in which lanes ignore every message. The model passes only
-       with that assumption (``QUIET_START``). Listed as a known issue in the README.
-     - ``make model`` with ``QUIET_START false`` shows the trace; no top-level test yet
+     - Lanes ignore every message in the first RESTART_CTRL.QUIET_SLOTS slots after b(0) (reset
+       value 16). The value must cover the largest launch offset and the link round trip, so every
+       acknowledgement that a line card sent before it applied the last grant message of the old
+       run arrives in a quiet slot. ``QUIET_START`` in the model follows this rule.
+     - ``reset_stale_restart_ack``; ``make model`` (``QUIET_START false`` still shows the trace)
    * - M2
      - Found by ``make model``. Cells A and B of one input both go to output 1. The grant message
        that serves and retires A is lost, B is served next, and A is announced again behind it, so

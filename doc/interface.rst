@@ -458,8 +458,37 @@ input i serves i's HOL cell. An input may be served by several outputs (fanout s
 The multicast target compares the block at j = 8 with pure weight-based arbitration (j = PORTS) at
 the same WEIGHT_A and WEIGHT_F, under Bernoulli multicast arrivals with mean fanout four. Its
 metric is the mean delay of a multicast cell from its arrival in the line card's FIFO to the
-matching that retires it, and both runs include the block's own fixed latency. The reset values of
-WEIGHT_A and WEIGHT_F are chosen by the study of ``make -C dv study``.
+matching that retires it, and both runs include the block's own fixed latency. The reference load
+is the highest load at which pure weight-based arbitration keeps this mean under ten slots, and at
+that load the mean at j = 8 must stay within 15 % of it.
+
+The reset values of WEIGHT_A and WEIGHT_F were chosen with ``make -C dv study-grid``, which runs the
+reference model at 64 ports with multicast traffic only and no credit limit. For each pair the
+reference load is found by bisection over four seeds of 20,000 slots. Both values of j are then run
+at that load over eight further seeds of 40,000 slots, and both see the same arrivals. Scaling a
+and f together scales every weight and leaves the matchings unchanged, so the grid holds one pair
+for each ratio a / f. The results are given in the table below, where the error is the standard
+error of the ratio over the eight seeds. The pure WBA mean can land just above ten slots because
+the eight seeds differ from those of the bisection.
+
+===  ===  =========  ==============  ==============  =====  =====
+a    f    load       pure WBA delay  j = 8 delay     ratio  error
+===  ===  =========  ==============  ==============  =====  =====
+1    4    0.766      9.91 slots      13.99 slots     1.41   0.006
+1    2    0.762      9.87 slots      13.53 slots     1.37   0.007
+1    1    0.755      9.67 slots      12.48 slots     1.29   0.006
+2    1    0.753      10.03 slots     12.47 slots     1.24   0.006
+4    1    0.749      9.85 slots      11.71 slots     1.19   0.005
+15   2    0.748      9.76 slots      11.63 slots     1.19   0.003
+8    1    0.748      9.72 slots      11.63 slots     1.20   0.004
+12   1    0.748      9.76 slots      11.60 slots     1.19   0.003
+15   1    0.748      9.76 slots      11.60 slots     1.19   0.003
+===  ===  =========  ==============  ==============  =====  =====
+
+No pair reaches the 15 % target. The ratio falls as age gains weight over fanout and levels off
+near 1.19 from a / f = 4 on. WEIGHT_A = 15 and WEIGHT_F = 1 are the reset values, because they give
+the lowest ratio of the grid together with the tightest HOL bound. ``make -C dv study`` repeats the
+measurement at the reset values alone, and the multicast target tests read its output.
 
 10 Unicast Matching
 ===================
@@ -651,7 +680,7 @@ Offset   Name              Type  Fields
 0x014    SLOT              RO    15:0 current slot number (0 while stopped)
 0x018    SYNC_CTRL         RW S  1:0 TOLERANCE (1), 11:8 CONFIRM (3), 23:16 LOSS (16)
 0x01C    TIMING            RW S  2:0 CFG_DELAY (2), 11:8 CFG_LEAD (0)
-0x020    MC_CTRL           RW S  6:0 MC_J (8), 11:8 WEIGHT_A (1), 15:12 WEIGHT_F (1),
+0x020    MC_CTRL           RW S  6:0 MC_J (8), 11:8 WEIGHT_A (15), 15:12 WEIGHT_F (1),
                                  20:16 MC_SLOTS (8)
 0x024    RESTART_CTRL      RW S  7:0 QUIET_SLOTS (16), latched at b(0) (section 5.7)
 0x030    IN_ENABLE_LO      RW S  31:0 inputs 31 to 0 (all ports 1)

@@ -63,7 +63,8 @@ RESULTS       := $(ROOT)/build/dv/results
 MODEL_RESULTS := $(TB_BUILD)/results
 LONG_RESULTS  := $(ROOT)/build/dv/results-long
 
-.PHONY: all build run test test-model-only test-long model-only study determinism summary clean FORCE
+.PHONY: all build run test test-model-only test-long model-only study study-grid determinism summary \
+        clean FORCE
 
 all: test
 
@@ -121,6 +122,13 @@ $(STUDY_FILE): $(MODEL_SOURCES) $(MODEL_HEADERS) $(DV_DIR)/model/wba_study.cpp
 	@mkdir -p $(TB_BUILD)
 	$(MAKE) --no-print-directory -C $(DV_DIR)/model BUILD=$(TB_BUILD)/model $(TB_BUILD)/model/wba_study
 	$(TB_BUILD)/model/wba_study > $@.$$$$ && mv $@.$$$$ $@
+
+# Grid of WEIGHT_A and WEIGHT_F that chose their reset values, outside CI
+STUDY_JOBS ?= 2
+study-grid:
+	@mkdir -p $(TB_BUILD)
+	$(MAKE) --no-print-directory -C $(DV_DIR)/model BUILD=$(TB_BUILD)/model $(TB_BUILD)/model/wba_study
+	$(TB_BUILD)/model/wba_study --grid 1 --jobs $(STUDY_JOBS) | tee $(TB_BUILD)/wba_grid.txt
 
 # ---- Test lists ----------------------------------------------------------------------
 # Every test writes NAME.result; the summary counts them and runs the matching report.

@@ -7,7 +7,7 @@ ROOT      := $(abspath $(MODEL_DIR)/../..)
 BUILD     ?= $(ROOT)/build/model
 
 CXX      ?= g++
-CXXFLAGS ?= -O2 -g -std=c++17 -Wall -Wextra
+CXXFLAGS ?= -O2 -g -std=c++17 -Wall -Wextra -pthread
 AR       ?= ar
 
 # ---- Sources -------------------------------------------------------------------------

@@ -1,38 +1,56 @@
 // =============================================================================
-// wba_study.cpp : multicast HOL latency of pure WBA against load
+// wba_study.cpp : multicast cell delay of j = 8 against pure WBA
 // =============================================================================
 
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <mutex>
 #include <random>
 #include <string>
+#include <thread>
+#include <utility>
 #include <vector>
 
 #include "lx_model.h"
 
 namespace {
 
+// Reset values of WEIGHT_A and WEIGHT_F chosen by the grid
+constexpr uint32_t kDefaultWeightA = 15;
+constexpr uint32_t kDefaultWeightF = 1;
+
 struct Options {
-  int ports          = 64;
-  int slots          = 20000;
-  int warmup         = 2000;
-  uint64_t seed      = 1;
-  double load_first  = 0.50;
-  double load_last   = 1.00;
-  double load_step   = 0.02;
-  double target      = 10.0;
-  uint32_t compare_j = 8;
-  int bisections     = 4;
+  int ports            = 64;
+  int slots            = 20000;
+  int warmup           = 2000;
+  int seeds            = 4;
+  int ratio_slots      = 40000;
+  int ratio_seeds      = 8;
+  uint64_t seed        = 1;
+  uint32_t weight_a    = kDefaultWeightA;
+  uint32_t weight_f    = kDefaultWeightF;
+  uint32_t compare_j   = 8;
+  double target        = 10.0;
+  double load_low      = 0.55;
+  double load_high     = 0.95;
+  int bisections       = 9;
+  bool grid            = false;
+  int jobs             = 1;
+  // Scaling a and f together scales every weight, which leaves the matchings unchanged, so the
+  // grid holds one pair for each ratio a / f.
+  std::vector<std::pair<uint32_t, uint32_t>> pairs = {{1, 4}, {1, 2}, {1, 1}, {2, 1}, {4, 1},
+                                                     {15, 2}, {8, 1}, {12, 1}, {15, 1}};
 };
 
 struct Result {
-  double mean_latency  = 0;  // HOL latency
-  uint32_t max_latency = 0;
-  double mean_delay    = 0;  // arrival to retire
-  uint64_t cells       = 0;
-  double carried       = 0;  // copies delivered per output per slot
+  double delay_sum   = 0;  // arrival to retire
+  double hol_sum     = 0;  // first matching at HOL to retire, inclusive
+  uint64_t cells     = 0;
+  double mean_delay() const { return cells ? delay_sum / cells : 0.0; }
+  double mean_hol() const { return cells ? hol_sum / cells : 0.0; }
 };
 
 struct Cell {
@@ -57,8 +75,11 @@ uint64_t draw_bitmap(std::mt19937_64& random, int ports) {
   return bitmap;
 }
 
-// ---- One load point ---------------------------------------------------------
-Result run_load(const Options& options, uint32_t j, double load) {
+// ---- One run ----------------------------------------------------------------
+// The arrivals depend on the seed and the load only, so runs at two values of j see the same
+// cells and their ratio has little noise.
+Result run_load(const Options& options, uint32_t j, uint32_t weight_a, uint32_t weight_f,
+                double load, uint64_t seed, int slots) {
   const int ports = options.ports;
   lx::Params params;
   params.ports       = ports;
@@ -66,25 +87,23 @@ Result run_load(const Options& options, uint32_t j, double load) {
   params.slot_cycles = 12;
   lx::SlotConfig config;
   config.mc_j      = j;
-  config.weight_a  = 1;
-  config.weight_f  = 1;
+  config.weight_a  = weight_a;
+  config.weight_f  = weight_f;
   config.mc_slots  = 16;
   config.cfg_delay = 1;
   lx::SlotCore core(params, config);
 
-  std::mt19937_64 random(options.seed * 1000003ull + static_cast<uint64_t>(load * 1000.0 + 0.5));
+  std::mt19937_64 random(seed * 1000003ull + static_cast<uint64_t>(load * 100000.0 + 0.5));
   std::bernoulli_distribution arrival(load / 4.0);
 
   std::vector<std::deque<Cell>> unannounced(ports), queued(ports);
   std::vector<int64_t> hol_start(ports, -1);
   std::vector<lx::SlotUpdate> updates(ports);
+  std::vector<uint8_t> expected_before(ports);
   uint32_t data_tag = 0;
 
   Result result;
-  uint64_t latency_sum = 0;
-  uint64_t delay_sum   = 0;
-  uint64_t copies      = 0;
-  int total            = options.warmup + options.slots;
+  int total = options.warmup + slots;
   for (int slot = 0; slot < total; ++slot) {
     // arrivals into the line-card FIFOs
     for (int input = 0; input < ports; ++input) {
@@ -104,10 +123,9 @@ Result run_load(const Options& options, uint32_t j, double load) {
         update.announce.seq    = static_cast<uint8_t>(slot == 0 ? 0 : core.mc_expected_seq(port));
         update.announce.bitmap = unannounced[port].front().bitmap;
       }
+      expected_before[port] = core.mc_expected_seq(port);
     }
 
-    std::vector<uint8_t> expected_before(ports);
-    for (int port = 0; port < ports; ++port) expected_before[port] = core.mc_expected_seq(port);
     lx::MatchRecord record = core.step(updates);
     data_tag               = record.data_slot;
 
@@ -121,19 +139,15 @@ Result run_load(const Options& options, uint32_t j, double load) {
       }
     }
 
-    // HOL latency, from the first matching that sees the cell at HOL to its retire
+    // retires
     for (int input = 0; input < ports; ++input) {
       const lx::McStatus& status = record.mc[input];
       if (!status.hol) continue;
       if (hol_start[input] < 0) hol_start[input] = slot;
-      if (slot >= options.warmup) copies += __builtin_popcountll(status.served);
       if (status.retire) {
         if (hol_start[input] >= options.warmup) {
-          uint64_t latency = static_cast<uint64_t>(slot - hol_start[input] + 1);
-          latency_sum += latency;
-          delay_sum += static_cast<uint64_t>(slot - queued[input].front().arrival);
-          result.max_latency =
-              std::max<uint32_t>(result.max_latency, static_cast<uint32_t>(latency));
+          result.hol_sum += static_cast<double>(slot - hol_start[input] + 1);
+          result.delay_sum += static_cast<double>(slot - queued[input].front().arrival);
           ++result.cells;
         }
         hol_start[input] = -1;
@@ -141,16 +155,106 @@ Result run_load(const Options& options, uint32_t j, double load) {
       }
     }
   }
-  result.mean_latency = result.cells ? static_cast<double>(latency_sum) / result.cells : 0.0;
-  result.mean_delay   = result.cells ? static_cast<double>(delay_sum) / result.cells : 0.0;
-  result.carried      = static_cast<double>(copies) / (static_cast<double>(options.slots) * ports);
   return result;
+}
+
+// Cells of every seed pooled into one mean
+Result run_seeds(const Options& options, uint32_t j, uint32_t weight_a, uint32_t weight_f,
+                 double load, int seeds, int slots) {
+  Result pooled;
+  for (int index = 0; index < seeds; ++index) {
+    Result one = run_load(options, j, weight_a, weight_f, load, options.seed + index, slots);
+    pooled.delay_sum += one.delay_sum;
+    pooled.hol_sum += one.hol_sum;
+    pooled.cells += one.cells;
+  }
+  return pooled;
+}
+
+// ---- One weight point -------------------------------------------------------
+struct Point {
+  uint32_t weight_a  = 0;
+  uint32_t weight_f  = 0;
+  bool bracketed     = false;
+  double load        = 0;
+  double pure_delay  = 0;
+  double compare     = 0;
+  double ratio       = 0;
+  double ratio_error = 0;  // standard error over the seeds
+};
+
+// Highest load at which pure WBA keeps a mean under the target, by bisection. Returns a negative
+// load when the target is not crossed inside the load range.
+double crossing(const Options& options, uint32_t weight_a, uint32_t weight_f, bool delay) {
+  auto below = [&](double load) {
+    Result result = run_seeds(options, static_cast<uint32_t>(options.ports), weight_a, weight_f,
+                              load, options.seeds, options.slots);
+    return (delay ? result.mean_delay() : result.mean_hol()) < options.target;
+  };
+  double low = options.load_low, high = options.load_high;
+  if (!below(low) || below(high)) return -1.0;
+  for (int round = 0; round < options.bisections; ++round) {
+    double middle = 0.5 * (low + high);
+    if (below(middle)) {
+      low = middle;
+    } else {
+      high = middle;
+    }
+  }
+  return low;
+}
+
+// Both j at the crossing of the cell delay, over longer runs and more seeds
+Point measure(const Options& options, uint32_t weight_a, uint32_t weight_f) {
+  const uint32_t pure_j = static_cast<uint32_t>(options.ports);
+  Point point;
+  point.weight_a = weight_a;
+  point.weight_f = weight_f;
+  double low     = crossing(options, weight_a, weight_f, true);
+  if (low < 0) return point;
+  point.bracketed = true;
+  point.load      = low;
+
+  std::vector<double> ratios;
+  Result pure_pooled, compare_pooled;
+  for (int index = 0; index < options.ratio_seeds; ++index) {
+    uint64_t seed  = options.seed + 100 + index;
+    Result pure    = run_load(options, pure_j, weight_a, weight_f, low, seed, options.ratio_slots);
+    Result compare = run_load(options, options.compare_j, weight_a, weight_f, low, seed,
+                              options.ratio_slots);
+    ratios.push_back(compare.mean_delay() / pure.mean_delay());
+    pure_pooled.delay_sum += pure.delay_sum;
+    pure_pooled.cells += pure.cells;
+    compare_pooled.delay_sum += compare.delay_sum;
+    compare_pooled.cells += compare.cells;
+  }
+  point.pure_delay = pure_pooled.mean_delay();
+  point.compare    = compare_pooled.mean_delay();
+  point.ratio      = point.compare / point.pure_delay;
+  double mean = 0, spread = 0;
+  for (double ratio : ratios) mean += ratio / ratios.size();
+  for (double ratio : ratios) spread += (ratio - mean) * (ratio - mean);
+  if (ratios.size() > 1) {
+    point.ratio_error = std::sqrt(spread / (ratios.size() - 1) / ratios.size());
+  }
+  return point;
+}
+
+void print_point(const Point& point) {
+  if (!point.bracketed) {
+    std::printf("%3u %3u   %s\n", point.weight_a, point.weight_f, "crossing outside the load range");
+    return;
+  }
+  std::printf("%3u %3u   %6.3f  %8.3f  %8.3f   %6.3f  %6.3f\n", point.weight_a, point.weight_f,
+              point.load, point.pure_delay, point.compare, point.ratio, point.ratio_error);
 }
 
 void usage() {
   std::printf(
-      "usage: wba_study [--ports N] [--slots N] [--warmup N] [--seed N] [--first L] [--last L]\n"
-      "                 [--step L] [--compare-j J] [--bisections N]\n");
+      "usage: wba_study [--grid 0|1] [--weight-a A] [--weight-f F] [--ports N] [--slots N]\n"
+      "                 [--warmup N] [--seeds N] [--ratio-slots N] [--ratio-seeds N] [--seed N]\n"
+      "                 [--low L] [--high L] [--bisections N] [--compare-j J] [--jobs N]\n"
+      "                 [--pairs A:F,A:F,...]\n");
 }
 
 }  // namespace
@@ -164,130 +268,126 @@ int main(int argc, char** argv) {
       return 2;
     }
     const char* value = argv[++index];
-    if (name == "--ports") {
+    if (name == "--grid") {
+      options.grid = std::atoi(value) != 0;
+    } else if (name == "--weight-a") {
+      options.weight_a = static_cast<uint32_t>(std::atoi(value));
+    } else if (name == "--weight-f") {
+      options.weight_f = static_cast<uint32_t>(std::atoi(value));
+    } else if (name == "--ports") {
       options.ports = std::atoi(value);
     } else if (name == "--slots") {
       options.slots = std::atoi(value);
     } else if (name == "--warmup") {
       options.warmup = std::atoi(value);
+    } else if (name == "--seeds") {
+      options.seeds = std::atoi(value);
+    } else if (name == "--ratio-slots") {
+      options.ratio_slots = std::atoi(value);
+    } else if (name == "--ratio-seeds") {
+      options.ratio_seeds = std::atoi(value);
     } else if (name == "--seed") {
       options.seed = std::strtoull(value, nullptr, 0);
-    } else if (name == "--first") {
-      options.load_first = std::atof(value);
-    } else if (name == "--last") {
-      options.load_last = std::atof(value);
-    } else if (name == "--step") {
-      options.load_step = std::atof(value);
+    } else if (name == "--low") {
+      options.load_low = std::atof(value);
+    } else if (name == "--high") {
+      options.load_high = std::atof(value);
     } else if (name == "--bisections") {
       options.bisections = std::atoi(value);
     } else if (name == "--compare-j") {
       options.compare_j = static_cast<uint32_t>(std::atoi(value));
+    } else if (name == "--pairs") {
+      options.pairs.clear();
+      for (const char* text = value; *text;) {
+        char* end;
+        uint32_t weight_a = static_cast<uint32_t>(std::strtoul(text, &end, 10));
+        if (*end != ':') {
+          usage();
+          return 2;
+        }
+        uint32_t weight_f = static_cast<uint32_t>(std::strtoul(end + 1, &end, 10));
+        options.pairs.emplace_back(weight_a, weight_f);
+        text = *end == ',' ? end + 1 : end;
+      }
+    } else if (name == "--jobs") {
+      options.jobs = std::max(1, std::atoi(value));
     } else {
       usage();
       return 2;
     }
   }
-  if (options.ports < 8 || options.ports > 64 || options.slots <= 0 || options.load_step <= 0) {
+  if (options.ports < 8 || options.ports > 64 || options.slots <= 0 || options.seeds <= 0 ||
+      options.ratio_slots <= 0 || options.ratio_seeds <= 0 || options.weight_a > 15 ||
+      options.weight_f > 15 || !(options.load_low < options.load_high)) {
     usage();
     return 2;
   }
 
-  const uint32_t pure_j = static_cast<uint32_t>(options.ports);
   std::printf(
-      "WBA study: %d ports, multicast only, mean fanout 4, a = f = 1, %d slots after %d "
-      "warm-up, seed %llu\n",
-      options.ports, options.slots, options.warmup, static_cast<unsigned long long>(options.seed));
-  std::printf(
-      "HOL latency counts the slots from the first matching with the cell at HOL to its "
-      "retire, inclusive.\nCell delay counts the slots from arrival at the line card to "
-      "the retire.\n\n");
-  std::printf("%6s | %8s %5s %8s %8s | %8s %5s %8s %8s\n", "", "j = P", "", "", "", "j = 8", "", "",
-              "");
-  std::printf("%6s | %8s %5s %8s %8s | %8s %5s %8s %8s\n", "load", "HOL", "max", "delay", "carried",
-              "HOL", "max", "delay", "carried");
+      "WBA study: %d ports, multicast only, mean fanout 4, j = %u against j = %d\n"
+      "crossing: %d seeds of %d slots after %d warm-up, %d bisections in %.3f to %.3f\n"
+      "ratio: %d seeds of %d slots at the crossing\n"
+      "cell delay counts the slots from arrival at the line card to the retiring matching\n\n",
+      options.ports, options.compare_j, options.ports, options.seeds, options.slots,
+      options.warmup, options.bisections, options.load_low, options.load_high,
+      options.ratio_seeds, options.ratio_slots);
+  std::printf("  a   f     load  pure WBA     j = %-2u   ratio   error\n", options.compare_j);
 
-  // ---- Sweep ----------------------------------------------------------------
-  int points = static_cast<int>((options.load_last - options.load_first) / options.load_step + 1.5);
-  std::vector<double> loads;
-  std::vector<Result> pure_results, compare_results;
-  for (int point = 0; point < points; ++point) {
-    double load    = options.load_first + point * options.load_step;
-    Result pure    = run_load(options, pure_j, load);
-    Result compare = run_load(options, options.compare_j, load);
-    std::printf("%6.3f | %8.3f %5u %8.3f %8.4f | %8.3f %5u %8.3f %8.4f\n", load, pure.mean_latency,
-                pure.max_latency, pure.mean_delay, pure.carried, compare.mean_latency,
-                compare.max_latency, compare.mean_delay, compare.carried);
-    std::fflush(stdout);
-    loads.push_back(load);
-    pure_results.push_back(pure);
-    compare_results.push_back(compare);
+  // ---- Grid -----------------------------------------------------------------
+  if (options.grid) {
+    const std::vector<std::pair<uint32_t, uint32_t>>& pairs = options.pairs;
+    std::vector<Point> points(pairs.size());
+    std::vector<bool> done(pairs.size(), false);
+    size_t next = 0, printed = 0;
+    std::mutex lock;
+    auto worker = [&]() {
+      for (;;) {
+        size_t index;
+        {
+          std::lock_guard<std::mutex> guard(lock);
+          if (next >= pairs.size()) return;
+          index = next++;
+        }
+        Point point = measure(options, pairs[index].first, pairs[index].second);
+        std::lock_guard<std::mutex> guard(lock);
+        points[index] = point;
+        done[index]   = true;
+        while (printed < points.size() && done[printed]) {
+          print_point(points[printed++]);
+          std::fflush(stdout);
+        }
+      }
+    };
+    std::vector<std::thread> threads;
+    for (int job = 0; job < options.jobs; ++job) threads.emplace_back(worker);
+    for (std::thread& thread : threads) thread.join();
+    return 0;
   }
 
-  // ---- Crossing of the target, refined by bisection -------------------------
-  auto crossing = [&](uint32_t j, const std::vector<Result>& results, bool delay, double& mean) {
-    auto value = [&](const Result& result) {
-      return delay ? result.mean_delay : result.mean_latency;
-    };
-    size_t above = 0;
-    while (above < results.size() && value(results[above]) < options.target) ++above;
-    if (above == 0) return -1.0;
-    if (above == results.size()) {
-      mean = value(results.back());
-      return 2.0;
-    }
-    double low = loads[above - 1], high = loads[above];
-    mean = value(results[above - 1]);
-    for (int round = 0; round < options.bisections; ++round) {
-      double middle = 0.5 * (low + high);
-      Result result = run_load(options, j, middle);
-      if (value(result) < options.target) {
-        low  = middle;
-        mean = value(result);
-      } else {
-        high = middle;
-      }
-    }
-    return low;
-  };
-  auto show = [&](const char* name, uint32_t j, double load, double mean) {
-    if (load < 0) {
-      std::printf("  j = %-3u %-12s none: already %.0f slots at %.3f\n", j, name, options.target,
-                  options.load_first);
-    } else if (load > 1.5) {
-      std::printf("  j = %-3u %-12s not reached up to load %.3f (mean %.3f)\n", j, name,
-                  options.load_last, mean);
-    } else {
-      std::printf("  j = %-3u %-12s %.4f (mean %.3f)\n", j, name, load, mean);
-    }
-  };
-
-  double pure_hol_mean = 0, pure_delay_mean = 0, compare_hol_mean = 0, compare_delay_mean = 0;
-  double pure_hol      = crossing(pure_j, pure_results, false, pure_hol_mean);
-  double pure_delay    = crossing(pure_j, pure_results, true, pure_delay_mean);
-  double compare_hol   = crossing(options.compare_j, compare_results, false, compare_hol_mean);
-  double compare_delay = crossing(options.compare_j, compare_results, true, compare_delay_mean);
-
-  std::printf("\nhighest load with the mean under %.0f slots:\n", options.target);
-  show("HOL latency", pure_j, pure_hol, pure_hol_mean);
-  show("cell delay", pure_j, pure_delay, pure_delay_mean);
-  show("HOL latency", options.compare_j, compare_hol, compare_hol_mean);
-  show("cell delay", options.compare_j, compare_delay, compare_delay_mean);
-
-  // ---- Reference point: both j at the pure WBA crossing ---------------------
-  auto reference = [&](const char* name, double load, bool delay) {
-    if (load < 0 || load > 1.5) {
-      std::printf("wba_reference_%s load=none\n", name);
-      return;
-    }
-    Result pure          = run_load(options, pure_j, load);
-    Result compare       = run_load(options, options.compare_j, load);
-    double pure_value    = delay ? pure.mean_delay : pure.mean_latency;
-    double compare_value = delay ? compare.mean_delay : compare.mean_latency;
-    std::printf("wba_reference_%s load=%.4f mean=%.3f j%u_mean=%.3f ratio=%.3f\n", name, load,
-                pure_value, options.compare_j, compare_value, compare_value / pure_value);
-  };
+  // ---- Reference point for the target tests ---------------------------------
+  Point point = measure(options, options.weight_a, options.weight_f);
+  print_point(point);
   std::printf("\n");
-  reference("hol", pure_hol, false);
-  reference("delay", pure_delay, true);
+  if (point.bracketed) {
+    std::printf("wba_reference_delay load=%.4f mean=%.3f j%u_mean=%.3f ratio=%.3f a=%u f=%u\n",
+                point.load, point.pure_delay, options.compare_j, point.compare, point.ratio,
+                point.weight_a, point.weight_f);
+  } else {
+    std::printf("wba_reference_delay load=none a=%u f=%u\n", point.weight_a, point.weight_f);
+  }
+
+  // The mean HOL time of pure WBA levels off near five slots, so it names no load as a rule
+  double hol_load = crossing(options, options.weight_a, options.weight_f, false);
+  if (hol_load < 0) {
+    Result top = run_seeds(options, static_cast<uint32_t>(options.ports), options.weight_a,
+                           options.weight_f, options.load_high, options.seeds, options.slots);
+    std::printf("wba_reference_hol load=none mean_at_%.3f=%.3f a=%u f=%u\n", options.load_high,
+                top.mean_hol(), options.weight_a, options.weight_f);
+  } else {
+    Result pure = run_seeds(options, static_cast<uint32_t>(options.ports), options.weight_a,
+                            options.weight_f, hol_load, options.ratio_seeds, options.ratio_slots);
+    std::printf("wba_reference_hol load=%.4f mean=%.3f a=%u f=%u\n", hol_load, pure.mean_hol(),
+                options.weight_a, options.weight_f);
+  }
   return 0;
 }
