@@ -7,22 +7,28 @@ module lx_ctx_port_chk
 #(
     parameter int unsigned ENTRY_W = 2
 ) (
-    input logic                   clk,
+    input logic                          clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                   rst_n,
+    input logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                   build,
-    input logic  [   ENTRY_W-1:0] build_entry,
-    input logic  [GNT_BUFFER-1:0] entry_valid_q,
-    input logic  [GNT_BUFFER-1:0] entry_due,
-    input logic  [   ENTRY_W-1:0] head_q,
-    input logic                   head_due,
-    input logic                   head_pop,
-    input logic                   send_active_q,
-    input logic  [           2:0] send_index_q,
-    input logic                   send_continue,
-    input word_t                  gnt_word_o
+    input logic                          build,
+    input logic         [   ENTRY_W-1:0] build_entry,
+    input offset_t                       slot_ctx_offset,
+    input logic                          merge_all_live,
+    // Only the unicast grant is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_in_grant_t                  merge_all_in_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [GNT_BUFFER-1:0] entry_valid_q,
+    input logic         [GNT_BUFFER-1:0] entry_due,
+    input logic         [   ENTRY_W-1:0] head_q,
+    input logic                          head_due,
+    input logic                          head_pop,
+    input logic                          send_active_q,
+    input logic         [           2:0] send_index_q,
+    input logic                          send_continue,
+    input word_t                         gnt_word_o
 );
 
   // Build to last word, with the largest offset
@@ -167,22 +173,105 @@ module lx_ctx_port_chk
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Launch cycles
+  // ---------------------------------------------------------------------------
+  // Word 0 of an entry is due GNT_LAUNCH_LATENCY + k cycles after its build,
+  // in build order, and word 1 carries the fields given at the build.
+  localparam int unsigned COUNTDOWN_W = OFFSET_W + 1;
+
+  typedef struct packed {
+    logic   valid;
+    port_t  port;
+    class_t cls;
+  } unicast_t;
+
+  logic     [GNT_BUFFER-1:0]                  launch_pending_q;
+  logic     [GNT_BUFFER-1:0][COUNTDOWN_W-1:0] launch_countdown_q;
+  offset_t  [GNT_BUFFER-1:0]                  launch_offset_q;
+  logic     [   ENTRY_W-1:0]                  launch_head_q;
+  offset_t                                    launched_offset_q;
+  logic     [GNT_BUFFER-1:0]                  launch_restart_q;
+  unicast_t [GNT_BUFFER-1:0]                  launch_uc_q;
+  logic                                       launched_restart_q;
+  unicast_t                                   launched_uc_q;
+  logic                                       launch_due;
+  logic                                       word0_on_pin;
+
+  assign launch_due = launch_pending_q[launch_head_q] && (launch_countdown_q[launch_head_q] == '0);
+  assign word0_on_pin = send_active_q && (send_index_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_pending_q   <= '0;
+      launch_countdown_q <= '0;
+      launch_offset_q    <= '0;
+      launch_head_q      <= '0;
+      launched_offset_q  <= '0;
+      launch_restart_q   <= '0;
+      launch_uc_q        <= '0;
+      launched_restart_q <= 1'b0;
+      launched_uc_q      <= '0;
+    end else begin
+      for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+        if (launch_pending_q[entry] && (launch_countdown_q[entry] != '0)) begin
+          launch_countdown_q[entry] <= launch_countdown_q[entry] - 1'b1;
+        end
+      end
+      if (launch_due) begin
+        launch_pending_q[launch_head_q] <= 1'b0;
+        launch_head_q                   <= launch_head_q + 1'b1;
+        launched_offset_q               <= launch_offset_q[launch_head_q];
+        launched_restart_q              <= launch_restart_q[launch_head_q];
+        launched_uc_q                   <= launch_uc_q[launch_head_q];
+      end
+      if (build) begin
+        launch_pending_q[build_entry] <= 1'b1;
+        launch_countdown_q[build_entry] <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1)
+                                         + COUNTDOWN_W'(slot_ctx_offset);
+        launch_offset_q[build_entry] <= slot_ctx_offset;
+        launch_restart_q[build_entry] <= !merge_all_live;
+        launch_uc_q[build_entry] <= '{
+            valid: merge_all_in_grant.uc.valid,
+            port: merge_all_in_grant.uc.port,
+            cls: merge_all_in_grant.uc.cls
+        };
+      end
+    end
+  end
+
+  launch_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) word0_on_pin == launch_due);
+
+  message_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == 3'd1) |->
+      (gnt_word_o[GT1_OFFSET+:OFFSET_W] == launched_offset_q)
+      && (gnt_word_o[GT1_RESTART] == launched_restart_q)
+      && (gnt_word_o[GT1_UC_VALID] == launched_uc_q.valid)
+      && (!launched_uc_q.valid
+          || ((gnt_word_o[GT1_UC_PORT+:WIRE_PORT_W] == WIRE_PORT_W'(launched_uc_q.port))
+              && (gnt_word_o[GT1_UC_CLASS+:WIRE_CLASS_W] == WIRE_CLASS_W'(launched_uc_q.cls)))));
+
 endmodule
 
 bind lx_ctx_port lx_ctx_port_chk #(
     .ENTRY_W(ENTRY_W)
 ) u_lx_ctx_port_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .build        (build),
-    .build_entry  (build_entry),
-    .entry_valid_q(entry_valid_q),
-    .entry_due    (entry_due),
-    .head_q       (head_q),
-    .head_due     (head_due),
-    .head_pop     (head_pop),
-    .send_active_q(send_active_q),
-    .send_index_q (send_index_q),
-    .send_continue(send_continue),
-    .gnt_word_o   (gnt_word_o)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .build             (build),
+    .build_entry       (build_entry),
+    .slot_ctx_offset   (slot_ctx_offset),
+    .merge_all_live    (merge_all_live),
+    .merge_all_in_grant(merge_all_in_grant),
+    .entry_valid_q     (entry_valid_q),
+    .entry_due         (entry_due),
+    .head_q            (head_q),
+    .head_due          (head_due),
+    .head_pop          (head_pop),
+    .send_active_q     (send_active_q),
+    .send_index_q      (send_index_q),
+    .send_continue     (send_continue),
+    .gnt_word_o        (gnt_word_o)
 );

@@ -7,21 +7,36 @@ module lx_voq_bank_chk
 #(
     parameter int unsigned MEMBERS   = 2,
     parameter int unsigned DEPTH     = 2 * PORTS,
-    parameter int unsigned ADDRESS_W = 7
+    parameter int unsigned ADDRESS_W = 7,
+    parameter int unsigned WIDTH     = CLASSES * VOQ_COUNT_W
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    // Only running, start and cycle of the timebase are checked.
+    input logic                                          clk,
+    input logic                                          rst_n,
+    // Only running, start, last and cycle of the timebase are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                 slot_all_timebase,
+    input lx_timebase_t                                  slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                         clear_enable,
-    input logic                         read_enable,
-    input logic                         write_valid_q,
-    input logic                         ram_write_enable,
-    input logic         [ADDRESS_W-1:0] ram_write_address,
-    input voq_row_t     [  MEMBERS-1:0] nonzero_q,
-    input voq_row_t     [  MEMBERS-1:0] two_or_more_q
+    input logic                                          clear_enable,
+    input logic         [  MEMBERS-1:0]                  grant_valid,
+    // The first-iteration flag of the grant and the message fields other than
+    // the increments and the refresh are not checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_uc_match_t [  MEMBERS-1:0]                  grant_match,
+    input lx_update_t   [  MEMBERS-1:0]                  member_update,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [  MEMBERS-1:0]                  refresh_accept,
+    input logic         [  MEMBERS-1:0][VOQ_COUNT_W-1:0] refresh_value,
+    input logic                                          read_enable,
+    input logic         [ADDRESS_W-1:0]                  read_address,
+    input logic         [    WIDTH-1:0]                  read_data,
+    input logic                                          write_valid_q,
+    input logic                                          write_member_q,
+    input port_t                                         write_port_q,
+    input logic                                          ram_write_enable,
+    input logic         [ADDRESS_W-1:0]                  ram_write_address,
+    input logic         [    WIDTH-1:0]                  ram_write_data,
+    input voq_row_t     [  MEMBERS-1:0]                  nonzero_q,
+    input voq_row_t     [  MEMBERS-1:0]                  two_or_more_q
 );
 
   localparam int unsigned LAST_WRITE = 8;
@@ -73,21 +88,201 @@ module lx_voq_bank_chk
   a_flag_order :
   assert property (@(posedge clk) disable iff (!rst_n) (two_or_more_q & ~nonzero_q) == '0);
 
+  // ---- Operations of the slot -----------------------------------------------------
+  // Kept from the bank inputs at c0 and summed per counter at each write,
+  // apart from the bank's own merge.
+  localparam int unsigned OPERATIONS = 4;
+  localparam int unsigned SUM_W = VOQ_COUNT_W + 3;
+
+  typedef logic [VOQ_COUNT_W-1:0] count_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  typedef struct packed {
+    logic             valid;
+    port_t            port;
+    class_t           cls;
+    logic [INC_W-1:0] count;
+    logic             grant;
+    logic             refresh;
+  } operation_t;
+
+  operation_t [MEMBERS-1:0][OPERATIONS-1:0] operation_d;
+  operation_t [MEMBERS-1:0][OPERATIONS-1:0] operation_q;
+  logic                                     captured_q;
+  logic                                     capture;
+
+  assign capture = slot_all_timebase.running && slot_all_timebase.start;
+
+  always_comb begin
+    operation_d = '0;
+    for (int member = 0; member < MEMBERS; member++) begin
+      operation_d[member][0].valid = grant_valid[member] && grant_match[member].valid;
+      operation_d[member][0].port  = grant_match[member].port;
+      operation_d[member][0].cls   = grant_match[member].cls;
+      operation_d[member][0].grant = 1'b1;
+      for (int index = 0; index < 2; index++) begin
+        operation_d[member][1+index].valid = member_update[member].valid
+                                          && member_update[member].inc[index].valid;
+        operation_d[member][1+index].port = member_update[member].inc[index].port;
+        operation_d[member][1+index].cls = member_update[member].inc[index].cls;
+        operation_d[member][1+index].count = member_update[member].inc[index].count;
+      end
+      operation_d[member][3].valid   = refresh_accept[member];
+      operation_d[member][3].port    = member_update[member].refresh.port;
+      operation_d[member][3].cls     = member_update[member].refresh.cls;
+      operation_d[member][3].refresh = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation_q <= '0;
+      captured_q  <= 1'b0;
+    end else if (capture) begin
+      operation_q <= operation_d;
+      captured_q  <= 1'b1;
+    end
+  end
+
+  // Expected value of the entry being written
+  operation_t [OPERATIONS-1:0] write_operations;
+  count_t     [   CLASSES-1:0] expected_value;
+
+  assign write_operations = operation_q[write_member_q];
+
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      sum_t sum;
+      logic refreshed;
+      sum = sum_t'(read_data[cls*VOQ_COUNT_W+:VOQ_COUNT_W]);
+      refreshed = 1'b0;
+      for (int op = 0; op < OPERATIONS; op++) begin
+        if (write_operations[op].valid && (write_operations[op].port == write_port_q)
+            && (write_operations[op].cls == class_t'(cls))) begin
+          refreshed = refreshed || write_operations[op].refresh;
+          if (write_operations[op].grant) begin
+            sum = sum - sum_t'(1);
+          end else begin
+            sum = sum + sum_t'(write_operations[op].count);
+          end
+        end
+      end
+      if (refreshed) begin
+        expected_value[cls] = refresh_value[write_member_q];
+      end else if (sum < 0) begin
+        expected_value[cls] = '0;
+      end else if (sum > sum_t'(VOQ_COUNT_MAX)) begin
+        expected_value[cls] = count_t'(VOQ_COUNT_MAX);
+      end else begin
+        expected_value[cls] = sum[VOQ_COUNT_W-1:0];
+      end
+    end
+  end
+
+  // Entries that the slot touches, by RAM address
+  logic [DEPTH-1:0] touched;
+
+  always_comb begin
+    touched = '0;
+    for (int member = 0; member < MEMBERS; member++) begin
+      for (int op = 0; op < OPERATIONS; op++) begin
+        if (operation_q[member][op].valid) begin
+          if (MEMBERS > 1) begin
+            touched[ADDRESS_W'({operation_q[member][op].port, 1'(member)})] = 1'b1;
+          end else begin
+            touched[ADDRESS_W'(operation_q[member][op].port)] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Last read and last write
+  logic                       read_q;
+  logic       [ADDRESS_W-1:0] read_address_q;
+  logic                       write_q;
+  logic                       write_member_last_q;
+  port_t                      write_port_last_q;
+  count_t     [  CLASSES-1:0] write_data_q;
+  class_vec_t                 written_nonzero;
+  class_vec_t                 written_two_or_more;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q              <= 1'b0;
+      read_address_q      <= '0;
+      write_q             <= 1'b0;
+      write_member_last_q <= 1'b0;
+      write_port_last_q   <= '0;
+      write_data_q        <= '0;
+    end else begin
+      read_q              <= read_enable;
+      read_address_q      <= read_address;
+      write_q             <= write_valid_q;
+      write_member_last_q <= write_member_q;
+      write_port_last_q   <= write_port_q;
+      write_data_q        <= ram_write_data;
+    end
+  end
+
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      written_nonzero[cls]     = (write_data_q[cls] != '0);
+      written_two_or_more[cls] = (write_data_q[cls] > count_t'(1));
+    end
+  end
+
+  // ---- Read-modify-writes ---------------------------------------------------------
+  a_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_enable && ram_write_enable |-> (read_address != ram_write_address));
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_valid_q |-> read_q && (read_address_q == ram_write_address));
+
+  a_write_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_valid_q && captured_q |-> (ram_write_data == expected_value));
+
+  a_touched_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_all_timebase.running && slot_all_timebase.last && captured_q |->
+                   ((written_q | (DEPTH'(write_valid_q) << ram_write_address)) == touched));
+
+  a_flags_follow_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_q |->
+                   (nonzero_q[write_member_last_q][write_port_last_q] == written_nonzero)
+                   && (two_or_more_q[write_member_last_q][write_port_last_q]
+                       == written_two_or_more));
+
 endmodule
 
 bind lx_voq_bank lx_voq_bank_chk #(
     .MEMBERS  (MEMBERS),
     .DEPTH    (DEPTH),
-    .ADDRESS_W(ADDRESS_W)
+    .ADDRESS_W(ADDRESS_W),
+    .WIDTH    (WIDTH)
 ) u_lx_voq_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .slot_all_timebase(slot_all_timebase),
     .clear_enable     (clear_enable),
+    .grant_valid      (grant_valid),
+    .grant_match      (grant_match),
+    .member_update    (member_update),
+    .refresh_accept   (refresh_accept),
+    .refresh_value    (refresh_value),
     .read_enable      (read_enable),
+    .read_address     (read_address),
+    .read_data        (read_data),
     .write_valid_q    (write_valid_q),
+    .write_member_q   (write_member_q),
+    .write_port_q     (write_port_q),
     .ram_write_enable (ram_write_enable),
     .ram_write_address(ram_write_address),
+    .ram_write_data   (ram_write_data),
     .nonzero_q        (nonzero_q),
     .two_or_more_q    (two_or_more_q)
 );

@@ -1,0 +1,342 @@
+// =============================================================================
+// lx_ctx_port_formal.sv : lx_ctx_port proof harness
+// =============================================================================
+
+// Each assertion below is also a concurrent assertion of lx_ctx_port_chk,
+// which runs in simulation:
+//   launch_on_time     launch_on_time
+//   idle_between       idle_between_messages
+//   message_in_order   message_in_order
+//   no_overwrite       no_overwrite
+// The entry and sender assertions tie the buffer to the expected launches, so
+// that the induction closes.
+
+module lx_ctx_port_formal
+  import lx_pkg::*;
+(
+    input logic                                clk,
+    input logic                                start_request,
+    input logic          [           1:0]      length_choice,
+    input offset_t                             offset_register,
+    input logic                                live,
+    input logic          [ REQ_SEQ_W-1:0]      echo_seq,
+    input lx_in_grant_t                        in_grant,
+    input lx_mc_status_t                       mc_status,
+    input tag_t          [GNT_BUFFER-1:0]      ring_slot_tag,
+    input tag_t          [GNT_BUFFER-1:0]      ring_data_tag,
+    input logic          [GNT_BUFFER-1:0][7:0] ring_ds_base
+);
+
+  localparam int unsigned ENTRY_W = $clog2(GNT_BUFFER);
+  localparam int unsigned STAMP_W = $clog2(OFFSET_MAX + 2);
+  localparam int unsigned COUNTDOWN_W = STAMP_W + 1;
+  localparam offset_t OFFSET_LIMIT = OFFSET_W'(OFFSET_MAX);
+  localparam offset_t OFFSET_FALL = OFFSET_W'(OFFSET_STEP);
+
+  typedef struct packed {
+    logic                   pending;
+    logic [COUNTDOWN_W-1:0] countdown;
+    offset_t                offset;
+    lx_uc_match_t           uc;
+    logic                   restart;
+  } launch_t;
+
+  logic         rst_n;
+  lx_timebase_t timebase;
+  word_t        gnt_word;
+
+  lx_formal_timebase u_timebase (
+      .clk          (clk),
+      .start_request(start_request),
+      .length_choice(length_choice),
+      .rst_n        (rst_n),
+      .timebase     (timebase)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Build strobe, stamp timer and active offset
+  // ---------------------------------------------------------------------------
+  // A matching is built at every boundary of the running scheduler. The offset
+  // takes a rise at once and falls by at most OFFSET_STEP per matching, as the
+  // active launch offset does.
+  logic                  build;
+  logic    [ENTRY_W-1:0] build_entry_q;
+  logic    [STAMP_W-1:0] timer_q;
+  offset_t               offset_previous_q;
+  offset_t               offset_target;
+  offset_t               offset_floor;
+  offset_t               offset;
+
+  assign build = timebase.running && timebase.start;
+  assign offset_target = (offset_register > OFFSET_LIMIT) ? OFFSET_LIMIT : offset_register;
+  assign offset_floor = (offset_previous_q > OFFSET_FALL) ? offset_previous_q - OFFSET_FALL : '0;
+  assign offset = (offset_target > offset_floor) ? offset_target : offset_floor;
+
+  logic [COUNTDOWN_W-1:0] since_build_q;
+  logic                   built_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_build_q <= '0;
+      built_q       <= 1'b0;
+    end else if (build) begin
+      since_build_q <= COUNTDOWN_W'(1);
+      built_q       <= 1'b1;
+    end else if (since_build_q != '1) begin
+      since_build_q <= since_build_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_entry_q     <= '0;
+      timer_q           <= '0;
+      offset_previous_q <= '0;
+    end else begin
+      timer_q <= timer_q + 1'b1;
+      if (build) begin
+        build_entry_q     <= build_entry_q + 1'b1;
+        offset_previous_q <= offset;
+      end
+    end
+  end
+
+  lx_ctx_port #(
+      .ENTRY_W(ENTRY_W),
+      .STAMP_W(STAMP_W)
+  ) u_port (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .build             (build),
+      .build_entry       (build_entry_q),
+      .timer             (timer_q),
+      .slot_ctx_offset   (offset),
+      .merge_all_live    (live),
+      .echo_seq          (echo_seq),
+      .merge_all_in_grant(in_grant),
+      .mcib_ctx_status   (mc_status),
+      .ring_slot_tag     (ring_slot_tag),
+      .ring_data_tag     (ring_data_tag),
+      .ring_ds_base      (ring_ds_base),
+      .gnt_word_o        (gnt_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Expected launches
+  // ---------------------------------------------------------------------------
+  // Word 0 of the message built at b(m + 1) is due on the pin GNT_LAUNCH_LATENCY
+  // + k cycles later. Each launch waits in the slot of the ring it was built in.
+  launch_t [GNT_BUFFER-1:0] launch_q;
+  logic    [   ENTRY_W-1:0] launch_head_q;
+  launch_t                  head;
+  logic                     head_due;
+  launch_t                  current_q;
+
+  assign head     = launch_q[launch_head_q];
+  assign head_due = head.pending && (head.countdown == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_q      <= '0;
+      launch_head_q <= '0;
+      current_q     <= '0;
+    end else begin
+      for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+        if (launch_q[entry].pending && (launch_q[entry].countdown != '0)) begin
+          launch_q[entry].countdown <= launch_q[entry].countdown - 1'b1;
+        end
+      end
+      if (head_due) begin
+        launch_q[launch_head_q].pending <= 1'b0;
+        launch_head_q                   <= launch_head_q + 1'b1;
+        current_q                       <= head;
+      end
+      if (build) begin
+        launch_q[build_entry_q].pending <= 1'b1;
+        launch_q[build_entry_q].countdown <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1)
+                                           + COUNTDOWN_W'(offset);
+        launch_q[build_entry_q].offset <= offset;
+        launch_q[build_entry_q].uc <= in_grant.uc;
+        launch_q[build_entry_q].restart <= !live;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pin observer
+  // ---------------------------------------------------------------------------
+  logic [2:0] frame_q;
+  logic       start_seen;
+
+  assign start_seen = (frame_q == '0) && (gnt_word[WORD_W-1:16] == GNT_START_CODE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q <= '0;
+    end else if (start_seen || (frame_q != '0)) begin
+      frame_q <= frame_q + 3'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Launch properties
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n) begin
+      launch_on_time : assert (start_seen == head_due);
+      if ((frame_q == '0) && !start_seen) begin
+        idle_between : assert (gnt_word == IDLE_WORD);
+      end
+      if (frame_q == 3'd1) begin
+        message_in_order :
+        assert ((gnt_word[GT1_OFFSET+:OFFSET_W] == current_q.offset)
+                && (gnt_word[GT1_RESTART] == current_q.restart)
+                && (gnt_word[GT1_UC_VALID] == current_q.uc.valid)
+                && (!current_q.uc.valid
+                    || ((gnt_word[GT1_UC_PORT+:WIRE_PORT_W] == WIRE_PORT_W'(current_q.uc.port))
+                        && (gnt_word[GT1_UC_CLASS+:WIRE_CLASS_W]
+                            == WIRE_CLASS_W'(current_q.uc.cls)))));
+      end
+      if (build) begin
+        no_overwrite :
+        assert (!u_port.entry_valid_q[build_entry_q] && !launch_q[build_entry_q].pending);
+      end
+    end
+  end
+
+  // A waiting launch sits in the ring slot of its entry, which holds its
+  // fields and a stamp one cycle before the launch. The entry on the pin stays
+  // valid from word 1 to word 6, and the sender follows the pin observer.
+  logic               sending_entry;
+  logic [ENTRY_W-1:0] sender_head;
+
+  assign sending_entry = u_port.send_active_q && (u_port.send_index_q != 3'd0)
+                      && (u_port.send_index_q != 3'd7);
+  assign sender_head = launch_head_q - ENTRY_W'(sending_entry);
+
+  always_comb begin
+    if (rst_n) begin
+      offset_bound : assert (offset_previous_q <= OFFSET_LIMIT);
+      sender_follows_pin : assert (frame_q == (u_port.send_active_q ? u_port.send_index_q : 3'd0));
+      sender_head_follows : assert (u_port.head_q == sender_head);
+      if (sending_entry) begin
+        sent_entry_matches :
+        assert (u_port.entry_valid_q[sender_head] && !launch_q[sender_head].pending
+                && (u_port.entry_q[sender_head].offset == current_q.offset)
+                && (u_port.entry_q[sender_head].restart == current_q.restart)
+                && (u_port.entry_q[sender_head].uc_valid == current_q.uc.valid)
+                && (!current_q.uc.valid
+                    || ((u_port.entry_q[sender_head].uc_port == current_q.uc.port)
+                        && (u_port.entry_q[sender_head].uc_class == current_q.uc.cls))));
+      end
+    end
+  end
+
+  // Waiting launches follow the head in ring order, each at least one message
+  // length after the one before it, and the first one after the message on
+  // the pin.
+  logic [ENTRY_W:0] pending_count;
+
+  always_comb begin
+    pending_count = '0;
+    for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+      pending_count = pending_count + (ENTRY_W + 1)'(launch_q[entry].pending);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      build_after_last : assert (build_entry_q == launch_head_q + ENTRY_W'(pending_count));
+      launch_needs_build : assert (built_q || ((pending_count == '0) && (frame_q == '0)));
+      built_while_running : assert (!built_q || timebase.running);
+    end
+    if (rst_n && built_q) begin
+      if (timebase.start) begin
+        one_slot_since_build : assert (since_build_q >= COUNTDOWN_W'(SLOT_CYCLES - 1));
+      end else begin
+        built_at_boundary : assert (since_build_q == COUNTDOWN_W'(timebase.cycle));
+      end
+      if (pending_count != '0) begin
+        last_launch_waits :
+        assert (launch_q[build_entry_q-1'b1].countdown + since_build_q
+                == COUNTDOWN_W'(GNT_LAUNCH_LATENCY) + COUNTDOWN_W'(offset_previous_q));
+      end else if (frame_q != '0) begin
+        last_launch_sending :
+        assert (COUNTDOWN_W'(frame_q) + COUNTDOWN_W'(GNT_LAUNCH_LATENCY)
+                + COUNTDOWN_W'(offset_previous_q) == since_build_q);
+      end else begin
+        last_launch_sent :
+        assert (since_build_q >= COUNTDOWN_W'(GNT_LAUNCH_LATENCY + GNT_WORDS)
+                                 + COUNTDOWN_W'(offset_previous_q));
+      end
+    end
+    if (rst_n && (frame_q != '0) && head.pending) begin
+      after_current : assert (head.countdown >= COUNTDOWN_W'(GNT_WORDS) - COUNTDOWN_W'(frame_q));
+    end
+  end
+
+  for (genvar position = 1; position < GNT_BUFFER; position++) begin : g_position
+    launch_t earlier;
+    launch_t later;
+
+    assign earlier = launch_q[launch_head_q+ENTRY_W'(position-1)];
+    assign later   = launch_q[launch_head_q+ENTRY_W'(position)];
+
+    always_comb begin
+      if (rst_n && later.pending) begin
+        launches_in_order : assert (earlier.pending);
+        launches_spaced : assert (later.countdown >= earlier.countdown + COUNTDOWN_W'(GNT_WORDS));
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_entry
+    always_comb begin
+      if (rst_n && !(sending_entry && (sender_head == ENTRY_W'(entry)))) begin
+        entry_valid_matches : assert (u_port.entry_valid_q[entry] == launch_q[entry].pending);
+      end
+      if (rst_n && launch_q[entry].pending) begin
+        countdown_bound :
+        assert (launch_q[entry].countdown <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1 + OFFSET_MAX));
+        waiting_not_due :
+        assert (launch_q[entry].countdown != '0 || (launch_head_q == ENTRY_W'(entry)));
+      end
+      if (rst_n && launch_q[entry].pending && (launch_q[entry].countdown != '0)) begin
+        stamp_matches :
+        assert (u_port.entry_q[entry].stamp
+                == timer_q + STAMP_W'(launch_q[entry].countdown - 1'b1));
+        entry_matches :
+        assert ((u_port.entry_q[entry].offset == launch_q[entry].offset)
+                && (u_port.entry_q[entry].restart == launch_q[entry].restart)
+                && (u_port.entry_q[entry].uc_valid == launch_q[entry].uc.valid)
+                && (!launch_q[entry].uc.valid
+                    || ((u_port.entry_q[entry].uc_port == launch_q[entry].uc.port)
+                        && (u_port.entry_q[entry].uc_class == launch_q[entry].uc.cls))));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // A message follows the previous one back to back after an offset fall, and
+  // a launch at the largest offset still waits when the next one is built.
+  logic frame_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_end_q <= 1'b0;
+    end else begin
+      frame_end_q <= (frame_q == 3'd7);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      offset_fall_back_to_back :
+      cover (head_due && frame_end_q && (head.offset < current_q.offset));
+      largest_offset_waits : cover (build && head.pending && (head.offset == OFFSET_LIMIT));
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# =============================================================================
+# lx_voq_bank.sby : VOQ bank read-modify-write proof at four ports
+# =============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 13
+cover: mode cover
+cover: depth 36
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D LX_PORTS=4 -D LX_CLASSES=2 -D LX_SLOT_CYCLES=10 --top lx_voq_bank_formal lx_pkg.sv lx_ram_1r1w.sv lx_voq_bank.sv lx_formal_timebase.sv lx_voq_bank_formal.sv
+prep -top lx_voq_bank_formal
+
+[files]
+../rtl/lx_pkg.sv
+../rtl/lx_ram_1r1w.sv
+../rtl/lx_voq_bank.sv
+lx_formal_timebase.sv
+lx_voq_bank_formal.sv
