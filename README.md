@@ -78,8 +78,6 @@ simulation of a release.
   `mc_target_cell_delay_j8` and `mc_target_hol_latency_j8` stay in the list and are reported as
   known issues. With HOL time alone (first HOL matching to retire) the mean never reaches ten
   slots at any load, so that reading of the target names no load.
-- A stale restart acknowledgement can be taken as the restart of a second run after a reset in
-  the first slots of a run (design review M1). The fix, a quiet period after b(0), is not built.
 - `make coverage` fails: line and branch coverage reach the 90% target, but 9 of the 31 cover
   points of `rtl/chk/lx_cover.sv` are hit by no top-level test (lane drop, field error, refresh
   drop, VOQ clamp, credit clip, credit drop, announce drop to a full queue, j = 0 below 64 ports,
