@@ -374,39 +374,60 @@ coverage-build-%: FORCE
 	fi
 
 # ---- Formal ------------------------------------------------------------------
-# Every SymbiYosys file under formal/ has a prove task, run to a k-induction
-# proof, and a cover task that shows the properties are not vacuous. A task
-# that ends in anything but PASS, or runs past FORMAL_TIMEOUT seconds, fails.
+# Every SymbiYosys file under formal/ has a prove task and a cover task that
+# shows the properties are not vacuous. The tasks run side by side, and sby
+# takes its solver processes from the job slots of make, so FORMAL_JOBS bounds
+# the solvers. A task that ends in anything but PASS, or runs past
+# FORMAL_TIMEOUT seconds, fails.
 FORMAL_DIR     ?= $(BUILD_ROOT)/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS    ?= $(shell nproc)
 FORMAL_FILES    = $(wildcard formal/*.sby)
+FORMAL_NAMES    = $(basename $(notdir $(FORMAL_FILES)))
+FORMAL_RESULTS  = $(foreach task,prove cover,$(patsubst %,$(FORMAL_DIR)/%.$(task).result,$(FORMAL_NAMES)))
 
 formal:
 	@$(if $(FORMAL_FILES),,echo "formal: no SymbiYosys files under formal/"; exit 2)
 	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 2; }
 	@mkdir -p $(FORMAL_DIR)
-	@export TMPDIR=/tmp; \
-	passed=0; \
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory --output-sync=target -j$(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@passed=0; \
 	failed=0; \
-	for file in $(notdir $(FORMAL_FILES)); do \
-	  name=$${file%.sby}; \
-	  for task in prove cover; do \
-	    work=$(abspath $(FORMAL_DIR))/$${name}_$$task; \
-	    start=$$SECONDS; \
-	    if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$file $$task) \
-	        > $(FORMAL_DIR)/$${name}_$$task.log 2>&1 \
-	        && grep -q 'DONE (PASS' $(FORMAL_DIR)/$${name}_$$task.log; then \
-	      echo "formal $$name $$task: PASS in $$((SECONDS - start)) s"; \
-	      passed=$$((passed + 1)); \
-	    else \
-	      tail -n 20 $(FORMAL_DIR)/$${name}_$$task.log; \
-	      echo "formal $$name $$task: FAILED"; \
-	      failed=$$((failed + 1)); \
-	    fi; \
-	  done; \
+	for result in $(FORMAL_RESULTS); do \
+	  if [ -f $$result ] && grep -q '^PASS' $$result; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# The stem is file.task. A result file holds the outcome and the seconds taken.
+$(FORMAL_DIR)/%.result: FORCE
+	@export TMPDIR=/tmp; \
+	name=$(basename $*); \
+	task=$(subst .,,$(suffix $*)); \
+	log=$(FORMAL_DIR)/$*.log; \
+	start=$$SECONDS; \
+	status=0; \
+	(cd formal && timeout -k 10 $(FORMAL_TIMEOUT) \
+	  sby -f -d $(abspath $(FORMAL_DIR))/$${name}_$$task $$name.sby $$task) \
+	  > $$log 2>&1 < /dev/null || status=$$?; \
+	seconds=$$((SECONDS - start)); \
+	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
+	  echo "PASS $$seconds" > $@; \
+	  echo "formal $$name $$task: PASS in $$seconds s"; \
+	else \
+	  echo "FAILED $$seconds" > $@; \
+	  tail -n 20 $$log; \
+	  if [ $$status -eq 124 ]; then \
+	    echo "formal $$name $$task: FAILED, timed out after $$seconds s"; \
+	  else \
+	    echo "formal $$name $$task: FAILED in $$seconds s"; \
+	  fi; \
+	fi
 
 # ---- Protocol models (outside CI) --------------------------------------------
 MODELS         = $(wildcard model/*.m)
