@@ -247,3 +247,68 @@ c_announce_drop_full        No test announces into a queue of four cells.
 c_mc_j_zero                 Only ``mc_j_changed_under_traffic`` sets j = 0, at 64 ports.
 c_irq                       No test sets INT_ENABLE while events occur.
 ==========================  ================================================================
+
+5 Formal Proofs
+===============
+
+``make formal`` runs every SymbiYosys file under ``formal/``. Each file has a prove task, a
+k-induction proof, and a cover task that reaches the cases named below, so that the proof is not
+vacuous. The unit is driven by a free slot timebase whose running slots are S − 1, S or S + 1
+cycles long in any order, so slews in both directions are included. Every property of these
+proofs is also a concurrent assertion of the unit's bound checker and runs in every Verilator
+test. A task that is undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails the target.
+
+5.1 VOQ Bank, Lane Buffer and Grant Launch
+------------------------------------------
+
+The three proofs are listed in the table below. The depth is the length of the induction in
+cycles, and a slot is at most S + 1 = 11 cycles.
+
+============  ===========  =====  ==============================================================
+Unit          Build        Depth  Proved
+============  ===========  =====  ==============================================================
+lx_voq_bank   4_2_10       13     every read-modify-write of a slot, merged or not
+lx_crx_lane   8_2_10       24     lane buffer order, drop and slip under the cut-off rule
+lx_ctx_port   8_1_10       12     one grant message per matching on its launch cycle
+============  ===========  =====  ==============================================================
+
+The VOQ bank proof runs two inputs of four ports with the behavioural array of lx_ram_1r1w and the
+clear sweep of lx_voq. A reference follows one entry, chosen freely and then held, and applies
+the increments, the grant and the refresh of each slot as section 6.1 of the specification states
+them. Every write of that entry must carry the reference value, every entry that a slot touches
+is written exactly once in that slot, and no read addresses the entry written in the same cycle.
+At every boundary the RAM word, the nonzero and two-or-more flags and the captured requests must
+agree with the reference. The cover task reaches an entry that takes both increments, a grant and
+a refresh of its other class in one slot and is updated again in the next slot, and a clamp. The
+corrected refresh value is a free input that settles at c4, so lx_voq_hist is not part of this
+proof, and four ports is below the shipped range because the merge works per entry.
+
+The lane proof drives lx_crx_lane from a line-card model that sends messages with free payloads,
+a start code inside a message included, back to back or with idle words between them. A reference
+queue applies section 5.4 and the quiet slots of section 5.7. The update of every slot must be the
+oldest queued message, identified by its seq and restart flag, and LANE_DROP and LANE_SLIP must
+be raised for exactly the third and the slipped messages. The CRC verdict is taken from the lane,
+so the CRC check is left to the lx_crx testbench. The cover task reaches a dropped third message,
+a slip, and a slot with no message that drains the buffer.
+
+The grant launch proof builds a matching at every boundary, with the active offset computed by
+the rule of section 13.1 from a free LAUNCH_OFFSET value. Word 0 of each message must be on the
+pin exactly GNT_LAUNCH_LATENCY + k cycles after its build, in build order, with idle words between
+messages and with its own offset, restart and unicast fields in word 1, and no build may overwrite
+an entry still waiting. The cover task reaches two messages back to back after an offset fall and
+a launch at the largest offset that still waits when the next matching is built. The offset rule
+itself belongs to lx_slot and is not part of this proof.
+
+The last run of ``make formal`` gave the results below, on a shared machine with a load of about
+four processes per core.
+
+===================  ======  ==========
+Task                 Result  Time (s)
+===================  ======  ==========
+lx_voq_bank prove    PASS    235
+lx_voq_bank cover    PASS    7
+lx_crx_lane prove    PASS    33
+lx_crx_lane cover    PASS    18
+lx_ctx_port prove    PASS    42
+lx_ctx_port cover    PASS    9
+===================  ======  ==========
