@@ -2,6 +2,9 @@
 # lx_crx_lane.sby : receive lane buffer proof
 # =============================================================================
 
+# The prove task is a k-induction of 24 steps, two slots of S + 1 cycles. The
+# cover task reaches a dropped third message, a slip and a drain.
+
 [tasks]
 prove
 cover

@@ -2,6 +2,10 @@
 # lx_ctx_port.sby : grant launch proof
 # =============================================================================
 
+# The prove task is a k-induction of 12 steps, more than one slot of S + 1
+# cycles. The cover task reaches messages back to back after an offset fall and
+# a launch at the largest offset.
+
 [tasks]
 prove
 cover

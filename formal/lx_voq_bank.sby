@@ -1,6 +1,10 @@
 # =============================================================================
-# lx_voq_bank.sby : VOQ bank read-modify-write proof at four ports
+# lx_voq_bank.sby : VOQ bank read-modify-write proof
 # =============================================================================
+
+# The prove task is a k-induction of 13 steps, more than one slot of S + 1
+# cycles, at four ports and two classes. The cover task reaches a merged entry,
+# the same entry in the next slot and a clamp.
 
 [tasks]
 prove
