@@ -871,6 +871,18 @@ bool read_study(const std::string& path, const std::string& metric, double& load
   return false;
 }
 
+// WEIGHT_A and WEIGHT_F of the study's cell-delay line, as "a=A f=F"
+std::string study_weights(const std::string& path) {
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.rfind("wba_reference_delay ", 0) != 0) continue;
+    const size_t at = line.find(" a=");
+    return at == std::string::npos ? std::string("unknown weights") : line.substr(at + 1);
+  }
+  return "unknown weights";
+}
+
 bool mc_target(Bench& bench, const Args& args) {
   const std::string study  = args.text("study", "");
   const std::string metric = args.text("metric", "hol");
@@ -883,6 +895,13 @@ bool mc_target(Bench& bench, const Args& args) {
   }
   if (!read_study(study, metric, load, reference, error)) {
     bench.context.fail(error);
+    return false;
+  }
+  const std::string weights = study_weights(study);
+  const Setup requested = setup_from(args);
+  if (weights != strf("a=%d f=%d", requested.weight_a, requested.weight_f)) {
+    bench.context.fail(strf("the WBA study ran at %s, the test at a=%d f=%d", weights.c_str(), requested.weight_a,
+                            requested.weight_f));
     return false;
   }
   const int64_t warmup = args.integer("warmup", 1000);
