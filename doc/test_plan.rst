@@ -77,7 +77,9 @@ usually touches several features and is listed under its main one. Long runs are
      - lx_merge proof
    * - Multicast selection
      - ``mc_bernoulli_fanout4_j8``, ``mc_bernoulli_fanout4_mixed_24_4_16``,
-       ``mc_broadcast_all_outputs``, ``mc_all_equal_weights``, ``mc_j_changed_under_traffic``
+       ``mc_broadcast_all_outputs``, ``mc_all_equal_weights``, ``mc_j_changed_under_traffic``,
+       ``mc_collide_top_ranked_j2_24_4_16``, ``mc_collide_j_above_effective_24_4_16``,
+       ``mc_collide_top_ranked_j3_8_1_10``
      - lx_mcsel testbench and proof
    * - Multicast queue, age and HOL bound
      - ``mc_age_saturation``, ``mc_hol_bound_classes_r1_24_4_16``, ``mc_hol_bound_64_ports``,
@@ -90,6 +92,11 @@ usually touches several features and is listed under its main one. Long runs are
      - ``mc_target_hol_latency_j8``, ``mc_target_cell_delay_j8``,
        ``mc_target_cell_delay_j8_long`` (long)
      - WBA study of the reference model
+
+``mc_collide_*`` give the first inputs single-output cells to one shared output, so those inputs
+rank on top and all but one of them win nothing. The tests count the matchings in which such an
+input is passed over before the j-th effective input and those with fewer effective inputs than j,
+and fail below the counts given in the list.
 
 3 Cover Points
 ==============
