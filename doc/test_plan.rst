@@ -306,16 +306,16 @@ an entry still waiting. The cover task reaches two messages back to back after a
 a launch at the largest offset that still waits when the next matching is built. The offset rule
 itself belongs to lx_slot and is not part of this proof.
 
-The last run of ``make formal`` gave the results below, on a shared machine with a load of about
-four processes per core.
+The last run of ``make formal`` on these three files gave the results below. It took 94 s on a
+shared machine with a load of about six processes per core.
 
 ===================  ======  ==========
 Task                 Result  Time (s)
 ===================  ======  ==========
-lx_voq_bank prove    PASS    235
-lx_voq_bank cover    PASS    7
-lx_crx_lane prove    PASS    33
-lx_crx_lane cover    PASS    18
-lx_ctx_port prove    PASS    42
-lx_ctx_port cover    PASS    9
+lx_voq_bank prove    PASS    93
+lx_voq_bank cover    PASS    21
+lx_crx_lane prove    PASS    35
+lx_crx_lane cover    PASS    30
+lx_ctx_port prove    PASS    33
+lx_ctx_port cover    PASS    22
 ===================  ======  ==========
