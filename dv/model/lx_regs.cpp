@@ -86,7 +86,7 @@ RegisterSet Model::Impl::reset_registers() const {
   registers.ctrl         = 0;
   registers.sync_ctrl    = 1u | (3u << 8) | (16u << 16);
   registers.timing       = 2u | (0u << 8);
-  registers.mc_ctrl      = 8u | (1u << 8) | (1u << 12) | (8u << 16);
+  registers.mc_ctrl      = 8u | (15u << 8) | (1u << 12) | (8u << 16);
   registers.restart_ctrl = 16u;
   registers.in_enable    = port_mask(ports);
   registers.out_enable   = port_mask(ports);

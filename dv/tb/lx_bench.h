@@ -79,7 +79,7 @@ struct Setup {
   int cfg_delay        = 2;
   int cfg_lead         = 0;
   int mc_j             = 8;
-  int weight_a         = 1;
+  int weight_a         = 15;
   int weight_f         = 1;
   int mc_slots         = 8;
   int sync_tolerance   = 1;

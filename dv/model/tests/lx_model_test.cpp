@@ -464,7 +464,7 @@ void test_reset_and_commit() {
   EXPECT(bench.model.cycle_in_slot() == 0);
   EXPECT(bench.model.read(0x01C) == 0x0305);
   bench.write(0x020, 0xFFFFFFFF, 0x1);
-  EXPECT(bench.model.read(0x020) == 0x0008117F);
+  EXPECT(bench.model.read(0x020) == 0x00081F7F);
 }
 
 // ---- Start, grant launch, configuration launch and restart
