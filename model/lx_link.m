@@ -33,11 +33,14 @@
 -- Cut to stay under five minutes: the egress buffer holds 1 cell, the grant
 -- link holds 1 message (the line card applies or loses each grant message
 -- before the next boundary), one reset follows power-up, OUT_ENABLE pruning is
--- off and progress is not checked. The default run has about 8.9 million
--- states. These larger runs also find no error: PRUNING true (18.1 million
--- states), UC_LIMIT 0 with EGRESS_SIZE 2 (4.7 million), and CHECK_PROGRESS
--- true at UC_LIMIT 0 (1.4 million) and at MULTICAST false with EGRESS_SIZE 2
--- and UC_LIMIT 2 (0.24 million).
+-- off and progress is not checked. One quiet slot stands for QUIET_SLOTS,
+-- because their number only matters through the round-trip assumption below.
+-- The default run has about 10.6 million states and takes about five minutes
+-- of processor time on two threads. Before the quiet slots were modelled,
+-- these larger runs also found no error: PRUNING true (18.1 million states),
+-- UC_LIMIT 0 with EGRESS_SIZE 2 (4.7 million), and CHECK_PROGRESS true at
+-- UC_LIMIT 0 (1.4 million) and at MULTICAST false with EGRESS_SIZE 2 and
+-- UC_LIMIT 2 (0.24 million). They were not run again.
 
 -- ---- Decisions where the specification is silent ----------------------------
 -- The line card keeps at most WINDOW announced cells ahead of the oldest cell
@@ -53,8 +56,14 @@
 -- renumbers its queue from 0, each cell with the outputs it has not sent.
 -- A credit report counts every arrival up to the data slot of the last grant
 -- message applied, so T = ack_tag + 1 + D.
--- QUIET_START: after a reset the lanes ignore every word until both links have
--- drained, so b(0) comes at least one link round trip after the reset.
+-- QUIET_START: the lanes ignore every message in the first QUIET_SLOTS slots
+-- after b(0) (sections 3 and 5.7). A message is stale when the line card sent
+-- it before it applied or lost the last grant message of the previous run.
+-- QUIET_SLOTS is assumed to cover the link round trip, so the last quiet slot
+-- cannot pass while a stale message is still on the request link. Messages
+-- that arrive in a quiet slot are ignored in any number. b(0) is taken only
+-- once the grant link is empty, which drops no trace, because no slot can run
+-- before that.
 
 -- ---- Unexpected messages ----------------------------------------------------
 -- The block has a defined outcome for every request message in every state,
@@ -85,9 +94,8 @@
 --    acknowledging, sends restart_ack with refresh 1 and credit free 1, then
 --    applies the old grant and sends the cell. The new run takes the stale
 --    message as its restart message and sets VOQ 1 and credit 1 for a line card
---    with no cell and a full egress buffer. Proposed for sections 3 and 5.7: a
---    lane ignores every message for a programmed number of slots after b(0),
---    set to cover the largest launch offset and the link round trip.
+--    with no cell and a full egress buffer. Fixed in sections 3 and 5.7 by the
+--    quiet slots of RESTART_CTRL.QUIET_SLOTS, which QUIET_START models.
 
 const
   QUEUE_DEPTH    : 2;
@@ -104,6 +112,7 @@ const
   MULTICAST      : true;
   PRUNING        : false;
   QUIET_START    : true;
+  QUIET_SLOTS    : 1;
   STRICT_ORDER   : false;
   CHECK_PROGRESS : false;
 
@@ -119,6 +128,7 @@ type
   EgressT      : 0..EGRESS_SIZE;
   RequestSlotT : 0..REQUEST_DEPTH - 1;
   RequestFillT : 0..REQUEST_DEPTH;
+  QuietT       : 0..QUIET_SLOTS;
 
   -- ack_age is m - 1 - ack_tag for the slot m that applies the message
   RequestT : record
@@ -131,6 +141,7 @@ type
     announce      : boolean;
     announce_seq  : SeqT;
     announce_map  : BitmapT;
+    stale         : boolean;
   end;
 
   GrantT : record
@@ -148,13 +159,16 @@ type
     message : array [RequestSlotT] of RequestT;
   end;
 
+  -- previous_run marks a grant message of the run before the last reset
   GrantLinkT : record
-    full    : boolean;
-    message : GrantT;
+    full         : boolean;
+    previous_run : boolean;
+    message      : GrantT;
   end;
 
   BlockT : record
     running     : boolean;
+    quiet       : QuietT;
     awaiting    : boolean;
     live        : boolean;
     expected    : SeqT;
@@ -232,7 +246,20 @@ end;
 procedure DropGrant();
 begin
   undefine grants.message;
-  grants.full := false;
+  grants.full         := false;
+  grants.previous_run := false;
+end;
+
+function StaleBehindFirst() : boolean;
+begin
+  for s : RequestSlotT do
+    if s > 0 & s < requests.fill then
+      if requests.message[s].stale then
+        return true;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 -- ---- Scheduler --------------------------------------------------------------
@@ -240,6 +267,7 @@ procedure BlockReset();
 begin
   undefine block;
   block.running     := false;
+  block.quiet       := 0;
   block.awaiting    := true;
   block.live        := false;
   block.expected    := 0;
@@ -275,14 +303,24 @@ var
   report     : -HISTORY..EGRESS_SIZE;
   distance   : 0..AGE_LIMIT + 1;
   grant      : GrantT;
+  quiet      : boolean;
 begin
+  -- lane ignores the update of a quiet slot
+  quiet := block.quiet > 0;
+  if quiet then
+    if requests.fill > 0 then
+      DropRequest(0);
+    end;
+    block.quiet := block.quiet - 1;
+  end;
+
   -- lane ignores messages while awaiting restart
-  while requests.fill > 0 & block.awaiting & !requests.message[0].restart_ack do
+  while requests.fill > 0 & !quiet & block.awaiting & !requests.message[0].restart_ack do
     DropRequest(0);
   end;
 
   -- update of slot m
-  have    := requests.fill > 0;
+  have    := requests.fill > 0 & !quiet;
   restart := false;
   if have then
     update := requests.message[0];
@@ -650,6 +688,7 @@ begin
   message.credit_free := EGRESS_SIZE - card.egress;
   message.ack_age     := card.ack_age;
   message.announce    := false;
+  message.stale       := QUIET_START & grants.full & grants.previous_run;
 
   -- HOL cell as number 0 while acknowledging, else the next in the window
   if card.ack_mode then
@@ -692,14 +731,15 @@ begin
   undefine requests;
   requests.fill := 0;
   undefine grants;
-  grants.full := false;
-  resets      := 0;
+  grants.full         := false;
+  grants.previous_run := false;
+  resets              := 0;
 end;
 
 -- ---- Scheduler rules --------------------------------------------------------
 ruleset mc_first : boolean; out1_ready : boolean do
   rule "slot"
-    block.running & !grants.full
+    block.running & !grants.full & !(block.quiet = 1 & StaleBehindFirst())
   ==>
   begin
     Slot(mc_first, out1_ready);
@@ -713,12 +753,16 @@ begin
   block.out1_enable := !block.out1_enable;
 end;
 
+-- A message on the request link at the reset was sent before it, so it arrives
+-- before b(0) or in a quiet slot and is ignored either way. Dropping it here
+-- saves states.
 rule "scheduler reset"
   resets < RESET_LIMIT
 ==>
 begin
   resets := resets + 1;
   BlockReset();
+  grants.previous_run := grants.full;
   undefine requests;
   requests.fill := 0;
 end;
@@ -730,13 +774,21 @@ begin
   DropRequest(0);
 end;
 
+rule "message ignored in a quiet slot"
+  block.running & block.quiet > 0 & requests.fill > 0
+==>
+begin
+  DropRequest(0);
+end;
+
 -- A tag of the previous run lands anywhere against the new slot numbers
 ruleset stale_in_history : boolean do
   rule "b(0) after reset"
-    !block.running & (!QUIET_START | (requests.fill = 0 & !grants.full))
+    !block.running & !grants.full
   ==>
   begin
     block.running := true;
+    block.quiet   := QUIET_START ? QUIET_SLOTS : 0;
     card.ack_age  := stale_in_history ? 0 : AGE_LIMIT;
   end;
 end;
