@@ -21,11 +21,9 @@ CONFIGS ?= 8_1_10 24_2_16 64_4_12
 # build from about three minutes to five.
 NO_CHECKER ?=
 
-DESIGN  := $(RTL_DIR)/lx_pkg.sv \
-           $(RTL_DIR)/lx_mc_popcount.sv \
-           $(RTL_DIR)/lx_mcsel_rank.sv \
-           $(RTL_DIR)/lx_mcsel_pick.sv \
-           $(RTL_DIR)/lx_mcsel.sv
+# The lx_mcsel files are taken from the design file list, in its order
+DESIGN  := $(addprefix $(RTL_DIR)/,lx_pkg.sv lx_mc_popcount.sv \
+             $(filter lx_mcsel%,$(shell sed -e 's://.*::' $(RTL_DIR)/lx.f)))
 CHECKER := $(RTL_DIR)/chk/lx_mcsel_chk.sv
 BENCH   := $(ROOT)/dv/unit/lx_mcsel/tb_lx_mcsel.cpp
 

@@ -28,7 +28,7 @@ namespace {
 
 constexpr int kPorts = LX_PORTS;
 constexpr int kSlotCycles = LX_SLOT_CYCLES;
-constexpr int kRequestCycle = 3;
+constexpr int kRequestCycle = 2;
 constexpr int kMergeCycle = kSlotCycles - 2;
 constexpr int kSlotNumbers = 1 << 16;
 
@@ -72,44 +72,67 @@ struct Selection {
   std::vector<int> grant = std::vector<int>(kPorts, -1);
   int valid_count = 0;
   int iterations = 0;
+  int skipped = 0;
   int opi = 0;
 };
 
-// j sequential iterations, each giving the heaviest remaining input every free
-// output it requests, then round robin from the input after the OPI.
+// Sequential comparator: each iteration grants the heaviest input every output
+// still in its masked request row, then masks those outputs out of every row.
+// An input left with an empty row is passed over and spends no iteration.
+// Round robin from the input after the OPI completes the grant array.
 Selection select_wrrm(const std::vector<Request>& request, int mc_j, int rp) {
   Selection result;
   const int j = std::min(mc_j, kMcJMax);
 
-  std::vector<bool> remaining(kPorts);
+  std::vector<Row> masked(kPorts, 0);
   for (int i = 0; i < kPorts; i++) {
-    remaining[i] = request[i].valid;
-    if (request[i].valid) result.valid_count++;
+    if (!request[i].valid) continue;
+    masked[i] = request[i].row;
+    result.valid_count++;
   }
 
-  Row free_outputs = kAllOutputs;
-  result.opi = rp;
-  for (int iteration = 0; iteration < j; iteration++) {
+  auto ahead = [&](int first, int second) {
+    if (request[first].weight != request[second].weight) {
+      return request[first].weight > request[second].weight;
+    }
+    return (first - rp + kPorts) % kPorts < (second - rp + kPorts) % kPorts;
+  };
+
+  std::vector<bool> chosen(kPorts, false);
+  std::vector<bool> passed_over(kPorts, false);
+  int last = -1;
+  while (result.iterations < j) {
     int heaviest = -1;
     for (int step = 0; step < kPorts; step++) {
       const int i = (rp + step) % kPorts;
-      if (remaining[i] && (heaviest < 0 || request[i].weight > request[heaviest].weight)) {
+      if (masked[i] != 0 && (heaviest < 0 || request[i].weight > request[heaviest].weight)) {
         heaviest = i;
       }
     }
     if (heaviest < 0) break;
-    remaining[heaviest] = false;
-    result.iterations++;
-    result.opi = heaviest;
-    const Row won = request[heaviest].row & free_outputs;
+
+    // valid inputs ahead of this one that have nothing left to take
+    for (int i = 0; i < kPorts; i++) {
+      if (request[i].valid && !chosen[i] && i != heaviest && ahead(i, heaviest)) {
+        passed_over[i] = true;
+      }
+    }
+
+    const Row won = masked[heaviest];
     for (int o = 0; o < kPorts; o++) {
       if ((won >> o) & 1) result.grant[o] = heaviest;
     }
-    free_outputs &= ~won;
+    for (Row& row : masked) row &= ~won;
+    chosen[heaviest] = true;
+    last = heaviest;
+    result.iterations++;
   }
+  result.skipped = static_cast<int>(std::count(passed_over.begin(), passed_over.end(), true));
 
+  // The pointer stays at rp when the inputs ran out before j iterations
+  result.opi = (j > 0 && result.iterations == j) ? last : rp;
   for (int o = 0; o < kPorts; o++) {
-    if (!((free_outputs >> o) & 1)) continue;
+    if (result.grant[o] >= 0) continue;
     for (int step = 1; step <= kPorts; step++) {
       const int i = (result.opi + step) % kPorts;
       if (request[i].valid && ((request[i].row >> o) & 1)) {
@@ -128,6 +151,7 @@ struct SlotPlan {
 };
 
 using Planner = std::function<SlotPlan(int slot_index)>;
+using Exercised = std::function<bool(const SlotPlan&, const Selection&)>;
 
 class Bench {
  public:
@@ -166,6 +190,26 @@ class Bench {
       return plan;
     });
     scenario("j_change", slots / 2, [&](int index) { return j_change_plan(index); });
+
+    // directed cases of the effective-iteration rule
+    const int directed = std::max(64, slots / 4);
+    scenario("top_collide", directed, [&](int) { return collide_plan(false); },
+             [](const SlotPlan&, const Selection& expected) { return expected.skipped > 0; });
+    scenario("tied_collide", directed, [&](int) { return collide_plan(true); },
+             [](const SlotPlan&, const Selection& expected) { return expected.skipped > 0; });
+    scenario("j2_shadowed", directed, [&](int) { return shadow_plan(); },
+             [](const SlotPlan&, const Selection& expected) {
+               return expected.skipped > 0 && expected.iterations == 2;
+             });
+    scenario("j_above_effective", directed, [&](int) { return above_effective_plan(); },
+             [](const SlotPlan& plan, const Selection& expected) {
+               return expected.valid_count > expected.iterations && plan.mc_j > expected.iterations;
+             });
+    scenario("j_zero_one", directed, [&](int index) {
+      SlotPlan plan = (index % 4 < 2) ? collide_plan(index % 4 == 1) : random_plan();
+      plan.mc_j = index % 2;
+      return plan;
+    });
     reset_scenario(slots / 4);
     // At 64 ports rp equals the slot number modulo PORTS, and the 786,000
     // cycles to the wrap take a quarter of an hour, so the wrap runs only
@@ -244,7 +288,7 @@ class Bench {
     }
   }
 
-  // Requests are defined only from c3 to c(S - 2)
+  // Requests are defined only from c2 to c(S - 2)
   void drive_noise() {
     fill_bits(dut_->mcib_mcsel_request, kPorts * kRequestW, random_);
   }
@@ -275,7 +319,7 @@ class Bench {
     rp_ = 0;
   }
 
-  void running_slot(const SlotPlan& plan, bool check) {
+  Selection running_slot(const SlotPlan& plan, bool check) {
     const int length = slot_length();
     const Selection expected = select_wrrm(plan.request, plan.mc_j, rp_);
 
@@ -294,6 +338,7 @@ class Bench {
 
     slot_number_ = (slot_number_ + 1) % kSlotNumbers;
     rp_ = (rp_ + 1) % kPorts;
+    return expected;
   }
 
   // ---- Checks --------------------------------------------------------------------
@@ -322,19 +367,27 @@ class Bench {
     }
   }
 
-  void scenario(const char* name, int slots, const Planner& planner) {
+  // A directed scenario also fails on every slot whose plan misses its case.
+  void scenario(const char* name, int slots, const Planner& planner,
+                const Exercised& exercised = nullptr) {
     const int mismatches_before = mismatches_;
     const uint64_t assertions_before = context_->errorCount();
-    for (int index = 0; index < slots; index++) running_slot(planner(index), true);
+    int missed = 0;
+    for (int index = 0; index < slots; index++) {
+      const SlotPlan plan = planner(index);
+      const Selection expected = running_slot(plan, true);
+      if (exercised && !exercised(plan, expected)) missed++;
+    }
     finish(name, slots, mismatches_ - mismatches_before,
-           context_->errorCount() - assertions_before);
+           context_->errorCount() - assertions_before, missed);
   }
 
-  void finish(const char* name, int slots, int mismatches, uint64_t assertions) {
-    const bool pass = mismatches == 0 && assertions == 0 && slots > 0;
-    std::printf("%s %-14s %6d slots, %d mismatches, %llu assertion failures\n",
-                pass ? "PASS" : "FAIL", name, slots, mismatches,
-                static_cast<unsigned long long>(assertions));
+  void finish(const char* name, int slots, int mismatches, uint64_t assertions, int missed = 0) {
+    const bool pass = mismatches == 0 && assertions == 0 && missed == 0 && slots > 0;
+    std::printf("%s %-17s %6d slots, %d mismatches, %llu assertion failures", pass ? "PASS" : "FAIL",
+                name, slots, mismatches, static_cast<unsigned long long>(assertions));
+    if (missed > 0) std::printf(", %d slots miss the case", missed);
+    std::printf("\n");
     if (pass) {
       passed_++;
     } else {
@@ -463,6 +516,96 @@ class Bench {
     chosen.row = chance(20) ? kAllOutputs : random_row_with(random_int(1, 60));
     chosen.weight = random_weight();
     plan.mc_j = random_j();
+    return plan;
+  }
+
+  std::vector<int> distinct_inputs(int count) {
+    std::vector<int> order(kPorts);
+    for (int i = 0; i < kPorts; i++) order[i] = i;
+    for (int index = 0; index < count; index++) {
+      std::swap(order[index], order[random_int(index, kPorts - 1)]);
+    }
+    order.resize(count);
+    return order;
+  }
+
+  SlotPlan background_plan(int weight_ceiling) {
+    SlotPlan plan = random_plan();
+    for (Request& request : plan.request) request.weight = random_int(0, weight_ceiling);
+    return plan;
+  }
+
+  // The top inputs all request one output only. The input after them wins
+  // other outputs, so the next iteration passes over every top input but one.
+  SlotPlan collide_plan(bool tied) {
+    const int count = random_int(2, std::min(8, kPorts / 2));
+    const int output = random_int(0, kPorts - 1);
+    const int top = kWeightMax - 16;
+    SlotPlan plan = background_plan(top - 2);
+    const std::vector<int> inputs = distinct_inputs(count + 1);
+    for (int index = 0; index < count; index++) {
+      Request& request = plan.request[inputs[index]];
+      request.valid = true;
+      request.row = Row(1) << output;
+      request.weight = tied ? top : top + random_int(0, 16);
+    }
+    Request& next = plan.request[inputs[count]];
+    next.valid = true;
+    next.row = random_row_with(random_int(2, 40)) & ~(Row(1) << output);
+    if (next.row == 0) next.row = Row(1) << ((output + 1) % kPorts);
+    next.weight = top - 1;
+    plan.mc_j = random_int(2, count + 3);
+    return plan;
+  }
+
+  // j = 2 and every output of the second input is taken by the first, which
+  // also wins ties against it, so the second iteration goes to a third input.
+  SlotPlan shadow_plan() {
+    const int top = kWeightMax - 16;
+    SlotPlan plan = background_plan(top - 4);
+    const int first_offset = random_int(0, kPorts - 3);
+    const int second_offset = random_int(first_offset + 1, kPorts - 2);
+    const int third_offset = random_int(second_offset + 1, kPorts - 1);
+
+    Row row = random_row_with(random_int(5, 50));
+    const int spare = random_int(0, kPorts - 1);
+    row &= ~(Row(1) << spare);
+    if (row == 0) row = Row(1) << ((spare + 1) % kPorts);
+
+    Request& first = plan.request[(rp_ + first_offset) % kPorts];
+    first.valid = true;
+    first.row = row;
+    first.weight = top + random_int(0, 16);
+
+    Request& second = plan.request[(rp_ + second_offset) % kPorts];
+    second.valid = true;
+    second.row = row & random_row();
+    if (second.row == 0) second.row = row & (~row + 1);
+    second.weight = chance(30) ? first.weight : first.weight - random_int(1, 2);
+
+    Request& third = plan.request[(rp_ + third_offset) % kPorts];
+    third.valid = true;
+    third.row = (random_row_with(random_int(2, 40)) & ~row) | (Row(1) << spare);
+    third.weight = top - 3;
+
+    plan.mc_j = 2;
+    return plan;
+  }
+
+  // Dense rows leave few effective inputs among many valid ones
+  SlotPlan above_effective_plan() {
+    SlotPlan plan;
+    Selection full;
+    do {
+      const int density = random_int(30, 90);
+      for (Request& request : plan.request) {
+        request.valid = chance(80);
+        request.row = random_row_with(density);
+        request.weight = chance(30) ? random_int(0, 3) : random_weight();
+      }
+      full = select_wrrm(plan.request, kMcJMax, rp_);
+    } while (full.iterations == full.valid_count);
+    plan.mc_j = std::min(127, full.iterations + random_int(1, 4));
     return plan;
   }
 
