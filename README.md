@@ -61,8 +61,8 @@ classes and twelve-cycle slots.
 | Uniform Bernoulli unicast at 95% load, accepted over offered at least 94% | accepted over offered 0.9997 over 20,000 slots at an offered load of 0.950; mean VOQ occupancy 25.1 cells per input in the first half and 25.3 in the second (bounded); the 4,000-slot CI version gives 0.9986 | `make -C dv test-long` (`throughput_uniform_95_load`) and `make test` (`throughput_uniform_95_load_short`) |
 | Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,229 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report) |
 | HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 127; longest HOL wait 12 matchings | `make test` (`mc_hol_bound_64_ports`) |
-| Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.756 (output load), 9.58 slots | `make -C dv study` |
-| Multicast: RTL at j = 8 within 15% of that delay | missed: 14.16 slots, 48% above (known issue) | `make test` (`mc_target_cell_delay_j8`) |
+| Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
+| Multicast: j = 8 within 15% of that delay | missed in the model: 11.60 slots, 1.19 times pure WBA, and no pair of the grid below 1.19 (known issue); not yet measured on the RTL of the effective-iteration rule | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`) |
 | Timing at 585.9375 MHz, ASAP7 slow corner | 16 ports, after synthesis and before placement (no wire delay): no failing path, worst 211 ps slack (APB read path), worst register path 241 ps | `make synth SYNTH_PORTS=16` |
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.7% of lines, 99.2% of branches | `make coverage` |
 | Cells at 16 ports | 281,084 cells, 42,561 flops (VOQ counters in flops at this size) | `make synth SYNTH_PORTS=16` |
@@ -72,12 +72,14 @@ simulation of a release.
 
 ## Known issues
 
-- The multicast target is missed. At the load where pure WBA has a mean cell delay of 9.58
-  slots, the RTL at j = 8 has 14.16 slots (the model predicts the same, 13.95, so the selector
-  follows the specification). No tuning of a, f or the completion stage was tried. The tests
-  `mc_target_cell_delay_j8` and `mc_target_hol_latency_j8` stay in the list and are reported as
-  known issues. With HOL time alone (first HOL matching to retire) the mean never reaches ten
-  slots at any load, so that reading of the target names no load.
+- The multicast target is missed. With only effective inputs counted in the weighted stage, the
+  reference model puts the mean cell delay at j = 8 at 1.19 times pure WBA's 9.76 slots (load
+  0.748, WEIGHT_A 15, WEIGHT_F 1). The grid of `make -C dv study-grid` over the ratio a / f gives
+  1.19 to 1.41, lowest once a / f reaches four (specification, section 9.4). The RTL of the new
+  rule has not yet been run at 64 ports. The tests `mc_target_cell_delay_j8` and
+  `mc_target_hol_latency_j8` stay in the list and are reported as known issues. With HOL time
+  alone (first HOL matching to retire) the mean never reaches ten slots at any load, so that
+  reading of the target names no load.
 - `make coverage` fails: line and branch coverage reach the 90% target, but 9 of the 31 cover
   points of `rtl/chk/lx_cover.sv` are hit by no top-level test (lane drop, field error, refresh
   drop, VOQ clamp, credit clip, credit drop, announce drop to a full queue, j = 0 below 64 ports,
