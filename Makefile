@@ -375,13 +375,12 @@ coverage-build-%: FORCE
 
 # ---- Formal ------------------------------------------------------------------
 # Every SymbiYosys file under formal/ has a prove task and a cover task that
-# shows the properties are not vacuous. The tasks run side by side, and sby
-# takes its solver processes from the job slots of make, so FORMAL_JOBS bounds
-# the solvers. A task that ends in anything but PASS, or runs past
-# FORMAL_TIMEOUT seconds, fails.
+# shows the properties are not vacuous. The tasks run side by side, a prove
+# task on two solver processes. A task that ends in anything but PASS, or runs
+# past FORMAL_TIMEOUT seconds, fails.
 FORMAL_DIR     ?= $(BUILD_ROOT)/formal
 FORMAL_TIMEOUT ?= 600
-FORMAL_JOBS    ?= $(shell nproc)
+FORMAL_JOBS    ?= $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
 FORMAL_FILES    = $(wildcard formal/*.sby)
 FORMAL_NAMES    = $(basename $(notdir $(FORMAL_FILES)))
 FORMAL_RESULTS  = $(foreach task,prove cover,$(patsubst %,$(FORMAL_DIR)/%.$(task).result,$(FORMAL_NAMES)))
