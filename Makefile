@@ -404,6 +404,8 @@ formal:
 	[ $$failed -eq 0 ]
 
 # The stem is file.task. A result file holds the outcome and the seconds taken.
+# sby is kept off the job slots of make, because it stalled there without
+# starting its solvers.
 $(FORMAL_DIR)/%.result: FORCE
 	@export TMPDIR=/tmp; \
 	name=$(basename $*); \
@@ -411,7 +413,7 @@ $(FORMAL_DIR)/%.result: FORCE
 	log=$(FORMAL_DIR)/$*.log; \
 	start=$$SECONDS; \
 	status=0; \
-	(cd formal && timeout -k 10 $(FORMAL_TIMEOUT) \
+	(cd formal && env -u MAKEFLAGS -u MFLAGS timeout -k 10 $(FORMAL_TIMEOUT) \
 	  sby -f -d $(abspath $(FORMAL_DIR))/$${name}_$$task $$name.sby $$task) \
 	  > $$log 2>&1 < /dev/null || status=$$?; \
 	seconds=$$((SECONDS - start)); \
