@@ -261,9 +261,11 @@ c_irq                       No test sets INT_ENABLE while events occur.
 ``make formal`` runs every SymbiYosys file under ``formal/``. Each file has a prove task, a
 k-induction proof, and a cover task that reaches the cases named below, so that the proof is not
 vacuous. The unit is driven by a free slot timebase whose running slots are S − 1, S or S + 1
-cycles long in any order, so slews in both directions are included. Every property of these
-proofs is also a concurrent assertion of the unit's bound checker and runs in every Verilator
-test. A task that is undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails the target.
+cycles long in any order, so slews in both directions are included. The properties listed at the
+top of each harness are also concurrent assertions of the unit's bound checker and run in every
+Verilator test. The other assertions of a harness tie the unit's state to its reference, so that
+the induction closes. A task that is undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails
+the target.
 
 5.1 VOQ Bank, Lane Buffer and Grant Launch
 ------------------------------------------
