@@ -27,21 +27,20 @@ module lx_mcib
   // ---------------------------------------------------------------------------
   logic boundary_stage;
   logic commit_stage;
-  logic fanout_stage;
   logic weight_stage;
 
   assign boundary_stage = slot_all_timebase.running && slot_all_timebase.start;
   assign commit_stage   = boundary_stage && merge_all_info.valid;
-  assign fanout_stage   = slot_all_timebase.running && (slot_all_timebase.cycle == CYCLE_W'(1));
-  assign weight_stage   = slot_all_timebase.running && (slot_all_timebase.cycle == CYCLE_W'(2));
+  assign weight_stage   = slot_all_timebase.running && (slot_all_timebase.cycle == CYCLE_W'(1));
 
   // ---------------------------------------------------------------------------
   // Values latched at b(m) for M(m)
   // ---------------------------------------------------------------------------
   // The update of slot m is taken at b(m + 1), when crx already shows the next
-  // one, so the restart flag and announce are kept here for one slot.
+  // one, so the restart flag and announce are kept here for one slot. WEIGHT_A
+  // is read straight from the configuration in the boundary cycle, where the
+  // age term is formed.
   port_vec_t                        out_enable_q;
-  logic         [WEIGHT_COEF_W-1:0] weight_a_q;
   logic         [WEIGHT_COEF_W-1:0] weight_f_q;
   port_vec_t                        restart_q;
   lx_announce_t [        PORTS-1:0] announce_q;
@@ -49,13 +48,11 @@ module lx_mcib
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_enable_q <= '0;
-      weight_a_q   <= '0;
       weight_f_q   <= '0;
       restart_q    <= '0;
       announce_q   <= '0;
     end else if (boundary_stage) begin
       out_enable_q <= csr_all_cfg.out_enable;
-      weight_a_q   <= csr_all_cfg.weight_a;
       weight_f_q   <= csr_all_cfg.weight_f;
       for (int port = 0; port < PORTS; port++) begin
         restart_q[port] <= crx_all_update[port].valid && crx_all_update[port].restart;
@@ -72,11 +69,11 @@ module lx_mcib
     lx_mcib_input u_input (
         .clk            (clk),
         .rst_n          (rst_n),
+        .boundary_stage (boundary_stage),
         .commit_stage   (commit_stage),
-        .fanout_stage   (fanout_stage),
         .weight_stage   (weight_stage),
         .out_enable     (out_enable_q),
-        .weight_a       (weight_a_q),
+        .weight_a       (csr_all_cfg.weight_a),
         .weight_f       (weight_f_q),
         .update_restart (restart_q[port]),
         .update_announce(announce_q[port]),

@@ -7,8 +7,8 @@ module lx_mcib_input
 (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               boundary_stage,
     input  logic                               commit_stage,
-    input  logic                               fanout_stage,
     input  logic                               weight_stage,
     input  port_vec_t                          out_enable,
     input  logic           [WEIGHT_COEF_W-1:0] weight_a,
@@ -166,37 +166,39 @@ module lx_mcib_input
   end
 
   // ---------------------------------------------------------------------------
-  // Fanout (c1)
+  // Age term (c0)
   // ---------------------------------------------------------------------------
-  logic [FANOUT_W-1:0] fanout;
-  logic [FANOUT_W-1:0] fanout_q;
+  // The product is formed again at every boundary from the age just written,
+  // never accumulated, because a commit can change a while a cell is at HOL.
+  logic [   AGE_W-1:0] age_next;
+  logic [WEIGHT_W-1:0] age_term_q;
 
-  lx_mc_popcount #(
-      .WIDTH  (PORTS),
-      .COUNT_W(FANOUT_W)
-  ) u_fanout (
-      .bits (hol_q.residue),
-      .count(fanout)
-  );
+  assign age_next = commit_stage ? hol_d.age : hol_q.age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fanout_q <= '0;
-    end else if (fanout_stage) begin
-      fanout_q <= fanout;
+      age_term_q <= '0;
+    end else if (boundary_stage) begin
+      age_term_q <= WEIGHT_W'(weight_a) * WEIGHT_W'(age_next);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Valid, request row and weight (c2)
+  // Valid, request row and weight (c1)
   // ---------------------------------------------------------------------------
+  // f·(PORTS - fanout) is f summed over the outputs missing from the residue,
+  // so the weight is one carry-save sum with the age term and no popcount.
   port_vec_t                request_row;
-  logic      [WEIGHT_W-1:0] age_term;
-  logic      [WEIGHT_W-1:0] fanout_term;
+  logic      [WEIGHT_W-1:0] weight;
 
   assign request_row = hol_q.residue & out_mask;
-  assign age_term    = WEIGHT_W'(weight_a) * WEIGHT_W'(hol_q.age);
-  assign fanout_term = WEIGHT_W'(weight_f) * WEIGHT_W'(FANOUT_W'(PORTS) - fanout_q);
+
+  always_comb begin
+    weight = age_term_q;
+    for (int port = 0; port < PORTS; port++) begin
+      weight = weight + (hol_q.residue[port] ? '0 : WEIGHT_W'(weight_f));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +206,7 @@ module lx_mcib_input
     end else if (weight_stage) begin
       request.valid   <= in_eligible && hol_q.valid && (request_row != '0);
       request.request <= request_row;
-      request.weight  <= age_term + fanout_term;
+      request.weight  <= weight;
     end
   end
 

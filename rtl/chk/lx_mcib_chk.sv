@@ -21,8 +21,8 @@ module lx_mcib_chk
     input lx_mc_status_t  [        PORTS-1:0] mcib_ctx_status,
     input port_vec_t                          mcib_csr_event,
     input port_vec_t                          restart_q,
-    input logic           [WEIGHT_COEF_W-1:0] weight_a_q,
-    input logic           [WEIGHT_COEF_W-1:0] weight_f_q
+    input logic           [WEIGHT_COEF_W-1:0] weight_a,
+    input logic           [WEIGHT_COEF_W-1:0] weight_f
 );
 
   // The HOL bound holds only for multicast-only traffic at j = PORTS with
@@ -34,11 +34,24 @@ module lx_mcib_chk
     hol_bound_enable = $test$plusargs("lx_hol_bound") != 0;
   end
 
-  logic commit_stage;
-  logic request_window;
+  logic                     commit_stage;
+  logic                     request_window;
+  logic [WEIGHT_COEF_W-1:0] weight_a_q;
+  logic [WEIGHT_COEF_W-1:0] weight_f_q;
 
   assign commit_stage   = slot_all_timebase.running && slot_all_timebase.start && merge_all_info_valid;
-  assign request_window = slot_all_timebase.running && (slot_all_timebase.cycle >= CYCLE_W'(3));
+  assign request_window = slot_all_timebase.running && (slot_all_timebase.cycle >= CYCLE_W'(2));
+
+  // Coefficients of the matching
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_a_q <= '0;
+      weight_f_q <= '0;
+    end else if (slot_all_timebase.running && slot_all_timebase.start) begin
+      weight_a_q <= weight_a;
+      weight_f_q <= weight_f;
+    end
+  end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
 
@@ -132,6 +145,6 @@ bind lx_mcib lx_mcib_chk u_lx_mcib_chk (
     .mcib_ctx_status     (mcib_ctx_status),
     .mcib_csr_event      (mcib_csr_event),
     .restart_q           (restart_q),
-    .weight_a_q          (weight_a_q),
-    .weight_f_q          (weight_f_q)
+    .weight_a            (csr_all_cfg.weight_a),
+    .weight_f            (csr_all_cfg.weight_f)
 );
