@@ -2,9 +2,11 @@
 # lx_mcsel.sby : lx_mcsel grant properties at eight ports
 # =============================================================================
 
-# The prove task is a k-induction proof whose base case runs 24 steps, more
-# than two slots of S + 1 cycles. The cover task shows that a merge with
-# grants is reached, so the proof is not vacuous.
+# The prove task is a k-induction proof of depth 14, which spans a whole
+# request window from c2 to the merge in the longest slot. The cover task
+# shows that a merge with grants is reached, so the proof is not vacuous.
+# Bitwuzla is the solver, because Yices stalls on the base case of the root
+# and threshold stages.
 
 [tasks]
 prove
@@ -12,15 +14,15 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 24
+prove: depth 14
 cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_formal lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel.sv lx_formal_timebase.sv lx_mcsel_formal.sv
+read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_formal lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel_threshold.sv lx_mcsel.sv lx_formal_timebase.sv lx_mcsel_formal.sv
 prep -top lx_mcsel_formal
 
 [files]
@@ -28,6 +30,7 @@ prep -top lx_mcsel_formal
 ../rtl/lx_mc_popcount.sv
 ../rtl/lx_mcsel_rank.sv
 ../rtl/lx_mcsel_pick.sv
+../rtl/lx_mcsel_threshold.sv
 ../rtl/lx_mcsel.sv
 lx_formal_timebase.sv
 lx_mcsel_formal.sv

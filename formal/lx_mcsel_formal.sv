@@ -4,9 +4,20 @@
 
 // Each assertion below is also a concurrent assertion of lx_mcsel_chk, which
 // runs in simulation:
-//   output_at_most_one   one_input_per_output
-//   grant_was_requested  grant_is_valid_request
-//   requested_is_granted requested_output_granted
+//   output_at_most_one           one_input_per_output
+//   grant_was_requested          grant_is_valid_request
+//   requested_is_granted         requested_output_granted
+//   weighted_up_to_t             weighted_stage_up_to_threshold
+//   round_robin_from_opi         round_robin_after_opi
+//   rank_is_reference            rank_follows_weight
+//   effective_is_reference       effective_ranks_follow_roots
+//   weighted_ranks_are_reference threshold_at_jth_effective_rank
+//   threshold_is_reference       threshold_at_jth_effective_rank
+//   window_is_reference          window_after_opi
+// beats_are_reference and root_is_reference only split the proof, and the
+// rank and grant assertions cover them.
+// rotate_matches, started_matches and iterations_match tie the harness's own
+// rp and j to the design.
 
 module lx_mcsel_formal
   import lx_pkg::*;
@@ -48,22 +59,32 @@ module lx_mcsel_formal
   // ---------------------------------------------------------------------------
   // Input constraints
   // ---------------------------------------------------------------------------
-  assign request_window = timebase.running && (timebase.cycle >= CYCLE_W'(3))
+  assign request_window = timebase.running && (timebase.cycle >= CYCLE_W'(2))
                           && (timebase.cycle <= CYCLE_W'(MERGE_CYCLE));
   assign merge_cycle = timebase.running && (timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+
+  // Each pipeline register is checked from the cycle after it is written to
+  // the merge, so every stage is proven on its own before the grant.
+  logic ranked;
+  logic rooted;
+  logic counted;
+
+  assign ranked  = request_window && (timebase.cycle >= CYCLE_W'(4));
+  assign rooted  = request_window && (timebase.cycle >= CYCLE_W'(6));
+  assign counted = request_window && (timebase.cycle >= CYCLE_W'(7));
 
   always_ff @(posedge clk) begin
     cfg_q     <= cfg_in;
     request_q <= request_in;
   end
 
-  // Active registers change only at a boundary. Requests hold from c3 to the
+  // Active registers change only at a boundary. Requests hold from c2 to the
   // merge, and a valid input has a nonempty row and a weight lx_mcib can form.
   always_comb begin
     if (rst_n && !timebase.start) begin
       assume (cfg_in == cfg_q);
     end
-    if (rst_n && request_window && (timebase.cycle != CYCLE_W'(3))) begin
+    if (rst_n && request_window && (timebase.cycle != CYCLE_W'(2))) begin
       assume (request_in == request_q);
     end
     for (int input_port = 0; input_port < PORTS; input_port++) begin
@@ -75,25 +96,204 @@ module lx_mcsel_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Grant properties
+  // Rotating pointer and j of the matching
   // ---------------------------------------------------------------------------
-  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
-    port_vec_t column;
+  // rp is 0 for the first running slot and steps once per later boundary.
+  logic               rotate_started_q;
+  port_t              rotate_q;
+  logic  [MC_J_W-1:0] iterations_q;
 
-    always_comb begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_started_q <= 1'b0;
+      rotate_q         <= '0;
+      iterations_q     <= '0;
+    end else if (timebase.running && timebase.start) begin
+      rotate_started_q <= 1'b1;
+      if (rotate_started_q) begin
+        rotate_q <= (rotate_q == port_t'(PORTS - 1)) ? '0 : rotate_q + 1'b1;
+      end
+      iterations_q <= (cfg_in.mc_j > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : cfg_in.mc_j;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      rotate_matches : assert (u_mcsel.rotate_q == rotate_q);
+      started_matches : assert (u_mcsel.started_q == rotate_started_q);
+      iterations_match : assert (u_mcsel.iterations_q == iterations_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference rank
+  // ---------------------------------------------------------------------------
+  // The beats are proven bit by bit and counted by the design's own popcount
+  // tree, because a solver cannot show two differently ordered adder trees
+  // equal in reasonable time. The bound checker counts them independently.
+  port_vec_t [PORTS-1:0]             column;
+  port_vec_t [PORTS-1:0]             beaten_reference;
+  logic      [PORTS-1:0][PORT_W-1:0] rank_reference;
+
+  function automatic logic beats(input int first, input int second);
+    port_t first_distance;
+    port_t second_distance;
+    first_distance  = port_t'(first) - rotate_q;
+    second_distance = port_t'(second) - rotate_q;
+    return (request_in[first].weight > request_in[second].weight) ||
+        ((request_in[first].weight == request_in[second].weight) &&
+         (first_distance < second_distance));
+  endfunction
+
+  always_comb begin
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
       for (int input_port = 0; input_port < PORTS; input_port++) begin
-        column[input_port] = request_in[input_port].valid
-                             && request_in[input_port].request[output_port];
+        column[output_port][input_port] = request_in[input_port].valid
+                                          && request_in[input_port].request[output_port];
       end
     end
 
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      for (int other = 0; other < PORTS; other++) begin
+        beaten_reference[input_port][other] = (other != input_port) && request_in[other].valid
+                                              && beats(other, input_port);
+      end
+    end
+  end
+
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_rank_count
+    lx_mc_popcount #(
+        .WIDTH  (PORTS),
+        .COUNT_W(PORT_W)
+    ) u_count (
+        .bits (beaten_reference[input_port]),
+        .count(rank_reference[input_port])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference selection in rank form
+  // ---------------------------------------------------------------------------
+  // The selection is taken from the design's ranks, which rank_is_reference
+  // ties to the reference rank, so that each proof stays small.
+  logic      [PORTS-1:0][PORT_W-1:0] rank_seen;
+  port_vec_t                         root_found;
+  logic      [PORTS-1:0][PORT_W-1:0] root_input;
+  port_vec_t                         rank_effective;
+  port_t                             opi;
+  port_vec_t                         weighted;
+  port_vec_t [PORTS-1:0]             grant_reference;
+  port_vec_t                         rank_weighted_reference;
+  port_vec_t                         threshold_reference;
+  port_vec_t                         window_reference;
+
+  assign rank_seen = u_mcsel.rank;
+
+  always_comb begin
+    logic [MC_J_W-1:0] effective_count;
+
+    rank_effective = '0;
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      root_found[output_port] = 1'b0;
+      root_input[output_port] = '0;
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        if (column[output_port][input_port] && (!root_found[output_port] ||
+            (rank_seen[input_port] < rank_seen[root_input[output_port]]))) begin
+          root_found[output_port] = 1'b1;
+          root_input[output_port] = PORT_W'(input_port);
+        end
+      end
+      if (root_found[output_port]) begin
+        rank_effective[rank_seen[root_input[output_port]]] = 1'b1;
+      end
+    end
+
+    // Rank T holds the j-th effective input, so exactly j - 1 effective ranks
+    // lie below it, and a rank is at most T when fewer than j lie below it.
+    // This also gives every rank when fewer than j are effective, and none
+    // when j is 0.
+    effective_count = '0;
+    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+      rank_weighted_reference[rank_value] = effective_count < iterations_q;
+      threshold_reference[rank_value] = rank_effective[rank_value]
+          && ((effective_count + 1'b1) == iterations_q);
+      effective_count = effective_count + MC_J_W'(rank_effective[rank_value]);
+    end
+
+    opi = rotate_q;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      if (request_in[input_port].valid && threshold_reference[rank_seen[input_port]]) begin
+        opi = PORT_W'(input_port);
+      end
+    end
+
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      window_reference[input_port] = PORT_W'(input_port) > opi;
+    end
+
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      weighted[output_port] = root_found[output_port]
+          && rank_weighted_reference[rank_seen[root_input[output_port]]];
+      grant_reference[output_port] = '0;
+      if (weighted[output_port]) begin
+        grant_reference[output_port][root_input[output_port]] = 1'b1;
+      end else begin
+        for (int step = PORTS; step >= 1; step--) begin
+          if (column[output_port][(int'(opi)+step)%PORTS]) begin
+            grant_reference[output_port] = '0;
+            grant_reference[output_port][(int'(opi)+step)%PORTS] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grant properties
+  // ---------------------------------------------------------------------------
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
     always_comb begin
+      if (rst_n && ranked && request_in[input_port].valid) begin
+        beats_are_reference :
+        assert (u_mcsel.u_rank.beaten_by[input_port] == beaten_reference[input_port]);
+        rank_is_reference : assert (rank_seen[input_port] == rank_reference[input_port]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && rooted) begin
+      effective_is_reference : assert (u_mcsel.u_threshold.effective_q == rank_effective);
+    end
+    if (rst_n && counted) begin
+      weighted_ranks_are_reference : assert (u_mcsel.rank_weighted == rank_weighted_reference);
+      threshold_is_reference : assert (u_mcsel.u_threshold.threshold_q == threshold_reference);
+    end
+    if (rst_n && merge_cycle) begin
+      window_is_reference : assert (u_mcsel.opi_after == window_reference);
+    end
+  end
+
+  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
+    always_comb begin
+      if (rst_n && rooted) begin
+        root_is_reference :
+        assert ((u_mcsel.g_pick[output_port].u_pick.root_q.valid == root_found[output_port]) &&
+                (!root_found[output_port] ||
+                 (u_mcsel.g_pick[output_port].u_pick.root_q.rank ==
+                  rank_seen[root_input[output_port]])));
+      end
       if (rst_n) begin
         output_at_most_one : assert ((grant[output_port] & (grant[output_port] - 1'b1)) == '0);
       end
       if (rst_n && merge_cycle) begin
-        grant_was_requested : assert ((grant[output_port] & ~column) == '0);
-        requested_is_granted : assert ((column == '0) || (grant[output_port] != '0));
+        grant_was_requested : assert ((grant[output_port] & ~column[output_port]) == '0);
+        requested_is_granted : assert ((column[output_port] == '0) || (grant[output_port] != '0));
+        if (weighted[output_port]) begin
+          weighted_up_to_t : assert (grant[output_port] == grant_reference[output_port]);
+        end else begin
+          round_robin_from_opi : assert (grant[output_port] == grant_reference[output_port]);
+        end
       end
     end
   end

@@ -19,12 +19,15 @@ module lx_mcsel
   // ---------------------------------------------------------------------------
   // Stage strobes
   // ---------------------------------------------------------------------------
+  // Stages sit at fixed cycles, so the pick is ready by c8 at every slot length
+  // and holds until the merge at c(S - 2).
   localparam cycle_t CYCLE_POINTER = CYCLE_W'(1);
-  localparam cycle_t CYCLE_COMPARE = CYCLE_W'(3);
-  localparam cycle_t CYCLE_RANK = CYCLE_W'(4);
-  localparam cycle_t CYCLE_TREE = CYCLE_W'(5);
-  localparam cycle_t CYCLE_FINAL = CYCLE_W'(6);
-  localparam cycle_t CYCLE_COMPLETE = CYCLE_W'(7);
+  localparam cycle_t CYCLE_COMPARE = CYCLE_W'(2);
+  localparam cycle_t CYCLE_RANK = CYCLE_W'(3);
+  localparam cycle_t CYCLE_TREE = CYCLE_W'(4);
+  localparam cycle_t CYCLE_ROOT = CYCLE_W'(5);
+  localparam cycle_t CYCLE_COUNT = CYCLE_W'(6);
+  localparam cycle_t CYCLE_WINDOW = CYCLE_W'(7);
 
   logic   running;
   cycle_t cycle;
@@ -33,8 +36,9 @@ module lx_mcsel
   logic   compare_stage;
   logic   rank_stage;
   logic   tree_stage;
-  logic   final_stage;
-  logic   complete_stage;
+  logic   root_stage;
+  logic   count_stage;
+  logic   window_stage;
 
   assign running        = slot_all_timebase.running;
   assign cycle          = slot_all_timebase.cycle;
@@ -43,8 +47,9 @@ module lx_mcsel
   assign compare_stage  = running && (cycle == CYCLE_COMPARE);
   assign rank_stage     = running && (cycle == CYCLE_RANK);
   assign tree_stage     = running && (cycle == CYCLE_TREE);
-  assign final_stage    = running && (cycle == CYCLE_FINAL);
-  assign complete_stage = running && (cycle == CYCLE_COMPLETE);
+  assign root_stage     = running && (cycle == CYCLE_ROOT);
+  assign count_stage    = running && (cycle == CYCLE_COUNT);
+  assign window_stage   = running && (cycle == CYCLE_WINDOW);
 
   // ---------------------------------------------------------------------------
   // Rotating pointer and j, set at b(m)
@@ -83,10 +88,9 @@ module lx_mcsel
   end
 
   // ---------------------------------------------------------------------------
-  // Compare and rank (c3, c4)
+  // Compare and rank (c2, c3)
   // ---------------------------------------------------------------------------
-  logic [   PORTS-1:0][PORT_W-1:0] rank;
-  logic [FANOUT_W-1:0]             valid_count;
+  logic [PORTS-1:0][PORT_W-1:0] rank;
 
   lx_mcsel_rank u_rank (
       .clk          (clk),
@@ -95,21 +99,17 @@ module lx_mcsel
       .rank_stage   (rank_stage),
       .request      (mcib_mcsel_request),
       .pointer_above(rotate_above_q),
-      .rank         (rank),
-      .valid_count  (valid_count)
+      .rank         (rank)
   );
 
   // ---------------------------------------------------------------------------
-  // Output pointer index (c4 to c6)
+  // Roots and pick per output (c4, c5, c7, c8)
   // ---------------------------------------------------------------------------
-  // The OPI is kept one-hot and turned into the mask of inputs after it, which
-  // is the priority window of every round-robin encoder.
-  port_vec_t              request_valid;
-  logic      [MC_J_W-1:0] weighted_count;
-  logic                   opi_from_rank_q;
-  logic      [PORT_W-1:0] opi_rank_q;
-  port_vec_t              opi_onehot_q;
-  port_vec_t              opi_after_q;
+  port_vec_t                         request_valid;
+  port_vec_t                         root_valid;
+  logic      [PORTS-1:0][PORT_W-1:0] root_rank;
+  port_vec_t                         rank_weighted;
+  port_vec_t                         opi_after;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -117,42 +117,6 @@ module lx_mcsel
     end
   end
 
-  assign weighted_count = (MC_J_W'(valid_count) < iterations_q) ? MC_J_W'(valid_count) : iterations_q;
-
-  function automatic port_vec_t after_onehot(input port_vec_t onehot);
-    port_vec_t after;
-    after = onehot << 1;
-    for (int shift = 1; shift < PORTS; shift = shift << 1) begin
-      after = after | (after << shift);
-    end
-    return after;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      opi_from_rank_q <= 1'b0;
-      opi_rank_q      <= '0;
-      opi_onehot_q    <= '0;
-      opi_after_q     <= '0;
-    end else begin
-      if (rank_stage) begin
-        opi_from_rank_q <= weighted_count != '0;
-        opi_rank_q      <= PORT_W'(weighted_count - 1'b1);
-      end
-      if (tree_stage) begin
-        for (int port = 0; port < PORTS; port++) begin
-          opi_onehot_q[port] <= request_valid[port] && (rank[port] == opi_rank_q);
-        end
-      end
-      if (final_stage) begin
-        opi_after_q <= opi_from_rank_q ? after_onehot(opi_onehot_q) : rotate_after_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Per-output pick (c5 to c7)
-  // ---------------------------------------------------------------------------
   for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_pick
     port_vec_t column;
 
@@ -167,14 +131,35 @@ module lx_mcsel
         .clk           (clk),
         .rst_n         (rst_n),
         .tree_stage    (tree_stage),
-        .final_stage   (final_stage),
-        .complete_stage(complete_stage),
+        .root_stage    (root_stage),
+        .weighted_stage(window_stage),
         .column        (column),
         .rank          (rank),
-        .iterations    (iterations_q),
-        .pointer_after (opi_after_q),
+        .rank_weighted (rank_weighted),
+        .pointer_after (opi_after),
+        .root_valid    (root_valid[output_port]),
+        .root_rank     (root_rank[output_port]),
         .grant         (mcsel_merge_grant[output_port])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Threshold and output pointer index (c5 to c7)
+  // ---------------------------------------------------------------------------
+  lx_mcsel_threshold u_threshold (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .effective_stage(root_stage),
+      .count_stage    (count_stage),
+      .window_stage   (window_stage),
+      .root_valid     (root_valid),
+      .root_rank      (root_rank),
+      .request_valid  (request_valid),
+      .rank           (rank),
+      .iterations     (iterations_q),
+      .rotate_after   (rotate_after_q),
+      .rank_weighted  (rank_weighted),
+      .pointer_after  (opi_after)
+  );
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// lx_mcsel_pick.sv : weighted pick and round-robin completion per output
+// lx_mcsel_pick.sv : least-rank root and final pick per output
 // =============================================================================
 
 module lx_mcsel_pick
@@ -8,16 +8,18 @@ module lx_mcsel_pick
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               tree_stage,
-    input  logic                               final_stage,
-    input  logic                               complete_stage,
+    input  logic                               root_stage,
+    input  logic                               weighted_stage,
     input  port_vec_t                          column,
     input  logic      [ PORTS-1:0][PORT_W-1:0] rank,
-    input  logic      [MC_J_W-1:0]             iterations,
+    input  port_vec_t                          rank_weighted,
     input  port_vec_t                          pointer_after,
+    output logic                               root_valid,
+    output logic      [PORT_W-1:0]             root_rank,
     output port_vec_t                          grant
 );
 
-  // Four-way minimum tree, all levels but the last in c5 and the last in c6
+  // Four-way minimum tree, all levels but the last in c4 and the last in c5
   localparam int unsigned LEVELS = ($clog2(PORTS) + 1) / 2;
   localparam int unsigned LEAVES = 1 << (2 * LEVELS);
   localparam int unsigned INDEX_W = 2 * LEVELS;
@@ -31,7 +33,7 @@ module lx_mcsel_pick
   localparam int unsigned KEY_W = $bits(key_t);
 
   // ---------------------------------------------------------------------------
-  // Lower levels (c5)
+  // Lower levels (c4)
   // ---------------------------------------------------------------------------
   // The index of a key only rides along
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,26 +123,44 @@ module lx_mcsel_pick
   end
 
   // ---------------------------------------------------------------------------
-  // Root and the j limit (c6)
+  // Root (c5)
   // ---------------------------------------------------------------------------
-  key_t               root;
-  logic               weighted_valid_q;
-  logic [INDEX_W-1:0] weighted_index_q;
+  // The root key also leaves unregistered, because the effective ranks of
+  // every output are gathered in the same cycle.
+  key_t root;
+  key_t root_q;
 
-  assign root = g_level[LEVELS-1].least[0];
+  assign root       = g_level[LEVELS-1].least[0];
+  assign root_valid = root.valid;
+  assign root_rank  = root.rank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      weighted_valid_q <= 1'b0;
-      weighted_index_q <= '0;
-    end else if (final_stage) begin
-      weighted_valid_q <= root.valid && (MC_J_W'(root.rank) < iterations);
-      weighted_index_q <= root.index;
+      root_q <= '0;
+    end else if (root_stage) begin
+      root_q <= root;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Round-robin completion (c7)
+  // Weighted stage (c7)
+  // ---------------------------------------------------------------------------
+  // Ranks of a non-power-of-two build are looked up in a padded vector
+  logic [(1<<PORT_W)-1:0] weighted_padded;
+  logic                   weighted_q;
+
+  assign weighted_padded = (1 << PORT_W)'(rank_weighted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weighted_q <= 1'b0;
+    end else if (weighted_stage) begin
+      weighted_q <= root_q.valid && weighted_padded[root_q.rank];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final pick (c8)
   // ---------------------------------------------------------------------------
   function automatic port_vec_t lowest_set(input port_vec_t vector);
     port_vec_t below;
@@ -161,16 +181,10 @@ module lx_mcsel_pick
   always_comb begin
     weighted = '0;
     for (int input_port = 0; input_port < PORTS; input_port++) begin
-      weighted[input_port] = weighted_valid_q && (weighted_index_q == INDEX_W'(input_port));
+      weighted[input_port] = root_q.index == INDEX_W'(input_port);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant <= '0;
-    end else if (complete_stage) begin
-      grant <= weighted_valid_q ? weighted : round_robin;
-    end
-  end
+  assign grant = weighted_q ? weighted : round_robin;
 
 endmodule

@@ -5,14 +5,13 @@
 module lx_mcsel_rank
   import lx_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      compare_stage,
-    input  logic                                      rank_stage,
-    input  lx_mc_request_t [   PORTS-1:0]             request,
-    input  port_vec_t                                 pointer_above,
-    output logic           [   PORTS-1:0][PORT_W-1:0] rank,
-    output logic           [FANOUT_W-1:0]             valid_count
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   compare_stage,
+    input  logic                                   rank_stage,
+    input  lx_mc_request_t [PORTS-1:0]             request,
+    input  port_vec_t                              pointer_above,
+    output logic           [PORTS-1:0][PORT_W-1:0] rank
 );
 
   localparam int unsigned PAIRS = (PORTS * (PORTS - 1)) / 2;
@@ -26,7 +25,7 @@ module lx_mcsel_rank
   end
 
   // ---------------------------------------------------------------------------
-  // Pairwise compare (c3)
+  // Pairwise compare (c2)
   // ---------------------------------------------------------------------------
   // Only pairs i < k are stored. On equal weights the lower input wins unless
   // the rotating pointer lies in (i, k], which is (i - rp) mod PORTS being less
@@ -47,28 +46,16 @@ module lx_mcsel_rank
     end
   end
 
-  logic [FANOUT_W-1:0] valid_count_d;
-
-  lx_mc_popcount #(
-      .WIDTH  (PORTS),
-      .COUNT_W(FANOUT_W)
-  ) u_valid_count (
-      .bits (request_valid),
-      .count(valid_count_d)
-  );
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lower_wins_q <= '0;
-      valid_count  <= '0;
     end else if (compare_stage) begin
       lower_wins_q <= lower_wins;
-      valid_count  <= valid_count_d;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Rank (c4)
+  // Rank (c3)
   // ---------------------------------------------------------------------------
   logic [PORTS-1:0][PORTS-1:0] beaten_by;
 

@@ -295,7 +295,7 @@ bind lx_top lx_cover u_lx_cover (
     .mcib_commit_stage (u_mcib.commit_stage),
     .mcsel_tree_stage  (u_mcsel.tree_stage),
     .mcsel_iterations  (u_mcsel.iterations_q),
-    .mcsel_valid_count (u_mcsel.valid_count),
+    .mcsel_valid_count (lx_pkg::FANOUT_W'($countones(u_mcsel.request_valid))),
     .merge_enable      (u_merge.merge_enable),
     .merge_mc_first    (u_merge.mc_first_q),
     .merge_uc_valid    (u_merge.uc_valid),

@@ -5,20 +5,24 @@
 module lx_mcsel_chk
   import lx_pkg::*;
 (
-    input logic                                      clk,
+    input logic                                    clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                      rst_n,
+    input logic                                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // The slot number is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                              slot_all_timebase,
+    input lx_timebase_t                            slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input lx_mc_request_t [   PORTS-1:0]             mcib_mcsel_request,
-    input port_vec_t      [   PORTS-1:0]             mcsel_merge_grant,
-    input logic           [   PORTS-1:0][PORT_W-1:0] rank,
-    input logic           [FANOUT_W-1:0]             valid_count,
-    input logic           [  MC_J_W-1:0]             iterations_q
+    input lx_mc_request_t [ PORTS-1:0]             mcib_mcsel_request,
+    input port_vec_t      [ PORTS-1:0]             mcsel_merge_grant,
+    input logic           [ PORTS-1:0][PORT_W-1:0] rank,
+    input port_t                                   rotate_q,
+    input logic           [MC_J_W-1:0]             iterations_q,
+    input port_vec_t                               effective_q,
+    input port_vec_t                               threshold_q,
+    input port_vec_t                               rank_weighted,
+    input port_vec_t                               opi_after
 );
 
   logic merge_cycle;
@@ -27,73 +31,172 @@ module lx_mcsel_chk
       (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
 
   // ---------------------------------------------------------------------------
-  // Ranks of valid inputs
+  // Reference selection
   // ---------------------------------------------------------------------------
-  port_vec_t          request_valid;
-  logic        [64:0] rank_seen;
-  logic        [64:0] rank_expected;
-  int unsigned        valid_total;
+  port_vec_t             request_valid;
+  int                    rank_expected          [PORTS];
+  int                    root_input             [PORTS];
+  logic                  rank_effective         [PORTS];
+  int                    threshold;
+  logic                  threshold_is_rank;
+  int                    opi;
+  port_vec_t [PORTS-1:0] grant_expected;
+  port_vec_t [PORTS-1:0] column;
+  logic      [PORTS-1:0] weighted_expected;
+  port_vec_t             effective_expected;
+  port_vec_t             threshold_expected;
+  port_vec_t             rank_weighted_expected;
+  port_vec_t             window_expected;
+
+  function automatic logic beats(input int first, input int second);
+    int first_distance;
+    int second_distance;
+    first_distance  = (first - int'(rotate_q) + PORTS) % PORTS;
+    second_distance = (second - int'(rotate_q) + PORTS) % PORTS;
+    return (mcib_mcsel_request[first].weight > mcib_mcsel_request[second].weight) ||
+        ((mcib_mcsel_request[first].weight == mcib_mcsel_request[second].weight) &&
+         (first_distance < second_distance));
+  endfunction
 
   always_comb begin
-    rank_seen   = '0;
-    valid_total = 0;
-    for (int port = 0; port < PORTS; port++) begin
-      request_valid[port] = mcib_mcsel_request[port].valid;
-      if (mcib_mcsel_request[port].valid) begin
-        rank_seen[7'(rank[port])] = 1'b1;
-        valid_total++;
+    int effective_count;
+
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      request_valid[input_port] = mcib_mcsel_request[input_port].valid;
+    end
+
+    // Ranks by weight, ties by distance from rp
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      rank_expected[input_port] = 0;
+      for (int other = 0; other < PORTS; other++) begin
+        if (request_valid[other] && (other != input_port) && beats(other, input_port)) begin
+          rank_expected[input_port]++;
+        end
       end
     end
-    rank_expected = (65'(1) << valid_total) - 1'b1;
+
+    // Least-rank requester of each output
+    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+      rank_effective[rank_value] = 1'b0;
+    end
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      root_input[output_port] = -1;
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        column[output_port][input_port] = request_valid[input_port] &&
+            mcib_mcsel_request[input_port].request[output_port];
+        if (column[output_port][input_port] && ((root_input[output_port] < 0) ||
+            (rank_expected[input_port] < rank_expected[root_input[output_port]]))) begin
+          root_input[output_port] = input_port;
+        end
+      end
+      if (root_input[output_port] >= 0) begin
+        rank_effective[rank_expected[root_input[output_port]]] = 1'b1;
+      end
+    end
+
+    // Threshold T at the j-th effective rank
+    threshold         = PORTS;
+    threshold_is_rank = 1'b0;
+    effective_count   = 0;
+    if (iterations_q == '0) begin
+      threshold = -1;
+    end else begin
+      for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+        if (rank_effective[rank_value] && !threshold_is_rank) begin
+          effective_count++;
+          if (effective_count == int'(iterations_q)) begin
+            threshold         = rank_value;
+            threshold_is_rank = 1'b1;
+          end
+        end
+      end
+    end
+
+    opi = int'(rotate_q);
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      if (threshold_is_rank && request_valid[input_port] &&
+          (rank_expected[input_port] == threshold)) begin
+        opi = input_port;
+      end
+    end
+
+    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+      effective_expected[rank_value] = rank_effective[rank_value];
+      threshold_expected[rank_value] = threshold_is_rank && (rank_value == threshold);
+      rank_weighted_expected[rank_value] = rank_value <= threshold;
+    end
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      window_expected[input_port] = input_port > opi;
+    end
+
+    // Weighted stage, then round robin from OPI + 1
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      grant_expected[output_port] = '0;
+      weighted_expected[output_port] = (root_input[output_port] >= 0) &&
+          (rank_expected[root_input[output_port]] <= threshold);
+      if (weighted_expected[output_port]) begin
+        grant_expected[output_port][root_input[output_port]] = 1'b1;
+      end else begin
+        for (int step = PORTS; step >= 1; step--) begin
+          if (column[output_port][(opi+step)%PORTS]) begin
+            grant_expected[output_port] = '0;
+            grant_expected[output_port][(opi+step)%PORTS] = 1'b1;
+          end
+        end
+      end
+    end
   end
 
-  valid_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      merge_cycle |-> 32'(valid_count) == valid_total);
+  // ---------------------------------------------------------------------------
+  // Ranks of valid inputs
+  // ---------------------------------------------------------------------------
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
+    rank_follows_weight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && request_valid[input_port] |->
+        int'(rank[input_port]) == rank_expected[input_port]);
+  end
 
-  ranks_distinct_below_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |-> rank_seen == rank_expected);
+  // ---------------------------------------------------------------------------
+  // Threshold stages
+  // ---------------------------------------------------------------------------
+  effective_ranks_follow_roots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_cycle |-> effective_q == effective_expected);
+
+  threshold_at_jth_effective_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_cycle |-> (threshold_q == threshold_expected) &&
+      (rank_weighted == rank_weighted_expected));
+
+  window_after_opi :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_cycle |-> opi_after == window_expected);
 
   // ---------------------------------------------------------------------------
   // Grants per output
   // ---------------------------------------------------------------------------
   for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
-    port_vec_t              column;
-    logic                   weighted_exists;
-    logic      [PORT_W-1:0] least_rank;
-    port_vec_t              least_input;
-
-    always_comb begin
-      weighted_exists = 1'b0;
-      least_rank      = '0;
-      least_input     = '0;
-      for (int input_port = 0; input_port < PORTS; input_port++) begin
-        column[input_port] = request_valid[input_port] &&
-            mcib_mcsel_request[input_port].request[output_port];
-        if (column[input_port] && (MC_J_W'(rank[input_port]) < iterations_q) &&
-            (!weighted_exists || (rank[input_port] < least_rank))) begin
-          weighted_exists         = 1'b1;
-          least_rank              = rank[input_port];
-          least_input             = '0;
-          least_input[input_port] = 1'b1;
-        end
-      end
-    end
-
     one_input_per_output :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mcsel_merge_grant[output_port]));
 
     grant_is_valid_request :
     assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle |-> (mcsel_merge_grant[output_port] & ~column) == '0);
+        merge_cycle |-> (mcsel_merge_grant[output_port] & ~column[output_port]) == '0);
 
     requested_output_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle && (column != '0) |-> mcsel_merge_grant[output_port] != '0);
+        merge_cycle && (column[output_port] != '0) |-> mcsel_merge_grant[output_port] != '0);
 
-    weighted_stage_takes_least_rank :
+    weighted_stage_up_to_threshold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle && weighted_exists |-> mcsel_merge_grant[output_port] == least_input);
+        merge_cycle && weighted_expected[output_port] |->
+        mcsel_merge_grant[output_port] == grant_expected[output_port]);
+
+    round_robin_after_opi :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && !weighted_expected[output_port] |->
+        mcsel_merge_grant[output_port] == grant_expected[output_port]);
   end
 
 endmodule
@@ -105,6 +208,10 @@ bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
     .mcib_mcsel_request(mcib_mcsel_request),
     .mcsel_merge_grant (mcsel_merge_grant),
     .rank              (rank),
-    .valid_count       (valid_count),
-    .iterations_q      (iterations_q)
+    .rotate_q          (rotate_q),
+    .iterations_q      (iterations_q),
+    .effective_q       (u_threshold.effective_q),
+    .threshold_q       (u_threshold.threshold_q),
+    .rank_weighted     (rank_weighted),
+    .opi_after         (opi_after)
 );

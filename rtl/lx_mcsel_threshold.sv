@@ -1,0 +1,151 @@
+// =============================================================================
+// lx_mcsel_threshold.sv : effective ranks, threshold and OPI window
+// =============================================================================
+
+module lx_mcsel_threshold
+  import lx_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               effective_stage,
+    input  logic                               count_stage,
+    input  logic                               window_stage,
+    input  port_vec_t                          root_valid,
+    input  logic      [ PORTS-1:0][PORT_W-1:0] root_rank,
+    input  port_vec_t                          request_valid,
+    input  logic      [ PORTS-1:0][PORT_W-1:0] rank,
+    input  logic      [MC_J_W-1:0]             iterations,
+    input  port_vec_t                          rotate_after,
+    output port_vec_t                          rank_weighted,
+    output port_vec_t                          pointer_after
+);
+
+  localparam int unsigned BLOCK = 8;
+  localparam int unsigned BLOCKS = (PORTS + BLOCK - 1) / BLOCK;
+  localparam int unsigned LOCAL_W = $clog2(BLOCK + 1);
+  localparam int unsigned RANKS = 1 << PORT_W;
+
+  // ---------------------------------------------------------------------------
+  // Effective ranks (c5)
+  // ---------------------------------------------------------------------------
+  // Rank r is effective when it is the least rank requesting some output
+  port_vec_t effective;
+  port_vec_t effective_q;
+
+  always_comb begin
+    effective = '0;
+    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        effective[rank_value] = effective[rank_value] ||
+            (root_valid[output_port] && (root_rank[output_port] == PORT_W'(rank_value)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      effective_q <= '0;
+    end else if (effective_stage) begin
+      effective_q <= effective;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Effective ranks ahead of each rank (c6)
+  // ---------------------------------------------------------------------------
+  // Counts are formed in blocks of eight and offset by the blocks below, to
+  // keep the stage two small adds deep instead of a 64-bit prefix chain.
+  logic      [BLOCKS*BLOCK-1:0]                           effective_padded;
+  logic      [      BLOCKS-1:0][LOCAL_W-1:0]              block_total;
+  logic      [      BLOCKS-1:0][ MC_J_W-1:0]              block_before;
+  logic      [      BLOCKS-1:0][  BLOCK-1:0][LOCAL_W-1:0] local_before;
+  logic      [      MC_J_W-1:0]                           effective_total;
+  logic      [       PORTS-1:0]                           weighted_d;
+  logic                                                   weighted_end;
+  port_vec_t                                              threshold_d;
+  port_vec_t                                              threshold_q;
+
+  assign effective_padded = (BLOCKS * BLOCK)'(effective_q);
+
+  always_comb begin
+    for (int block = 0; block < BLOCKS; block++) begin
+      logic [LOCAL_W-1:0] count;
+      count = '0;
+      for (int position = 0; position < BLOCK; position++) begin
+        local_before[block][position] = count;
+        count = count + LOCAL_W'(effective_padded[block*BLOCK+position]);
+      end
+      block_total[block] = count;
+    end
+
+    for (int block = 0; block < BLOCKS; block++) begin
+      block_before[block] = '0;
+      for (int below = 0; below < block; below++) begin
+        block_before[block] = block_before[block] + MC_J_W'(block_total[below]);
+      end
+    end
+
+    effective_total = block_before[BLOCKS-1] + MC_J_W'(block_total[BLOCKS-1]);
+    weighted_end    = effective_total < iterations;
+
+    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+      weighted_d[rank_value] = (block_before[rank_value/BLOCK] +
+          MC_J_W'(local_before[rank_value/BLOCK][rank_value%BLOCK])) < iterations;
+    end
+  end
+
+  // Rank T is the last rank still within the j effective inputs
+  always_comb begin
+    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+      if (rank_value == PORTS - 1) begin
+        threshold_d[rank_value] = weighted_d[rank_value] && !weighted_end;
+      end else begin
+        threshold_d[rank_value] = weighted_d[rank_value] && !weighted_d[rank_value+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_weighted <= '0;
+      threshold_q   <= '0;
+    end else if (count_stage) begin
+      rank_weighted <= weighted_d;
+      threshold_q   <= threshold_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output pointer index and its window (c7)
+  // ---------------------------------------------------------------------------
+  // The OPI is kept one-hot and turned into the mask of inputs after it, which
+  // is the priority window of every round-robin pick.
+  logic      [RANKS-1:0] threshold_padded;
+  port_vec_t             opi_onehot;
+
+  assign threshold_padded = RANKS'(threshold_q);
+
+  always_comb begin
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      opi_onehot[input_port] = request_valid[input_port] && threshold_padded[rank[input_port]];
+    end
+  end
+
+  function automatic port_vec_t after_onehot(input port_vec_t onehot);
+    port_vec_t after;
+    after = onehot << 1;
+    for (int shift = 1; shift < PORTS; shift = shift << 1) begin
+      after = after | (after << shift);
+    end
+    return after;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_after <= '0;
+    end else if (window_stage) begin
+      pointer_after <= (threshold_q != '0) ? after_onehot(opi_onehot) : rotate_after;
+    end
+  end
+
+endmodule
