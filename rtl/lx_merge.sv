@@ -117,8 +117,11 @@ module lx_merge
   // ---------------------------------------------------------------------------
   // Eligible grants
   // ---------------------------------------------------------------------------
+  // The multicast pick arrives late in this cycle, so everything taken from the
+  // unicast match and the masks is formed beside it and meets it at the end.
   port_vec_t [PORTS-1:0] mc_grant;
   port_vec_t [PORTS-1:0] uc_target;
+  port_vec_t [PORTS-1:0] uc_source;
   port_vec_t             uc_valid;
   port_vec_t             mc_in;
   port_vec_t             mc_out;
@@ -135,6 +138,7 @@ module lx_merge
         uc_target[input_port][output_port] = owns_slot_q && ucm_merge_match[input_port].valid
             && (ucm_merge_match[input_port].port == PORT_W'(output_port))
             && cred_all_in_mask[input_port] && cred_all_out_mask[output_port];
+        uc_source[output_port][input_port] = uc_target[input_port][output_port];
       end
     end
     for (int port = 0; port < PORTS; port++) begin
@@ -151,7 +155,9 @@ module lx_merge
   // Conflict resolution
   // ---------------------------------------------------------------------------
   port_vec_t [PORTS-1:0] mc_keep;
+  port_vec_t             mc_keep_out;
   port_vec_t             uc_keep;
+  port_vec_t             uc_keep_out;
 
   always_comb begin
     for (int input_port = 0; input_port < PORTS; input_port++) begin
@@ -170,6 +176,8 @@ module lx_merge
       end else begin
         mc_keep[output_port] = mc_grant[output_port] & ~uc_valid;
       end
+      mc_keep_out[output_port] = |mc_keep[output_port];
+      uc_keep_out[output_port] = |(uc_source[output_port] & uc_keep);
     end
   end
 
@@ -204,15 +212,17 @@ module lx_merge
       idle_d[input_port] = !uc_keep[input_port] && !(|in_grant_d[input_port].mc_served);
     end
 
+    // Each side is encoded on its own, because at most one of them stands
     for (int output_port = 0; output_port < PORTS; output_port++) begin
-      port_vec_t source_vector;
-      for (int input_port = 0; input_port < PORTS; input_port++) begin
-        source_vector[input_port] = mc_keep[output_port][input_port]
-            || (uc_keep[input_port] && uc_target[input_port][output_port]);
+      out_grant_d[output_port].valid = mc_keep_out[output_port] || uc_keep_out[output_port];
+      out_grant_d[output_port].mc = mc_keep_out[output_port];
+      if (mc_keep_out[output_port]) begin
+        out_grant_d[output_port].source = one_hot_index(mc_grant[output_port]);
+      end else if (uc_keep_out[output_port]) begin
+        out_grant_d[output_port].source = one_hot_index(uc_source[output_port]);
+      end else begin
+        out_grant_d[output_port].source = '0;
       end
-      out_grant_d[output_port].valid  = |source_vector;
-      out_grant_d[output_port].mc     = |mc_keep[output_port];
-      out_grant_d[output_port].source = one_hot_index(source_vector);
     end
   end
 
