@@ -25,20 +25,30 @@ set_input_delay -min $input_delay_min -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk $data_outputs
 set_output_delay -min $output_delay_min -clock clk $data_outputs
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set driven_inputs {}
+foreach port $data_inputs {
+  if {[get_full_name $port] ne "rst_n"} {
+    lappend driven_inputs $port
+  }
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 
 # ---- Reset -------------------------------------------------------------------
-# Reset nets stay unbuffered until placement, and a single unbuffered net to
-# every control flop would hide the data paths. Recovery and removal at the
-# asynchronous flop pins are therefore not timed, and reset release relies on
-# the two-flop synchronizer. Layout reads this file too, so reset recovery
-# must be checked there on its own.
+# In lx_top the rst_n port reaches only the two flops of lx_rst_sync. Its
+# assertion is asynchronous by design and its release is resynchronized there,
+# so every path from rst_n is false in lx_top. Every other asynchronous reset
+# pin is driven by the synchronizer output, or in a unit synthesized alone by
+# its rst_n port, which stands for that output and keeps the port budgets
+# above. Recovery and removal at those pins are timed like data.
 set reset_ports [get_ports -quiet rst_n]
-set reset_pins  [get_pins -quiet -hierarchical {*/RESETN */SETN}]
+set reset_sync  [get_cells -quiet -hierarchical *rst_sync*]
 
-if {[llength $reset_ports] > 0} {
+if {[llength $reset_ports] > 0 && [llength $reset_sync] > 0} {
   set_false_path -from $reset_ports
 }
-if {[llength $reset_pins] > 0} {
-  set_false_path -to $reset_pins
+
+# The reset tree is built at placement, so rst_n has no driving cell and an
+# ideal transition.
+if {[llength $reset_ports] > 0} {
+  set_input_transition 20.0 $reset_ports
 }
