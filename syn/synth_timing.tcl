@@ -13,11 +13,38 @@ set unit_paths   20000
 set report_file  $::env(REPORTS_DIR)/synth_timing.rpt
 set summary_file $::env(REPORTS_DIR)/synth_timing_paths.txt
 
+# ---- Reset net ---------------------------------------------------------------
+# The reset is one unbuffered net to every flop until placement builds its
+# tree, so its source is made ideal here (no delay, a 20 ps slew). A unit
+# alone takes the reset at its rst_n port, which the SDC leaves undriven, and
+# lx_top at its synchronizer. The recovery slack is then what the placed
+# reset tree may take.
+set ideal_slew 20.0
+set reset_pins [all_registers -async_pins]
+
+set reset_drivers [get_pins -quiet [get_fanin -to $reset_pins -flat] -filter "direction == output"]
+foreach cell [get_cells -quiet -of_objects $reset_drivers] {
+  set cell_inputs  [get_pins -quiet -of_objects $cell -filter "direction == input"]
+  set cell_outputs [get_pins -quiet -of_objects $cell -filter "direction == output"]
+  if {[llength $cell_inputs] > 0 && [llength $cell_outputs] > 0} {
+    set_assigned_delay -cell -from $cell_inputs -to $cell_outputs 0.0
+    set_assigned_transition $ideal_slew $cell_outputs
+  }
+}
+
+# ---- Path groups -------------------------------------------------------------
 # Port paths depend on the port budgets, so internal paths get a group of
-# their own.
-set register_pins [all_registers -edge_triggered]
-group_path -name internal -from $register_pins -to $register_pins
+# their own. The register-file macros count as registers.
+set macro_cells   [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"]
+set macro_inputs  [get_pins -quiet -of_objects $macro_cells -filter "direction == input"]
+set path_starts   [concat [all_registers -edge_triggered] $macro_cells]
+set path_ends     [concat [all_registers -edge_triggered -data_pins] $macro_inputs]
+
+group_path -name internal -from $path_starts -to $path_ends
 group_path -name ports -from [all_inputs] -to [all_outputs]
+if {[llength $reset_pins] > 0} {
+  group_path -name reset -to $reset_pins
+}
 
 # ---- Helpers -----------------------------------------------------------------
 proc path_line {rank path} {
@@ -89,6 +116,22 @@ foreach path $internal_paths {
 puts $summary "\nworst register-to-register endpoint per unit"
 foreach unit [lsort [array names unit_slack]] {
   puts $summary [format "%-8s %s" $unit $unit_line($unit)]
+}
+
+# Recovery and removal at the asynchronous pins
+puts $summary "\nreset recovery and removal, ideal reset net"
+if {[llength $reset_pins] == 0} {
+  puts $summary "no asynchronous pins"
+} else {
+  foreach delay_type {max min} check {recovery removal} {
+    set paths [find_timing_paths -path_delay $delay_type -corner $corner_name \
+      -to $reset_pins -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $summary [format "%-8s %s" $check "no timed path"]
+    } else {
+      puts $summary [format "%-8s %s" $check [string range [path_line 0 [lindex $paths 0]] 6 end]]
+    }
+  }
 }
 
 # Failing endpoints
