@@ -146,3 +146,33 @@ target is named.
      - The line-card rule for mc.hol = 0 is specified: the cell below mc.expected_seq counts as
        retired only after an earlier grant message showed the same expected number.
      - ``make model``; the line-card model of the harness
+   * - R9
+     - S = 10 and a slot shortened to nine cycles by a slew. With the effective-iteration rule the
+       threshold step (an OR per rank, a prefix count, the compare with j and the rank-to-input
+       lookup) takes two stages, so M(m) would register after M(m + 1) has read its state at c0.
+       Input 4, granted output 1 in M(m), is granted output 1 again: a duplicate copy and a second
+       credit taken.
+     - high
+     - Two cycles are found before the rule. The weight is one carry-save sum of a·age and f times
+       the count of outputs missing from the residue, formed at c1, with a·age a true product
+       formed at c0. The compare, rank, roots, threshold and OPI take c2 to c7, and the
+       round-robin pick and the merge share c8, with the unicast result used as a mask beside the
+       pick.
+     - the lx_mcsel SymbiYosys proof at eight ports; the reference assertions of lx_mcsel_chk in
+       every top-level test at 8_1_10 and 24_4_16 and in the resync tests; lx_mcsel, lx_merge and
+       lx_mcib synthesized alone at 64 ports: see the README
+   * - R10
+     - The target metric read as time at HOL never reaches ten slots at any load, because the
+       service rate at saturation holds it near five slots, so the target names no load.
+     - medium
+     - The specification defines the metric as the mean delay of a cell from its arrival in the
+       line card's FIFO to the matching that retires it, the same for pure WBA and j = 8 at the
+       same WEIGHT_A and WEIGHT_F. The HOL-time test stays listed with its reason.
+     - the WBA study of the model (``make -C dv study``) and ``mc_target_cell_delay_j8``
+   * - R11
+     - A model probe put j = 8 at 1.15 to 1.30 times the delay of pure WBA depending on a and f, at
+       the edge of the 15 % limit.
+     - medium
+     - The study sweeps a and f for both runs together over enough slots and seeds to give the
+       ratio to two digits, and the reset values are chosen for margin.
+     - the WBA study of the model and ``mc_target_cell_delay_j8_long``

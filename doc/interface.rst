@@ -840,10 +840,12 @@ last cycle  lane buffers release the updates of the next slot (registered at the
 c0          final matching of M(m − 1) and updates of slot m are visible; VOQ request capture with
             the correction of section 6.3; credit update; residue, age, retire and promote;
             pointer update; first VOQ RAM read of slot m
-c1          eligibility masks visible; unicast grant 1; multicast valid and fanout
-c2          unicast accept 1; multicast weight
-c3 to c7    further unicast iterations (grant at odd, accept at even cycles); multicast compare,
-            rank, weighted stage and round-robin completion, done by the end of c(S − 3)
+c1          eligibility masks visible; unicast grant 1; multicast valid and weight
+c2          unicast accept 1; multicast pairwise compare
+c3 to c7    further unicast iterations (grant at odd, accept at even cycles); multicast rank (c3),
+            least-rank requester of each output (c4, c5), effective ranks and threshold (c6),
+            OPI and weighted stage (c7)
+c8          multicast round-robin completion and final pick, held until c(S − 2)
 c(S − 2)    merge; final matching of M(m) registered at the edge ending this cycle
 c0 to c8    VOQ RAM read-modify-writes of slot m, flags valid by the edge ending c(S − 2)
 ==========  ====================================================================================
@@ -885,7 +887,7 @@ lx_voq     voq_csr_event               logic [1:0][PORTS-1:0]         REFRESH_DR
 lx_cred    cred_all_in_mask            port_vec_t                     eligible inputs of M(m), c1 to slot end
 lx_cred    cred_all_out_mask           port_vec_t                     eligible outputs of M(m), c1 to slot end
 lx_cred    cred_csr_event              logic [1:0][PORTS-1:0]         CREDIT_DROP, CREDIT_CLIP per output
-lx_mcib    mcib_mcsel_request          lx_mc_request_t [PORTS]        from c3 to c(S − 2)
+lx_mcib    mcib_mcsel_request          lx_mc_request_t [PORTS]        from c2 to c(S − 2)
 lx_mcib    mcib_ctx_status             lx_mc_status_t [PORTS]         status of M(m), start cycle b(m + 1)
 lx_mcib    mcib_csr_event              port_vec_t                     ANNOUNCE_DROP per input
 lx_mcsel   mcsel_merge_grant           port_vec_t [PORTS]             one-hot input per output, in c(S − 2)
