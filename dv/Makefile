@@ -150,6 +150,24 @@ $(foreach name,$(TEST_NAMES),$(eval $(call rtl_rule,$(name),$(RESULTS),$(LIST)))
 $(foreach name,$(TEST_NAMES),$(eval $(call test_rule,$(name),$(MODEL_RESULTS),$(MODEL_BINARY),$(LIST),--model-only)))
 $(foreach name,$(LONG_NAMES),$(eval $(call rtl_rule,$(name),$(LONG_RESULTS),$(LONG_LIST))))
 
+# Unit testbenches at 64 ports, kept out of CI for their build time
+LONG_UNITS       ?= lx_crx lx_mcsel lx_ucm lx_voq
+LONG_UNIT_CONFIG ?= 64_4_12
+UNIT_LONG_BUILD   = $(DV_BUILD)/unit-long
+
+$(LONG_RESULTS)/unit_%.result:
+	@mkdir -p $(@D) $(UNIT_LONG_BUILD)/$*
+	@log=$(UNIT_LONG_BUILD)/$*/test.log; \
+	name=unit_$*_$(LONG_UNIT_CONFIG); \
+	status=FAIL; \
+	if $(MAKE) --no-print-directory -C $(DV_DIR)/unit/$* test CONFIGS=$(LONG_UNIT_CONFIG) \
+	    RTL_DIR=$(RTL_DIR) BUILD_DIR=$(UNIT_LONG_BUILD)/$* BUILD=$(UNIT_LONG_BUILD)/$* JOBS=$(JOBS) \
+	    > $$log 2>&1 < /dev/null; then \
+	  status=PASS; \
+	fi; \
+	echo "$$status $$name $$log" > $@; \
+	printf '%-4s %s\n' $$status $$name
+
 # The RTL builds run first, one at a time, so compile jobs stay at JOBS.
 test:
 	@rm -rf $(RESULTS)
@@ -179,6 +197,7 @@ test-long: $(STUDY_FILE)
 	    > $(DV_BUILD)/build-$$set.log 2>&1 || echo "build of $$set failed"; \
 	done
 	@$(MAKE) --no-print-directory -f $(DV_DIR)/Makefile $(addprefix $(LONG_RESULTS)/,$(addsuffix .result,$(LONG_NAMES)))
+	@$(MAKE) --no-print-directory -f $(DV_DIR)/Makefile $(addprefix $(LONG_RESULTS)/unit_,$(addsuffix .result,$(LONG_UNITS)))
 	@$(MAKE) --no-print-directory -f $(DV_DIR)/Makefile summary SUMMARY_DIR=$(LONG_RESULTS)
 
 # The first test of the list, run twice on its seed, must give the same output digest.

@@ -6,7 +6,8 @@ ROOT      ?= $(abspath ../../..)
 RTL_DIR   ?= $(ROOT)/rtl
 BUILD_DIR ?= $(ROOT)/build/unit/lx_crx
 BUILD     ?= $(BUILD_DIR)
-CONFIGS   ?= 8_4_12 64_4_12 24_1_10
+# The 64-port build runs in make -C dv test-long
+CONFIGS   ?= 8_4_12 24_1_10
 JOBS      ?= 2
 
 RTL := $(RTL_DIR)/lx_pkg.sv \

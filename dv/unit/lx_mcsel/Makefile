@@ -13,8 +13,9 @@ SEED      ?= 1
 SLOTS     ?= 2000
 
 # ---- Builds ------------------------------------------------------------------
-# Each build is named ports_classes_slotcycles
-CONFIGS ?= 8_1_10 24_2_16 64_4_12
+# Each build is named ports_classes_slotcycles. The 64-port build runs in
+# make -C dv test-long.
+CONFIGS ?= 8_1_10 24_2_16
 
 # Builds listed here leave out the bound checker, for quick local runs. The
 # default keeps it in every build, although at 64 ports it lengthens the

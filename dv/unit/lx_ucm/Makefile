@@ -9,8 +9,8 @@ JOBS      ?= 2
 SEED      ?= 1
 SLOTS     ?= 2000
 
-# PORTS CLASSES SLOT_CYCLES
-CONFIGS ?= 8_1_10 8_4_16 24_1_13 24_4_11 64_4_12
+# PORTS CLASSES SLOT_CYCLES, with the 64-port build in make -C dv test-long
+CONFIGS ?= 8_1_10 8_4_16 24_1_13 24_4_11
 
 SOURCES := $(RTL_DIR)/lx_pkg.sv \
 	       $(RTL_DIR)/lx_ucm_ppe.sv \
