@@ -129,7 +129,9 @@ target is named.
        value 16). The value must cover the largest launch offset and the link round trip, so every
        acknowledgement that a line card sent before it applied the last grant message of the old
        run arrives in a quiet slot. ``QUIET_START`` in the model follows this rule.
-     - ``reset_stale_restart_ack``; ``make model`` (``QUIET_START false`` still shows the trace)
+     - ``reset_stale_restart_ack`` and ``reset_stale_restart_ack_24_4_16`` (the trace on the RTL,
+       with a grant message of the old run on the fiber, checked against the model and the line
+       cards); ``make model`` (``QUIET_START false`` still shows the trace)
    * - M2
      - Found by ``make model``. Cells A and B of one input both go to output 1. The grant message
        that serves and retires A is lost, B is served next, and A is announced again behind it, so
@@ -137,7 +139,10 @@ target is named.
      - low
      - The specification states that per-output order holds only while no grant message of the
        input is lost and no copy is pruned.
-     - ``make model`` (strict order check off by default, on with ``STRICT_ORDER true``)
+     - the per-output order check of the harness in every top-level test, kept for an input
+       until one of its grant messages is lost or a copy is pruned or announced again, and run in
+       the multicast tests at 8_1_10 and 24_4_16; ``make model`` (strict order check off by
+       default, on with ``STRICT_ORDER true``)
    * - M3
      - Found by ``make model``. An announce taken into an empty queue at b(m + 1) is counted in
        mc.expected_seq of M(m)'s grant message while mc.hol is 0. A line card that reads this as

@@ -6,11 +6,25 @@ Landler-XBS Crossbar Scheduler: Test Plan
 =======================
 
 The block is verified at the top level by a C++ Verilator harness. Its line-card models keep true
-VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words,
-the configuration bus and the interrupt are compared with the transaction-level reference model in
-every cycle, and every APB read with the model's registers. The scoreboard also checks the
-invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every
-run.
+VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words
+and the configuration bus are compared with the transaction-level reference model in every cycle.
+So are PREADY, PRDATA and PSLVERR, which must be 0 outside the completion cycle of a transfer, and
+a read must return the model's register contents of its last wait state. The interrupt line is
+compared within a window of S + 4 cycles either way, because a status bit may appear a few cycles
+after its event, and the event of a slot-level update (a refresh, a clamp, a credit report or an
+announce) can fall anywhere in its slot. The scoreboard also checks the invariants of each
+matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
+
+The crossbar model switches each cell with the configuration word of its data slot, so a lost,
+duplicated or misrouted cell fails the test. It also checks the per-output multicast order of the
+line-card protocol: the copies of one input must reach every output in announce order. The check
+holds for an input until one of its grant messages is lost or one of its copies is pruned or
+announced again, and a multicast test fails if it checks no copy.
+
+Directed tests can make a line card send messages back to back, leave slots without a message,
+set fields out of range, age its ack or credit tags, report no free cell or a refresh of zero,
+refresh one VOQ in every message, or announce past the queue depth. The grant links can be given
+a fiber delay, so that a grant message of an old run is still on its way when the block restarts.
 
 The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel),
 and lx_mcsel and lx_merge are proved with SymbiYosys at eight ports. Expected values come from the
@@ -51,13 +65,17 @@ usually touches several features and is listed under its main one. Long runs are
      - ``crc_errors_lost_requests_healed``, ``crc_errors_lost_requests_healed_64``,
        ``crc_errors_lost_requests_long`` (long)
      - lx_crx and lx_voq testbenches
+   * - Error events, counters and interrupt
+     - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``
+     - lx_crx and lx_voq testbenches
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
        ``lost_grant_messages_long`` (long)
      -
    * - Reset and restart handshake
-     - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``
-     - lx_crx testbench
+     - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``,
+       ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``
+     - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
        ``resync_every_fourth_slot_24_4_16``
@@ -70,7 +88,8 @@ usually touches several features and is listed under its main one. Long runs are
        ``register_changes_under_traffic_24_4_16``
      -
    * - Register map and APB
-     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``
+     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``; the accesses right after
+       reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
      -
    * - Port enables and pause
      - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``
@@ -78,8 +97,8 @@ usually touches several features and is listed under its main one. Long runs are
    * - Multicast selection
      - ``mc_bernoulli_fanout4_j8``, ``mc_bernoulli_fanout4_mixed_24_4_16``,
        ``mc_broadcast_all_outputs``, ``mc_all_equal_weights``, ``mc_j_changed_under_traffic``,
-       ``mc_collide_top_ranked_j2_24_4_16``, ``mc_collide_j_above_effective_24_4_16``,
-       ``mc_collide_top_ranked_j3_8_1_10``
+       ``mc_j_zero_8_1_10``, ``mc_collide_top_ranked_j2_24_4_16``,
+       ``mc_collide_j_above_effective_24_4_16``, ``mc_collide_top_ranked_j3_8_1_10``
      - lx_mcsel testbench and proof
    * - Multicast queue, age and HOL bound
      - ``mc_age_saturation``, ``mc_hol_bound_classes_r1_24_4_16``, ``mc_hol_bound_64_ports``,
@@ -97,6 +116,26 @@ usually touches several features and is listed under its main one. Long runs are
 rank on top and all but one of them win nothing. The tests count the matchings in which such an
 input is passed over before the j-th effective input and those with fewer effective inputs than j,
 and fail below the counts given in the list.
+
+``error_events_counted_*`` raise each error event of the specification that normal traffic never
+raises, one kind at a time with INT_ENABLE set: bad fields, stale ack tags and stale credit tags (three
+messages each, counted exactly), a free count of 0 and a refresh of 0 while grants are in flight
+(CREDIT_CLIP and VOQ_CLAMP), a fifth announce to a queue whose HOL cell waits on an output without
+credit (ANNOUNCE_DROP), and five messages back to back (LANE_DROP). Each kind must set its
+INT_STATUS bit and raise ``irq_o``, and ``irq_o`` must fall once INT_STATUS is cleared. After the
+drain every VOQ count and credit of the model must equal the line cards' queues and free counts.
+
+``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
+links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one
+unicast cell to its own output, and its line card refreshes that VOQ in every message. The first
+matching with the port live grants the cell, and the block is reset while that grant message is
+on the fiber and the line card is still acknowledging. The next run starts at once, so
+acknowledgements that report the sent cell reach its quiet slots. The port must restart with a VOQ
+count of 0, the cell must be lost once with its data slot and never granted again, and every VOQ
+count and credit must heal. The same test run once on the model with QUIET_SLOTS at 0 failed with
+a grant to the empty VOQ. Both resets of the test also make an APB access whose access phase
+starts in the first cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write
+and a read in the first cycle after ``rst_n`` rises.
 
 3 Cover Points
 ==============
@@ -209,17 +248,21 @@ never excluded to reach the figure.
 4.2 Measured
 ------------
 
-The figures of the last run of ``make coverage`` are given in the table below. The run took four
-to six minutes on a shared machine, nearly all of it in the build of the 24-port harness.
+The figures of the last run of ``make coverage`` are given in the table below. It ran the 31
+tests of the list at 8_1_10 and 24_4_16 and took 54 minutes on a shared machine with 40 to 55
+processes running on its eight cores. The coverage build of the 24-port harness took 52 minutes of
+that, the 8-port build ran beside it in six, and the tests took under two minutes. Four exclusions
+were then moved to the lines that the current RTL gives the same code, and the report was made
+again from the merged data of the run.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               365          366         99.7%
-Branches            367          370         99.2%
+Lines               397          398         99.7%
+Branches            381          384         99.2%
 Excluded points     32
-Cover points hit    22           31
-Tests merged        23           23
+Cover points hit    31           31
+Tests merged        31           31
 ==================  ===========  ==========  ========
 
 The points left uncovered after exclusions are listed in the table below. Each can be reached,
@@ -228,32 +271,15 @@ and none is excluded.
 ========================  ===================================================================
 Point                     What no test does
 ========================  ===================================================================
-lx_csr.sv line 262        commit SYNC_CTRL with CONFIRM 0
-lx_csr.sv line 263        commit SYNC_CTRL with LOSS 0
+lx_csr.sv line 299        commit SYNC_CTRL with CONFIRM 0
+lx_csr.sv line 300        commit SYNC_CTRL with LOSS 0
 lx_slot.sv line 290       run 255 slots without a sync pulse, so that the loss count saturates
-lx_voq_bank.sv line 259   raise a VOQ counter above 4095
+lx_voq_bank.sv line 272   raise a VOQ counter above 4095
 ========================  ===================================================================
 
-The cover points that no test of the run hits are listed in the table below. Each is a gap in the
-top-level test list, which the coverage run reports as a failure. The 64-port tests of the list
-were also run once on a build with cover points alone, and of these points they hit only
-``c_mc_j_zero``. The lx_crx testbench raises LANE_DROP and FIELD_ERROR, and the lx_voq testbench
-drives refresh drops and clamps, but ``make coverage`` counts the top-level tests only.
-
-==========================  ================================================================
-Cover point                 Note
-==========================  ================================================================
-c_lane_drop                 The lane tests slip messages across the cut-off but never fill
-                            the lane buffer.
-c_field_error               No test sends a bad port, class or bitmap.
-c_refresh_drop              No test delays a refresh past the 16-slot grant history.
-c_voq_clamp                 No test drives a counter below 0 or above 4095.
-c_credit_clip               No test reports fewer free cells than grants in flight.
-c_credit_drop               No test sends a credit tag outside the history.
-c_announce_drop_full        No test announces into a queue of four cells.
-c_mc_j_zero                 Only ``mc_j_changed_under_traffic`` sets j = 0, at 64 ports.
-c_irq                       No test sets INT_ENABLE while events occur.
-==========================  ================================================================
+Every cover point is hit. ``error_events_counted_8_1_10`` and ``error_events_counted_24_4_16`` hit
+c_lane_drop, c_field_error, c_refresh_drop, c_voq_clamp, c_credit_clip, c_credit_drop,
+c_announce_drop_full and c_irq, and ``mc_j_zero_8_1_10`` hits c_mc_j_zero below 64 ports.
 
 5 Formal Proofs
 ===============
