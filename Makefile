@@ -15,9 +15,10 @@ COMPILE_JOBS ?= 1
 TOP_LIST     ?= dv/tests/cases/top.list
 LOG_TAIL     ?= 30
 
-# Shipped builds, each named ports_classes_slotcycles
-BUILDS      ?= 64_4_12 8_1_10 24_4_16 64_4_10
-ELAB_BUILDS ?= 64_4_12 8_1_10
+# Shipped builds, each named ports_classes_slotcycles and listed largest
+# first, so that make -j starts the longest runs first
+BUILDS      ?= 64_4_12 64_4_10 37_3_13 24_4_16 16_4_14 13_2_11 11_3_15 8_1_10
+ELAB_BUILDS ?= 64_4_12 37_3_13 16_4_14 13_2_11 11_3_15 8_1_10
 ELAB_FLAT   ?= 8_1_10
 
 # Wrapper shapes linted alone, each named depth x width
@@ -165,7 +166,12 @@ test:
 	@$(MAKE) --no-print-directory -j$(JOBS) test-results
 	@$(MAKE) --no-print-directory test-summary
 
-test-results: $(addprefix $(RESULTS)/unit/,$(addsuffix .result,$(UNIT_NAMES))) \
+# Harness builds are named first and largest first, because make -j starts
+# prerequisites in order and the 64-port builds are the longest steps.
+TOP_SETS_BY_SIZE = $(shell printf '%s\n' $(TOP_SETS) | sort -t_ -k1,1nr -k2,2nr -k3,3nr)
+
+test-results: $(addprefix $(BUILD_ROOT)/test/sets/,$(addsuffix .status,$(TOP_SETS_BY_SIZE))) \
+              $(addprefix $(RESULTS)/unit/,$(addsuffix .result,$(UNIT_NAMES))) \
               $(if $(TOP_ENTRIES),$(RESULTS)/top.result)
 
 test-summary:

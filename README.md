@@ -84,22 +84,41 @@ simulation of a release.
   points of `rtl/chk/lx_cover.sv` are hit by no top-level test (lane drop, field error, refresh
   drop, VOQ clamp, credit clip, credit drop, announce drop to a full queue, j = 0 below 64 ports,
   interrupt). The unit testbenches of lx_crx and lx_voq raise some of these events, but coverage
-  counts top-level tests only. `doc/test_plan.rst` lists them. It is not part of `.ci/run` yet.
+  counts top-level tests only. `doc/test_plan.rst` lists them.
 - `make mutants` prints "not yet available" and fails: no mutant table has been drawn. The
   drawing and running script, `scripts/mutants.py`, exists, but the unit Makefiles of lx_crx,
   lx_ucm and lx_voq do not yet build from the `RTL_DIR` copy that a mutant run gives them.
-- `make formal` passes (lx_mcsel and lx_merge at eight ports, by k-induction) but is not part of
-  `.ci/run` yet.
-- `.ci/run` took 39 minutes 45 seconds on eight cores in a clean clone (126 passed, 0 failed),
-  while other builds were loading the machine and with two compile jobs per test build, far above
-  the ten-minute aim. The 64-port Verilator models of the top level and of lx_mcsel, lx_ucm and
-  lx_crx take several minutes each to compile; the 64-port harness build alone took 13 to 35
-  minutes.
+- `.ci/run` with all six targets has not been timed as a whole. Its steps were timed one at a
+  time while other builds held the load average between 30 and 50 on eight cores, so only their
+  CPU seconds (user plus system) carry over to another machine. The measured steps are given in
+  the table below.
+
+  | Step | CPU s | Wall s | Jobs |
+  |---|---|---|---|
+  | Harness 64/4/12, Verilator | 224 | 589 | 1 |
+  | Harness 64/4/12, C++ in two output groups | over 1,115 (stopped by a signal before the two largest files were done) | 5,260 | 2 |
+  | Harness 8/1/10, whole build | 141 | 1,613 | 2 |
+  | Harness 13/2/11, whole build | 156 | 539 | 2 |
+  | Harness 16/4/14, whole build | 224 | 1,477 | 2 |
+  | Harness 24/4/16, Verilator | 50 | 730 | 1 |
+  | One top-level test at 13/2/11 or 16/4/14 | 1 to 3 | 10 to 61 | 1 |
+  | Lint of 11/3/15, 13/2/11, 16/4/14 and 37/3/13 (Verilator and slang) | 12, 13, 22 and 64 | 34 to 178 | 1 |
+  | Elaboration of 11/3/15, 13/2/11, 16/4/14 and 37/3/13 | 11, 12, 16 and 88 | 52 to 731 | 1 |
+  | `make formal` with the proofs of lx_mcsel and lx_merge | 40 | 284 | 1 |
+
+  Not measured: the 64-port top-level tests, elaboration at 64 ports, the 64-port unit builds,
+  the coverage builds and the mutant runs. From the steps above, a full run is estimated at
+  10,000 to 14,000 CPU seconds. That is 85 to 120 minutes on two cores, at the edge of the
+  120-minute limit, and 25 to 35 minutes on eight, where the 64/4/12 harness build and its tests
+  form the longest path. `.ci/run` starts the targets side by side with the test, elaboration and
+  formal targets at normal priority and the others niced, so that the longest path is not
+  stretched.
 - Synthesis at 64 ports and layout have not been run. Reset recovery and removal are not timed
   (resets are false paths before placement). The APB read data path is combinational from
   PADDR and is the worst path at 16 ports.
-- The VOQ unit testbench runs at 8 and 25 ports in CI. Its 64-port build is left out for
-  run time; the 64-port top-level tests cover lx_voq at that size.
+- The unit testbenches run at 8 to 25 ports in CI. Their 64-port builds run in
+  `make -C dv test-long`, and the 64-port top-level tests cover the units at that size in CI.
+  The 64-port build of the lx_voq testbench has not been run.
 
 
 ## Layout
@@ -116,9 +135,14 @@ simulation of a release.
 | `sw/lx_regs.h` | register header |
 | `syn/` | ASAP7 flow configuration and constraints |
 | `model/` | Murphi model of the link protocol (`make model`, outside CI) |
-| `formal/` | SymbiYosys proofs of lx_mcsel and lx_merge (`make formal`, outside CI) |
+| `formal/` | SymbiYosys proofs of lx_mcsel and lx_merge (`make formal`) |
 
 ## Running
 
-The test command is `make lint elab test`, which `.ci/run` calls after installing what it needs.
+The test command is `make lint elab test coverage formal mutants`. `.ci/run` installs ccache
+(Debian) and numpy and SciPy (PyPI), fails when a tool is missing, prints the tool versions and
+runs the six targets side by side, each as its own make with its log in `build/logs/`. It closes
+with one line per target and the count of targets passed and failed, and it fails when any
+target fails. The 20,000-slot runs, the 64/4/10 runs and the 64-port unit testbench builds are
+in `make -C dv test-long`, outside CI.
 Build products go to `build/`.
