@@ -112,7 +112,7 @@
 #define LX_RESET_CTRL              0x00000000u
 #define LX_RESET_SYNC_CTRL         0x00100301u
 #define LX_RESET_TIMING            0x00000002u
-#define LX_RESET_MC_CTRL           0x00081108u
+#define LX_RESET_MC_CTRL           0x00081F08u
 #define LX_RESET_RESTART_CTRL      0x00000010u
 #define LX_RESET_INT_ENABLE        0x00000000u
 #define LX_RESET_LAUNCH_OFFSET     0x00000000u
