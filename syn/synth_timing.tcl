@@ -22,7 +22,11 @@ set summary_file $::env(REPORTS_DIR)/synth_timing_paths.txt
 set ideal_slew 20.0
 set reset_pins [all_registers -async_pins]
 
-set reset_drivers [get_pins -quiet [get_fanin -to $reset_pins -flat] -filter "direction == output"]
+# get_fanin crashes on an empty pin list, so a design without flops skips it
+set reset_drivers {}
+if {[llength $reset_pins] > 0} {
+  set reset_drivers [get_pins -quiet [get_fanin -to $reset_pins -flat] -filter "direction == output"]
+}
 foreach cell [get_cells -quiet -of_objects $reset_drivers] {
   set cell_inputs  [get_pins -quiet -of_objects $cell -filter "direction == input"]
   set cell_outputs [get_pins -quiet -of_objects $cell -filter "direction == output"]
@@ -40,7 +44,10 @@ set macro_inputs  [get_pins -quiet -of_objects $macro_cells -filter "direction =
 set path_starts   [concat [all_registers -edge_triggered] $macro_cells]
 set path_ends     [concat [all_registers -edge_triggered -data_pins] $macro_inputs]
 
-group_path -name internal -from $path_starts -to $path_ends
+set has_internal [expr {[llength $path_starts] > 0 && [llength $path_ends] > 0}]
+if {$has_internal} {
+  group_path -name internal -from $path_starts -to $path_ends
+}
 group_path -name ports -from [all_inputs] -to [all_outputs]
 if {[llength $reset_pins] > 0} {
   group_path -name reset -to $reset_pins
@@ -70,9 +77,11 @@ proc unit_of {pin_name} {
 check_setup -verbose > $report_file
 report_checks -path_delay max -corner $corner_name -group_path_count $path_count \
   -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $report_file
-report_checks -path_delay max -corner $corner_name -path_group internal \
-  -group_path_count $path_count -endpoint_path_count 1 -fields {fanout cap slew} \
-  -digits 1 >> $report_file
+if {$has_internal} {
+  report_checks -path_delay max -corner $corner_name -path_group internal \
+    -group_path_count $path_count -endpoint_path_count 1 -fields {fanout cap slew} \
+    -digits 1 >> $report_file
+}
 report_tns -digits 1 >> $report_file
 report_wns -digits 1 >> $report_file
 
@@ -93,7 +102,10 @@ foreach entry [lrange [lsort -real -index 0 $merged] 0 [expr {$path_count - 1}]]
   incr rank
 }
 
-set internal_paths [worst_paths $corner_name $unit_paths -path_group internal]
+set internal_paths {}
+if {$has_internal} {
+  set internal_paths [worst_paths $corner_name $unit_paths -path_group internal]
+}
 puts $summary "\nworst paths, register to register"
 puts $summary $header
 set rank 1
