@@ -249,24 +249,26 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. It ran the 31
-tests of the list at 8_1_10 and 24_4_16 and took 54 minutes on a shared machine with 40 to 55
-processes running on its eight cores. The coverage build of the 24-port harness took 52 minutes of
-that, the 8-port build ran beside it in six, and the tests took under two minutes. Four exclusions
-were then moved to the lines that the current RTL gives the same code, and the report was made
-again from the merged data of the run.
+tests of the list at 8_1_10 and 24_4_16 and took 12 minutes 26 seconds on a shared machine with
+about 40 processes running on its eight cores, of which the coverage build of the 24-port harness
+took 10 minutes. Two tests failed and were not merged. ``register_map_sweep_8_1_10`` read a
+WEIGHT_A reset value of 1 from the RTL, where the specification gives 15, and
+``reset_stale_restart_ack_24_4_16`` is listed in ``dv/tests/cases/known_issues.list``.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               397          398         99.7%
-Branches            381          384         99.2%
+Lines               394          398         99.0%
+Branches            378          384         98.4%
 Excluded points     32
 Cover points hit    31           31
-Tests merged        31           31
+Tests merged        29           31
 ==================  ===========  ==========  ========
 
 The points left uncovered after exclusions are listed in the table below. Each can be reached,
-and none is excluded.
+and none is excluded. The points of lx_csr.sv at lines 238, 303, 307, 440 and 445 and of
+lx_csr_counter.sv at line 64 were covered by the run before, in which all 31 tests passed on the
+RTL of that time and the exclusions were then moved to its lines.
 
 ========================  ===================================================================
 Point                     What no test does
