@@ -114,13 +114,17 @@ simulation of a release.
   | Harness 8/1/10, whole build | 141 | 1,613 | 2 |
   | Harness 13/2/11, whole build | 156 | 539 | 2 |
   | Harness 16/4/14, whole build | 224 | 1,477 | 2 |
+  | Harness 11/3/15, whole build | 134 | 736 | 2 |
   | Harness 24/4/16, Verilator | 50 | 730 | 1 |
-  | One top-level test at 13/2/11 or 16/4/14 | 1 to 3 | 10 to 61 | 1 |
+  | One top-level test at 11/3/15, 13/2/11 or 16/4/14 | 1 to 3 | 4 to 61 | 1 |
+  | One top-level test at 37/3/13 | 8 to 11 | 16 to 20 | 1 |
   | Lint of 11/3/15, 13/2/11, 16/4/14 and 37/3/13 (Verilator and slang) | 12, 13, 22 and 64 | 34 to 178 | 1 |
+  | `make lint`, eight builds with 40/3/15 in place of 11/3/15, and the wrappers | 922 | 3,910 | 2 |
   | Elaboration of 11/3/15, 13/2/11, 16/4/14 and 37/3/13 | 11, 12, 16 and 88 | 52 to 731 | 1 |
+  | Elaboration of 64/4/12 | 388 | 4,113 | 1 |
   | `make formal` with the proofs of lx_mcsel and lx_merge | 40 | 284 | 1 |
 
-  Not measured: the 64-port top-level tests, elaboration at 64 ports, the 64-port unit builds,
+  Not measured: the 64-port top-level tests, the 64-port unit builds,
   the coverage builds and the mutant runs. From the steps above, a full run is estimated at
   10,000 to 14,000 CPU seconds. That is 85 to 120 minutes on two cores, at the edge of the
   120-minute limit, and 25 to 35 minutes on eight, where the 64/4/12 harness build and its tests
