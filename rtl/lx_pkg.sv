@@ -142,7 +142,7 @@ package lx_pkg;
   localparam logic [3:0]               RESET_SYNC_CONFIRM   = 4'd3;
   localparam logic [7:0]               RESET_SYNC_LOSS      = 8'd16;
   localparam logic [MC_J_W-1:0]        RESET_MC_J           = 7'd8;
-  localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_A       = 4'd1;
+  localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_A       = 4'd15;
   localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_F       = 4'd1;
   localparam logic [MC_SLOTS_W-1:0]    RESET_MC_SLOTS       = 5'd8;
 
