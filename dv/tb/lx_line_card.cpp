@@ -463,9 +463,10 @@ void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_
       reannounce(gone, cell.cls, cell.origin);
     }
     if (message.mc_retire) {
-      // Cell delay from the slot whose update carries the arrival, as the slot-level study counts it
+      // Cell delay as the slot-level study counts it: an unqueued cell that is served whole by
+      // its first HOL matching has a delay of one slot, the same as its HOL latency.
       if (cell.arrival >= 0) {
-        context_.figures.mc_delay_sum += static_cast<double>(slot - cell.arrival - 1);
+        context_.figures.mc_delay_sum += static_cast<double>(slot - cell.arrival);
         ++context_.figures.mc_delay_count;
       }
       retire_front(false);
