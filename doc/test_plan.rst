@@ -251,9 +251,10 @@ never excluded to reach the figure.
 The figures of the last run of ``make coverage`` are given in the table below. It ran the 31
 tests of the list at 8_1_10 and 24_4_16 and took 12 minutes 26 seconds on a shared machine with
 about 40 processes running on its eight cores, of which the coverage build of the 24-port harness
-took 10 minutes. Two tests failed and were not merged. ``register_map_sweep_8_1_10`` read a
-WEIGHT_A reset value of 1 from the RTL, where the specification gives 15, and
-``reset_stale_restart_ack_24_4_16`` is listed in ``dv/tests/cases/known_issues.list``.
+took 10 minutes. Two tests failed and were not merged, because the RTL still reset WEIGHT_A to 1
+where the specification gives 15. ``register_map_sweep_8_1_10`` reads MC_CTRL after reset, and
+``reset_stale_restart_ack_24_4_16`` starts its second run at the reset weights. Both pass on the
+RTL that resets WEIGHT_A to 15.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
