@@ -65,7 +65,7 @@ classes and twelve-cycle slots.
 | Multicast: j = 8 within 15% of that delay | missed in the model: 11.60 slots, 1.19 times pure WBA, and no pair of the grid below 1.19 (known issue); not yet measured on the RTL of the effective-iteration rule | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`) |
 | Timing at 585.9375 MHz, ASAP7 slow corner | 16 ports, after synthesis and before placement (no wire delay): no failing path, worst 211 ps slack (APB read path), worst register path 241 ps | `make synth SYNTH_PORTS=16` |
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.7% of lines, 99.2% of branches | `make coverage` |
-| 30 one-line RTL mutants of `dv/mutants.tsv`, each killed by its test or waived (at most two) | 24 killed, 2 waived as equivalent, 4 survivors (known issue); 648 s and 1,580 CPU seconds on eight jobs in a clean clone, with other builds loading the machine | `make mutants` |
+| 30 one-line RTL mutants of `dv/mutants.tsv`, each killed by its test or waived (at most two) | 25 killed, 2 waived as equivalent, 3 survivors (known issue); 539 s and 1,610 CPU seconds on eight jobs in a clean clone, with other builds loading the machine | `make mutants` |
 | Cells at 16 ports | 281,084 cells, 42,561 flops (VOQ counters in flops at this size) | `make synth SYNTH_PORTS=16` |
 
 Not run: `make synth` at 64 ports (expected well over an hour), `make pnr`, and the netlist
@@ -86,7 +86,7 @@ simulation of a release.
   drop, VOQ clamp, credit clip, credit drop, announce drop to a full queue, j = 0 below 64 ports,
   interrupt). The unit testbenches of lx_crx and lx_voq raise some of these events, but coverage
   counts top-level tests only. `doc/test_plan.rst` lists them.
-- `make mutants` fails on four survivors that are not waived. Each is equivalent by inspection of
+- `make mutants` fails on three survivors that are not waived. Each is equivalent by inspection of
   the RTL, but none is proved. An eqy run on the waived row m16 (lx_ucm at eight ports, sat
   strategy, depth 3) left unproven the partitions that read the mutated register, because eqy
   proves each partition by induction on its own outputs and the register is read only under a
@@ -98,7 +98,6 @@ simulation of a release.
   | m06 | lx_cred `report_valid_q` resets to 1 | the first capture after reset finds a zero balance and leaves the credit at zero |
   | m12 | lx_ctx captures the echoed seq on any valid update | the crx update changes only at a slot boundary, where both versions capture it |
   | m25 | lx_xcfg lowest idle input defaults to all ones | an idle input always exists while an output is unmatched |
-  | m27 | lx_mcsel pointer thermometers load in every cycle except c1 | they are first read in c3, after both versions have loaded the new pointer |
 
 - `.ci/run` with all six targets has not been timed as a whole. Its steps were timed one at a
   time while other builds held the load average between 30 and 50 on eight cores, so only their
