@@ -1,6 +1,6 @@
-==========================================
+=============================================
 Landler-XBS Crossbar Scheduler: Design Review
-==========================================
+=============================================
 
 1 Method
 ========

@@ -1,6 +1,6 @@
-===============================================
+=======================================================
 Landler-XBS Crossbar Scheduler: Interface Specification
-===============================================
+=======================================================
 
 1 Design
 ========
@@ -124,9 +124,9 @@ a slot of length len, and p = (c + 1) modulo len. Its phase error is e = p if 2p
 e = p − len otherwise, so an on-phase pulse has e = 0. A positive e means the timebase is early and
 its slots must be lengthened, a negative e the reverse.
 
-A pulse with |e| ≤ SYNC_CTRL.TOLERANCE is in tolerance and clears the out-of-tolerance count.
+A pulse with \|e\| ≤ SYNC_CTRL.TOLERANCE is in tolerance and clears the out-of-tolerance count.
 Any other pulse increments it. When the count reaches SYNC_CTRL.CONFIRM (0 acts as 1), a slew of
-|e| slots is planned with that pulse's e, the count is cleared, STATUS.SLEWING is set and the
+\|e\| slots is planned with that pulse's e, the count is cleared, STATUS.SLEWING is set and the
 RESYNC event is raised. While SLEWING is 1, pulses are seen (section 4.4) but not measured.
 
 Slot lengths are fixed eight slots ahead (LENGTH_PLAN). At each boundary b(n) the length of slot
@@ -185,34 +185,34 @@ during reset are ignored.
 The fields of a request message are given in the table below. Reserved bits are sent as 0 and
 ignored. Port fields are 6 bits and class fields 2 bits, whatever PORTS and CLASSES are.
 
-=====  ======  ====================  ===========================================================
-Word   Bits    Field                 Meaning
-=====  ======  ====================  ===========================================================
-0      31:16   start code            0xFB5A
-0      15:8    seq                   request sequence number, incremented per message
-0      7:0     ack_tag               slot tag of the last grant message the line card applied
-1      31:26   inc0.port             output of increment 0
-1      25:24   inc0.class            class of increment 0
-1      23:20   inc0.count            cells added, 1 to 15; 0 means no increment
-1      19:14   inc1.port             output of increment 1
-1      13:12   inc1.class            class of increment 1
-1      11:8    inc1.count            cells added, 1 to 15; 0 means no increment
-1      7:0     credit.free           free cells in this port's egress buffer
-2      31      refresh.valid         a refresh is present
-2      30:25   refresh.port          output of the refreshed VOQ
-2      24:23   refresh.class         class of the refreshed VOQ
-2      22:11   refresh.count         line card's VOQ count after this message's increments
-2      10:3    credit.tag            data-slot tag up to which credit.free counts arrivals
-2      2       restart_ack           acknowledges a restart (section 5.7)
+=====  ======  =====================  ===========================================================
+Word   Bits    Field                  Meaning
+=====  ======  =====================  ===========================================================
+0      31:16   start code             0xFB5A
+0      15:8    seq                    request sequence number, incremented per message
+0      7:0     ack_tag                slot tag of the last grant message the line card applied
+1      31:26   inc0.port              output of increment 0
+1      25:24   inc0.class             class of increment 0
+1      23:20   inc0.count             cells added, 1 to 15; 0 means no increment
+1      19:14   inc1.port              output of increment 1
+1      13:12   inc1.class             class of increment 1
+1      11:8    inc1.count             cells added, 1 to 15; 0 means no increment
+1      7:0     credit.free            free cells in this port's egress buffer
+2      31      refresh.valid          a refresh is present
+2      30:25   refresh.port           output of the refreshed VOQ
+2      24:23   refresh.class          class of the refreshed VOQ
+2      22:11   refresh.count          line card's VOQ count after this message's increments
+2      10:3    credit.tag             data-slot tag up to which credit.free counts arrivals
+2      2       restart_ack            acknowledges a restart (section 5.7)
 2      1:0     reserved
 3      31:0    announce.bitmap 63:32  multicast destinations, output 63 in bit 31
 4      31:0    announce.bitmap 31:0   multicast destinations, output 0 in bit 0
-5      31      announce.valid        a multicast announce is present
-5      30:27   announce.seq          multicast sequence number
-5      26:25   announce.class        class of the multicast cell
+5      31      announce.valid         a multicast announce is present
+5      30:27   announce.seq           multicast sequence number
+5      26:25   announce.class         class of the multicast cell
 5      24:16   reserved
-5      15:0    crc                   CRC-16 of the message
-=====  ======  ====================  ===========================================================
+5      15:0    crc                    CRC-16 of the message
+=====  ======  =====================  ===========================================================
 
 5.3 CRC-16
 ----------
@@ -591,33 +591,33 @@ take the register value.
 
 The fields of a grant message are given in the table below. Reserved bits are sent as 0.
 
-=====  ======  ===============  ================================================================
-Word   Bits    Field            Meaning
-=====  ======  ===============  ================================================================
-0      31:16   start code       0xFB5C
-0      15:8    slot_tag         slot tag of m
-0      7:0     data_tag         (m + 1 + D(m)) modulo 256
-1      31:24   echo_seq         seq of port p's latest request applied in slot m or earlier
-1      23      restart          port p is not live in M(m)
-1      22      uc.valid         input p has a unicast grant
-1      21:16   uc.port          its output
-1      15:14   uc.class         its class
-1      13:8    offset           k(p, m)
-1      7:0     ds_delay         signed cycles from word 0 to b(m + 1 + D(m))
-2      31      mc.grant         some output serves input p's HOL cell in M(m)
-2      30      mc.retire        the HOL cell retires with M(m)
-2      29      mc.hol           input p had a HOL cell in M(m)
-2      28:27   mc.class         class of that HOL cell
-2      26:23   mc.hol_seq       sequence number of that HOL cell
-2      22:19   mc.expected_seq  E after the announce of slot m is taken (section 8.1)
+=====  ======  ======================================================  ================================================================
+Word   Bits    Field                                                   Meaning
+=====  ======  ======================================================  ================================================================
+0      31:16   start code                                              0xFB5C
+0      15:8    slot_tag                                                slot tag of m
+0      7:0     data_tag                                                (m + 1 + D(m)) modulo 256
+1      31:24   echo_seq                                                seq of port p's latest request applied in slot m or earlier
+1      23      restart                                                 port p is not live in M(m)
+1      22      uc.valid                                                input p has a unicast grant
+1      21:16   uc.port                                                 its output
+1      15:14   uc.class                                                its class
+1      13:8    offset                                                  k(p, m)
+1      7:0     ds_delay                                                signed cycles from word 0 to b(m + 1 + D(m))
+2      31      mc.grant                                                some output serves input p's HOL cell in M(m)
+2      30      mc.retire                                               the HOL cell retires with M(m)
+2      29      mc.hol                                                  input p had a HOL cell in M(m)
+2      28:27   mc.class                                                class of that HOL cell
+2      26:23   mc.hol_seq                                              sequence number of that HOL cell
+2      22:19   mc.expected_seq                                         E after the announce of slot m is taken (section 8.1)
 2      18:0    reserved
-3      31:0    mc.served 63:32  outputs serving the HOL cell, output 63 in bit 31
+3      31:0    mc.served 63:32                                         outputs serving the HOL cell, output 63 in bit 31
 4      31:0    mc.served 31:0
 5      31:0    mc.residue 63:32 residue left after M(m) (section 8.2)
 6      31:0    mc.residue 31:0
 7      31:16   reserved
-7      15:0    crc              CRC-16 (section 5.3)
-=====  ======  ===============  ================================================================
+7      15:0    crc                                                     CRC-16 (section 5.3)
+=====  ======  ======================================================  ================================================================
 
 ds_delay is b(m + 1 + D(m)) − (b(m + 1) + 2 + k(p, m)), in two's complement. The slot lengths that
 it needs are fixed in advance (section 4.3), so it is exact during a slew. When mc.hol is 0 the
