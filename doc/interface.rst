@@ -131,7 +131,7 @@ RESYNC event is raised. While SLEWING is 1, pulses are seen (section 4.4) but no
 
 Slot lengths are fixed eight slots ahead (LENGTH_PLAN). At each boundary b(n) the length of slot
 n + 8 is decided: S + sign(e) while slew slots remain to be planned, S otherwise. A slew confirmed
-during slot n therefore changes the lengths of slots n + 9 to n + 8 + |e|. SLEWING clears at the
+during slot n therefore changes the lengths of slots n + 9 to n + 8 + \|e\|. SLEWING clears at the
 end of the last slot of the slew. A commit during a slew takes effect as usual, and new SYNC_CTRL
 values apply to the pulses measured after it. Each slewed slot runs every pipeline exactly once,
 so a slew loses and repeats no slot.
