@@ -107,7 +107,7 @@ simulation of a release.
   | Step | CPU s | Wall s | Jobs |
   |---|---|---|---|
   | Harness 64/4/12, Verilator | 224 | 589 | 1 |
-  | Harness 64/4/12, C++ in two output groups | over 1,115 (stopped by a signal before the two largest files were done) | 5,260 | 2 |
+  | Harness 64/4/12, C++ of the model in two output groups (four files, 4.8 GB each) | 2,281 | 1,779 | 2 |
   | Harness 8/1/10, whole build | 141 | 1,613 | 2 |
   | Harness 13/2/11, whole build | 156 | 539 | 2 |
   | Harness 16/4/14, whole build | 224 | 1,477 | 2 |
@@ -123,8 +123,8 @@ simulation of a release.
 
   Not measured: the 64-port top-level tests, the 64-port unit builds,
   the coverage builds and the mutant runs. From the steps above, a full run is estimated at
-  10,000 to 14,000 CPU seconds. That is 85 to 120 minutes on two cores, at the edge of the
-  120-minute limit, and 25 to 35 minutes on eight, where the 64/4/12 harness build and its tests
+  12,000 to 16,000 CPU seconds. That is 100 to 135 minutes on two cores, so it can pass the
+  120-minute limit there, and 30 to 40 minutes on eight, where the 64/4/12 harness build and its tests
   form the longest path. `.ci/run` starts the targets side by side with the test, elaboration and
   formal targets at normal priority and the others niced, so that the longest path is not
   stretched.
