@@ -22,7 +22,8 @@ COLUMNS = ["id", "kind", "file", "line", "operator", "test", "old", "new", "waiv
 HEADER = (
     "# Mutant table. Every row is a deliberate test bug, applied by scripts/mutants.py\n"
     "# to a copy of rtl/ under the build folder and never present in the product.\n"
-    "# test is unit/NAME:SET,SET or top/NAME. A row with a waiver may survive.\n"
+    "# test is unit/NAME:SET,SET, top/NAME or proof/NAME, the equivalence proof\n"
+    "# formal/mutants/NAME.sby. A row with a waiver may survive.\n"
     + "\t".join(COLUMNS)
     + "\n"
 )
@@ -36,6 +37,7 @@ UNIT_SETS = {
     "lx_voq": "8_4_10,8_1_10",
 }
 DEFAULT_TOP = "top/smoke_light_unicast"
+PROOFS = ROOT / "formal" / "mutants"
 
 # ---- Line selection ----------------------------------------------------------
 SKIPPED = re.compile(
@@ -330,6 +332,70 @@ def run_test(test, rtl_dir, build_root, log, timeout):
     return "pass" if status == "PASS" else "fail"
 
 
+# ---- Equivalence proofs ------------------------------------------------------
+def sby_files(sby):
+    files = []
+    in_files = False
+    for line in sby.read_text().splitlines():
+        text = line.strip()
+        if text.startswith("["):
+            in_files = text == "[files]"
+        elif in_files and text and not text.startswith("#"):
+            files.append(text)
+    return files
+
+
+# A file named UNIT_mutant.sv is the mutated copy's UNIT.sv with every module
+# of those files renamed, declarations and instances alike, so that both copies
+# can be instantiated side by side in the miter.
+def stage_proof(name, gold_rtl, mutant_rtl, stage):
+    sby = PROOFS / f"{name}.sby"
+    if not sby.exists():
+        return None
+    shutil.rmtree(stage, ignore_errors=True)
+    stage.mkdir(parents=True)
+    shutil.copy(sby, stage / sby.name)
+    units = [file[: -len("_mutant.sv")] for file in sby_files(sby) if file.endswith("_mutant.sv")]
+    for file in sby_files(sby):
+        if file.endswith("_mutant.sv"):
+            unit = file[: -len("_mutant.sv")]
+            text = Path(mutant_rtl, f"{unit}.sv").read_text()
+            if not re.search(rf"\bmodule\s+{unit}\b", text):
+                return None
+            for renamed in units:
+                text = re.sub(rf"\b{renamed}\b", f"{renamed}_mutant", text)
+            (stage / file).write_text(text)
+            continue
+        for folder in (Path(gold_rtl), PROOFS, PROOFS.parent):
+            if (folder / file).is_file():
+                shutil.copy(folder / file, stage / file)
+                break
+        else:
+            return None
+    return units
+
+
+def run_proof(test, gold_rtl, mutant_rtl, stage, log, timeout):
+    name = test.partition("/")[2]
+    if stage_proof(name, gold_rtl, mutant_rtl, stage) is None:
+        return "build-error"
+    command = ["sby", "-f", f"{name}.sby", "prove"]
+    with open(log, "w") as stream:
+        process = subprocess.Popen(
+            command, cwd=stage, stdout=stream, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+            env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True,
+        )
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    if process.returncode == 0 and (stage / f"{name}_prove" / "PASS").exists():
+        return "pass"
+    return "fail"
+
+
 # The mutated file must be among the inputs of some Verilator build of the
 # copy, or a testbench that ignores RTL_DIR would let every mutant survive.
 def compiled(build_root, source):
@@ -379,6 +445,11 @@ def run_mutant(row, source, work, timeout):
     start = time.monotonic()
     if not builds(directory / "rtl", directory / "lint.log"):
         return "build-error", time.monotonic() - start
+    if row["test"].startswith("proof/"):
+        outcome = prove_mutant(row, source, directory, timeout)
+        if outcome == "survived" and row["waiver"]:
+            outcome = "waived"
+        return outcome, time.monotonic() - start
     build_root = directory / "build"
     outcome = run_test(row["test"], directory / "rtl", build_root, directory / "test.log", timeout)
     if outcome in ("pass", "fail") and not compiled(build_root, target):
@@ -390,6 +461,18 @@ def run_mutant(row, source, work, timeout):
     return outcome, time.monotonic() - start
 
 
+# A proof that passes shows the mutant equivalent, and anything else leaves it
+# a survivor. The miter must read the mutated file, as a test must compile it.
+def prove_mutant(row, source, directory, timeout):
+    sby = PROOFS / f"{row['test'].partition('/')[2]}.sby"
+    if not sby.exists() or f"{Path(row['file']).stem}_mutant.sv" not in sby_files(sby):
+        return "copy-unused"
+    stage = directory / "proof"
+    outcome = run_proof(row["test"], source, directory / "rtl", stage, directory / "proof.log", timeout)
+    prune(stage)
+    return {"pass": "proved", "fail": "survived"}.get(outcome, outcome)
+
+
 def label(test):
     return test.replace("/", "_").replace(":", "_").replace(",", "_")
 
@@ -398,6 +481,11 @@ def label(test):
 def baseline_group(tests, source, work, timeout):
     build_root = work / "baseline" / label(tests[0])
     shutil.rmtree(build_root, ignore_errors=True)
+    if tests[0].startswith("proof/"):
+        # The unmutated unit against itself must prove
+        outcome = run_proof(tests[0], source, source, build_root, work / f"baseline-{label(tests[0])}.log", timeout)
+        prune(build_root)
+        return [outcome]
     outcomes = [run_test(test, source, build_root, work / f"baseline-{label(test)}.log", timeout) for test in tests]
     prune(build_root)
     return outcomes
@@ -474,7 +562,7 @@ def run(arguments):
         print(f"{row['id']}  {outcome:<14} {row['test']:<44} {row['file']}:{row['line']}")
     names = [outcome for outcome, _ in outcomes]
     totals = ", ".join(f"{names.count(name)} {name}" for name in sorted(set(names)))
-    passed = sum(name in ("killed", "waived") for name in names)
+    passed = sum(name in ("killed", "proved", "waived") for name in names)
     failed = len(names) - passed
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAX_WAIVERS} may be")
