@@ -5,26 +5,26 @@
 module lx_cred_report_valid_miter
   import lx_pkg::*;
 (
-    input logic                             clk,
-    input logic                             start_request,
-    input logic           [      1:0]       length_choice,
-    input lx_cfg_t                          cfg,
-    input lx_update_t     [PORTS-1:0]       update,
-    input port_vec_t                        live,
-    input lx_match_info_t                   info,
-    input lx_out_grant_t  [PORTS-1:0]       out_grant
+    input logic                       clk,
+    input logic                       start_request,
+    input logic           [      1:0] length_choice,
+    input lx_cfg_t                    cfg,
+    input lx_update_t     [PORTS-1:0] update,
+    input port_vec_t                  live,
+    input lx_match_info_t             info,
+    input lx_out_grant_t  [PORTS-1:0] out_grant
 );
 
   // ---------------------------------------------------------------------------
   // Timebase and both copies
   // ---------------------------------------------------------------------------
-  logic                        rst_n;
-  lx_timebase_t                timebase;
-  port_vec_t                   gold_in_mask;
-  port_vec_t                   gold_out_mask;
+  logic                          rst_n;
+  lx_timebase_t                  timebase;
+  port_vec_t                     gold_in_mask;
+  port_vec_t                     gold_out_mask;
   logic         [1:0][PORTS-1:0] gold_event;
-  port_vec_t                   mutant_in_mask;
-  port_vec_t                   mutant_out_mask;
+  port_vec_t                     mutant_in_mask;
+  port_vec_t                     mutant_out_mask;
   logic         [1:0][PORTS-1:0] mutant_event;
 
   lx_formal_timebase u_timebase (

@@ -5,11 +5,11 @@
 module lx_mcsel_rank_reset_miter
   import lx_pkg::*;
 (
-    input logic                             clk,
-    input logic                             start_request,
-    input logic           [      1:0]       length_choice,
-    input lx_cfg_t                          cfg,
-    input lx_mc_request_t [PORTS-1:0]       request
+    input logic                       clk,
+    input logic                       start_request,
+    input logic           [      1:0] length_choice,
+    input lx_cfg_t                    cfg,
+    input lx_mc_request_t [PORTS-1:0] request
 );
 
   // ---------------------------------------------------------------------------
@@ -17,10 +17,10 @@ module lx_mcsel_rank_reset_miter
   // ---------------------------------------------------------------------------
   // No input assumption is needed beyond the timebase, because every reader
   // of rank works in c4 or later of a running slot and rank loads in c3.
-  logic                   rst_n;
-  lx_timebase_t           timebase;
-  port_vec_t  [PORTS-1:0] gold_grant;
-  port_vec_t  [PORTS-1:0] mutant_grant;
+  logic                     rst_n;
+  lx_timebase_t             timebase;
+  port_vec_t    [PORTS-1:0] gold_grant;
+  port_vec_t    [PORTS-1:0] mutant_grant;
 
   lx_formal_timebase u_timebase (
       .clk          (clk),

@@ -5,14 +5,14 @@
 module lx_ucm_grant_source_miter
   import lx_pkg::*;
 (
-    input logic                             clk,
-    input lx_timebase_t                     timebase,
-    input voq_row_t       [PORTS-1:0]       request,
-    input port_vec_t                        in_mask,
-    input port_vec_t                        out_mask,
-    input lx_match_info_t                   info,
-    input lx_in_grant_t   [PORTS-1:0]       in_grant,
-    input lx_out_grant_t  [PORTS-1:0]       out_grant
+    input logic                       clk,
+    input lx_timebase_t               timebase,
+    input voq_row_t       [PORTS-1:0] request,
+    input port_vec_t                  in_mask,
+    input port_vec_t                  out_mask,
+    input lx_match_info_t             info,
+    input lx_in_grant_t   [PORTS-1:0] in_grant,
+    input lx_out_grant_t  [PORTS-1:0] out_grant
 );
 
   // ---------------------------------------------------------------------------
