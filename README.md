@@ -62,7 +62,7 @@ classes and twelve-cycle slots.
 | Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,229 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report) |
 | HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 127; longest HOL wait 12 matchings | `make test` (`mc_hol_bound_64_ports`) |
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
-| Multicast: j = 8 within 15% of that delay | missed in the model: 11.60 slots, 1.19 times pure WBA, and no pair of the grid below 1.19 (known issue); not yet measured on the RTL of the effective-iteration rule | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`) |
+| Multicast: j = 8 within 15% of that delay | missed: RTL at 64/4/12 11.61 slots over 3,000 slots, 1.19 times pure WBA (model 11.60, 1.19), and no pair of the grid below 1.19 (known issue) | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`) |
 | Timing at 585.9375 MHz, ASAP7 slow corner | 16 ports, after synthesis and before placement (no wire delay): no failing path, worst 211 ps slack (APB read path), worst register path 241 ps | `make synth SYNTH_PORTS=16` |
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.7% of lines, 99.2% of branches | `make coverage` |
 | 30 one-line RTL mutants of `dv/mutants.tsv`, each killed by its test or waived (at most two) | 25 killed, 2 waived as equivalent, 3 survivors (known issue); 539 s and 1,610 CPU seconds on eight jobs in a clean clone, with other builds loading the machine | `make mutants` |
@@ -76,8 +76,8 @@ simulation of a release.
 - The multicast target is missed. With only effective inputs counted in the weighted stage, the
   reference model puts the mean cell delay at j = 8 at 1.19 times pure WBA's 9.76 slots (load
   0.748, WEIGHT_A 15, WEIGHT_F 1). The grid of `make -C dv study-grid` over the ratio a / f gives
-  1.19 to 1.41, lowest once a / f reaches four (specification, section 9.4). The RTL of the new
-  rule has not yet been run at 64 ports. The tests `mc_target_cell_delay_j8` and
+  1.19 to 1.41, lowest once a / f reaches four (specification, section 9.4). The RTL at 64 ports
+  gives 11.61 slots, 1.19 times pure WBA, in `mc_target_cell_delay_j8`. The tests `mc_target_cell_delay_j8` and
   `mc_target_hol_latency_j8` stay in the list and are reported as known issues. With HOL time
   alone (first HOL matching to retire) the mean never reaches ten slots at any load, so that
   reading of the target names no load.
