@@ -117,6 +117,16 @@ rank on top and all but one of them win nothing. The tests count the matchings i
 input is passed over before the j-th effective input and those with fewer effective inputs than j,
 and fail below the counts given in the list.
 
+``mc_target_cell_delay_j8`` and ``mc_target_cell_delay_j8_long`` take the reference load and the
+weights from the output of ``make -C dv study`` and run the block at j = 8 under Bernoulli
+multicast arrivals with mean fanout four. The same binary then runs the reference model at
+j = PORTS on the same seed, load and weights. Its line cards draw the same cells, and a digest of
+the arrivals of every slot must match that of the first run. The test fails when the mean cell
+delay at j = 8 is more than 1.15 times that of pure WBA. Because both runs see the same arrivals,
+the ratio carries far less seed noise than a comparison with the study's eight-seed mean, which is
+printed beside it. ``mc_target_hol_latency_j8`` still compares HOL time with the study, which
+names no load for that metric.
+
 ``error_events_counted_*`` raise each error event of the specification that normal traffic never
 raises, one kind at a time with INT_ENABLE set: bad fields, stale ack tags and stale credit tags (three
 messages each, counted exactly), a free count of 0 and a refresh of 0 while grants are in flight

@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <sstream>
 
@@ -883,6 +884,44 @@ std::string study_weights(const std::string& path) {
   return "unknown weights";
 }
 
+// Mean cell delay over the slots after the warm-up. The arrivals of each slot, as cell number and
+// bitmap, are folded into a digest so that two runs can show that they saw the same cells.
+double measure_cell_delay(Bench& bench, double load, int64_t warmup, int64_t slots, uint64_t& arrivals) {
+  bench.context.traffic.active    = true;
+  bench.context.traffic.mc_rate   = load / 4.0;
+  bench.context.traffic.mc_fanout = 4.0;
+  arrivals = 0;
+  for (int64_t slot = 0; slot < warmup + slots; ++slot) {
+    if (slot == warmup) {
+      bench.scoreboard.hol = HolFigures();
+      bench.scoreboard.hol.port_max.assign(bench.params.ports, 0);
+      bench.context.figures.mc_delay_sum   = 0.0;
+      bench.context.figures.mc_delay_count = 0;
+    }
+    const uint64_t first = bench.context.next_cell_id;
+    if (!bench.run_slots(1)) return -1.0;
+    for (uint64_t cell = first; cell < bench.context.next_cell_id; ++cell) {
+      const auto found     = bench.context.mc_origins.find(cell);
+      const uint64_t want  = found == bench.context.mc_origins.end() ? 0 : found->second.want;
+      arrivals = (arrivals ^ want ^ (static_cast<uint64_t>(slot) << 32) ^ cell) * 0x100000001B3ull;
+    }
+  }
+  const Figures& figures = bench.context.figures;
+  return figures.mc_delay_count ? figures.mc_delay_sum / figures.mc_delay_count : 0.0;
+}
+
+// j = 8 delay of the study's cell-delay line, 0 when absent
+double study_j8_delay(const std::string& path) {
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.rfind("wba_reference_delay ", 0) != 0) continue;
+    const size_t at = line.find(" j8_mean=");
+    return at == std::string::npos ? 0.0 : std::atof(line.c_str() + at + 9);
+  }
+  return 0.0;
+}
+
 bool mc_target(Bench& bench, const Args& args) {
   const std::string study  = args.text("study", "");
   const std::string metric = args.text("metric", "hol");
@@ -907,35 +946,66 @@ bool mc_target(Bench& bench, const Args& args) {
   const int64_t warmup = args.integer("warmup", 1000);
   const int64_t slots  = args.integer("slots", 6000);
   const double margin  = args.real("margin", 0.15);
+  const int ports      = bench.params.ports;
   Setup setup = setup_from(args);
   if (!bench.bring_up(setup)) return false;
-  bench.context.traffic.active    = true;
-  bench.context.traffic.mc_rate   = load / 4.0;
-  bench.context.traffic.mc_fanout = 4.0;
-  if (!bench.run_slots(warmup)) return false;
-  bench.scoreboard.hol = HolFigures();
-  bench.scoreboard.hol.port_max.assign(bench.params.ports, 0);
-  bench.context.figures.mc_delay_sum   = 0.0;
-  bench.context.figures.mc_delay_count = 0;
-  if (!bench.run_slots(slots)) return false;
+
+  uint64_t arrivals   = 0;
+  const double delay  = measure_cell_delay(bench, load, warmup, slots, arrivals);
+  if (delay < 0.0) return false;
   bench.print_figures();
+  const HolFigures& hol    = bench.scoreboard.hol;
+  const double hol_latency = hol.cells ? hol.wait_sum / hol.cells + 1.0 : 0.0;
 
   // HOL latency counts the retiring matching too; cell delay starts at the slot of the announce.
-  const HolFigures& hol = bench.scoreboard.hol;
-  const Figures& figures = bench.context.figures;
-  const double hol_latency = hol.cells ? hol.wait_sum / hol.cells + 1.0 : 0.0;
-  const double delay = figures.mc_delay_count ? figures.mc_delay_sum / figures.mc_delay_count : 0.0;
-  const double measured = metric == "hol" ? hol_latency : delay;
   printf("figure study_load             %.4f\n", load);
   printf("figure study_%-5s_pure_wba    %.3f slots\n", metric.c_str(), reference);
   printf("figure rtl_hol_latency        %.3f slots\n", hol_latency);
   printf("figure rtl_cell_delay         %.3f slots\n", delay);
-  printf("figure rtl_over_study         %.3f (j = %d, %s)\n", measured / reference, std::min(setup.mc_j, 64),
-         metric.c_str());
-  if (std::fabs(measured - reference) > margin * reference) {
-    bench.context.fail(strf("mean %s %.3f slots at j = %d is not within %.0f%% of pure WBA %.3f at load %.4f",
-                            metric == "hol" ? "HOL latency" : "cell delay", measured, setup.mc_j, 100.0 * margin,
-                            reference, load));
+  if (metric == "hol") {
+    printf("figure rtl_over_study         %.3f (j = %d, hol)\n", hol_latency / reference, std::min(setup.mc_j, 64));
+    if (std::fabs(hol_latency - reference) > margin * reference) {
+      bench.context.fail(strf("mean HOL latency %.3f slots at j = %d is not within %.0f%% of pure WBA %.3f at load %.4f",
+                              hol_latency, setup.mc_j, 100.0 * margin, reference, load));
+      return false;
+    }
+    return finish(bench, args, kCleanEvents);
+  }
+
+  // Pure WBA in the model on the same seed and arrivals
+  Bench pure_bench(bench.params, make_model_dut(bench.params), static_cast<uint64_t>(args.integer("seed", 1)));
+  Setup pure_setup = setup;
+  pure_setup.mc_j  = ports;
+  if (!pure_bench.bring_up(pure_setup)) {
+    bench.context.fail("pure WBA run of the model: " + pure_bench.context.failure);
+    return false;
+  }
+  // Line cards draw arrivals from their own seeded stream as their request messages start, so
+  // the same seed gives the same cells when the grant links keep the same timing.
+  uint64_t pure_arrivals = 0;
+  const double pure      = measure_cell_delay(pure_bench, load, warmup, slots, pure_arrivals);
+  if (pure < 0.0 || !pure_bench.ok()) {
+    bench.context.fail("pure WBA run of the model: " + pure_bench.context.failure);
+    return false;
+  }
+  if (pure_arrivals != arrivals) {
+    bench.context.fail(strf("the pure WBA run of the model saw other arrivals than the run at j = %d", setup.mc_j));
+    return false;
+  }
+  const double study_j8 = study_j8_delay(study);
+  const double ratio    = pure > 0.0 ? delay / pure : 0.0;
+  printf("figure study_j8_delay         %.3f slots\n", study_j8);
+  printf("figure study_ratio            %.3f\n", study_j8 / reference);
+  printf("figure model_pure_wba_delay   %.3f slots (same arrivals)\n", pure);
+  printf("figure rtl_over_pure_wba      %.3f (j = %d, target %.2f)\n", ratio, std::min(setup.mc_j, 64), 1.0 + margin);
+  if (delay <= 0.0 || pure <= 0.0) {
+    bench.context.fail("no multicast cell retired after the warm-up");
+    return false;
+  }
+  if (ratio > 1.0 + margin) {
+    bench.context.fail(strf("mean cell delay %.3f slots at j = %d is %.3f times pure WBA %.3f on the same arrivals at "
+                            "load %.4f, above %.2f",
+                            delay, setup.mc_j, ratio, pure, load, 1.0 + margin));
     return false;
   }
   return finish(bench, args, kCleanEvents);
