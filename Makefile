@@ -70,7 +70,7 @@ ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR)
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
              LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
 
-.PHONY: all lint lint-wrappers elab test test-results test-summary test-one \
+.PHONY: all lint lint-wrappers elab test formal-long test-results test-summary test-one \
         test-list check-flow synth pnr coverage formal mutants model clean FORCE
 
 all: lint elab test
@@ -383,13 +383,19 @@ coverage-build-%: FORCE
 # Every SymbiYosys file under formal/ has a prove task and a cover task that
 # shows the properties are not vacuous. The tasks run side by side, a prove
 # task on two solver processes. A task that ends in anything but PASS, or runs
-# past FORMAL_TIMEOUT seconds, fails.
-FORMAL_DIR     ?= $(BUILD_ROOT)/formal
-FORMAL_TIMEOUT ?= 600
+# past FORMAL_TIMEOUT seconds, fails. The base case of the lx_mcsel proof runs
+# past 25 minutes on one core, so its prove task runs in make formal-long with
+# FORMAL_LONG_TIMEOUT, outside CI. Its cover task stays here.
+FORMAL_DIR          ?= $(BUILD_ROOT)/formal
+FORMAL_TIMEOUT      ?= 600
+FORMAL_LONG         ?= lx_mcsel
+FORMAL_LONG_TIMEOUT ?= 3600
 FORMAL_JOBS    ?= $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
 FORMAL_FILES    = $(wildcard formal/*.sby)
 FORMAL_NAMES    = $(basename $(notdir $(FORMAL_FILES)))
-FORMAL_RESULTS  = $(foreach task,prove cover,$(patsubst %,$(FORMAL_DIR)/%.$(task).result,$(FORMAL_NAMES)))
+FORMAL_RESULTS  = $(patsubst %,$(FORMAL_DIR)/%.cover.result,$(FORMAL_NAMES)) \
+                  $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(filter-out $(FORMAL_LONG),$(FORMAL_NAMES)))
+FORMAL_LONG_RESULTS = $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(FORMAL_LONG))
 
 formal:
 	@$(if $(FORMAL_FILES),,echo "formal: no SymbiYosys files under formal/"; exit 2)
@@ -407,6 +413,18 @@ formal:
 	  fi; \
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-long:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_LONG_RESULTS)
+	@$(MAKE) --no-print-directory --output-sync=target -j$(FORMAL_JOBS) \
+	  FORMAL_TIMEOUT=$(FORMAL_LONG_TIMEOUT) $(FORMAL_LONG_RESULTS)
+	@failed=0; \
+	for result in $(FORMAL_LONG_RESULTS); do \
+	  grep -q '^PASS' $$result 2> /dev/null || failed=$$((failed + 1)); \
+	done; \
+	echo "formal-long: $$(( $(words $(FORMAL_LONG_RESULTS)) - failed )) passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 # The stem is file.task. A result file holds the outcome and the seconds taken.
