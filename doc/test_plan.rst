@@ -299,7 +299,8 @@ c_announce_drop_full and c_irq, and ``mc_j_zero_8_1_10`` hits c_mc_j_zero below 
 
 ``make formal`` runs every SymbiYosys file under ``formal/``. Each file has a prove task, a
 k-induction proof, and a cover task that reaches the cases named below, so that the proof is not
-vacuous. The unit is driven by a free slot timebase whose running slots are S − 1, S or S + 1
+vacuous. The prove task of lx_mcsel is the exception: it runs in ``make formal-long`` (section 5.2),
+outside CI, and only its cover task runs in ``make formal``. The unit is driven by a free slot timebase whose running slots are S − 1, S or S + 1
 cycles long in any order, so slews in both directions are included. The properties listed at the
 top of each harness are also concurrent assertions of the unit's bound checker and run in every
 Verilator test. The other assertions of a harness tie the unit's state to its reference, so that
@@ -360,3 +361,20 @@ lx_crx_lane cover    PASS    30
 lx_ctx_port prove    PASS    33
 lx_ctx_port cover    PASS    22
 ===================  ======  ==========
+
+5.2 Multicast Selector and Merge
+--------------------------------
+
+The lx_mcsel proof runs at 8_1_10 and checks every stage of the effective-iteration rule against
+a reference in the harness: the pairwise compares and ranks, the per-output roots, the effective
+ranks, the threshold T, the OPI window and every grant of the weighted and round-robin stages,
+together with one input per output, no grant without a request and no requested output left free.
+Its induction step passes at depth 14 in about two minutes, but its base case ran past 25 minutes
+of solver time with Bitwuzla on a shared machine and was not seen to finish, so the prove task is
+not in CI. It runs in ``make formal-long`` with a limit of FORMAL_LONG_TIMEOUT (3,600 s). Every
+property of the harness is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel
+testbench against a sequential comparator and in every top-level test.
+
+The lx_merge proof runs at 8_4_10 and shows that an output takes at most one source and that an
+input is granted one kind of cell per matching, at every slot ratio and enable setting.
+
