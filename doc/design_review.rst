@@ -163,9 +163,11 @@ target is named.
        formed at c0. The compare, rank, roots, threshold and OPI take c2 to c7, and the
        round-robin pick and the merge share c8, with the unicast result used as a mask beside the
        pick.
-     - the lx_mcsel SymbiYosys proof at eight ports; the reference assertions of lx_mcsel_chk in
-       every top-level test at 8_1_10 and 24_4_16 and in the resync tests; lx_mcsel, lx_merge and
-       lx_mcib synthesized alone at 64 ports: see the README
+     - the reference assertions of lx_mcsel_chk in every top-level test, the resync tests at
+       8_1_10 (S = 10) included, and in the lx_mcsel testbench. Not yet covered: the 64/4/10
+       resync run (``make -C dv test-long``, not run), the lx_mcsel proof (``make formal-long``,
+       base case not finished) and synthesis of lx_mcsel, lx_merge and lx_mcib at 64 ports (not
+       finished), all listed in the README's known issues
    * - R10
      - The target metric read as time at HOL never reaches ten slots at any load, because the
        service rate at saturation holds it near five slots, so the target names no load.
@@ -179,5 +181,7 @@ target is named.
        the edge of the 15 % limit.
      - medium
      - The study sweeps a and f for both runs together over enough slots and seeds to give the
-       ratio to two digits, and the reset values are chosen for margin.
-     - the WBA study of the model and ``mc_target_cell_delay_j8_long``
+       ratio to two digits. No pair reaches 1.15 (the lowest is 1.19), so the reset values
+       (WEIGHT_A 15, WEIGHT_F 1) are those of the lowest ratio and the target is a known issue.
+     - the WBA study of the model (``make -C dv study-grid``) and ``mc_target_cell_delay_j8_long``
+       (same-arrival ratio 1.19 on the RTL)
