@@ -369,9 +369,10 @@ The lx_mcsel proof runs at 8_1_10 and checks every stage of the effective-iterat
 a reference in the harness: the pairwise compares and ranks, the per-output roots, the effective
 ranks, the threshold T, the OPI window and every grant of the weighted and round-robin stages,
 together with one input per output, no grant without a request and no requested output left free.
-Its induction step passes at depth 14 in about two minutes, but its base case ran past 25 minutes
-of solver time with Bitwuzla on a shared machine and was not seen to finish, so the prove task is
-not in CI. It runs in ``make formal-long`` with a limit of FORMAL_LONG_TIMEOUT (3,600 s). Every
+Its induction step passes at depth 14 in about two minutes, but its base case takes most of half
+an hour: the last run of the prove task passed by k-induction in 1,689 s (1,556 s of CPU) with
+Bitwuzla on a shared machine. The prove task is therefore not in CI. It runs in ``make formal-long``
+with a limit of FORMAL_LONG_TIMEOUT (3,600 s). Every
 property of the harness is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel
 testbench against a sequential comparator and in every top-level test.
 
