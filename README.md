@@ -131,9 +131,10 @@ from the earlier 281,084 cells to about 197,000 by the sum of its units (not run
   threads), past the five-minute aim, and needs MODEL_TIMEOUT raised from its default of 300 s.
 - The VOQ bank proof runs at four ports, below the shipped range. lx_voq_hist and the CRC check
   are outside the proofs and are covered by simulation.
-- `.ci/run` took 1,854 s (31 minutes) on eight cores in a clean clone, with other builds loading
-  the machine in its first half. Its longest path is the 64/4/12 harness build and its tests. On
-  two cores it has not been run. From the CPU seconds of its steps it is estimated at 100 to 135
+- `.ci/run` passed all six targets in 1,181 s (20 minutes) on eight cores in a clean clone with
+  an empty HOME (test 1,181 s, coverage 982 s, lint 926 s, mutants 858 s, elab 425 s, formal
+  94 s, side by side). Its longest path is the 64/4/12 harness build and its tests. On two cores
+  it has not been run. From the CPU seconds of its steps it is estimated at 100 to 135
   minutes there, so it may pass the 120-minute limit. The largest steps are the 64/4/12 harness
   compile (about 2,500 s of CPU), the mutant runs (about 1,600 s), `make lint` (about 900 s) and
   the 64/4/12 elaboration (about 400 s).
