@@ -102,6 +102,10 @@ from the earlier 281,084 cells to about 197,000 by the sum of its units (not run
 
 ## Known issues
 
+This is not release 1.0. The release is held back by the missed multicast target, the synthesis
+and timing of the whole block at 64 ports, the layout at 16 ports and the netlist checks, each
+listed below.
+
 - The multicast target is missed. With only effective inputs counted in the weighted stage, the
   study puts the mean cell delay at j = 8 at 1.19 times pure WBA's 9.76 slots (load 0.748,
   WEIGHT_A 15, WEIGHT_F 1), and the grid over the ratio a / f gives 1.19 to 1.41, lowest once
