@@ -1,38 +1,238 @@
 #!/usr/bin/env python3
 # =============================================================================
-# pnr_check.py : sign-off gate on the flow's own metrics
+# pnr_check.py : sign-off gate on a finished layout
 # =============================================================================
 
 import json
+import math
+import re
+import subprocess
 import sys
+import tempfile
 from pathlib import Path
+
+CORNERS = ("WC", "BC")
+STA_TIMEOUT = 1800
+
+# The flow's combined slack is the worst over every corner, so slack is also
+# timed per corner on the final database, and must agree with the flow's
+# figure to within rounding.
+SLACK_AGREEMENT = 1.0
 
 # Flow metric, the test applied to it and the rule it stands for
 RULES = [
     ("5_2_route.json", "detailedroute__route__drc_errors", lambda value: value == 0, "no router DRC violation"),
     ("5_2_route.json", "detailedroute__antenna__violating__nets", lambda value: value == 0, "no antenna violation"),
-    ("6_report.json", "finish__timing__setup__ws", lambda value: value >= 0, "no negative setup slack"),
-    ("6_report.json", "finish__timing__hold__ws", lambda value: value >= 0, "no negative hold slack"),
+    ("6_report.json", "finish__timing__setup__ws", lambda value: value >= 0, "no negative setup slack, all corners"),
+    ("6_report.json", "finish__timing__hold__ws", lambda value: value >= 0, "no negative hold slack, all corners"),
 ]
+
+# Figures printed for the results table only
+FIGURES = [
+    ("6_report.json", "finish__design__instance__count__stdcell"),
+    ("6_report.json", "finish__design__instance__count__macros"),
+    ("6_report.json", "finish__design__instance__utilization"),
+    ("6_report.json", "finish__timing__drv__max_slew"),
+    ("6_report.json", "finish__timing__drv__max_cap"),
+]
+
+STA_SCRIPT = """\
+define_corners {corners}
+{liberty}
+read_db {{{odb}}}
+read_sdc {{{sdc}}}
+read_spef {{{spef}}}
+set_propagated_clock [all_clocks]
+
+# Unrouted nets are listed in the log by the verbose form
+puts "pnr_check routed [design_is_routed -verbose]"
+
+foreach corner_name {{{corners}}} {{
+  puts "pnr_check slack $corner_name setup [worst_slack -corner $corner_name -max]"
+  puts "pnr_check slack $corner_name hold [worst_slack -corner $corner_name -min]"
+}}
+puts "pnr_check done"
+"""
+
+LINE_ROUTED = re.compile(r"^pnr_check routed ([01])$")
+LINE_SLACK = re.compile(r"^pnr_check slack (\w+) (setup|hold) (\S+)$")
+LINE_LIBERTY = re.compile(r"^read_liberty -corner (\w+) (\S+)$")
+
+
+class Gate:
+    def __init__(self):
+        self.failures = 0
+
+    def result(self, passed, rule, detail):
+        self.failures += 0 if passed else 1
+        print(f"{'PASS' if passed else 'FAIL'} {rule}: {detail}")
+
+    def fail(self, rule, detail):
+        self.result(False, rule, detail)
+
+
+def read_metric(log_dir, file, key):
+    """Returns a number, or an error text."""
+    path = log_dir / file
+    try:
+        value = json.loads(path.read_text())[key]
+    except (OSError, KeyError, ValueError) as error:
+        return None, f"{key} not read from {path} ({error})"
+    if isinstance(value, bool) or not isinstance(value, (int, float)) or math.isnan(value):
+        return None, f"{key} in {path} is not a number ({value!r})"
+    return value, None
+
+
+def read_liberty_files(log_dir, gate):
+    """Liberty files per corner, as the final report read them."""
+    path = log_dir / "6_report.log"
+    files = {corner: [] for corner in CORNERS}
+    try:
+        lines = path.read_text().splitlines()
+    except OSError as error:
+        gate.fail("liberty per corner", f"{path} not read ({error})")
+        return None
+    for line in lines:
+        match = LINE_LIBERTY.match(line.strip())
+        if not match:
+            continue
+        corner, file = match.groups()
+        if corner not in files:
+            gate.fail("liberty per corner", f"unexpected corner in {path}: {line.strip()}")
+            return None
+        files[corner].append(file)
+    for corner in CORNERS:
+        print(f"read {path.name}: corner {corner}, {len(files[corner])} liberty files")
+        if not files[corner]:
+            gate.fail("liberty per corner", f"no liberty file read for corner {corner}")
+            return None
+    return files
+
+
+def time_corners(log_dir, results_dir, gate):
+    """Routes and slack per corner from the final database, or None."""
+    liberty = read_liberty_files(log_dir, gate)
+    if liberty is None:
+        return None
+
+    inputs = {
+        "odb": results_dir / "6_final.odb",
+        "sdc": results_dir / "6_final.sdc",
+        "spef": results_dir / "6_final.spef",
+    }
+    for name, path in inputs.items():
+        print(f"read {path}")
+        if not path.is_file():
+            gate.fail("final database", f"{path} missing")
+            return None
+
+    liberty_lines = "\n".join(
+        f"read_liberty -corner {corner} {{{file}}}" for corner in CORNERS for file in liberty[corner]
+    )
+    script = STA_SCRIPT.format(corners=" ".join(CORNERS), liberty=liberty_lines, **inputs)
+    log_path = log_dir / "6_check.log"
+    with tempfile.NamedTemporaryFile("w", suffix=".tcl", dir="/tmp", delete=False) as handle:
+        handle.write(script)
+        script_path = Path(handle.name)
+    try:
+        run = subprocess.run(
+            ["openroad", "-no_splash", "-no_init", "-exit", str(script_path)],
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            timeout=STA_TIMEOUT,
+            check=False,
+        )
+    except (OSError, subprocess.TimeoutExpired) as error:
+        gate.fail("corner timing", f"openroad did not finish ({error})")
+        return None
+    finally:
+        script_path.unlink(missing_ok=True)
+    log_path.write_text(run.stdout)
+    print(f"read {log_path}")
+
+    if run.returncode != 0:
+        gate.fail("corner timing", f"openroad exited with {run.returncode}, see {log_path}")
+        return None
+
+    # Every tagged line must parse, and every expected one must be there
+    routed = None
+    slack = {}
+    done = False
+    for line in run.stdout.splitlines():
+        line = line.strip()
+        if not line.startswith("pnr_check"):
+            continue
+        match_routed = LINE_ROUTED.match(line)
+        match_slack = LINE_SLACK.match(line)
+        if match_routed:
+            routed = match_routed.group(1) == "1"
+        elif match_slack and match_slack.group(1) in CORNERS:
+            corner, check, text = match_slack.groups()
+            try:
+                slack[(corner, check)] = float(text)
+            except ValueError:
+                gate.fail("corner timing", f"unparsed slack in {log_path}: {line}")
+                return None
+        elif line == "pnr_check done":
+            done = True
+        else:
+            gate.fail("corner timing", f"unparsed line in {log_path}: {line}")
+            return None
+    missing = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold") if (corner, check) not in slack]
+    if routed is None or missing or not done:
+        gate.fail("corner timing", f"incomplete output in {log_path} (routed {routed}, missing {missing})")
+        return None
+    return routed, slack
 
 
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: pnr_check.py LOG_DIR")
-    log_dir = Path(sys.argv[1])
-    failures = 0
+    log_dir = Path(sys.argv[1]).resolve()
+    parts = log_dir.parts
+    if "logs" not in parts:
+        sys.exit(f"pnr_check.py: {log_dir} is not a flow log directory")
+    index = len(parts) - 1 - parts[::-1].index("logs")
+    results_dir = Path(*parts[:index], "results", *parts[index + 1 :])
+    gate = Gate()
+
+    # Figures
+    for file, key in FIGURES:
+        value, error = read_metric(log_dir, file, key)
+        print(f"read {file}: {key} = {value if error is None else error}")
+
+    # Flow metrics
+    combined = {}
     for file, key, test, rule in RULES:
-        path = log_dir / file
-        try:
-            value = json.loads(path.read_text())[key]
-        except (OSError, KeyError, ValueError) as error:
-            print(f"FAIL {rule}: {key} not read from {path} ({error})")
-            failures += 1
+        value, error = read_metric(log_dir, file, key)
+        if error is not None:
+            gate.fail(rule, error)
             continue
-        passed = test(value)
-        failures += 0 if passed else 1
-        print(f"{'PASS' if passed else 'FAIL'} {rule}: {key} = {value}")
-    return 1 if failures else 0
+        combined[key] = value
+        gate.result(test(value), rule, f"{key} = {value}")
+
+    # Routes and corners
+    timed = time_corners(log_dir, results_dir, gate)
+    if timed is not None:
+        routed, slack = timed
+        gate.result(routed, "every net routed", f"design_is_routed = {int(routed)}")
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                value = slack[(corner, check)]
+                if abs(value) >= 1e29:
+                    gate.fail(f"{check} slack at {corner}", f"no timed path ({value})")
+                else:
+                    gate.result(value >= 0, f"{check} slack at {corner}", f"worst slack = {value:.2f} ps")
+        for check in ("setup", "hold"):
+            key = f"finish__timing__{check}__ws"
+            worst = min(slack[(corner, check)] for corner in CORNERS)
+            if key in combined:
+                agree = abs(worst - combined[key]) <= SLACK_AGREEMENT
+                gate.result(agree, f"{check} slack agrees with the flow", f"{worst:.2f} against {combined[key]:.2f} ps")
+
+    print(f"pnr_check: {'clean' if gate.failures == 0 else f'{gate.failures} failures'}")
+    return 1 if gate.failures else 0
 
 
 if __name__ == "__main__":
