@@ -27,12 +27,26 @@ set reset_drivers {}
 if {[llength $reset_pins] > 0} {
   set reset_drivers [get_pins -quiet [get_fanin -to $reset_pins -flat] -filter "direction == output"]
 }
-foreach cell [get_cells -quiet -of_objects $reset_drivers] {
+# With several corners every assignment names its scene
+set scene_args {{}}
+if {[info exists ::env(CORNERS)] && [llength $::env(CORNERS)] > 1} {
+  set scene_args {}
+  foreach scene $::env(CORNERS) {
+    lappend scene_args [list -scene $scene]
+  }
+}
+
+# The synchronizer's own clock-to-output delay stays, because removal is
+# timed from it
+set reset_cells [get_cells -quiet -of_objects $reset_drivers -filter "ref_name !~ DFF*"]
+foreach cell $reset_cells {
   set cell_inputs  [get_pins -quiet -of_objects $cell -filter "direction == input"]
   set cell_outputs [get_pins -quiet -of_objects $cell -filter "direction == output"]
   if {[llength $cell_inputs] > 0 && [llength $cell_outputs] > 0} {
-    set_assigned_delay -cell -from $cell_inputs -to $cell_outputs 0.0
-    set_assigned_transition $ideal_slew $cell_outputs
+    foreach scene $scene_args {
+      set_assigned_delay -cell {*}$scene -from $cell_inputs -to $cell_outputs 0.0
+      set_assigned_transition {*}$scene $ideal_slew $cell_outputs
+    }
   }
 }
 
