@@ -71,7 +71,7 @@ SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNT
              LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
 
 .PHONY: all lint lint-wrappers elab test formal-long test-results test-summary test-one \
-        test-list check-flow synth pnr coverage formal mutants model clean FORCE
+        test-list check-flow synth pnr netlist-sim coverage formal mutants model clean FORCE
 
 all: lint elab test
 
@@ -302,6 +302,18 @@ pnr: check-flow
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+# Reset from X in Icarus and one top-level test on the netlist of make synth.
+# NETLIST_TEST runs at the netlist's set. Left empty, the script takes a test
+# with unicast and multicast traffic.
+NETLIST_SET  = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
+NETLIST_DIR  = $(BUILD_ROOT)/syn/results/asap7/$(TOP)_$(NETLIST_SET)/base
+NETLIST      = $(firstword $(wildcard $(NETLIST_DIR)/1_synth.v) $(NETLIST_DIR)/1_2_yosys.v)
+NETLIST_TEST ?=
+
+netlist-sim: check-flow
+	@dv/gate/netlist_checks.sh $(NETLIST) $(NETLIST_SET) $(BUILD_ROOT)/netlist-sim/$(NETLIST_SET) \
+	  "$(NETLIST_TEST)" $(COMPILE_JOBS)
 
 # ---- Mutants -----------------------------------------------------------------
 # Every row of the mutant table is applied to its own copy of rtl/ and run
