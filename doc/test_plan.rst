@@ -379,3 +379,65 @@ testbench against a sequential comparator and in every top-level test.
 The lx_merge proof runs at 8_4_10 and shows that an output takes at most one source and that an
 input is granted one kind of cell per matching, at every slot ratio and enable setting.
 
+6 Gate-Level Checks
+===================
+
+``make netlist-sim`` checks the gate netlist of lx_top that ``make synth`` writes for
+SYNTH_PORTS, SYNTH_CLASSES and SYNTH_SLOT_CYCLES (``1_2_yosys.v`` under the synthesis results, or
+``1_synth.v`` where the flow writes one). It runs outside CI, like ``make synth`` and
+``make pnr``, and takes the ASAP7 cell models and Liberty files from FLOW_HOME. A missing netlist,
+cell model or Liberty file, a netlist that does not load and a harness that does not build all
+fail. The run ends with the count of passed and failed checks. The 8-port netlist is made and
+checked with the commands below::
+
+   make synth SYNTH_PORTS=8 SYNTH_CLASSES=1 SYNTH_SLOT_CYCLES=10
+   make netlist-sim SYNTH_PORTS=8 SYNTH_CLASSES=1 SYNTH_SLOT_CYCLES=10 COMPILE_JOBS=2
+
+6.1 Reset from X
+----------------
+
+The netlist is simulated in Icarus with the RVT cell models of the platform and the register-file
+model ``rtl/sim/fakeregfile_128x64.sv``. Every net and flop starts at X. ``rst_n`` is low from
+time 0 for 16 cycles and is then released. The inputs stay idle (idle control words, no sync
+pulse, no APB transfer) through the reset synchronizer, the VOQ clear of 2·PORTS cycles and eight
+slots after it. Every bit of every output port is sampled on each falling clock edge, and from the
+second rising edge after time 0 on it must be 0 or 1. The second edge lets an output flop without
+reset load a value from reset state. The cell models run without their timing checks, because
+the netlist carries no delays.
+
+6.2 Top-Level Test
+------------------
+
+One test of ``dv/tests/cases/top.list`` runs on the harness of section 1, built against the
+netlist. Yosys replaces every cell by the function of its slow-corner Liberty file and flattens
+the design, and Verilator compiles the result with the register-file model. The harness reads
+top-level ports only. The bound checkers are left out, because they bind to RTL modules, so the
+run checks at the pins and against the reference model alone. NETLIST_TEST names the test. Left
+empty, it is the first test at the netlist's set with unicast and multicast traffic, or, where the
+list has none at that set, the first ``mc_bernoulli_fanout4_mixed`` test. The test keeps its seed
+and options and runs at the netlist's set.
+
+6.3 Results
+-----------
+
+The last runs of ``make netlist-sim`` are listed in the table below. Both netlists were synthesized
+by ``make synth`` from the RTL of commit 9b4259f. The checks ran on a shared machine, and the
+harness was compiled with two jobs. In both netlists every output was known from the first rising
+edge after time 0. The time of a test is that of the run alone. The first build of the harness,
+flattening included, took 1,001 s at 8_1_10 and about 1,740 s at 16_4_12. Later runs reuse it while
+the netlist is unchanged.
+
+=======  ================  ========================================  ======  ========
+Set      Check             Test                                      Result  Time (s)
+=======  ================  ========================================  ======  ========
+8_1_10   reset from X                                                PASS    112
+8_1_10   top-level test    ``mc_j_zero_8_1_10``                      PASS    3
+16_4_12  reset from X                                                PASS    115
+16_4_12  top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    9
+=======  ================  ========================================  ======  ========
+
+The list has no test at 16_4_12, so the 16-port netlist ran the mixed fanout-four test of
+24_4_16 with its seed and options. The run of ``mc_j_zero_8_1_10`` on the netlist ends with the
+same output digest as its RTL run. The reset check fails as it should on a copy of the 8-port
+netlist in which the flop of ``irq_o`` has no reset and holds its own value, with ``irq_o``
+unknown from cycle 2 on.
