@@ -164,10 +164,11 @@ target is named.
        round-robin pick and the merge share c8, with the unicast result used as a mask beside the
        pick.
      - the lx_mcsel proof at 8_1_10 (``make formal-long``); the reference assertions of
-       lx_mcsel_chk in every top-level test, the resync tests at 8_1_10 (S = 10) included, and in
-       the lx_mcsel testbench. Not yet covered: the 64/4/10 resync run (``make -C dv test-long``,
-       not run) and synthesis of lx_mcsel, lx_merge and lx_mcib at 64 ports (not finished), both
-       listed in the README's known issues
+       lx_mcsel_chk in every top-level test, the resync tests at 8_1_10 and 64_4_10 (S = 10)
+       included, and in the lx_mcsel testbench. ``resync_steps_drift_loss_64_4_10``
+       (``make -C dv test-long``) passes with 1,537 matchings checked over 1,540 slots, 10 resync
+       events and one sync loss. Not yet covered: synthesis of lx_mcsel, lx_merge and lx_mcib at
+       64 ports (not finished), listed in the README's known issues
    * - R10
      - The target metric read as time at HOL never reaches ten slots at any load, because the
        service rate at saturation holds it near five slots, so the target names no load.

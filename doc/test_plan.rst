@@ -78,7 +78,7 @@ usually touches several features and is listed under its main one. Long runs are
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
-       ``resync_every_fourth_slot_24_4_16``
+       ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long)
      -
    * - Lane cut-off and lane buffer
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
@@ -146,6 +146,14 @@ count and credit must heal. The same test run once on the model with QUIET_SLOTS
 a grant to the empty VOQ. Both resets of the test also make an APB access whose access phase
 starts in the first cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write
 and a read in the first cycle after ``rst_n`` rises.
+
+``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
+``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
+ways at S = 10 with the bound checkers on. On the RTL of commit 9b4259f the lx_voq testbench passed
+at 64_4_12 with 15,419 request checks, 32,796 refreshes used, 7,649 dropped and 23,327 merged
+operations. The re-sync run passed with 1,537 matchings checked over 1,540 running slots, 10
+resync events and one sync loss. With two compile jobs on a shared machine the 64-port builds
+took about 13 minutes (lx_voq) and 53 minutes (the harness at 64_4_10).
 
 3 Cover Points
 ==============
