@@ -170,35 +170,52 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // The product is formed again at every boundary from the age just written,
   // never accumulated, because a commit can change a while a cell is at HOL.
+  // The multiplier takes the stepped age, and retire or restart only clears
+  // its result, to keep the served outputs off the multiplier path. This
+  // relies on an empty HOL holding age 0.
+  logic                age_kept;
   logic [   AGE_W-1:0] age_next;
+  logic [WEIGHT_W-1:0] age_product;
   logic [WEIGHT_W-1:0] age_term_q;
 
-  assign age_next = commit_stage ? hol_d.age : hol_q.age;
+  assign age_kept = hol_q.valid && !retire && !update_restart;
+  assign age_next = (commit_stage && (hol_q.age != AGE_W'(AGE_MAX))) ? hol_q.age + 1'b1 : hol_q.age;
+  assign age_product = WEIGHT_W'(weight_a) * WEIGHT_W'(age_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_term_q <= '0;
     end else if (boundary_stage) begin
-      age_term_q <= WEIGHT_W'(weight_a) * WEIGHT_W'(age_next);
+      age_term_q <= (commit_stage && !age_kept) ? '0 : age_product;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Valid, request row and weight (c1)
   // ---------------------------------------------------------------------------
-  // f·(PORTS - fanout) is f summed over the outputs missing from the residue,
-  // so the weight is one carry-save sum with the age term and no popcount.
-  port_vec_t                request_row;
-  logic      [WEIGHT_W-1:0] weight;
+  // PORTS - fanout is the popcount of the outputs missing from the residue,
+  // so the fanout term is one narrow product and needs no subtractor.
+  localparam int unsigned FANOUT_TERM_W = WEIGHT_COEF_W + FANOUT_W;
+
+  port_vec_t                     request_row;
+  logic      [     FANOUT_W-1:0] missing_count;
+  logic      [FANOUT_TERM_W-1:0] fanout_term;
+  logic      [     WEIGHT_W-1:0] weight;
 
   assign request_row = hol_q.residue & out_mask;
 
+  // Counted as one flat sum, which synthesis maps to a carry-save tree,
+  // because the adder tree of lx_mc_popcount leaves the c1 path with little
+  // margin at 64 ports.
   always_comb begin
-    weight = age_term_q;
+    missing_count = '0;
     for (int port = 0; port < PORTS; port++) begin
-      weight = weight + (hol_q.residue[port] ? '0 : WEIGHT_W'(weight_f));
+      missing_count = missing_count + FANOUT_W'(!hol_q.residue[port]);
     end
   end
+
+  assign fanout_term = FANOUT_TERM_W'(weight_f) * FANOUT_TERM_W'(missing_count);
+  assign weight      = age_term_q + WEIGHT_W'(fanout_term);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -43,6 +43,9 @@ module lx_mcib_input_chk
   empty_hol_has_no_residue :
   assert property (@(posedge clk) disable iff (!rst_n) !hol_valid_q |-> (residue_q == '0));
 
+  empty_hol_has_no_age :
+  assert property (@(posedge clk) disable iff (!rst_n) !hol_valid_q |-> (age_q == '0));
+
   hol_has_residue :
   assert property (@(posedge clk) disable iff (!rst_n) hol_valid_q |-> (residue_q != '0));
 
