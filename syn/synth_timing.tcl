@@ -50,6 +50,13 @@ foreach cell $reset_cells {
   }
 }
 
+# ---- Sizing ------------------------------------------------------------------
+# Nets that cross kept modules leave synthesis with their drivers unsized, so
+# one small inverter can drive hundreds of pins. Gates are sized for slew and
+# capacitance first, as placement would. Without placement no buffers are
+# added, so a high-fanout net stays slower than it will be once placed.
+repair_design
+
 # ---- Path groups -------------------------------------------------------------
 # Port paths depend on the port budgets, so internal paths get a group of
 # their own. The register-file macros count as registers.
