@@ -60,6 +60,7 @@ ALL_TESTS  := $(addprefix unit/,$(UNIT_NAMES)) \
 
 # The top-level harness keeps every product under BUILD_ROOT
 DV_VARS = RTL_DIR=$(abspath $(RTL_DIR)) \
+          LIST=$(abspath $(TOP_LIST)) \
           DV_BUILD=$(abspath $(BUILD_ROOT)/dv) \
           RESULTS=$(abspath $(BUILD_ROOT)/dv/results) \
           TB_BUILD=$(abspath $(BUILD_ROOT)/tb) \
