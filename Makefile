@@ -471,7 +471,7 @@ $(FORMAL_DIR)/%.result: FORCE
 MODELS         = $(wildcard model/*.m)
 MODEL_DIR      = $(BUILD_ROOT)/murphi
 MODEL_THREADS ?= 2
-MODEL_TIMEOUT ?= 300
+MODEL_TIMEOUT ?= 1200
 
 model:
 	@$(if $(MODELS),,echo "model: no Murphi models under model/"; exit 2)
