@@ -170,23 +170,30 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // The product is formed again at every boundary from the age just written,
   // never accumulated, because a commit can change a while a cell is at HOL.
-  // The multiplier takes the stepped age, and retire or restart only clears
-  // its result, to keep the served outputs off the multiplier path. This
-  // relies on an empty HOL holding age 0.
+  // Products of the kept and the stepped age are both formed, and the commit
+  // stage, retire and restart only select among them, to keep the stage
+  // decode and the served outputs off the multiplier. A cleared HOL gets 0,
+  // which relies on an empty HOL holding age 0.
   logic                age_kept;
-  logic [   AGE_W-1:0] age_next;
+  logic [   AGE_W-1:0] age_stepped;
   logic [WEIGHT_W-1:0] age_product;
+  logic [WEIGHT_W-1:0] age_product_stepped;
   logic [WEIGHT_W-1:0] age_term_q;
 
-  assign age_kept = hol_q.valid && !retire && !update_restart;
-  assign age_next = (commit_stage && (hol_q.age != AGE_W'(AGE_MAX))) ? hol_q.age + 1'b1 : hol_q.age;
-  assign age_product = WEIGHT_W'(weight_a) * WEIGHT_W'(age_next);
+  assign age_kept    = hol_q.valid && !retire && !update_restart;
+  assign age_stepped = (hol_q.age != AGE_W'(AGE_MAX)) ? hol_q.age + 1'b1 : hol_q.age;
+  assign age_product = WEIGHT_W'(weight_a) * WEIGHT_W'(hol_q.age);
+  assign age_product_stepped = WEIGHT_W'(weight_a) * WEIGHT_W'(age_stepped);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_term_q <= '0;
     end else if (boundary_stage) begin
-      age_term_q <= (commit_stage && !age_kept) ? '0 : age_product;
+      if (!commit_stage) begin
+        age_term_q <= age_product;
+      end else begin
+        age_term_q <= age_kept ? age_product_stepped : '0;
+      end
     end
   end
 
