@@ -120,14 +120,27 @@ module lx_mcsel_threshold
   // ---------------------------------------------------------------------------
   // The OPI is kept one-hot and turned into the mask of inputs after it, which
   // is the priority window of every round-robin pick.
-  logic      [RANKS-1:0] threshold_padded;
-  port_vec_t             opi_onehot;
+  logic      [PORTS-1:0][PORT_W-1:0] window_rank_q;
+  logic      [RANKS-1:0]             threshold_padded;
+  port_vec_t                         opi_onehot;
+
+  // The ranks are copied at c6 so that the window starts at its own flops and
+  // not at the rank register, which also loads every pick tree. The copy uses
+  // the count enable because one with the rank enable would be merged back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_rank_q <= '0;
+    end else if (count_stage) begin
+      window_rank_q <= rank;
+    end
+  end
 
   assign threshold_padded = RANKS'(threshold_q);
 
   always_comb begin
     for (int input_port = 0; input_port < PORTS; input_port++) begin
-      opi_onehot[input_port] = request_valid[input_port] && threshold_padded[rank[input_port]];
+      opi_onehot[input_port] = request_valid[input_port] &&
+          threshold_padded[window_rank_q[input_port]];
     end
   end
 

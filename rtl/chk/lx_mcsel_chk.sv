@@ -22,13 +22,19 @@ module lx_mcsel_chk
     input port_vec_t                               effective_q,
     input port_vec_t                               threshold_q,
     input port_vec_t                               rank_weighted,
+    input logic           [ PORTS-1:0][PORT_W-1:0] window_rank_q,
     input port_vec_t                               opi_after
 );
 
+  localparam int unsigned WINDOW_CYCLE = 7;
+
   logic merge_cycle;
+  logic window_cycle;
 
   assign merge_cycle = slot_all_timebase.running &&
       (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+  assign window_cycle = slot_all_timebase.running &&
+      (slot_all_timebase.cycle == CYCLE_W'(WINDOW_CYCLE));
 
   // ---------------------------------------------------------------------------
   // Reference selection
@@ -169,6 +175,9 @@ module lx_mcsel_chk
       merge_cycle |-> (threshold_q == threshold_expected) &&
       (rank_weighted == rank_weighted_expected));
 
+  window_ranks_match_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) window_cycle |-> window_rank_q == rank);
+
   window_after_opi :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_cycle |-> opi_after == window_expected);
@@ -213,5 +222,6 @@ bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
     .effective_q       (u_threshold.effective_q),
     .threshold_q       (u_threshold.threshold_q),
     .rank_weighted     (rank_weighted),
+    .window_rank_q     (u_threshold.window_rank_q),
     .opi_after         (opi_after)
 );
