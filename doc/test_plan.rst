@@ -428,21 +428,25 @@ and options and runs at the netlist's set.
 6.3 Results
 -----------
 
-The last runs of ``make netlist-sim`` are listed in the table below. Both netlists were synthesized
-by ``make synth`` from the RTL of commit 9b4259f. The checks ran on a shared machine, and the
-harness was compiled with two jobs. In both netlists every output was known from the first rising
-edge after time 0. The time of a test is that of the run alone. The first build of the harness,
-flattening included, took 1,001 s at 8_1_10 and about 1,740 s at 16_4_12. Later runs reuse it while
-the netlist is unchanged.
+The last runs of ``make netlist-sim`` are listed in the table below, each on a netlist that
+``make synth`` made from the RTL of the commit given. The checks ran on a shared machine, and the
+harness was compiled with two jobs. In every netlist every output was known from the first rising
+edge after time 0. The first build of the harness, flattening included, took 1,001 s at 8_1_10 and
+about 1,740 s at 16_4_12. The times of commit 9b4259f are those of the runs alone, and the later
+test times include the harness build.
 
-=======  ================  ========================================  ======  ========
-Set      Check             Test                                      Result  Time (s)
-=======  ================  ========================================  ======  ========
-8_1_10   reset from X                                                PASS    112
-8_1_10   top-level test    ``mc_j_zero_8_1_10``                      PASS    3
-16_4_12  reset from X                                                PASS    115
-16_4_12  top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    9
-=======  ================  ========================================  ======  ========
+=======  ========  ================  ========================================  ======  ========
+Commit   Set       Check             Test                                      Result  Time (s)
+=======  ========  ================  ========================================  ======  ========
+9b4259f  8_1_10    reset from X                                                PASS    112
+9b4259f  8_1_10    top-level test    ``mc_j_zero_8_1_10``                      PASS    3
+9b4259f  16_4_12   reset from X                                                PASS    115
+9b4259f  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    9
+9a7500d  16_4_12   reset from X                                                PASS    96
+9a7500d  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    705
+3dd8591  16_4_12   reset from X                                                PASS    110
+3dd8591  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    823
+=======  ========  ================  ========================================  ======  ========
 
 The list has no test at 16_4_12, so the 16-port netlist ran the mixed fanout-four test of
 24_4_16 with its seed and options. The run of ``mc_j_zero_8_1_10`` on the netlist ends with the
