@@ -168,8 +168,9 @@ target is named.
        included, and in the lx_mcsel testbench. ``resync_steps_drift_loss_64_4_10``
        (``make -C dv test-long``) passes with 1,537 matchings checked over 1,540 slots, 10 resync
        events and one sync loss. ``make synth`` of lx_mcsel, lx_merge and lx_mcib_input, each
-       alone at 64 ports: lx_merge and lx_mcib_input meet, lx_mcsel and the c8 path across
-       lx_mcsel and lx_merge do not, listed in the README's known issues
+       alone at 64 ports: lx_merge and lx_mcib_input meet, lx_mcsel meets on its register
+       paths, and the c8 path through the lx_mcsel pick into lx_merge does not, listed in the
+       README's known issues
    * - R10
      - The target metric read as time at HOL never reaches ten slots at any load, because the
        service rate at saturation holds it near five slots, so the target names no load.
