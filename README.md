@@ -69,42 +69,80 @@ four classes and twelve-cycle slots.
 | HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15, WEIGHT_F 1; longest HOL wait 13 matchings | `make test` (`mc_hol_bound_64_ports`) |
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
 | Multicast: j = 8 within 15% of pure WBA at that load | missed (known issue): the study gives 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid goes below 1.19; on the RTL at 64/4/12 against the model's pure WBA on the same arrivals, 1.25 over 3,000 slots (seed 39) and 1.19 over 20,000 slots (seed 105) | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`), `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
-| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.7% of lines, 99.2% of branches, 31 of 31 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 99.2% of branches, 31 of 31 cover points hit | `make coverage` |
 | Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12) and lx_merge (8/4/10, depth 24), each with a cover task; the effective-iteration rule of lx_mcsel (8/1/10, depth 14) in 1,556 s of CPU, outside CI (known issue) | `make formal`, `make formal-long` |
 | 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 26 killed by their tests, 4 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28), none waived, none surviving | `make mutants` |
-| Link protocol model with the quiet slots | 10,635,338 states, no error | `make model` (outside CI) |
+| Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
+| Gate netlist of the whole top at 16/4/12 (commit 3dd8591) | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it; one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
+| Layout at 16/4/12, unit by unit | lx_slot, lx_csr and lx_merge: every net routed, no DRC or antenna violation, setup slack +182, +511 and +212 ps at the slow corner, hold slack at least +6.7 ps at either corner; the other eight units not laid out (known issue) | `make pnr` (outside CI) |
 
-The timing and size of each unit synthesized alone at 64/4/12 are given in the table below (ASAP7,
-slow corner, 585.9375 MHz, cell delays only before placement, from the project's config and SDC).
-A unit alone carries 30% input and output budgets at its ports, so a port path is pessimistic
-where its driver is a flop of another unit. The whole top was not synthesized (see the known
-issues).
+Synthesis and timing come from `make synth` on ASAP7 with the project's `syn/config.mk` and
+`syn/constraints.sdc`, at the slow corner (WC) and 585.9375 MHz. `syn/synth_timing.tcl` times the
+netlist before placement: cell delays only, with the gates sized for slew and capacitance
+(`repair_design`) but no buffers added, so a net with hundreds of loads is slower than it will be
+once placed. Rows marked "unsized" were timed before that sizing step was added to the script.
+
+The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`, commit 3dd8591) is 202,660 cells, 28,805
+flops and 8 register-file tiles (30,243 um2), and meets timing before placement with no failing
+endpoint. Its worst path, +388 ps, runs from a multicast request flop of lx_mcib through the
+round-robin pick of lx_mcsel into the final matching of lx_merge. Its units are listed in the
+table below, with the worst register path that ends in each.
+
+| Unit at 16/4/12, in the whole top | Cells | Flops | Macros | Worst slack (ps) | Worst path |
+|---|---|---|---|---|---|
+| lx_voq (8 banks, 16 histories) | 41,028 | 7,048 | 8 | 580 | slot cycle to write delta |
+| lx_crx (16 lanes) | 33,654 | 7,360 | 0 | 835 | configuration to lane entry |
+| lx_ctx (16 ports) | 32,338 | 5,472 | 0 | 785 | running to message entry |
+| lx_mcib (16 inputs) | 26,368 | 2,416 | 0 | 494 | HOL residue to request row |
+| lx_mcsel | 21,992 | 1,006 | 0 | 576 | running to minimum tree |
+| lx_ucm | 13,511 | 720 | 0 | 725 | input mask to grant source |
+| lx_cred | 10,689 | 1,344 | 0 | 743 | matching to output mask |
+| lx_merge | 6,084 | 602 | 0 | 388 | multicast request through the pick to the final matching |
+| lx_xcfg | 6,077 | 953 | 0 | 661 | data slot to parity |
+| lx_csr | 6,068 | 1,014 | 0 | 773 | event counter carry |
+| lx_top glue, reset synchronizer | 2,766 | 660 | 0 | | |
+| lx_slot | 1,875 | 210 | 0 | 971 | delay line to data-slot cycles |
+
+Reset recovery (+1,637 ps) and removal (+38 ps) are timed from the reset synchronizer with an
+ideal reset net. Only `rst_n` into the synchronizer is a false path. The VOQ banks map to one
+128 x 64 register-file tile each (arrays over 1,024 bits), which took the 16-port block from
+281,084 cells to about 200,000. The largest contributors at 16 ports are lx_voq, the lane
+buffers of lx_crx and the grant message buffers of lx_ctx, together half of the block. The plan
+expected about 100,000 cells at 16 ports.
+
+At 64/4/12 the whole top was not synthesized. Each unit, or for the four units built from one
+repeated sub-module that sub-module, was synthesized alone from the same config and SDC; the table
+below gives them. A unit alone carries 30% input and output budgets at its ports, so a port path
+is pessimistic where its driver is a flop of another unit, and a path that crosses units is not
+timed whole.
 
 | Unit, run alone at 64/4/12 | Cells | Flops | Macros | Worst slack (ps) | Worst path |
 |---|---|---|---|---|---|
-| lx_voq_bank (one of 32) | 8,159 | 1,711 | 1 | 411 | timebase to write delta; register paths 766 |
-| lx_voq_hist (one of 64) | 1,060 | 204 | 0 | 353 | input to refresh accept |
-| lx_crx_lane (one of 64) | 2,634 | 673 | 0 | 727 | slot end to lane entry |
-| lx_ctx_port (one of 64) | 4,165 | 738 | 0 | 689 | data-slot base to grant word |
-| lx_mcib_input (one of 64) | 4,370 | 391 | 0 | −103 | WEIGHT_F input to request, through the 30% input budget; register paths 300 |
-| lx_xcfg | 34,895 | 4,617 | 0 | 101 | data slot to configuration parity |
-| lx_cred | 40,844 | 5,328 | 0 | 392 | final matching to output mask |
-| lx_slot | 5,275 | 498 | 0 | 217 | configuration to launch offset |
-| lx_csr | 12,909 | 2,282 | 0 | 501 | event counter carry |
+| lx_mcsel | 367,538 | 7,078 | 0 | −241 | multicast request port through the round-robin pick to the grant port, through both budgets (4,096 endpoints); register paths 205 |
+| lx_ucm | 185,882 | 4,160 | 0 | 0.5 | input mask to grant valid, through the input budget; register paths 375 |
+| lx_merge (unsized) | 71,167 | 5,466 | 0 | 115 | input mask to final matching, through the input budget; register paths 533 |
+| lx_cred (unsized) | 40,844 | 5,328 | 0 | 392 | final matching to output mask |
+| lx_xcfg (unsized) | 34,895 | 4,617 | 0 | 101 | data slot to configuration parity |
+| lx_csr (unsized) | 12,909 | 2,282 | 0 | 501 | event counter carry |
+| lx_voq_bank, one of 32 (unsized) | 8,159 | 1,711 | 1 | 411 | timebase to write delta; register paths 766 |
+| lx_slot (unsized) | 5,275 | 498 | 0 | 217 | configuration to launch offset |
+| lx_ctx_port, one of 64 (unsized) | 4,165 | 738 | 0 | 689 | data-slot base to grant word |
+| lx_mcib_input, one of 64 | 3,251 | 391 | 0 | 33 | served outputs to status, through both budgets; register paths 155 |
+| lx_crx_lane, one of 64 (unsized) | 2,634 | 673 | 0 | 727 | slot end to lane entry |
+| lx_voq_hist, one of 64 (unsized) | 1,060 | 204 | 0 | 353 | input to refresh accept |
 
-Reset recovery and removal are timed at every asynchronous pin behind the reset synchronizer
-(recovery at least +1,202 ps, removal at least +49 ps in these runs). Only `rst_n` into the
-synchronizer is a false path. From the repeated sub-modules, lx_voq is about 329,000 cells at 64
-ports, lx_mcib 280,000, lx_ctx 267,000 and lx_crx 169,000, so the whole block is well above the
-plan's 700,000 cells. At 16 ports the VOQ banks now map to one register-file tile each (arrays
-over 1,024 bits), which took one bank from 13,765 cells to 3,260 cells and a macro, and the block
-from the earlier 281,084 cells to about 197,000 by the sum of its units (not run as a whole).
+By these runs the block is about 1.69 million cells at 64 ports, against the plan's 700,000:
+lx_mcsel 368,000 (the 64 four-way minimum trees take 225,000 and the pairwise rank 121,000), lx_voq
+329,000, lx_ctx 267,000, lx_mcib 208,000, lx_ucm 186,000 (the request masks and grant decodes of
+the 64 x 64 matrix), lx_crx 169,000 and the rest about 165,000. The lx_mcib weight, once a sum of
+64 addends, is now f times a popcount, which with the age products formed side by side took
+each input from 4,370 to 3,251 cells.
 
 ## Known issues
 
-This is not release 1.0. The release is held back by the missed multicast target, the synthesis
-and timing of the whole block at 64 ports, the layout at 16 ports and the netlist checks, each
-listed below.
+This is not release 1.0. The release is held back by the missed multicast target, timing at 64
+ports (the c8 path from lx_mcib through lx_mcsel into lx_merge) and the layout of eight of the
+eleven units at 16 ports, each listed below.
 
 - The multicast target is missed. With only effective inputs counted in the weighted stage, the
   study puts the mean cell delay at j = 8 at 1.19 times pure WBA's 9.76 slots (load 0.748,
@@ -117,34 +155,47 @@ listed below.
   stay in the lists as known issues. `mc_target_hol_latency_j8` stays too: with HOL time alone
   (first HOL matching to retire) the mean never reaches ten slots at any load, so that reading of
   the target names no load.
-- The lx_mcsel k-induction proof is not in CI. It passes (8/1/10, depth 14), but its base case
-  takes about 26 minutes of CPU, so it runs in `make formal-long`. Its properties run as
+- The lx_mcsel k-induction proof is not in CI. It passes (8/1/10, depth 14), but it took 2,188 s
+  in its last run, so it runs in `make formal-long`. Its properties run as
   assertions of lx_mcsel_chk in the lx_mcsel testbench and every top-level test.
-- Synthesis of the whole top at 64 or 16 ports did not finish on the shared build machine, and
-  lx_ucm, lx_mcsel, lx_merge, lx_mcib and lx_voq were not synthesized whole at 64 ports, so the
-  decision loop of the effective-iteration rule (c2 to c8) and the unicast iterations are not
-  confirmed at 585.9375 MHz. lx_mcib_input misses by 103 ps alone, on its input budget. Layout
-  (`make pnr`) has not been run to the end: lx_slot at 16/4/12 passed global route with +163 ps
-  of setup slack and was stopped in detailed route. The netlist simulation of a release has not
-  been run.
+- Timing at 64 ports is not closed, after two attempts. lx_mcsel alone at 64/4/12 meets on its
+  register paths (+205 ps) since the OPI lookup reads its own copy of the ranks (it was -133 ps),
+  and misses by 241 ps on the path from its multicast request port through the round-robin pick
+  to its grant port, which carries both 30% budgets.
+  The c8 path from a multicast request flop of lx_mcib through the round-robin pick of lx_mcsel
+  and the merge into the final-matching register of lx_merge is not timed whole at 64 ports. Its
+  halves, each timed alone after sizing, take about 930 ps (lx_mcsel, request port to grant port)
+  and 1,020 ps (lx_merge, grant port to its flop, setup included), so with a flop's 100 ps the
+  whole path is estimated at about 2.05 ns against the 1.71 ns cycle, about 340 ps short. At 16
+  ports the same path has +388 ps. The decision loop leaves no spare cycle at SLOT_CYCLES = 10,
+  so the fix is a restructured pick and merge, which is not done. The whole top at 64 ports was
+  not synthesized, so the other paths between units are not timed at that size.
+- The block is about 1.69 million cells at 64 ports by its units, against the plan's 700,000,
+  and 202,660 cells at 16 ports against about 100,000 (see the synthesis tables). The largest
+  structures (the minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the
+  grant message buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
+- Layout (`make pnr`) at 16/4/12 reached the end for lx_slot, lx_csr and lx_merge only. lx_mcsel
+  was stopped in global placement, and lx_cred, lx_xcfg, lx_ucm, lx_mcib, lx_voq, lx_crx and
+  lx_ctx were not started: at one hour per 8,000 cells on the build machine they did not fit.
+  The hold figures at the fast corner may be optimistic on XOR, XNOR and half-adder cells,
+  whose fast-corner timing arcs in the PDK's library do not match the slow corner's (OpenSTA
+  warns STA-1111).
 - The interrupt timing is specified only as "within a few cycles" of an event, so the harness
   checks `irq_o` within S + 4 cycles either way. The RTL was within three.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
-- `make model` took about eleven minutes on a loaded machine (about five minutes of CPU on two
-  threads), past the five-minute aim, and needs MODEL_TIMEOUT raised from its default of 300 s.
 - The VOQ bank proof runs at four ports, below the shipped range. lx_voq_hist and the CRC check
   are outside the proofs and are covered by simulation.
-- `.ci/run` passed all six targets in 1,181 s (20 minutes) on eight cores in a clean clone with
-  an empty HOME (test 1,181 s, coverage 982 s, lint 926 s, mutants 858 s, elab 425 s, formal
-  94 s, side by side). Its longest path is the 64/4/12 harness build and its tests. On two cores
-  it has not been run. From the CPU seconds of its steps it is estimated at 100 to 135
-  minutes there, so it may pass the 120-minute limit. The largest steps are the 64/4/12 harness
-  compile (about 2,500 s of CPU), the mutant runs (about 1,600 s), `make lint` (about 900 s) and
-  the 64/4/12 elaboration (about 400 s).
-- The unit testbenches run at 8 to 25 ports in CI. Their 64-port builds run in
-  `make -C dv test-long`, whose 64-port lx_voq build has not been run. The 64/4/10 re-sync run
-  of design review row R9 is in `make -C dv test-long` and has not been run.
+- `.ci/run` passed all six targets in 2,045 s (34 minutes, commit 3dd8591, with synthesis runs sharing the machine) on eight cores in a clean clone with an empty HOME.
+  Restricted to two cores (taskset), it passed in 4,333 s (72 minutes) on the previous landing
+  (commit 9b4259f), within the 120-minute limit. Its longest steps there were coverage
+  (4,333 s), lint (4,224 s), mutants (4,001 s) and test (3,855 s), side by side.
+- The 64-port builds of the unit testbenches and the 64/4/10 runs are outside CI, in
+  `make -C dv test-long`. Of these, the 64-port lx_voq testbench and the re-sync run of design
+  review row R9 at 64/4/10 were run and pass; the rest of the long list was not rerun for this
+  release.
+- Two runs of `make test-one` and `make test` on the same BUILD_ROOT share the unit build folders
+  and can disturb each other.
 
 ## Layout
 
@@ -155,6 +206,7 @@ listed below.
 | `dv/model/` | C++ transaction-level reference model, its self-test and the WBA study |
 | `dv/tb/` | C++ Verilator harness: line cards, link models, timing card, scoreboards |
 | `dv/unit/` | unit testbenches of lx_crx, lx_voq, lx_ucm and lx_mcsel |
+| `dv/gate/` | gate netlist checks: reset from X in Icarus, flattening for the harness |
 | `dv/tests/cases/` | top-level test lists and known issues |
 | `dv/mutants.tsv` | mutant table |
 | `doc/` | specification and design review |
@@ -172,5 +224,6 @@ with one line per target and the count of targets passed and failed, and it fail
 target fails. Outside CI: the 20,000-slot runs, the 64/4/10 runs and the 64-port unit
 testbench builds (`make -C dv test-long`), the lx_mcsel prove task (`make formal-long`), the WBA
 grid (`make -C dv study-grid`), the link protocol model (`make model`, which needs the Debian
-package rumur), synthesis (`make synth`) and layout (`make pnr`).
+package rumur), synthesis (`make synth`), layout (`make pnr`) and the gate netlist checks
+(`make netlist-sim`, on the netlist that `make synth` leaves).
 Build products go to `build/`.
