@@ -186,7 +186,9 @@ eleven units at 16 ports, each listed below.
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof runs at four ports, below the shipped range. lx_voq_hist and the CRC check
   are outside the proofs and are covered by simulation.
-- `.ci/run` passed all six targets in 2,045 s (34 minutes, commit 3dd8591, with synthesis runs sharing the machine) on eight cores in a clean clone with an empty HOME.
+- `.ci/run` passed all six targets in 1,218 s (20 minutes, commit 83e2644) on eight cores in a
+  clean clone with an empty HOME (test 1,217 s, coverage 1,032 s, lint 979 s, mutants 902 s, elab
+  452 s, formal 114 s, side by side).
   Restricted to two cores (taskset), it passed in 4,333 s (72 minutes) on the previous landing
   (commit 9b4259f), within the 120-minute limit. Its longest steps there were coverage
   (4,333 s), lint (4,224 s), mutants (4,001 s) and test (3,855 s), side by side.
