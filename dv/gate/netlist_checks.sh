@@ -51,8 +51,9 @@ echo "netlist checks: $netlist at $set"
 start=$SECONDS
 log=$work/reset.log
 status=FAIL
-if iverilog -g2012 -DLX_PORTS="$ports" -DLX_SLOT_CYCLES="$slot_cycles" -s tb_lx_gate_reset \
-    -o "$work/reset.vvp" "$root/dv/gate/tb_lx_gate_reset.sv" "$netlist" "${cells[@]}" \
+if iverilog -g2012 -DLX_PORTS="$ports" -DLX_CLASSES="$classes" -DLX_SLOT_CYCLES="$slot_cycles" \
+    -s tb_lx_gate_reset -o "$work/reset.vvp" "$root/rtl/lx_pkg.sv" \
+    "$root/dv/gate/tb_lx_gate_reset.sv" "$netlist" "${cells[@]}" \
     "$stdcell/empty.v" "$regfile" > "$log" 2>&1 \
   && vvp -n "$work/reset.vvp" >> "$log" 2>&1 \
   && grep -q '^reset check: PASS' "$log"; then

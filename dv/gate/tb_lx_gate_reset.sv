@@ -6,16 +6,11 @@
 
 module tb_lx_gate_reset;
 
+  import lx_pkg::*;
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int PORTS = `LX_PORTS;
-  localparam int SLOT_CYCLES = `LX_SLOT_CYCLES;
-  localparam int WORD_W = 32;
-  localparam int SELECT_W = 6;
-  localparam int ADDR_W = 12;
-  localparam logic [WORD_W-1:0] IDLE_WORD = 32'h0707_0707;
-
   // Every output is checked from CHECK_FROM rising edges after rst_n falls. One edge lets an
   // output flop without reset load its reset-state value, the second is margin.
   localparam int RESET_CYCLES = 16;
@@ -33,7 +28,7 @@ module tb_lx_gate_reset;
   logic                      slot_sync = 1'b0;
   logic [  PORTS*WORD_W-1:0] ctl_word = {PORTS{IDLE_WORD}};
   logic [  PORTS*WORD_W-1:0] gnt_word;
-  logic [PORTS*SELECT_W-1:0] xcfg_select;
+  logic [PORTS*WIRE_PORT_W-1:0] xcfg_select;
   logic [         PORTS-1:0] xcfg_parity;
   logic                      xcfg_valid;
   logic [        WORD_W-1:0] apb_prdata;
@@ -53,7 +48,7 @@ module tb_lx_gate_reset;
       .apb_psel_i   (1'b0),
       .apb_penable_i(1'b0),
       .apb_pwrite_i (1'b0),
-      .apb_paddr_i  ({ADDR_W{1'b0}}),
+      .apb_paddr_i  ({APB_ADDR_W{1'b0}}),
       .apb_pwdata_i ({WORD_W{1'b0}}),
       .apb_pstrb_i  (4'b0000),
       .apb_pprot_i  (3'b000),
@@ -109,7 +104,7 @@ module tb_lx_gate_reset;
       @(negedge clk);
       cycle_known = 1'b1;
       check_port("gnt_word_o", gnt_word, PORTS * WORD_W);
-      check_port("xcfg_select_o", xcfg_select, PORTS * SELECT_W);
+      check_port("xcfg_select_o", xcfg_select, PORTS * WIRE_PORT_W);
       check_port("xcfg_parity_o", xcfg_parity, PORTS);
       check_port("xcfg_valid_o", xcfg_valid, 1);
       check_port("apb_prdata_o", apb_prdata, WORD_W);
