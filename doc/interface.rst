@@ -64,8 +64,8 @@ input that crossbar output o receives.
 =================
 
 ``rst_n`` asserts asynchronously and is released through a two-flop synchronizer, so the internal
-reset ends two cycles after ``rst_n`` is seen high. The block then clears the VOQ counter RAM, which
-takes 2·PORTS cycles. Until the clear ends (STATUS.INIT_BUSY is 1):
+reset ends two cycles after ``rst_n`` is seen high. The block then clears the VOQ counter RAM in the
+first 2·PORTS cycles after the internal reset. Until the clear ends (STATUS.INIT_BUSY is 1):
 
 * ``apb_pready_o`` is low, so no APB transfer completes,
 * every grant link sends idle words and ``xcfg_valid_o`` is low,
@@ -77,7 +77,12 @@ restart (section 5.7). There is one clock domain, so this is the only reset.
 Let T be the first cycle in which INIT_BUSY is 0. ``apb_pready_o`` is also low in T, because it is
 registered from the state of the cycle before, and transfers complete from T + 1 on with the wait
 states of section 14.1. A write whose access phase starts in T therefore has one wait state, and a
-read whose access phase starts in T has its usual one.
+read whose access phase starts in T has its usual one. A transfer whose access phase starts before
+T, in the first cycle after the internal reset for example, is held and completes in T + 1, and a
+read held in this way returns the register contents of cycle T.
+
+INT_STATUS, the counters and ``irq_o`` are 0 after reset. No event is raised before b(0) (section
+15.1), so ``irq_o`` stays 0 at least until then.
 
 A reset in mid-traffic leaves grant messages of the previous run on their way to the line cards,
 and request messages that line cards sent before applying them on their way back. The lanes ignore
@@ -650,8 +655,8 @@ any transfer after reset                cycle T + 1 at the earliest (section 3)
 ======================================  ==========================================================
 
 A read returns the register contents of its last wait state, the cycle before its completion
-cycle. A write takes effect at the clock edge that ends its completion cycle. An event that reaches
-INT_STATUS in the completion cycle of a write to it leaves its bit set, whatever the written value.
+cycle. A write takes effect at the clock edge that ends its completion cycle. Section 15.2 gives
+the outcome of an event that meets a write of its counter or status bit.
 
 14.2 Staging and commit
 -----------------------
@@ -699,35 +704,94 @@ LAUNCH_OFFSET and LANE_PHASE of a port at PORTS or above are unmapped. Out-of-ra
 stored as written and act as the limits stated in this document: CFG_DELAY 0 acts as 1, CFG_LEAD
 above S − 2 as S − 2, MC_J above 64 as 64, MC_SLOTS above 16 as 16, LAUNCH_OFFSET above 2·S as 2·S,
 CONFIRM 0 as 1 and LOSS 0 as 1. A counter ("RC") saturates at 0xFFFFFFFF. A read leaves it
-unchanged, and a write of any value with at least one strobe set clears it. A count that reaches
-the counter in the completion cycle of the clearing write is lost.
+unchanged, and a write of any value with at least one strobe set clears it (section 15.2).
 
 15 Counters and Interrupts
 ==========================
 
-Every event has a counter and an interrupt status bit. An event is counted once per lane, port or
-pair it concerns, so one cycle can add several counts. Counts and status bits appear within a
-few cycles of the event, and they are exact in any read made once the block has had no event for a
-slot. Any count sets the status bit, which is cleared by writing 1 to it. A count in the cycle of
-a counter clear is lost. ``irq_o`` is 1 from the cycle after (INT_STATUS & INT_ENABLE) becomes
-nonzero until the cycle after it becomes zero. The events are listed in the table below.
+15.1 Events
+-----------
 
-======  ==============  ===========================================================
-Number  Event           Raised by
-======  ==============  ===========================================================
-0       CRC_ERROR       a request message with a bad CRC
-1       SEQ_GAP         a sequence number other than the expected one
-2       LANE_DROP       a message discarded because the lane buffer was full
-3       LANE_SLIP       a message placed behind another in the lane buffer
-4       FIELD_ERROR     a message with at least one bad field
-5       REFRESH_DROP    a refresh whose ack tag is older than the history
-6       VOQ_CLAMP       a VOQ (input, output) pair with a counter clamped
-7       CREDIT_DROP     a credit report whose tag is outside the history
-8       CREDIT_CLIP     a credit report below the grants in flight
-9       ANNOUNCE_DROP   an announce out of order or to a full queue
-10      RESYNC          a slew planned
-11      SYNC_LOSS       sync lost
-======  ==============  ===========================================================
+Every event has a counter and an interrupt status bit. An event is counted once per lane, port or
+pair it concerns, so one cycle can add several counts. The events are listed in the table below,
+with the cycle E in which each count is raised. In it, t is the cycle in which the last word of the
+request message is on ``ctl_word_i``, and m is the slot in which the lane update that holds the
+field is applied (section 5.4).
+
+======  ==============  ==============================================  =============================
+Number  Event           Raised by                                       Raised in cycle E
+======  ==============  ==============================================  =============================
+0       CRC_ERROR       a request message with a bad CRC                t + 2
+1       SEQ_GAP         a sequence number other than the expected one   t + 2
+2       LANE_DROP       a message discarded because the lane buffer     t + 2
+                        was full
+3       LANE_SLIP       a message placed behind another in the lane     t + 2
+                        buffer
+4       FIELD_ERROR     a message with at least one bad field           t + 2
+5       REFRESH_DROP    a refresh whose ack tag is older than the       b(m) + 1
+                        history
+6       VOQ_CLAMP       a VOQ (input, output) pair with a counter       b(m) + 2 + 2·k + (i mod 2),
+                        clamped                                         input i, k below
+7       CREDIT_DROP     a credit report whose tag is outside the        b(m + 1) + 1
+                        history
+8       CREDIT_CLIP     a credit report below the grants in flight      b(m + 1) + 1
+9       ANNOUNCE_DROP   an announce out of order or to a full queue     b(m + 1) + 1
+10      RESYNC          a slew planned                                  the cycle after the one in
+                                                                        which the pulse that confirms
+                                                                        the slew is seen (section 4.2)
+11      SYNC_LOSS       sync lost                                       the boundary at which the
+                                                                        count of slots without a
+                                                                        pulse reaches LOSS
+                                                                        (section 4.4)
+======  ==============  ==============================================  =============================
+
+The counters of one input's VOQs are updated one operation at a time, so a VOQ_CLAMP of the pair
+(i, o) is raised with the last operation of input i in slot m that names output o. Its number k is
+given in the table below. Only operations that are present count: a grant of M(m − 1), an
+increment with a nonzero count that passed the field checks, and a refresh that is used.
+
+===  ===================================
+k    Operation of input i in slot m
+===  ===================================
+0    unicast grant of M(m − 1)
+1    increment 0
+2    increment 1
+3    refresh used as in section 6.2
+===  ===================================
+
+Events are raised only while the scheduler runs, from b(0) on. Control link words, sync pulses
+and APB transfers before b(0) raise none.
+
+15.2 Counters, status and interrupt
+-----------------------------------
+
+A count raised in cycle E is added to its counter and sets its INT_STATUS bit a fixed number of
+cycles later. A write to INT_STATUS clears each bit written 1, INT_ENABLE takes the written value,
+and a write of any value with at least one strobe set to a counter clears it. ``irq_o`` in every
+cycle is 1 exactly when INT_STATUS & INT_ENABLE was nonzero in the cycle before. The table below
+gives the first cycle in which each change is seen, for an event raised in cycle E and for a
+write that completes in cycle W (section 14.1).
+
+=================================================================================  ===========
+Change                                                                             First seen
+=================================================================================  ===========
+counter includes the count                                                         E + 3
+INT_STATUS bit set                                                                 E + 3
+``irq_o`` rises, when the bit is enabled and no enabled bit was set before         E + 4
+counter cleared                                                                    W + 1
+INT_STATUS bits cleared                                                            W + 1
+INT_ENABLE changed                                                                 W + 1
+``irq_o`` falls, when the write clears or masks the last enabled bit that is set   W + 2
+=================================================================================  ===========
+
+A read returns the contents of its last wait state (section 14.1), so it includes a count exactly
+when that wait state is at or after the cycle in which the count is first seen. Counts and status
+bits are therefore exact in any read made once the block has had no event for a slot.
+
+A count that would first be seen in the cycle after a write's completion cycle meets that write.
+It sets its INT_STATUS bit whatever value a write of INT_STATUS has, and it is lost when the write
+clears its counter. Every other count is either seen before the write takes effect, and cleared
+with it, or after it.
 
 16 Errors
 =========
