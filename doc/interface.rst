@@ -962,7 +962,6 @@ lx_merge   merge_all_out_grant         lx_out_grant_t [PORTS]         final gran
 lx_merge   merge_all_idle              port_vec_t                     inputs granted nothing, same timing
 lx_merge   merge_all_live              port_vec_t                     ports live in this matching, same timing
 lx_csr     csr_all_cfg                 lx_cfg_t                       active registers, change at boundaries
-lx_csr     csr_crx_quiet_slots         logic [7:0]                    RESTART_CTRL.QUIET_SLOTS, active value
 =========  ==========================  =============================  ==========================================
 
 The final matching registers hold an empty matching with ``valid`` 0 until M(0) is merged.

@@ -4,22 +4,20 @@
 
 module lx_crx
   import lx_pkg::*;
-#(
-    parameter int unsigned QUIET_W = 8
-) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    // The start strobe is not needed here.
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // Neither the start strobe nor any register but QUIET_SLOTS is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                          slot_all_timebase,
+    input  lx_timebase_t                        slot_all_timebase,
+    input  lx_cfg_t                             csr_all_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [QUIET_W-1:0]            csr_crx_quiet_slots,
-    input  word_t        [  PORTS-1:0]            ctl_word_i,
-    output lx_update_t   [  PORTS-1:0]            crx_all_update,
-    output port_vec_t                             crx_all_live,
-    output cycle_t       [  PORTS-1:0]            crx_csr_phase,
-    output port_vec_t                             crx_csr_phase_valid,
-    output logic         [        4:0][PORTS-1:0] crx_csr_event
+    input  word_t        [PORTS-1:0]            ctl_word_i,
+    output lx_update_t   [PORTS-1:0]            crx_all_update,
+    output port_vec_t                           crx_all_live,
+    output cycle_t       [PORTS-1:0]            crx_csr_phase,
+    output port_vec_t                           crx_csr_phase_valid,
+    output logic         [      4:0][PORTS-1:0] crx_csr_event
 );
 
   // ---------------------------------------------------------------------------
@@ -44,14 +42,14 @@ module lx_crx
   // The limit follows the active register until b(0) and is frozen from then on, so a commit in
   // the quiet slots cannot move their end. The done flag keeps the lanes open once the slot number
   // wraps.
-  logic               started_q;
-  logic               quiet_done_q;
-  logic               timebase_quiet_q;
-  logic [QUIET_W-1:0] quiet_slots_q;
-  logic [QUIET_W-1:0] quiet_limit;
-  logic               quiet;
+  logic                     started_q;
+  logic                     quiet_done_q;
+  logic                     timebase_quiet_q;
+  logic [QUIET_SLOTS_W-1:0] quiet_slots_q;
+  logic [QUIET_SLOTS_W-1:0] quiet_limit;
+  logic                     quiet;
 
-  assign quiet_limit = started_q ? quiet_slots_q : csr_crx_quiet_slots;
+  assign quiet_limit = started_q ? quiet_slots_q : csr_all_cfg.quiet_slots;
   assign quiet = slot_all_timebase.running && !quiet_done_q
                && (32'(slot_all_timebase.slot) < 32'(quiet_limit));
 
@@ -61,7 +59,7 @@ module lx_crx
       quiet_slots_q <= '0;
     end else if (!started_q) begin
       started_q     <= slot_all_timebase.running;
-      quiet_slots_q <= csr_crx_quiet_slots;
+      quiet_slots_q <= csr_all_cfg.quiet_slots;
     end
   end
 

@@ -4,9 +4,7 @@
 
 module lx_csr
   import lx_pkg::*;
-#(
-    parameter int unsigned QUIET_W = 8
-) (
+(
     input  logic                                     clk,
     input  logic                                     rst_n,
     // Only last, running and slot are used here
@@ -36,7 +34,6 @@ module lx_csr
     input  cycle_t       [     PORTS-1:0]            crx_csr_phase,
     input  port_vec_t                                crx_csr_phase_valid,
     output lx_cfg_t                                  csr_all_cfg,
-    output logic         [   QUIET_W-1:0]            csr_crx_quiet_slots,
     output logic         [          31:0]            apb_prdata_o,
     output logic                                     apb_pready_o,
     output logic                                     apb_pslverr_o,
@@ -44,8 +41,6 @@ module lx_csr
 );
 
   localparam int unsigned WORD_INDEX_W = APB_ADDR_W - 2;
-  localparam logic [APB_ADDR_W-1:0] REG_RESTART_CTRL = 12'h024;
-  localparam logic [QUIET_W-1:0] RESET_QUIET_SLOTS = QUIET_W'(16);
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -63,45 +58,48 @@ module lx_csr
   logic                    is_out_enable_hi;
   logic                    is_int_status;
   logic                    is_int_enable;
-  logic                    is_counter;
-  logic                    is_offset;
-  logic                    is_phase;
-  logic                    is_fixed;
-  logic                    is_staged;
-  logic                    is_mapped;
   logic [             3:0] counter_index;
   logic [             7:0] port_index;
 
-  assign word_index = apb_paddr_i[APB_ADDR_W-1:2];
-  assign is_ctrl = (word_index == REG_CTRL[APB_ADDR_W-1:2]);
-  assign is_commit = (word_index == REG_COMMIT[APB_ADDR_W-1:2]);
-  assign is_sync_ctrl = (word_index == REG_SYNC_CTRL[APB_ADDR_W-1:2]);
-  assign is_timing = (word_index == REG_TIMING[APB_ADDR_W-1:2]);
-  assign is_mc_ctrl = (word_index == REG_MC_CTRL[APB_ADDR_W-1:2]);
-  assign is_restart_ctrl = (word_index == REG_RESTART_CTRL[APB_ADDR_W-1:2]);
-  assign is_in_enable_lo = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:2]);
-  assign is_in_enable_hi = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:2]);
+  assign word_index       = apb_paddr_i[APB_ADDR_W-1:2];
+  assign is_ctrl          = (word_index == REG_CTRL[APB_ADDR_W-1:2]);
+  assign is_commit        = (word_index == REG_COMMIT[APB_ADDR_W-1:2]);
+  assign is_sync_ctrl     = (word_index == REG_SYNC_CTRL[APB_ADDR_W-1:2]);
+  assign is_timing        = (word_index == REG_TIMING[APB_ADDR_W-1:2]);
+  assign is_mc_ctrl       = (word_index == REG_MC_CTRL[APB_ADDR_W-1:2]);
+  assign is_restart_ctrl  = (word_index == REG_RESTART_CTRL[APB_ADDR_W-1:2]);
+  assign is_in_enable_lo  = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:2]);
+  assign is_in_enable_hi  = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:2]);
   assign is_out_enable_lo = (word_index == REG_OUT_ENABLE_LO[APB_ADDR_W-1:2]);
   assign is_out_enable_hi = (word_index == REG_OUT_ENABLE_HI[APB_ADDR_W-1:2]);
-  assign is_int_status = (word_index == REG_INT_STATUS[APB_ADDR_W-1:2]);
-  assign is_int_enable = (word_index == REG_INT_ENABLE[APB_ADDR_W-1:2]);
-  assign counter_index = apb_paddr_i[5:2];
-  assign is_counter       = (apb_paddr_i[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6])
-                          && (counter_index < 4'(EVENTS));
-  assign port_index = {2'b00, apb_paddr_i[7:2]};
-  assign is_offset        = (apb_paddr_i[APB_ADDR_W-1:8] == REG_OFFSET_BASE[APB_ADDR_W-1:8])
-                          && (port_index < 8'(PORTS));
-  assign is_phase         = (apb_paddr_i[APB_ADDR_W-1:8] == REG_PHASE_BASE[APB_ADDR_W-1:8])
-                          && (port_index < 8'(PORTS));
-  assign is_fixed         = (word_index == REG_ID[APB_ADDR_W-1:2])
-                          || (word_index == REG_BUILD[APB_ADDR_W-1:2])
-                          || (word_index == REG_STATUS[APB_ADDR_W-1:2])
-                          || (word_index == REG_SLOT[APB_ADDR_W-1:2]);
-  assign is_staged        = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_restart_ctrl
-                          || is_in_enable_lo || is_in_enable_hi || is_out_enable_lo
-                          || is_out_enable_hi || is_offset;
-  assign is_mapped        = is_staged || is_commit || is_fixed || is_int_status || is_int_enable
-                          || is_counter || is_phase;
+  assign is_int_status    = (word_index == REG_INT_STATUS[APB_ADDR_W-1:2]);
+  assign is_int_enable    = (word_index == REG_INT_ENABLE[APB_ADDR_W-1:2]);
+  assign counter_index    = apb_paddr_i[5:2];
+  assign port_index       = {2'b00, apb_paddr_i[7:2]};
+
+  // Arrays and register groups
+  logic is_counter;
+  logic is_offset;
+  logic is_phase;
+  logic is_fixed;
+  logic is_staged;
+  logic is_mapped;
+
+  assign is_counter = (apb_paddr_i[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6])
+                    && (counter_index < 4'(EVENTS));
+  assign is_offset  = (apb_paddr_i[APB_ADDR_W-1:8] == REG_OFFSET_BASE[APB_ADDR_W-1:8])
+                    && (port_index < 8'(PORTS));
+  assign is_phase   = (apb_paddr_i[APB_ADDR_W-1:8] == REG_PHASE_BASE[APB_ADDR_W-1:8])
+                    && (port_index < 8'(PORTS));
+  assign is_fixed   = (word_index == REG_ID[APB_ADDR_W-1:2])
+                    || (word_index == REG_BUILD[APB_ADDR_W-1:2])
+                    || (word_index == REG_STATUS[APB_ADDR_W-1:2])
+                    || (word_index == REG_SLOT[APB_ADDR_W-1:2]);
+  assign is_staged  = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_restart_ctrl
+                    || is_in_enable_lo || is_in_enable_hi || is_out_enable_lo
+                    || is_out_enable_hi || is_offset;
+  assign is_mapped  = is_staged || is_commit || is_fixed || is_int_status || is_int_enable
+                    || is_counter || is_phase;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -115,17 +113,18 @@ module lx_csr
   logic        commit_pending_d;
   logic        complete;
   logic        write_done;
-  logic        hold;
 
-  assign complete = apb_psel_i && apb_penable_i && ready_q;
+  assign complete   = apb_psel_i && apb_penable_i && ready_q;
   assign write_done = complete && apb_pwrite_i;
 
   // PREADY is decided one cycle ahead, from the setup phase or a wait state. A write that would
   // join the commit still pending in the next cycle waits for the boundary. A read always takes
   // one wait state, in which its data is sampled.
+  logic hold;
+
   assign hold = commit_pending_d && apb_pwrite_i && (is_staged || is_commit);
-  assign ready_d    = apb_psel_i && !complete && !voq_csr_init_busy && !hold
-                    && (apb_pwrite_i || apb_penable_i);
+  assign ready_d = apb_psel_i && !complete && !voq_csr_init_busy && !hold
+                 && (apb_pwrite_i || apb_penable_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,12 +170,13 @@ module lx_csr
   logic    [WEIGHT_COEF_W-1:0] stage_weight_a_q;
   logic    [WEIGHT_COEF_W-1:0] stage_weight_f_q;
   logic    [   MC_SLOTS_W-1:0] stage_mc_slots_q;
-  logic    [      QUIET_W-1:0] stage_quiet_slots_q;
+  logic    [QUIET_SLOTS_W-1:0] stage_quiet_slots_q;
   logic    [             63:0] stage_in_enable_q;
   logic    [             63:0] stage_out_enable_q;
   offset_t [        PORTS-1:0] stage_offset_q;
   logic    [             63:0] port_exists;
 
+  // Enable bits of existing ports
   always_comb begin
     port_exists = '0;
     port_exists[PORTS-1:0] = '1;
@@ -185,6 +185,13 @@ module lx_csr
   logic [31:0] sync_ctrl_value;
   logic [31:0] timing_value;
   logic [31:0] mc_ctrl_value;
+
+  assign sync_ctrl_value = {8'd0, stage_loss_q, 4'd0, stage_confirm_q, 6'd0, stage_tolerance_q};
+  assign timing_value = {20'd0, stage_lead_q, 5'd0, stage_delay_q};
+  assign mc_ctrl_value = {
+    11'd0, stage_mc_slots_q, stage_weight_f_q, stage_weight_a_q, 1'b0, stage_mc_j_q
+  };
+
   // Merged write words; only their field bits are stored
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] sync_ctrl_next;
@@ -192,14 +199,9 @@ module lx_csr
   logic [31:0] mc_ctrl_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sync_ctrl_value = {8'd0, stage_loss_q, 4'd0, stage_confirm_q, 6'd0, stage_tolerance_q};
-  assign timing_value = {20'd0, stage_lead_q, 5'd0, stage_delay_q};
-  assign mc_ctrl_value = {
-    11'd0, stage_mc_slots_q, stage_weight_f_q, stage_weight_a_q, 1'b0, stage_mc_j_q
-  };
   assign sync_ctrl_next = merge_write(sync_ctrl_value);
-  assign timing_next = merge_write(timing_value);
-  assign mc_ctrl_next = merge_write(mc_ctrl_value);
+  assign timing_next    = merge_write(timing_value);
+  assign mc_ctrl_next   = merge_write(mc_ctrl_value);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,7 +238,7 @@ module lx_csr
         stage_mc_slots_q <= mc_ctrl_next[16+:MC_SLOTS_W];
       end
       if (is_restart_ctrl && apb_pstrb_i[0]) begin
-        stage_quiet_slots_q <= apb_pwdata_i[QUIET_W-1:0];
+        stage_quiet_slots_q <= apb_pwdata_i[QUIET_SLOTS_W-1:0];
       end
       if (is_in_enable_lo) begin
         stage_in_enable_q[31:0] <= merge_write(stage_in_enable_q[31:0]) & port_exists[31:0];
@@ -305,6 +307,7 @@ module lx_csr
     active_d.weight_f = stage_weight_f_q;
     active_d.mc_slots       = (stage_mc_slots_q > MC_SLOTS_W'(MC_SLOTS_PERIOD))
                             ? MC_SLOTS_W'(MC_SLOTS_PERIOD) : stage_mc_slots_q;
+    active_d.quiet_slots = stage_quiet_slots_q;
     active_d.in_enable = stage_in_enable_q[PORTS-1:0];
     active_d.out_enable = stage_out_enable_q[PORTS-1:0];
     for (int port = 0; port < PORTS; port++) begin
@@ -325,6 +328,7 @@ module lx_csr
       active_q.weight_a       <= RESET_WEIGHT_A;
       active_q.weight_f       <= RESET_WEIGHT_F;
       active_q.mc_slots       <= RESET_MC_SLOTS;
+      active_q.quiet_slots    <= RESET_QUIET_SLOTS;
       active_q.in_enable      <= '1;
       active_q.out_enable     <= '1;
     end else if (commit_apply) begin
@@ -333,19 +337,6 @@ module lx_csr
   end
 
   assign csr_all_cfg = active_q;
-
-  // Kept outside lx_cfg_t because only lx_crx reads it
-  logic [QUIET_W-1:0] active_quiet_slots_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_quiet_slots_q <= RESET_QUIET_SLOTS;
-    end else if (commit_apply) begin
-      active_quiet_slots_q <= stage_quiet_slots_q;
-    end
-  end
-
-  assign csr_crx_quiet_slots = active_quiet_slots_q;
 
   // ---------------------------------------------------------------------------
   // Counters and interrupt status

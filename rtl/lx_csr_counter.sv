@@ -11,7 +11,7 @@ module lx_csr_counter
     input  logic               rst_n,
     input  logic [EVENT_W-1:0] event_vec,
     input  logic               clear,
-    output logic [31:0]        count,
+    output logic [       31:0] count,
     output logic               seen
 );
 

@@ -14,6 +14,8 @@
 
 package lx_pkg;
 
+  // Verible does not align package parameters, so their columns are kept by hand
+  // verilog_format: off
   // ---------------------------------------------------------------------------
   // Build parameters
   // ---------------------------------------------------------------------------
@@ -49,6 +51,7 @@ package lx_pkg;
   localparam int unsigned MC_J_MAX        = 64;
   localparam int unsigned MC_SLOTS_W      = 5;
   localparam int unsigned MC_SLOTS_PERIOD = 16;
+  localparam int unsigned QUIET_SLOTS_W   = 8;
   localparam int unsigned DELAY_W         = 3;
   localparam int unsigned DELAY_MIN       = 1;
   localparam int unsigned DELAY_MAX       = 7;
@@ -115,24 +118,25 @@ package lx_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned APB_ADDR_W = 12;
 
-  localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_BUILD        = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL         = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_COMMIT       = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS       = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_SLOT         = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_SYNC_CTRL    = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_TIMING       = 12'h01C;
-  localparam logic [APB_ADDR_W-1:0] REG_MC_CTRL      = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_ID            = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD         = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL          = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT        = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS        = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_SLOT          = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_SYNC_CTRL     = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_TIMING        = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_MC_CTRL       = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_RESTART_CTRL  = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_LO  = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_HI  = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_ENABLE_LO = 12'h038;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_ENABLE_HI = 12'h03C;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS   = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE   = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 12'h080;
-  localparam logic [APB_ADDR_W-1:0] REG_OFFSET_BASE  = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] REG_PHASE_BASE   = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS    = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE    = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE  = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_OFFSET_BASE   = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_PHASE_BASE    = 12'h200;
 
   localparam logic [31:0] ID_VALUE = 32'h4C58_0100;
 
@@ -145,6 +149,8 @@ package lx_pkg;
   localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_A       = 4'd15;
   localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_F       = 4'd1;
   localparam logic [MC_SLOTS_W-1:0]    RESET_MC_SLOTS       = 5'd8;
+  localparam logic [QUIET_SLOTS_W-1:0] RESET_QUIET_SLOTS    = 8'd16;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Events, one counter and one interrupt bit each
@@ -195,19 +201,20 @@ package lx_pkg;
   // Active configuration from lx_csr
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                             enable;
-    logic [1:0]                       sync_tolerance;
-    logic [3:0]                       sync_confirm;
-    logic [7:0]                       sync_loss;
-    logic [DELAY_W-1:0]               cfg_delay;
-    logic [LEAD_W-1:0]                cfg_lead;
-    logic [MC_J_W-1:0]                mc_j;
-    logic [WEIGHT_COEF_W-1:0]         weight_a;
-    logic [WEIGHT_COEF_W-1:0]         weight_f;
-    logic [MC_SLOTS_W-1:0]            mc_slots;
-    port_vec_t                        in_enable;
-    port_vec_t                        out_enable;
-    offset_t [PORTS-1:0]              launch_offset;
+    logic                     enable;
+    logic [1:0]               sync_tolerance;
+    logic [3:0]               sync_confirm;
+    logic [7:0]               sync_loss;
+    logic [DELAY_W-1:0]       cfg_delay;
+    logic [LEAD_W-1:0]        cfg_lead;
+    logic [MC_J_W-1:0]        mc_j;
+    logic [WEIGHT_COEF_W-1:0] weight_a;
+    logic [WEIGHT_COEF_W-1:0] weight_f;
+    logic [MC_SLOTS_W-1:0]    mc_slots;
+    logic [QUIET_SLOTS_W-1:0] quiet_slots;
+    port_vec_t                in_enable;
+    port_vec_t                out_enable;
+    offset_t [PORTS-1:0]      launch_offset;
   } lx_cfg_t;
 
   // ---------------------------------------------------------------------------

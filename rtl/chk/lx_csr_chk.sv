@@ -4,41 +4,39 @@
 
 module lx_csr_chk
   import lx_pkg::*;
-#(
-    parameter int unsigned QUIET_W = 8
-) (
-    input logic                          clk,
+(
+    input logic                                     clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                          rst_n,
+    input logic                                     rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Only last is checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                  slot_all_timebase,
+    input lx_timebase_t                             slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                          voq_csr_init_busy,
-    input logic                          apb_psel_i,
-    input logic                          apb_penable_i,
-    input logic                          apb_pwrite_i,
-    input logic         [APB_ADDR_W-1:0] apb_paddr_i,
-    input logic         [          31:0] apb_pwdata_i,
-    input logic         [           3:0] apb_pstrb_i,
-    input logic         [          31:0] apb_prdata_o,
-    input logic                          apb_pready_o,
-    input logic                          apb_pslverr_o,
-    input logic                          irq_o,
-    input lx_cfg_t                       csr_all_cfg,
-    input logic         [   QUIET_W-1:0] csr_crx_quiet_slots,
-    input logic         [          31:0] read_value,
-    input logic                          is_staged,
-    input logic                          is_commit,
-    input logic                          is_mapped,
-    input logic                          write_done,
-    input logic                          commit_write,
-    input logic                          commit_pending_q,
-    input logic         [    EVENTS-1:0] int_status_q,
-    input logic         [    EVENTS-1:0] int_enable_q,
-    input logic         [    EVENTS-1:0] status_clear
+    input logic                                     voq_csr_init_busy,
+    input logic                                     apb_psel_i,
+    input logic                                     apb_penable_i,
+    input logic                                     apb_pwrite_i,
+    input logic         [APB_ADDR_W-1:0]            apb_paddr_i,
+    input logic         [          31:0]            apb_pwdata_i,
+    input logic         [           3:0]            apb_pstrb_i,
+    input logic         [          31:0]            apb_prdata_o,
+    input logic                                     apb_pready_o,
+    input logic                                     apb_pslverr_o,
+    input logic                                     irq_o,
+    input lx_cfg_t                                  csr_all_cfg,
+    input logic         [          31:0]            read_value,
+    input logic                                     is_staged,
+    input logic                                     is_commit,
+    input logic                                     is_mapped,
+    input logic                                     write_done,
+    input logic                                     commit_write,
+    input logic                                     commit_pending_q,
+    input logic         [    EVENTS-1:0]            int_status_q,
+    input logic         [    EVENTS-1:0]            int_enable_q,
+    input logic         [    EVENTS-1:0]            status_clear,
+    input logic         [    EVENTS-1:0][PORTS-1:0] event_vec
 );
 
   // ---------------------------------------------------------------------------
@@ -54,7 +52,6 @@ module lx_csr_chk
   logic                     setup_q;
   logic                     init_busy_q;
   logic    [          31:0] read_value_q;
-  logic    [   QUIET_W-1:0] quiet_slots_q;
   logic    [APB_ADDR_W-1:0] paddr_q;
   logic                     pwrite_q;
   logic    [          31:0] pwdata_q;
@@ -74,7 +71,6 @@ module lx_csr_chk
       setup_q           <= 1'b0;
       init_busy_q       <= 1'b0;
       read_value_q      <= '0;
-      quiet_slots_q     <= '0;
       paddr_q           <= '0;
       pwrite_q          <= 1'b0;
       pwdata_q          <= '0;
@@ -92,7 +88,6 @@ module lx_csr_chk
       setup_q           <= apb_psel_i && !apb_penable_i;
       init_busy_q       <= voq_csr_init_busy;
       read_value_q      <= read_value;
-      quiet_slots_q     <= csr_crx_quiet_slots;
       paddr_q           <= apb_paddr_i;
       pwrite_q          <= apb_pwrite_i;
       pwdata_q          <= apb_pwdata_i;
@@ -181,20 +176,37 @@ module lx_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       armed_q && (csr_all_cfg != cfg_q) |-> pending_q && last_q);
 
-  quiet_slots_change_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q && (csr_crx_quiet_slots != quiet_slots_q) |-> pending_q && last_q);
-
   // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
   irq_follows_status :
   assert property (@(posedge clk) disable iff (!rst_n) irq_o == irq_expected_q);
 
+  // Events raised one, two and three cycles before
+  logic [2:0][EVENTS-1:0] raised_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raised_q <= '0;
+    end else begin
+      for (int index = 0; index < EVENTS; index++) begin
+        raised_q[0][index] <= |event_vec[index];
+      end
+      raised_q[2:1] <= raised_q[1:0];
+    end
+  end
+
   for (genvar index = 0; index < EVENTS; index++) begin : g_event
     status_clears_by_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         int_status_prev_q[index] && !int_status_q[index] |-> status_clear_q[index]);
+
+    status_set_three_cycles_after_event :
+    assert property (@(posedge clk) disable iff (!rst_n) raised_q[2][index] |-> int_status_q[index]);
+
+    status_set_only_by_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !int_status_prev_q[index] && int_status_q[index] |-> raised_q[2][index]);
   end
 
   // The enable is read back from the same flops
@@ -203,33 +215,31 @@ module lx_csr_chk
 
 endmodule
 
-bind lx_csr lx_csr_chk #(
-    .QUIET_W(QUIET_W)
-) u_lx_csr_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .slot_all_timebase  (slot_all_timebase),
-    .voq_csr_init_busy  (voq_csr_init_busy),
-    .apb_psel_i         (apb_psel_i),
-    .apb_penable_i      (apb_penable_i),
-    .apb_pwrite_i       (apb_pwrite_i),
-    .apb_paddr_i        (apb_paddr_i),
-    .apb_pwdata_i       (apb_pwdata_i),
-    .apb_pstrb_i        (apb_pstrb_i),
-    .apb_prdata_o       (apb_prdata_o),
-    .apb_pready_o       (apb_pready_o),
-    .apb_pslverr_o      (apb_pslverr_o),
-    .irq_o              (irq_o),
-    .csr_all_cfg        (csr_all_cfg),
-    .csr_crx_quiet_slots(csr_crx_quiet_slots),
-    .read_value         (read_value),
-    .is_staged          (is_staged),
-    .is_commit          (is_commit),
-    .is_mapped          (is_mapped),
-    .write_done         (write_done),
-    .commit_write       (commit_write),
-    .commit_pending_q   (commit_pending_q),
-    .int_status_q       (int_status_q),
-    .int_enable_q       (int_enable_q),
-    .status_clear       (status_clear)
+bind lx_csr lx_csr_chk u_lx_csr_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_all_timebase(slot_all_timebase),
+    .voq_csr_init_busy(voq_csr_init_busy),
+    .apb_psel_i       (apb_psel_i),
+    .apb_penable_i    (apb_penable_i),
+    .apb_pwrite_i     (apb_pwrite_i),
+    .apb_paddr_i      (apb_paddr_i),
+    .apb_pwdata_i     (apb_pwdata_i),
+    .apb_pstrb_i      (apb_pstrb_i),
+    .apb_prdata_o     (apb_prdata_o),
+    .apb_pready_o     (apb_pready_o),
+    .apb_pslverr_o    (apb_pslverr_o),
+    .irq_o            (irq_o),
+    .csr_all_cfg      (csr_all_cfg),
+    .read_value       (read_value),
+    .is_staged        (is_staged),
+    .is_commit        (is_commit),
+    .is_mapped        (is_mapped),
+    .write_done       (write_done),
+    .commit_write     (commit_write),
+    .commit_pending_q (commit_pending_q),
+    .int_status_q     (int_status_q),
+    .int_enable_q     (int_enable_q),
+    .status_clear     (status_clear),
+    .event_vec        (event_vec)
 );

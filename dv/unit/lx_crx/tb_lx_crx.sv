@@ -54,12 +54,18 @@ module tb_lx_crx;
   port_vec_t                           crx_csr_phase_valid;
   logic         [      4:0][PORTS-1:0] crx_csr_event;
   logic         [      7:0]            quiet_slots = '0;
+  lx_cfg_t                             csr_all_cfg;
+
+  always_comb begin
+    csr_all_cfg             = '0;
+    csr_all_cfg.quiet_slots = quiet_slots;
+  end
 
   lx_crx u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .slot_all_timebase  (timebase),
-      .csr_crx_quiet_slots(quiet_slots),
+      .csr_all_cfg        (csr_all_cfg),
       .ctl_word_i         (ctl_word),
       .crx_all_update     (crx_all_update),
       .crx_all_live       (crx_all_live),

@@ -44,9 +44,9 @@ constexpr int kTimebaseLast = 21;
 constexpr int kTimebaseCycle = 16;
 
 // lx_cfg_t from the least significant end: launch_offset, out_enable,
-// in_enable, mc_slots, weight_f, weight_a, mc_j and 22 bits above it
+// in_enable, quiet_slots, mc_slots, weight_f, weight_a, mc_j and 22 bits above it
 constexpr int kMcJW = 7;
-constexpr int kCfgMcJ = 8 * kPorts + 13;
+constexpr int kCfgMcJ = 8 * kPorts + 21;
 constexpr int kCfgW = kCfgMcJ + kMcJW + 22;
 constexpr int kMcJMax = 64;
 
