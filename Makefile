@@ -40,7 +40,6 @@ CHK_F        = $(RTL_DIR)/lx_chk.f
 LINT_WAIVERS = scripts/lx_lint.vlt
 LINT_DIR     = $(BUILD_ROOT)/lint
 ELAB_DIR     = $(BUILD_ROOT)/elab
-RESULTS      = $(BUILD_ROOT)/test/results
 
 build_field  = $(word $2,$(subst _, ,$1))
 define_args  = $(1)LX_PORTS=$(call build_field,$2,1) \
@@ -58,14 +57,21 @@ UNIT_NAMES := $(patsubst dv/unit/%/Makefile,%,$(wildcard dv/unit/*/Makefile))
 ALL_TESTS  := $(addprefix unit/,$(UNIT_NAMES)) \
               $(foreach entry,$(TOP_ENTRIES),top/$(firstword $(subst @, ,$(entry))))
 
-# The top-level harness keeps every product under BUILD_ROOT
+# make test and make test-one each keep their unit builds, harness builds and
+# results under a run folder of their own, so that both can run at once on one
+# BUILD_ROOT. make test-one takes a folder per test.
+TEST_ROOT ?= $(BUILD_ROOT)/test
+ONE_ROOT  ?= $(BUILD_ROOT)/test-one/$(subst /,-,$(TEST))
+RUN_ROOT  ?= $(TEST_ROOT)
+RESULTS    = $(RUN_ROOT)/results
+
 DV_VARS = RTL_DIR=$(abspath $(RTL_DIR)) \
           LIST=$(abspath $(TOP_LIST)) \
-          DV_BUILD=$(abspath $(BUILD_ROOT)/dv) \
-          RESULTS=$(abspath $(BUILD_ROOT)/dv/results) \
-          TB_BUILD=$(abspath $(BUILD_ROOT)/tb) \
+          DV_BUILD=$(abspath $(RUN_ROOT)/dv) \
+          RESULTS=$(abspath $(RUN_ROOT)/dv/results) \
+          TB_BUILD=$(abspath $(RUN_ROOT)/tb) \
           JOBS=$(COMPILE_JOBS)
-dv_set_vars = BUILD_DIR=$(abspath $(BUILD_ROOT)/dv/$1) $(call define_args,,$1)
+dv_set_vars = BUILD_DIR=$(abspath $(RUN_ROOT)/dv/$1) $(call define_args,,$1)
 
 ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
@@ -171,7 +177,7 @@ test:
 # prerequisites in order and the 64-port builds are the longest steps.
 TOP_SETS_BY_SIZE = $(shell printf '%s\n' $(TOP_SETS) | sort -t_ -k1,1nr -k2,2nr -k3,3nr)
 
-test-results: $(addprefix $(BUILD_ROOT)/test/sets/,$(addsuffix .status,$(TOP_SETS_BY_SIZE))) \
+test-results: $(addprefix $(RUN_ROOT)/sets/,$(addsuffix .status,$(TOP_SETS_BY_SIZE))) \
               $(addprefix $(RESULTS)/unit/,$(addsuffix .result,$(UNIT_NAMES))) \
               $(if $(TOP_ENTRIES),$(RESULTS)/top.result)
 
@@ -202,9 +208,9 @@ test-list:
 
 test-one:
 	@$(if $(filter $(TEST),$(ALL_TESTS)),,echo "test-one: TEST must be one of: $(ALL_TESTS)"; exit 2)
-	@rm -f $(RESULTS)/$(TEST).result
-	@$(MAKE) --no-print-directory $(RESULTS)/$(TEST).result
-	@read -r status passed failed log < $(RESULTS)/$(TEST).result; \
+	@rm -f $(ONE_ROOT)/results/$(TEST).result
+	@$(MAKE) --no-print-directory RUN_ROOT=$(ONE_ROOT) $(ONE_ROOT)/results/$(TEST).result
+	@read -r status passed failed log < $(ONE_ROOT)/results/$(TEST).result; \
 	echo "$(TEST): $$status ($$log)"; \
 	[ "$$status" = PASS ]
 
@@ -224,9 +230,9 @@ echo "$$status $$passed $$failed $$log" > $@
 endef
 
 $(RESULTS)/unit/%.result: FORCE
-	@mkdir -p $(@D) $(BUILD_ROOT)/unit/$*
-	@log=$(abspath $(BUILD_ROOT)/unit/$*/test.log); \
-	vars="BUILD_DIR=$(abspath $(BUILD_ROOT)/unit/$*) RTL_DIR=$(abspath $(RTL_DIR)) JOBS=$(COMPILE_JOBS)"; \
+	@mkdir -p $(@D) $(RUN_ROOT)/unit/$*
+	@log=$(abspath $(RUN_ROOT)/unit/$*/test.log); \
+	vars="BUILD_DIR=$(abspath $(RUN_ROOT)/unit/$*) RTL_DIR=$(abspath $(RTL_DIR)) JOBS=$(COMPILE_JOBS)"; \
 	: > $$log; \
 	status=PASS; \
 	if grep -qE '^build[[:space:]]*:' dv/unit/$*/Makefile \
@@ -237,17 +243,17 @@ $(RESULTS)/unit/%.result: FORCE
 	fi; \
 	$(count_result)
 
-$(RESULTS)/top.result: $(addprefix $(BUILD_ROOT)/test/sets/,$(addsuffix .status,$(TOP_SETS)))
+$(RESULTS)/top.result: $(addprefix $(RUN_ROOT)/sets/,$(addsuffix .status,$(TOP_SETS)))
 	@mkdir -p $(@D)
-	@log=$(abspath $(BUILD_ROOT)/test/top.log); \
+	@log=$(abspath $(RUN_ROOT)/top.log); \
 	status=PASS; \
 	$(MAKE) --no-print-directory -C dv test $(DV_VARS) > $$log 2>&1 < /dev/null || status=FAIL; \
 	$(count_result)
 
-$(BUILD_ROOT)/test/sets/%.status: FORCE
-	@mkdir -p $(@D) $(BUILD_ROOT)/dv/$*
+$(RUN_ROOT)/sets/%.status: FORCE
+	@mkdir -p $(@D) $(RUN_ROOT)/dv/$*
 	@if $(MAKE) --no-print-directory -C dv build $(DV_VARS) $(call dv_set_vars,$*) \
-	    > $(BUILD_ROOT)/dv/$*/build.log 2>&1 < /dev/null; then \
+	    > $(RUN_ROOT)/dv/$*/build.log 2>&1 < /dev/null; then \
 	  echo PASS > $@; \
 	else \
 	  echo BUILD-ERROR > $@; \
@@ -256,9 +262,9 @@ $(BUILD_ROOT)/test/sets/%.status: FORCE
 # One test of the list, as run by the mutant script. The WBA study is made
 # first where the test reads it.
 .SECONDEXPANSION:
-$(RESULTS)/top/%.result: $(BUILD_ROOT)/test/sets/$$(call top_set,$$*).status FORCE
+$(RESULTS)/top/%.result: $(RUN_ROOT)/sets/$$(call top_set,$$*).status FORCE
 	@mkdir -p $(@D)
-	@set_dir=$(abspath $(BUILD_ROOT)/dv/$(call top_set,$*)); \
+	@set_dir=$(abspath $(RUN_ROOT)/dv/$(call top_set,$*)); \
 	log=$$set_dir/results/$*.log; \
 	if [ "$$(cat $<)" != PASS ]; then \
 	  echo "BUILD-ERROR 0 1 $$set_dir/build.log" > $@; \

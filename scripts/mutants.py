@@ -300,7 +300,7 @@ def run_test(test, rtl_dir, build_root, log, timeout):
     name, sets = split_test(test)
     command = [
         "make", "--no-print-directory", "-C", str(ROOT), "test-one", f"TEST={name}",
-        f"RTL_DIR={rtl_dir}", f"BUILD_ROOT={build_root}", "COMPILE_JOBS=1", "JOBS=1",
+        f"RTL_DIR={rtl_dir}", f"ONE_ROOT={build_root}", "COMPILE_JOBS=1", "JOBS=1",
     ]
     if sets:
         command.append(f"CONFIGS={sets}")
@@ -317,7 +317,7 @@ def run_test(test, rtl_dir, build_root, log, timeout):
             process.wait()
             return "timeout"
 
-    result = Path(build_root, "test", "results", f"{name}.result")
+    result = Path(build_root, "results", f"{name}.result")
     status = result.read_text().split()[0] if result.exists() else "BUILD-ERROR"
     if status == "BUILD-ERROR":
         return "build-error"
