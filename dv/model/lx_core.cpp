@@ -211,6 +211,8 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
         input < static_cast<int>(updates.size()) ? updates[input] : kEmptyUpdate;
     Touch touched[4];
     int touch_count = 0;
+    int last_operation[kMaxPorts];
+    std::fill(last_operation, last_operation + ports, -1);
     auto find       = [&](int output, int cls) -> Touch& {
       for (int index = 0; index < touch_count; ++index) {
         if (touched[index].output == output && touched[index].cls == cls) return touched[index];
@@ -223,8 +225,11 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
 
     // increments and refresh
     if (update.valid) {
-      for (const auto& increment : update.inc) {
-        if (increment.valid) find(increment.port, increment.cls).delta += increment.count;
+      for (int index = 0; index < 2; ++index) {
+        const auto& increment = update.inc[index];
+        if (!increment.valid) continue;
+        find(increment.port, increment.cls).delta += increment.count;
+        last_operation[increment.port] = 1 + index;
       }
       if (update.refresh.valid) {
         uint32_t distance = (slot - 1u - update.ack_tag) & 0xFFu;
@@ -241,6 +246,7 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
           Touch& touch    = find(update.refresh.port, update.refresh.cls);
           touch.refreshed = true;
           touch.refresh   = static_cast<int64_t>(update.refresh.count) - in_flight;
+          last_operation[update.refresh.port] = 3;
         } else {
           ++events.refresh_drop;
         }
@@ -248,7 +254,10 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
     }
 
     // grant of the previous matching
-    if (last_uc_port[input] >= 0) find(last_uc_port[input], last_uc_class[input]).delta -= 1;
+    if (last_uc_port[input] >= 0) {
+      find(last_uc_port[input], last_uc_class[input]).delta -= 1;
+      last_operation[last_uc_port[input]] = std::max(last_operation[last_uc_port[input]], 0);
+    }
 
     // write back with clamp, one event per (input, output) entry
     uint64_t clamped_outputs = 0;
@@ -265,6 +274,10 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
       set_count(input, touch.output, touch.cls, static_cast<uint32_t>(value));
     }
     events.voq_clamp += static_cast<uint32_t>(__builtin_popcountll(clamped_outputs));
+    for (uint64_t outputs = clamped_outputs; outputs; outputs &= outputs - 1) {
+      const int output = __builtin_ctzll(outputs);
+      ++events.voq_clamp_at[2 * last_operation[output] + (input & 1)];
+    }
   }
 }
 

@@ -76,12 +76,13 @@ void Model::Impl::full_reset() {
   current_updates.assign(ports, SlotUpdate{});
   next_updates.assign(ports, SlotUpdate{});
 
-  core = SlotCore(params, latched_config(active));
+  for (auto& entry : raised) entry.fill(0);
+
+  core        = SlotCore(params, latched_config(active));
+  slot_record = MatchRecord{};
   active_offset.fill(0);
-  lead_current        = 0;
-  lead_previous       = 0;
-  pending_slot_events = false;
-  slot_events         = SlotEvents{};
+  lead_current  = 0;
+  lead_previous = 0;
 
   grant_queue.assign(ports, {});
   for (auto& entry : config_ring) entry = ConfigEntry{};
@@ -93,6 +94,26 @@ void Model::Impl::leave_reset() {
   cycle_in_slot    = 0;
   length           = slot_cycles;
   init_busy_cycles = 2 * ports;
+}
+
+// ---- Event timing -------------------------------------------------------------
+void Model::Impl::raise(int event, uint32_t count, uint64_t raised_in) {
+  if (count) raised[(raised_in + 2) % kCountRing][event] += count;
+}
+
+// M(m) from the updates released at b(m) and the values latched there. Its slot-level events
+// are raised in the cycles that the specification gives for each source.
+void Model::Impl::evaluate_slot(uint64_t boundary) {
+  slot_record             = core.step(current_updates);
+  const SlotEvents& found = core.events();
+  const uint64_t next     = boundary + length;
+  raise(kRefreshDrop, found.refresh_drop, boundary + 1);
+  for (size_t offset = 0; offset < found.voq_clamp_at.size(); ++offset) {
+    raise(kVoqClamp, found.voq_clamp_at[offset], boundary + 2 + offset);
+  }
+  raise(kCreditDrop, found.credit_drop, next + 1);
+  raise(kCreditClip, found.credit_clip, next + 1);
+  raise(kAnnounceDrop, found.announce_drop, next + 1);
 }
 
 // ---- One cycle --------------------------------------------------------------
@@ -116,17 +137,9 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
   out           = outputs;
   bool irq_next = (int_status & int_enable) != 0;
   bool busy_now = init_busy_cycles > 0;
-  std::array<uint32_t, kEvents> events{};
 
-  // slot events of the previous boundary
-  if (pending_slot_events) {
-    events[kRefreshDrop] += slot_events.refresh_drop;
-    events[kVoqClamp] += slot_events.voq_clamp;
-    events[kCreditDrop] += slot_events.credit_drop;
-    events[kCreditClip] += slot_events.credit_clip;
-    events[kAnnounceDrop] += slot_events.announce_drop;
-    pending_slot_events = false;
-  }
+  // Lane and sync events of this cycle are raised in the next one
+  std::array<uint32_t, kEvents> events{};
 
   // sync capture
   bool seen   = sync_second && !sync_third;
@@ -192,12 +205,15 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
   if (in.apb_write) write(in.apb_addr & 0xFFFu, in.apb_wdata, in.apb_strb);
 
   // counters and interrupt status
+  for (int event = 0; event < kEvents; ++event) raise(event, events[event], cycle + 1);
+  std::array<uint32_t, kEvents>& counts = raised[cycle % kCountRing];
   for (int event = 0; event < kEvents; ++event) {
-    if (!events[event]) continue;
-    uint64_t sum    = static_cast<uint64_t>(counters[event]) + events[event];
+    if (!counts[event]) continue;
+    uint64_t sum    = static_cast<uint64_t>(counters[event]) + counts[event];
     counters[event] = sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(sum);
     int_status |= 1u << event;
   }
+  counts.fill(0);
   for (int event = 0; event < kEvents; ++event) {
     if ((counters_cleared >> event) & 1) counters[event] = 0;
   }
@@ -250,20 +266,18 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
 
     // matching of the slot that ends here
     if (was_running) {
-      MatchRecord record  = core.step(current_updates);
-      slot_events         = core.events();
-      pending_slot_events = true;
-      send_grants(record, cycle + 1);
-      store_config(record);
+      send_grants(slot_record, cycle + 1);
+      store_config(slot_record);
       current_updates.swap(next_updates);
-      if (record_matchings) matchings.push_back(std::move(record));
+      if (record_matchings) matchings.push_back(std::move(slot_record));
     }
 
-    // values latched at the new boundary
+    // values latched at the new boundary, then the matching of its slot
     if (running) {
       core.configure(latched_config(active));
       lead_previous = lead_current;
       lead_current  = active.cfg_lead(slot_cycles);
+      evaluate_slot(cycle + 1);
     }
   } else {
     ++cycle_in_slot;

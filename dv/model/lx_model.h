@@ -199,13 +199,16 @@ struct SlotUpdate {
   Announce announce;
 };
 
-// Per-slot event counts of the slot-level decisions, one count per source.
+// Per-slot event counts of the slot-level decisions, one count per source. A clamp of pair
+// (i, o) is raised with the last operation k of input i that names o, in cycle
+// b(m) + 2 + 2k + (i mod 2), and voq_clamp_at counts the clamps of each of those eight cycles.
 struct SlotEvents {
   uint32_t refresh_drop  = 0;
   uint32_t voq_clamp     = 0;
   uint32_t credit_drop   = 0;
   uint32_t credit_clip   = 0;
   uint32_t announce_drop = 0;
+  std::array<uint32_t, 8> voq_clamp_at{};
 };
 
 // Slot-level core: one step() applies the updates of slot m and returns M(m).

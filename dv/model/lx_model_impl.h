@@ -227,13 +227,17 @@ struct Model::Impl {
   std::vector<Lane> lanes;
   std::vector<SlotUpdate> current_updates, next_updates;
 
-  // slot core and values latched at boundaries
+  // Counts wait here from the cycle E in which they are raised until the step of E + 2, which
+  // adds them, so that they are seen from E + 3.
+  static constexpr int kCountRing = 32;
+  std::array<std::array<uint32_t, kEvents>, kCountRing> raised{};
+
+  // slot core and values latched at boundaries; M(m) is evaluated at b(m) and sent at b(m + 1)
   SlotCore core;
+  MatchRecord slot_record;
   std::array<uint32_t, kMaxPorts> active_offset{};
-  uint32_t lead_current    = 0;
-  uint32_t lead_previous   = 0;
-  bool pending_slot_events = false;
-  SlotEvents slot_events;
+  uint32_t lead_current  = 0;
+  uint32_t lead_previous = 0;
 
   // output side
   std::vector<std::deque<GrantMessage>> grant_queue;
@@ -247,6 +251,8 @@ struct Model::Impl {
   void full_reset();
   void leave_reset();
   void step(const CycleIn& in, CycleOut& out);
+  void raise(int event, uint32_t count, uint64_t raised_in);
+  void evaluate_slot(uint64_t boundary);
 
   // lx_links.cpp
   void lane_cycle(int port, uint32_t word, bool last, std::array<uint32_t, kEvents>& events);

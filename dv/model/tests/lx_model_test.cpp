@@ -431,6 +431,10 @@ void test_refresh() {
   updates[0].refresh.count = 1;
   core.step(updates);
   EXPECT(core.voq_count(0, 2, 0) == 0 && core.events().voq_clamp == 1);
+
+  // the refresh is the last operation of input 0 on output 2, so the clamp is raised in
+  // b(m) + 2 + 2·3 + 0
+  EXPECT(core.events().voq_clamp_at[6] == 1);
 }
 
 // ---- Reset, init busy and commit
@@ -736,7 +740,47 @@ void test_slew() {
   EXPECT(!(bench.model.read(0x010) & 8) && bench.model.counter(lx::kSyncLoss) == 0);
   bench.to_boundary();
   bench.step();
-  EXPECT((bench.model.read(0x010) & 8) && bench.model.counter(lx::kSyncLoss) == 1);
+  EXPECT((bench.model.read(0x010) & 8) && bench.model.counter(lx::kSyncLoss) == 0);
+
+  // the count raised at that boundary is seen three cycles after it
+  bench.steps(2);
+  EXPECT(bench.model.counter(lx::kSyncLoss) == 1 && ((bench.model.int_status() >> lx::kSyncLoss) & 1));
+}
+
+// ---- Event, counter and interrupt cycles ------------------------------------
+void test_event_timing() {
+  lx::Params params{8, 1, 12};
+  Bench bench(params);
+  bench.reset();
+  bench.start();
+  bench.write(0x044, 0xFFF);
+  bench.to_boundary();
+
+  // CRC error raised in t + 2, counted and in INT_STATUS from t + 5, irq_o from t + 6. The
+  // outputs of cycle c are in 'out' after the step of c.
+  Request request;
+  bench.send(3, encode(request, true));
+  const uint64_t last_word = bench.cycle + 5;
+  while (bench.cycle < last_word + 5) {
+    EXPECT(bench.model.counter(lx::kCrcError) == 0 && bench.model.int_status() == 0);
+    bench.step();
+    EXPECT(!bench.out.irq);
+  }
+  EXPECT(bench.model.counter(lx::kCrcError) == 1 && bench.model.int_status() == (1u << lx::kCrcError));
+  bench.step();
+  EXPECT(!bench.out.irq);
+  bench.step();
+  EXPECT(bench.out.irq);
+
+  // a write of INT_STATUS that completes in W clears it from W + 1 and irq_o from W + 2
+  bench.steps(3);
+  const uint64_t completion = bench.cycle;
+  bench.write(0x040, 0xFFF);
+  EXPECT(bench.cycle == completion + 1 && bench.model.int_status() == 0 && bench.out.irq);
+  bench.step();
+  EXPECT(bench.out.irq);
+  bench.step();
+  EXPECT(!bench.out.irq);
 }
 
 // ---- Traffic run with invariants and speed
@@ -842,6 +886,7 @@ int main() {
   run("lane_cutoff_slip_crc_gap", test_lane_buffer);
   run("offset_and_delay_changes", test_offset_and_delay);
   run("slew_phase_step", test_slew);
+  run("event_counter_irq_cycles", test_event_timing);
   run("traffic_8_1_10", [] { test_traffic(lx::Params{8, 1, 10}, 2000, 0.8, false); });
   run("traffic_24_4_16", [] { test_traffic(lx::Params{24, 4, 16}, 2000, 0.8, false); });
   run("traffic_64_4_12_speed", [] { test_traffic(lx::Params{64, 4, 12}, 20000, 0.9, true); });
