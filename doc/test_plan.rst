@@ -9,11 +9,12 @@ The block is verified at the top level by a C++ Verilator harness. Its line-card
 VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words
 and the configuration bus are compared with the transaction-level reference model in every cycle.
 So are PREADY, PRDATA and PSLVERR, which must be 0 outside the completion cycle of a transfer, and
-a read must return the model's register contents of its last wait state. The interrupt line is
-compared within a window of S + 4 cycles either way, because a status bit may appear a few cycles
-after its event, and the event of a slot-level update (a refresh, a clamp, a credit report or an
-announce) can fall anywhere in its slot. The scoreboard also checks the invariants of each
-matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
+a read must return the model's register contents of its last wait state. ``irq_o`` is compared
+with the model in every cycle as well. The model raises each event in the cycle that the
+specification gives for it (section 15 of the specification), adds it to its counter and
+INT_STATUS three cycles later and drives ``irq_o`` from INT_STATUS and INT_ENABLE of the cycle
+before, so a read of a counter or of INT_STATUS is exact in every cycle. The scoreboard also
+checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
 
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
 duplicated or misrouted cell fails the test. It also checks the per-output multicast order of the
@@ -74,7 +75,9 @@ usually touches several features and is listed under its main one. Long runs are
      -
    * - Reset and restart handshake
      - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``,
-       ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``
+       ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``,
+       ``reset_first_events_8_1_10``, ``reset_first_events_traffic_8_1_10``,
+       ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -88,8 +91,12 @@ usually touches several features and is listed under its main one. Long runs are
        ``register_changes_under_traffic_24_4_16``
      -
    * - Register map and APB
-     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``; the accesses right after
-       reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
+     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``,
+       ``reset_first_write_8_1_10``, ``reset_first_write_traffic_8_1_10``,
+       ``reset_first_read_8_1_10``, ``reset_first_read_traffic_8_1_10``,
+       ``reset_first_write_24_4_16``, ``reset_first_write_traffic_24_4_16``,
+       ``reset_first_read_24_4_16``, ``reset_first_read_traffic_24_4_16``; the accesses right
+       after reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
      -
    * - Port enables and pause
      - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``
@@ -146,6 +153,34 @@ count and credit must heal. The same test run once on the model with QUIET_SLOTS
 a grant to the empty VOQ. Both resets of the test also make an APB access whose access phase
 starts in the first cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write
 and a read in the first cycle after ``rst_n`` rises.
+
+The block has one clock domain and one reset, so each reset test resets the whole block. The
+``reset_first_*`` tests put an access or an event into the first cycles after a reset, once with
+the block drained and idle when ``rst_n`` asserts and once, in the ``_traffic`` variants, in
+mid-traffic with grant messages on their way and line cards still sending. Let r be the first
+cycle with ``rst_n`` high and T = r + 2 + 2·PORTS the first cycle after the RAM clear. The cases
+are listed in the table below.
+
+===================  ===========================================================================
+Test                 Case and check
+===================  ===========================================================================
+reset_first_write    Four resets, each with a write of INT_ENABLE whose access phase starts in
+                     r, in r + 2 (the first cycle after the internal reset), in T − 1 and in T.
+                     Each write completes in T + 1 and the value reads back.
+reset_first_read     The same four starting cycles with a read of STATUS. Each read completes in
+                     T + 1 and returns 0, the contents of cycle T with INIT_BUSY clear.
+reset_first_events   A request message that straddles the release of ``rst_n``, one with a bad
+                     CRC from r + 2 and restart messages from T − 1 and from T, sync pulses that
+                     rise in r + 2 and in T, and a write of 1s to INT_STATUS whose access phase
+                     starts in T. None may start the scheduler, count an event, set a lane phase
+                     or raise ``irq_o``, and after ENABLE is committed STATUS must show
+                     WAIT_SYNC until a new pulse. In the traffic variant ``irq_o`` is high from a
+                     bad field when ``rst_n`` asserts and must be low in the first reset cycle.
+===================  ===========================================================================
+
+Every cycle of these tests is also compared with the model, PREADY, PRDATA and ``irq_o``
+included. After each reset the scheduler is started again, and traffic then runs to a drain with
+every cell accounted for.
 
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both

@@ -41,8 +41,7 @@ Bench::Bench(const lx::Params& parameters, std::unique_ptr<Dut> device, uint64_t
       dut(std::move(device)),
       model(parameters),
       fabric(context),
-      scoreboard(context),
-      irq_window_(parameters.slot_cycles + int64_t(kIrqLag)) {
+      scoreboard(context) {
   links.resize(params.ports);
   cards.reserve(params.ports);
   for (int port = 0; port < params.ports; ++port) cards.emplace_back(context, fabric, port);
@@ -123,25 +122,9 @@ void Bench::cycle() {
     context.fail(strf("slot %u cycle-in-slot %u: %s (%s against model)", slot16, in_slot, difference.c_str(),
                       dut->name().c_str()));
   }
-  // INT_STATUS bits appear within a few cycles of their event, and the event of a slot-level
-  // update can be anywhere in its slot. irq_o is therefore checked irq_window_ cycles late, and
-  // must equal the model's irq_o in some cycle at most irq_window_ cycles away.
-  if (expected.irq && (irq_expected_.empty() || !irq_expected_.back())) irq_rise_expected_ = context.cycle;
-  if (outputs.link.irq && !irq && irq_rise_expected_ >= 0) {
-    irq_skew_max       = std::max(irq_skew_max, std::abs(context.cycle - irq_rise_expected_));
-    irq_rise_expected_ = -1;
-  }
-  irq_expected_.push_back(expected.irq);
-  irq_seen_.push_back(outputs.link.irq);
-  if (irq_expected_.size() > size_t(2 * irq_window_ + 1)) irq_expected_.pop_front();
-  if (irq_seen_.size() > size_t(irq_window_ + 1)) {
-    const bool seen = irq_seen_.front();
-    irq_seen_.pop_front();
-    if (std::find(irq_expected_.begin(), irq_expected_.end(), seen) == irq_expected_.end()) {
-      context.fail(strf("irq_o is %d in cycle %lld, and the model has %d in every cycle at most %lld away", seen,
-                        static_cast<long long>(context.cycle - irq_window_), !seen,
-                        static_cast<long long>(irq_window_)));
-    }
+  if (expected.irq != outputs.link.irq) {
+    context.fail(strf("slot %u cycle-in-slot %u: irq_o expected %d seen %d", slot16, in_slot, expected.irq,
+                      outputs.link.irq));
   }
   const std::string design_error = dut->error();
   if (!design_error.empty()) context.fail(design_error);

@@ -23,9 +23,6 @@
 
 namespace lxtb {
 
-// Cycles by which a status bit may follow its event, beyond the slot in which the event falls
-constexpr size_t kIrqLag = 4;
-
 // ---- Register map ------------------------------------------------------------------
 
 enum Register : uint16_t {
@@ -149,9 +146,8 @@ class Bench {
   bool rst_n = false;
   uint64_t digest = 1469598103934665603ull;
   uint64_t apb_transfers = 0;
-  bool irq = false;          // irq_o in the latest cycle
+  bool irq = false;  // irq_o in the latest cycle
   uint64_t irq_rises = 0;
-  int64_t irq_skew_max = 0;  // cycles between a rise of irq_o and the model's
 
   // Fiber on every grant link, in cycles; the fabric waits for it before resolving a data slot
   void set_grant_delay(int64_t cycles);
@@ -168,10 +164,6 @@ class Bench {
   size_t rises_seen_          = 0;
   std::vector<std::deque<uint32_t>> fiber_;  // grant words on their way to each line card
   uint32_t read_data_         = 0;   // register contents in the latest read access cycle
-  std::deque<bool> irq_expected_;    // the model's irq_o in the latest cycles
-  std::deque<bool> irq_seen_;
-  int64_t irq_rise_expected_  = -1;
-  int64_t irq_window_         = 0;
   ApbTransfer last_transfer_;
 };
 

@@ -1148,8 +1148,8 @@ bool error_events(Bench& bench, const Args& args) {
   // The interrupt falls once INT_STATUS is cleared
   bench.write(kRegIntStatus, 0xFFF);
   if (!bench.run_slots(2)) return false;
-  printf("figure irq_rises              %llu over %d phases, at most %lld cycles from the model's\n",
-         static_cast<unsigned long long>(bench.irq_rises), phases, static_cast<long long>(bench.irq_skew_max));
+  printf("figure irq_rises              %llu over %d phases, each in the model's cycle\n",
+         static_cast<unsigned long long>(bench.irq_rises), phases);
   if (bench.irq) {
     bench.context.fail("irq_o stays high after INT_STATUS was cleared");
     return false;
@@ -1161,33 +1161,50 @@ bool error_events(Bench& bench, const Args& args) {
 
 // ---- Stale restart acknowledgement across a reset (design review M1) ---------------------------
 
-// Resets the block and issues 'transfer' so that its access phase starts in T, the first cycle
-// after the RAM clear. Returns false unless it completes in T + 1.
-bool reset_with_access_at_clear_end(Bench& bench, const ApbTransfer& transfer, int reset_cycles) {
+// Resets the block and issues 'transfer' so that its first access cycle is 'start' cycles after
+// the first cycle with rst_n high. 'each_cycle', if given, runs before every cycle from the
+// assertion of rst_n on, with that cycle counted from the same origin. Returns false unless the
+// transfer completes in T + 1, T being the first cycle after the RAM clear.
+bool reset_with_access(Bench& bench, const ApbTransfer& transfer, int reset_cycles, int64_t start,
+                       const std::function<void(int64_t)>& each_cycle = nullptr) {
+  const int64_t release   = bench.context.cycle + reset_cycles;
+  const int64_t clear_end = release + 2 + 2 * bench.params.ports;
+  const int64_t setup     = release + start - 1;
+  const uint64_t done     = bench.apb.completed_count() + 1;
   bench.rst_n = false;
   bench.fabric.reset();
   bench.scoreboard.reset();
-  bench.run_cycles(reset_cycles);
-  bench.rst_n = true;
-  const int64_t clear_end = bench.context.cycle + 2 + 2 * bench.params.ports;
-  if (!bench.run_cycles(clear_end - 1 - bench.context.cycle)) return false;
-  if (!bench.model.init_busy()) {
-    bench.context.fail("the RAM clear ended before the cycle the specification gives");
-    return false;
+  while (bench.ok() && (bench.context.cycle <= setup || bench.apb.completed_count() < done)) {
+    if (bench.context.cycle > clear_end + 16) {
+      bench.context.fail("timed out waiting for the access after reset");
+      return false;
+    }
+    const int64_t cycle = bench.context.cycle;
+    bench.rst_n         = cycle >= release;
+    if (cycle == setup) bench.apb.issue(transfer);
+    if (cycle == clear_end - 1 && !bench.model.init_busy()) {
+      bench.context.fail("the RAM clear ended before the cycle the specification gives");
+      return false;
+    }
+    if (each_cycle) each_cycle(cycle - release);
+    bench.cycle();
   }
-  const uint64_t done = bench.apb.completed_count() + 1;
-  bench.apb.issue(transfer);
-  if (!bench.run_until([&] { return bench.apb.completed_count() >= done; }, 16, "the access at the end of the clear")) {
-    return false;
-  }
-  printf("figure %-22s access from T, completed in T + %lld\n", transfer.write ? "write_at_clear_end" : "read_at_clear_end",
-         static_cast<long long>(bench.last_transfer().completed - clear_end));
+  if (!bench.ok()) return false;
+  const char* kind = transfer.write ? "write" : "read";
+  printf("figure %-5s from r + %-3lld   completed in T + %lld, T = r + %lld\n", kind, static_cast<long long>(start),
+         static_cast<long long>(bench.last_transfer().completed - clear_end),
+         static_cast<long long>(clear_end - release));
   if (bench.last_transfer().completed != clear_end + 1) {
-    bench.context.fail(strf("an APB %s whose access started in the first cycle after the clear did not complete in the "
-                            "next cycle", transfer.write ? "write" : "read"));
+    bench.context.fail(strf("an APB %s whose access started %lld cycles after rst_n rose completed in T + %lld, "
+                            "expected T + 1", kind, static_cast<long long>(start),
+                            static_cast<long long>(bench.last_transfer().completed - clear_end)));
     return false;
   }
   return true;
+}
+
+bool reset_with_access_at_clear_end(Bench& bench, const ApbTransfer& transfer, int reset_cycles) {
+  return reset_with_access(bench, transfer, reset_cycles, 2 + 2 * bench.params.ports);
 }
 
 bool reset_stale_restart_ack(Bench& bench, const Args& args) {
@@ -1298,6 +1315,159 @@ bool reset_stale_restart_ack(Bench& bench, const Args& args) {
   return check_healed(bench);
 }
 
+// ---- First cycle after reset -------------------------------------------------------------------
+
+// Restarts the scheduler after a reset and waits until every port is live again.
+bool restart(Bench& bench, const Setup& setup) {
+  if (!configure(bench, setup)) return false;
+  bench.start_sync(setup.sync_period_slots, 3);
+  if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) return false;
+  return bench.wait_live(40);
+}
+
+// Brings the block to a reset, either idle after a drain or with traffic and grants in flight.
+bool before_reset(Bench& bench, const Args& args, bool traffic) {
+  traffic_from(bench, args);
+  if (!bench.run_slots(args.integer("slots", 150))) return false;
+  return traffic || bench.drain(drain_limit(bench, args));
+}
+
+// An APB write or read whose access phase starts in the cycle in which rst_n rises, in the first
+// cycle after the internal reset, in the last cycle of the RAM clear and in T. Each completes in
+// T + 1, a write takes effect, and a read of STATUS returns the contents of T.
+bool reset_access(Bench& bench, const Args& args) {
+  const bool write        = args.text("access", "write") == "write";
+  const bool traffic      = args.integer("traffic", 0) != 0;
+  const int reset_cycles  = static_cast<int>(args.integer("reset-cycles", 3));
+  const int64_t clear_end = 2 + 2 * bench.params.ports;
+  const int64_t starts[]  = {0, 2, clear_end - 1, clear_end};
+  Setup setup             = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+
+  for (int index = 0; index < 4; ++index) {
+    if (!before_reset(bench, args, traffic)) return false;
+    ApbTransfer transfer;
+    transfer.write = write;
+    transfer.addr  = write ? kRegIntEnable : kRegStatus;
+    transfer.wdata = write ? 0x5A5u ^ (0x111u * static_cast<uint32_t>(index + 1)) : 0;
+    if (!reset_with_access(bench, transfer, reset_cycles, starts[index])) return false;
+    if (write) {
+      const uint32_t value = bench.read(kRegIntEnable);
+      if (bench.ok() && value != (transfer.wdata & 0xFFF)) {
+        bench.context.fail(strf("INT_ENABLE reads %03x after the write of %03x that completed in T + 1", value,
+                                transfer.wdata & 0xFFF));
+      }
+      if (!bench.write(kRegIntEnable, 0)) return false;
+    } else if (bench.last_transfer().rdata != 0) {
+      bench.context.fail(strf("STATUS read in T + 1 returned %08x, expected 0 (INIT_BUSY clear in T)",
+                              bench.last_transfer().rdata));
+    }
+    if (!bench.ok() || !restart(bench, setup)) return false;
+  }
+  traffic_from(bench, args);
+  if (!bench.run_slots(args.integer("slots", 150))) return false;
+  bench.print_figures();
+  return finish(bench, args, traffic ? kNeverEvents : kCleanEvents);
+}
+
+// A sync pulse, control link messages and APB writes of INT_STATUS and INT_ENABLE in the first
+// cycles after reset. ENABLE is 0 after reset and the lanes decode only from b(0), so none of them
+// may start the scheduler, count an event, set a lane phase or raise irq_o. In the traffic variant
+// irq_o is high when the reset asserts and must fall with it.
+bool reset_events(Bench& bench, const Args& args) {
+  const int ports         = bench.params.ports;
+  const bool traffic      = args.integer("traffic", 0) != 0;
+  const int reset_cycles  = static_cast<int>(args.integer("reset-cycles", 3));
+  const int64_t clear_end = 2 + 2 * ports;
+  Setup setup             = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  if (!bench.write(kRegIntEnable, 0xFFF) || !before_reset(bench, args, traffic)) return false;
+
+  // irq_o high at the reset in the traffic variant
+  if (traffic) {
+    LineCard& card = bench.cards[1 % ports];
+    card.faults.bad_fields = 1;
+    if (!bench.run_until([&] { return bench.irq; }, 8 * (bench.params.slot_cycles + 1), "irq_o after a bad field")) {
+      return false;
+    }
+  }
+
+  // Messages on lanes 0 to 3: one that straddles the release of rst_n, one with a bad CRC from
+  // the first cycle after the internal reset, and a restart message from the last clear cycle and
+  // from T. Sync pulses rise in the first cycle after the internal reset and in T.
+  auto message = [&](int lane, bool good) {
+    RequestMessage request;
+    request.seq         = 0x40;
+    request.restart_ack = true;
+    request.credit_free = 8;
+    request.inc[0].port  = 0;
+    request.inc[0].count = 1;
+    std::array<uint32_t, kRequestWords> words = encode_request(request);
+    if (!good) words[2] ^= 1u << 7;
+    bench.links[lane % ports].clear();
+    bench.links[lane % ports].send(words, bench.context.error_rng, PcsErrors());
+  };
+  bench.timing.stop();
+  bool irq_at_reset = false;
+  auto each_cycle = [&](int64_t offset) {
+    if (offset == -reset_cycles + 1) irq_at_reset = bench.irq;
+    if (offset == -3) message(0, true);
+    if (offset == 2) {
+      message(1, false);
+      bench.timing.glitch(bench.context.cycle);
+    }
+    if (offset == clear_end - 1) message(2, true);
+    if (offset == clear_end) {
+      message(3, true);
+      bench.timing.glitch(bench.context.cycle);
+    }
+  };
+  ApbTransfer clear;
+  clear.write = true;
+  clear.addr  = kRegIntStatus;
+  clear.wdata = 0xFFF;
+  if (!reset_with_access(bench, clear, reset_cycles, clear_end, each_cycle)) return false;
+  if (traffic && irq_at_reset) {
+    bench.context.fail("irq_o stayed high in the first cycle of reset");
+    return false;
+  }
+  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(3)) return false;
+
+  // Nothing started, counted or latched
+  const uint32_t status = bench.read(kRegStatus);
+  const uint32_t raised = bench.read(kRegIntStatus);
+  if (!bench.ok()) return false;
+  if (status != 0 || raised != 0 || bench.irq) {
+    bench.context.fail(strf("after the first cycles of reset STATUS is %08x, INT_STATUS %03x and irq_o %d, "
+                            "expected all 0", status, raised, bench.irq));
+    return false;
+  }
+  if (!bench.expect_zero_counters(0xFFF, "after messages and pulses before b(0)")) return false;
+  for (int lane = 0; lane < 4; ++lane) {
+    const uint32_t phase = bench.read(uint16_t(kRegPhaseBase + 4 * (lane % ports)));
+    if (bench.ok() && phase != 0) {
+      bench.context.fail(strf("LANE_PHASE[%d] reads %03x from a message before b(0)", lane % ports, phase));
+      return false;
+    }
+  }
+
+  // ENABLE waits for a new pulse: the pulses of the first cycles are not kept
+  if (!configure(bench, setup) || !bench.run_slots(4)) return false;
+  if (bench.read(kRegStatus) != kStatusWaitSync) {
+    if (bench.ok()) bench.context.fail("STATUS does not show WAIT_SYNC alone with ENABLE set and no pulse since reset");
+    return false;
+  }
+  bench.start_sync(setup.sync_period_slots, 3);
+  if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart") ||
+      !bench.wait_live(40)) {
+    return false;
+  }
+  traffic_from(bench, args);
+  if (!bench.run_slots(args.integer("slots", 150))) return false;
+  bench.print_figures();
+  return finish(bench, args, traffic ? kNeverEvents : kCleanEvents);
+}
+
 }  // namespace
 
 const std::map<std::string, Scenario>& scenarios() {
@@ -1319,6 +1489,8 @@ const std::map<std::string, Scenario>& scenarios() {
       {"mc_target", mc_target},
       {"error_events", error_events},
       {"reset_stale_restart_ack", reset_stale_restart_ack},
+      {"reset_access", reset_access},
+      {"reset_events", reset_events},
   };
   return table;
 }
