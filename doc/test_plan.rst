@@ -67,8 +67,9 @@ usually touches several features and is listed under its main one. Long runs are
        ``crc_errors_lost_requests_long`` (long)
      - lx_crx and lx_voq testbenches
    * - Error events, counters and interrupt
-     - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``
-     - lx_crx and lx_voq testbenches
+     - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
+       ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``
+     - lx_crx and lx_voq testbenches, model self-test
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
        ``lost_grant_messages_long`` (long)
@@ -141,6 +142,15 @@ messages each, counted exactly), a free count of 0 and a refresh of 0 while gran
 credit (ANNOUNCE_DROP), and five messages back to back (LANE_DROP). Each kind must set its
 INT_STATUS bit and raise ``irq_o``, and ``irq_o`` must fall once INT_STATUS is cleared. After the
 drain every VOQ count and credit of the model must equal the line cards' queues and free counts.
+
+``irq_each_event_*`` raise all twelve events in turn, each with only its own bit set in
+INT_ENABLE, so that ``irq_o`` rises with the first count of that event and the exact comparison
+with the model checks the cycle of that kind of event. CRC_ERROR, SEQ_GAP and LANE_SLIP come from
+a corrupted message, a skipped sequence number and three messages back to back, RESYNC from a
+phase step of three cycles and SYNC_LOSS from a timing card that stops, and the other seven as in
+``error_events_counted_*``. After each event INT_ENABLE masks the bit and unmasks it again, and
+the bit is then cleared, and ``irq_o`` must follow each write in W + 2, W being the completion
+cycle of the write.
 
 ``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
 links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one

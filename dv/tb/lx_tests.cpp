@@ -1159,6 +1159,124 @@ bool error_events(Bench& bench, const Args& args) {
   return check_healed(bench);
 }
 
+// ---- Interrupt of each event alone -----------------------------------------------------------
+
+// Each event in turn is the only one enabled in INT_ENABLE, so that irq_o rises with its first
+// count, in the cycle the model gives. irq_o must then fall when INT_ENABLE masks the bit, rise
+// again when it is unmasked and fall when the bit is cleared.
+bool irq_each_event(Bench& bench, const Args& args) {
+  const int ports   = bench.params.ports;
+  const int classes = bench.params.classes;
+  const int64_t hold = args.integer("hold-slots", 40);
+  Setup setup        = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  struct Fault {
+    int event;
+    std::function<void()> inject;
+    std::function<bool()> done;
+    int64_t max_slots;
+    std::function<void()> end;
+  };
+  LineCard& card   = bench.cards[1 % ports];
+  PcsLink& link    = bench.links[1 % ports];
+  uint64_t corrupted = 0;
+  int64_t sent_slot  = 0;
+  uint32_t counted   = 0;
+  const int clamp_output = 5 % ports;
+  const int clip_output  = 4 % ports;
+  const int blocked      = 7 % ports;
+  LineCard& mc_card      = bench.cards[6 % ports];
+  const std::vector<Fault> faults = {
+      {lx::kCrcError, [&] { corrupted = link.corrupted; link.force_crc_error = true; },
+       [&] { return link.corrupted > corrupted; }, 4, nullptr},
+      {lx::kSeqGap, [&] { sent_slot = card.current_slot(); card.errors.seq_gap_rate = 1.0; },
+       [&] { return card.current_slot() > sent_slot; }, 4, [&] { card.errors.seq_gap_rate = 0.0; }},
+      {lx::kLaneDrop, [&] { card.faults.burst = 4; card.faults.skip = 3; },
+       [&] { return card.faults.burst == 0 && card.faults.skip == 0; }, 16, nullptr},
+      {lx::kLaneSlip, [&] { card.faults.burst = 2; card.faults.skip = 2; },
+       [&] { return card.faults.burst == 0 && card.faults.skip == 0; }, 16, nullptr},
+      {lx::kFieldError, [&] { card.faults.bad_fields = 1; }, [&] { return card.faults.bad_fields == 0; }, 16,
+       nullptr},
+      {lx::kRefreshDrop, [&] { card.faults.stale_acks = 1; }, [&] { return card.faults.stale_acks == 0; }, 16,
+       nullptr},
+      {lx::kVoqClamp,
+       [&] {
+         for (int cell = 0; cell < 12; ++cell) bench.cards[0].add_unicast(clamp_output, classes - 1);
+         bench.run_slots(6);
+         bench.cards[0].faults.zero_refresh = clamp_output * classes + classes - 1;
+       },
+       [&] { return bench.cards[0].faults.zero_refresh < 0; }, 16, nullptr},
+      {lx::kCreditDrop, [&] { card.faults.stale_credits = 1; }, [&] { return card.faults.stale_credits == 0; },
+       16, nullptr},
+      {lx::kCreditClip,
+       [&] {
+         for (int cell = 0; cell < 12; ++cell) bench.cards[0].add_unicast(clip_output, classes - 1);
+         bench.run_slots(6);
+         bench.cards[clip_output].faults.zero_credits = 1;
+       },
+       [&] { return bench.cards[clip_output].faults.zero_credits == 0; }, 16, nullptr},
+      {lx::kAnnounceDrop,
+       [&] {
+         counted = bench.model.counter(lx::kAnnounceDrop);
+         bench.fabric.egress[blocked].drain_rate = 0.0;
+         mc_card.announce_window = kMcQueueDepth + 1;
+         for (int cell = 0; cell < 3 * bench.fabric.egress[blocked].capacity; ++cell) {
+           mc_card.add_multicast(1ull << blocked, 0);
+         }
+       },
+       [&] { return bench.model.counter(lx::kAnnounceDrop) > counted; }, 400,
+       [&] {
+         bench.fabric.egress[blocked].drain_rate = 1.0;
+         mc_card.announce_window = kMcQueueDepth;
+       }},
+      {lx::kResync, [&] { counted = bench.model.counter(lx::kResync); bench.timing.step_phase(3); },
+       [&] { return bench.model.counter(lx::kResync) > counted; }, 16, nullptr},
+      {lx::kSyncLoss, [&] { counted = bench.model.counter(lx::kSyncLoss); bench.timing.stop(); },
+       [&] { return bench.model.counter(lx::kSyncLoss) > counted; }, 4 * setup.sync_loss + 8,
+       [&] { bench.start_sync(setup.sync_period_slots, 3); }},
+  };
+
+  for (const Fault& fault : faults) {
+    const uint32_t mask = bit(fault.event);
+    const char* name    = event_name(fault.event);
+    if (!bench.write(kRegIntEnable, mask) || !bench.write(kRegIntStatus, 0xFFF)) return false;
+    const uint64_t rises = bench.irq_rises;
+    fault.inject();
+    if (!bench.run_until(fault.done, fault.max_slots * (bench.params.slot_cycles + 1), strf("the %s fault", name))) {
+      return false;
+    }
+    if (fault.end) fault.end();
+    if (!bench.run_slots(hold)) return false;
+    const uint32_t status = bench.read(kRegIntStatus);
+    if (!bench.ok()) return false;
+    if (!(status & mask) || bench.irq_rises == rises || !bench.irq) {
+      bench.context.fail(strf("%s did not set INT_STATUS and raise irq_o", name));
+      return false;
+    }
+
+    // Masked, unmasked and cleared
+    if (!bench.write(kRegIntEnable, 0) || !bench.run_cycles(1) || !bench.irq || !bench.run_cycles(1) || bench.irq) {
+      if (bench.ok()) bench.context.fail(strf("irq_o did not fall in W + 2 when INT_ENABLE masked %s", name));
+      return false;
+    }
+    if (!bench.write(kRegIntEnable, mask) || !bench.run_cycles(1) || bench.irq || !bench.run_cycles(1) || !bench.irq) {
+      if (bench.ok()) bench.context.fail(strf("irq_o did not rise in W + 2 when INT_ENABLE unmasked %s", name));
+      return false;
+    }
+    if (!bench.write(kRegIntStatus, mask) || !bench.run_cycles(2) || bench.irq) {
+      if (bench.ok()) bench.context.fail(strf("irq_o did not fall in W + 2 when %s was cleared", name));
+      return false;
+    }
+    printf("figure irq_%-19s rose with its first count, fell, rose and fell with its writes\n", name);
+  }
+  bench.print_figures();
+  if (!finish(bench, args, 0)) return false;
+  return check_healed(bench);
+}
+
 // ---- Stale restart acknowledgement across a reset (design review M1) ---------------------------
 
 // Resets the block and issues 'transfer' so that its first access cycle is 'start' cycles after
@@ -1491,6 +1609,7 @@ const std::map<std::string, Scenario>& scenarios() {
       {"reset_stale_restart_ack", reset_stale_restart_ack},
       {"reset_access", reset_access},
       {"reset_events", reset_events},
+      {"irq_each_event", irq_each_event},
   };
   return table;
 }
