@@ -311,28 +311,24 @@ never excluded to reach the figure.
 4.2 Measured
 ------------
 
-The figures of the last run of ``make coverage`` are given in the table below. It ran the 31
-tests of the list at 8_1_10 and 24_4_16 and took 12 minutes 26 seconds on a shared machine with
-about 40 processes running on its eight cores, of which the coverage build of the 24-port harness
-took 10 minutes. Two tests failed and were not merged, because the RTL still reset WEIGHT_A to 1
-where the specification gives 15. ``register_map_sweep_8_1_10`` reads MC_CTRL after reset, and
-``reset_stale_restart_ack_24_4_16`` starts its second run at the reset weights. Both pass on the
-RTL that resets WEIGHT_A to 15.
+The figures of the last run of ``make coverage`` are given in the table below. It ran the 47
+tests of the list at 8_1_10 and 24_4_16 on the RTL of commit 644c99f with the harness of commit
+0f9e347, with two compile jobs and two test jobs, and took 7 minutes 13 seconds on a shared
+machine, of which the coverage build of the 24-port harness took 348 s. Every test passed and was
+merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               394          398         99.0%
-Branches            378          384         98.4%
+Lines               399          400         99.8%
+Branches            387          390         99.2%
 Excluded points     32
 Cover points hit    31           31
-Tests merged        29           31
+Tests merged        47           47
 ==================  ===========  ==========  ========
 
 The points left uncovered after exclusions are listed in the table below. Each can be reached,
-and none is excluded. The points of lx_csr.sv at lines 238, 303, 307, 440 and 445 and of
-lx_csr_counter.sv at line 64 were covered by the run before, in which all 31 tests passed on the
-RTL of that time and the exclusions were then moved to its lines.
+and none is excluded.
 
 ========================  ===================================================================
 Point                     What no test does
