@@ -9,11 +9,12 @@ The block is verified at the top level by a C++ Verilator harness. Its line-card
 VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words
 and the configuration bus are compared with the transaction-level reference model in every cycle.
 So are PREADY, PRDATA and PSLVERR, which must be 0 outside the completion cycle of a transfer, and
-a read must return the model's register contents of its last wait state. The interrupt line is
-compared within a window of S + 4 cycles either way, because a status bit may appear a few cycles
-after its event, and the event of a slot-level update (a refresh, a clamp, a credit report or an
-announce) can fall anywhere in its slot. The scoreboard also checks the invariants of each
-matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
+a read must return the model's register contents of its last wait state. ``irq_o`` is compared
+with the model in every cycle as well. The model raises each event in the cycle that the
+specification gives for it (section 15 of the specification), adds it to its counter and
+INT_STATUS three cycles later and drives ``irq_o`` from INT_STATUS and INT_ENABLE of the cycle
+before, so a read of a counter or of INT_STATUS is exact in every cycle. The scoreboard also
+checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
 
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
 duplicated or misrouted cell fails the test. It also checks the per-output multicast order of the
@@ -66,15 +67,18 @@ usually touches several features and is listed under its main one. Long runs are
        ``crc_errors_lost_requests_long`` (long)
      - lx_crx and lx_voq testbenches
    * - Error events, counters and interrupt
-     - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``
-     - lx_crx and lx_voq testbenches
+     - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
+       ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``
+     - lx_crx and lx_voq testbenches, model self-test
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
        ``lost_grant_messages_long`` (long)
      -
    * - Reset and restart handshake
      - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``,
-       ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``
+       ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``,
+       ``reset_first_events_8_1_10``, ``reset_first_events_traffic_8_1_10``,
+       ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -88,8 +92,12 @@ usually touches several features and is listed under its main one. Long runs are
        ``register_changes_under_traffic_24_4_16``
      -
    * - Register map and APB
-     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``; the accesses right after
-       reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
+     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``,
+       ``reset_first_write_8_1_10``, ``reset_first_write_traffic_8_1_10``,
+       ``reset_first_read_8_1_10``, ``reset_first_read_traffic_8_1_10``,
+       ``reset_first_write_24_4_16``, ``reset_first_write_traffic_24_4_16``,
+       ``reset_first_read_24_4_16``, ``reset_first_read_traffic_24_4_16``; the accesses right
+       after reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
      -
    * - Port enables and pause
      - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``
@@ -135,6 +143,15 @@ credit (ANNOUNCE_DROP), and five messages back to back (LANE_DROP). Each kind mu
 INT_STATUS bit and raise ``irq_o``, and ``irq_o`` must fall once INT_STATUS is cleared. After the
 drain every VOQ count and credit of the model must equal the line cards' queues and free counts.
 
+``irq_each_event_*`` raise all twelve events in turn, each with only its own bit set in
+INT_ENABLE, so that ``irq_o`` rises with the first count of that event and the exact comparison
+with the model checks the cycle of that kind of event. CRC_ERROR, SEQ_GAP and LANE_SLIP come from
+a corrupted message, a skipped sequence number and three messages back to back, RESYNC from a
+phase step of three cycles and SYNC_LOSS from a timing card that stops, and the other seven as in
+``error_events_counted_*``. After each event INT_ENABLE masks the bit and unmasks it again, and
+the bit is then cleared, and ``irq_o`` must follow each write in W + 2, W being the completion
+cycle of the write.
+
 ``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
 links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one
 unicast cell to its own output, and its line card refreshes that VOQ in every message. The first
@@ -146,6 +163,34 @@ count and credit must heal. The same test run once on the model with QUIET_SLOTS
 a grant to the empty VOQ. Both resets of the test also make an APB access whose access phase
 starts in the first cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write
 and a read in the first cycle after ``rst_n`` rises.
+
+The block has one clock domain and one reset, so each reset test resets the whole block. The
+``reset_first_*`` tests put an access or an event into the first cycles after a reset, once with
+the block drained and idle when ``rst_n`` asserts and once, in the ``_traffic`` variants, in
+mid-traffic with grant messages on their way and line cards still sending. Let r be the first
+cycle with ``rst_n`` high and T = r + 2 + 2·PORTS the first cycle after the RAM clear. The cases
+are listed in the table below.
+
+===================  ===========================================================================
+Test                 Case and check
+===================  ===========================================================================
+reset_first_write    Four resets, each with a write of INT_ENABLE whose access phase starts in
+                     r, in r + 2 (the first cycle after the internal reset), in T − 1 and in T.
+                     Each write completes in T + 1 and the value reads back.
+reset_first_read     The same four starting cycles with a read of STATUS. Each read completes in
+                     T + 1 and returns 0, the contents of cycle T with INIT_BUSY clear.
+reset_first_events   A request message that straddles the release of ``rst_n``, one with a bad
+                     CRC from r + 2 and restart messages from T − 1 and from T, sync pulses that
+                     rise in r + 2 and in T, and a write of 1s to INT_STATUS whose access phase
+                     starts in T. None may start the scheduler, count an event, set a lane phase
+                     or raise ``irq_o``, and after ENABLE is committed STATUS must show
+                     WAIT_SYNC until a new pulse. In the traffic variant ``irq_o`` is high from a
+                     bad field when ``rst_n`` asserts and must be low in the first reset cycle.
+===================  ===========================================================================
+
+Every cycle of these tests is also compared with the model, PREADY, PRDATA and ``irq_o``
+included. After each reset the scheduler is started again, and traffic then runs to a drain with
+every cell accounted for.
 
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
@@ -266,28 +311,24 @@ never excluded to reach the figure.
 4.2 Measured
 ------------
 
-The figures of the last run of ``make coverage`` are given in the table below. It ran the 31
-tests of the list at 8_1_10 and 24_4_16 and took 12 minutes 26 seconds on a shared machine with
-about 40 processes running on its eight cores, of which the coverage build of the 24-port harness
-took 10 minutes. Two tests failed and were not merged, because the RTL still reset WEIGHT_A to 1
-where the specification gives 15. ``register_map_sweep_8_1_10`` reads MC_CTRL after reset, and
-``reset_stale_restart_ack_24_4_16`` starts its second run at the reset weights. Both pass on the
-RTL that resets WEIGHT_A to 15.
+The figures of the last run of ``make coverage`` are given in the table below. It ran the 47
+tests of the list at 8_1_10 and 24_4_16 on the RTL of commit 644c99f with the harness of commit
+0f9e347, with two compile jobs and two test jobs, and took 7 minutes 13 seconds on a shared
+machine, of which the coverage build of the 24-port harness took 348 s. Every test passed and was
+merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               394          398         99.0%
-Branches            378          384         98.4%
+Lines               399          400         99.8%
+Branches            387          390         99.2%
 Excluded points     32
 Cover points hit    31           31
-Tests merged        29           31
+Tests merged        47           47
 ==================  ===========  ==========  ========
 
 The points left uncovered after exclusions are listed in the table below. Each can be reached,
-and none is excluded. The points of lx_csr.sv at lines 238, 303, 307, 440 and 445 and of
-lx_csr_counter.sv at line 64 were covered by the run before, in which all 31 tests passed on the
-RTL of that time and the exclusions were then moved to its lines.
+and none is excluded.
 
 ========================  ===================================================================
 Point                     What no test does
