@@ -57,6 +57,7 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   port_vec_t                    residue_left;
   logic                         retire;
+  logic      [       AGE_W-1:0] age_stepped;
   hol_t                         step_hol;
   cell_t     [  WAIT_DEPTH-1:0] step_wait;
   logic      [WAIT_COUNT_W-1:0] step_wait_count;
@@ -67,6 +68,7 @@ module lx_mcib_input
 
   assign residue_left = hol_q.valid ? (hol_q.residue & ~served & out_enable) : '0;
   assign retire = hol_q.valid && (residue_left == '0);
+  assign age_stepped = (hol_q.age != AGE_W'(AGE_MAX)) ? hol_q.age + 1'b1 : hol_q.age;
 
   assign announced_cell = '{
           seq: update_announce.seq,
@@ -99,9 +101,7 @@ module lx_mcib_input
       end
     end else if (hol_q.valid) begin
       step_hol.residue = residue_left;
-      if (hol_q.age != AGE_W'(AGE_MAX)) begin
-        step_hol.age = hol_q.age + 1'b1;
-      end
+      step_hol.age     = age_stepped;
     end
   end
 
@@ -175,13 +175,11 @@ module lx_mcib_input
   // decode and the served outputs off the multiplier. A cleared HOL gets 0,
   // which relies on an empty HOL holding age 0.
   logic                age_kept;
-  logic [   AGE_W-1:0] age_stepped;
   logic [WEIGHT_W-1:0] age_product;
   logic [WEIGHT_W-1:0] age_product_stepped;
   logic [WEIGHT_W-1:0] age_term_q;
 
   assign age_kept    = hol_q.valid && !retire && !update_restart;
-  assign age_stepped = (hol_q.age != AGE_W'(AGE_MAX)) ? hol_q.age + 1'b1 : hol_q.age;
   assign age_product = WEIGHT_W'(weight_a) * WEIGHT_W'(hol_q.age);
   assign age_product_stepped = WEIGHT_W'(weight_a) * WEIGHT_W'(age_stepped);
 

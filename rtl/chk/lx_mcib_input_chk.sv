@@ -5,30 +5,35 @@
 module lx_mcib_input_chk
   import lx_pkg::*;
 (
-    input logic                     clk,
+    input logic                          clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                     rst_n,
+    input logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                     commit_stage,
-    input logic                     update_restart,
-    input logic                     announce_valid,
-    input logic      [MC_SEQ_W-1:0] announce_seq,
-    input logic                     hol_valid_q,
-    input logic      [MC_SEQ_W-1:0] hol_seq_q,
-    input port_vec_t                residue_q,
-    input logic      [   AGE_W-1:0] age_q,
-    input logic      [         1:0] wait_count_q,
-    input logic      [MC_SEQ_W-1:0] expected_seq_q,
-    input port_vec_t                residue_left,
-    input logic                     retire,
-    input logic                     accept,
-    input logic                     announce_drop
+    input logic                          boundary_stage,
+    input logic                          commit_stage,
+    input logic                          update_restart,
+    input logic                          announce_valid,
+    input logic      [     MC_SEQ_W-1:0] announce_seq,
+    input logic                          hol_valid_q,
+    input logic      [     MC_SEQ_W-1:0] hol_seq_q,
+    input port_vec_t                     residue_q,
+    input logic      [        AGE_W-1:0] age_q,
+    input logic      [WEIGHT_COEF_W-1:0] weight_a,
+    input logic      [     WEIGHT_W-1:0] age_term_q,
+    input logic      [              1:0] wait_count_q,
+    input logic      [     MC_SEQ_W-1:0] expected_seq_q,
+    input port_vec_t                     residue_left,
+    input logic                          retire,
+    input logic                          accept,
+    input logic                          announce_drop
 );
 
-  logic stays;
+  logic                stays;
+  logic [WEIGHT_W-1:0] age_term_expected;
 
   assign stays = commit_stage && hol_valid_q && !retire && !update_restart;
+  assign age_term_expected = WEIGHT_W'(weight_a) * WEIGHT_W'(age_q);
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -93,6 +98,12 @@ module lx_mcib_input_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       stays && (age_q == AGE_W'(AGE_MAX)) |=> age_q == AGE_W'(AGE_MAX));
 
+  // A coefficient changed after the boundary is taken up at the next one
+  age_term_follows_age :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_stage ##1 $stable(
+      weight_a
+  ) |-> age_term_q == age_term_expected);
+
   // ---------------------------------------------------------------------------
   // Announce
   // ---------------------------------------------------------------------------
@@ -125,6 +136,7 @@ endmodule
 bind lx_mcib_input lx_mcib_input_chk u_lx_mcib_input_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .boundary_stage(boundary_stage),
     .commit_stage  (commit_stage),
     .update_restart(update_restart),
     .announce_valid(update_announce.valid),
@@ -133,6 +145,8 @@ bind lx_mcib_input lx_mcib_input_chk u_lx_mcib_input_chk (
     .hol_seq_q     (hol_q.seq),
     .residue_q     (hol_q.residue),
     .age_q         (hol_q.age),
+    .weight_a      (weight_a),
+    .age_term_q    (age_term_q),
     .wait_count_q  (wait_count_q),
     .expected_seq_q(expected_seq_q),
     .residue_left  (residue_left),
