@@ -396,19 +396,20 @@ coverage-build-%: FORCE
 # Every SymbiYosys file under formal/ has a prove task and a cover task that
 # shows the properties are not vacuous. The tasks run side by side, a prove
 # task on two solver processes. A task that ends in anything but PASS, or runs
-# past FORMAL_TIMEOUT seconds, fails. The base case of the lx_mcsel proof runs
-# past 25 minutes on one core, so its prove task runs in make formal-long with
-# FORMAL_LONG_TIMEOUT, outside CI. Its cover task stays here.
+# past FORMAL_TIMEOUT seconds, fails. FORMAL_LONG names further tasks, as
+# file.task, that run in make formal-long with FORMAL_LONG_TIMEOUT, outside CI.
+# The base case of the eight-port lx_mcsel proof runs past 25 minutes on one
+# core, so that task is one of them.
 FORMAL_DIR          ?= $(BUILD_ROOT)/formal
 FORMAL_TIMEOUT      ?= 600
-FORMAL_LONG         ?= lx_mcsel
+FORMAL_LONG         ?= lx_mcsel.prove8
 FORMAL_LONG_TIMEOUT ?= 3600
 FORMAL_JOBS    ?= $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
 FORMAL_FILES    = $(wildcard formal/*.sby)
 FORMAL_NAMES    = $(basename $(notdir $(FORMAL_FILES)))
 FORMAL_RESULTS  = $(patsubst %,$(FORMAL_DIR)/%.cover.result,$(FORMAL_NAMES)) \
-                  $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(filter-out $(FORMAL_LONG),$(FORMAL_NAMES)))
-FORMAL_LONG_RESULTS = $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(FORMAL_LONG))
+                  $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(FORMAL_NAMES))
+FORMAL_LONG_RESULTS = $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_LONG))
 
 formal:
 	@$(if $(FORMAL_FILES),,echo "formal: no SymbiYosys files under formal/"; exit 2)

@@ -307,27 +307,75 @@ c_announce_drop_full and c_irq, and ``mc_j_zero_8_1_10`` hits c_mc_j_zero below 
 
 ``make formal`` runs every SymbiYosys file under ``formal/``. Each file has a prove task, a
 k-induction proof, and a cover task that reaches the cases named below, so that the proof is not
-vacuous. The prove task of lx_mcsel is the exception: it runs in ``make formal-long`` (section 5.2),
-outside CI, and only its cover task runs in ``make formal``. The unit is driven by a free slot timebase whose running slots are S − 1, S or S + 1
-cycles long in any order, so slews in both directions are included. The properties listed at the
-top of each harness are also concurrent assertions of the unit's bound checker and run in every
-Verilator test. The other assertions of a harness tie the unit's state to its reference, so that
-the induction closes. A task that is undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails
-the target.
+vacuous. Tasks named in FORMAL_LONG, written as file.task, run in ``make formal-long`` instead,
+outside CI, with a limit of FORMAL_LONG_TIMEOUT (3,600 s). The unit is driven by a free slot
+timebase whose running slots are S − 1, S or S + 1 cycles long in any order, so slews in both
+directions are included. The properties listed at the top of each harness are also concurrent
+assertions of the unit's bound checker and run in every Verilator test. The other assertions of a
+harness tie the unit's state to its reference, so that the induction closes. A task that is
+undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails the target.
+
+Every task is listed in the table below. The build is given as ports_classes_slotcycles. The
+depth is the length of the induction, or of the cover search, in cycles, and a slot is at most
+S + 1 = 11 cycles. Every engine is smtbmc.
+
+===================  ========  =====  ========  ======================
+Task                 Build     Depth  Solver    Target
+===================  ========  =====  ========  ======================
+lx_voq_bank prove    4_2_10    13     Yices     ``make formal``
+lx_voq_bank cover    4_2_10    36     Yices     ``make formal``
+lx_crx_lane prove    8_2_10    24     Yices     ``make formal``
+lx_crx_lane cover    8_2_10    48     Yices     ``make formal``
+lx_ctx_port prove    8_1_10    12     Yices     ``make formal``
+lx_ctx_port cover    8_1_10    48     Yices     ``make formal``
+lx_merge prove       8_4_10    24     Yices     ``make formal``
+lx_merge cover       8_4_10    24     Yices     ``make formal``
+lx_mcsel prove       4_1_10    14     Bitwuzla  ``make formal``
+lx_mcsel prove8      8_1_10    14     Bitwuzla  ``make formal-long``
+lx_mcsel cover       8_1_10    24     Bitwuzla  ``make formal``
+===================  ========  =====  ========  ======================
+
+The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
+give the reason for each.
+
+The last runs gave the results below. ``make formal FORMAL_JOBS=1`` ran the tasks one at a time,
+in 89 s of task time, on a shared machine with a load average of about 13 on its eight cores.
+``make formal-long`` ran the eight-port task at the same time, on the same machine.
+
+===================  ======  ========  ======================
+Task                 Result  Time (s)  Target
+===================  ======  ========  ======================
+lx_voq_bank prove    PASS    28        ``make formal``
+lx_voq_bank cover    PASS    3         ``make formal``
+lx_crx_lane prove    PASS    5         ``make formal``
+lx_crx_lane cover    PASS    4         ``make formal``
+lx_ctx_port prove    PASS    5         ``make formal``
+lx_ctx_port cover    PASS    5         ``make formal``
+lx_merge prove       PASS    11        ``make formal``
+lx_merge cover       PASS    3         ``make formal``
+lx_mcsel prove       FAILED  0         ``make formal``
+lx_mcsel prove8      PASS    1739      ``make formal-long``
+lx_mcsel cover       PASS    25        ``make formal``
+===================  ======  ========  ======================
+
+The lx_mcsel prove task failed before its solvers started, because lx_mcsel_pick does not
+elaborate below five ports: its minimum tree reads level LEVELS − 2, which does not exist where
+LEVELS is 1. With LEVELS held at 2 or more in the working copy, which leaves every build of 5 to
+64 ports unchanged, the same task (``make build/formal/lx_mcsel.prove.result``) passed by
+k-induction in 30 s, with 33 s of CPU time.
 
 5.1 VOQ Bank, Lane Buffer and Grant Launch
 ------------------------------------------
 
-The three proofs are listed in the table below. The depth is the length of the induction in
-cycles, and a slot is at most S + 1 = 11 cycles.
+What each of the three proofs shows is listed in the table below.
 
-============  ===========  =====  ==============================================================
-Unit          Build        Depth  Proved
-============  ===========  =====  ==============================================================
-lx_voq_bank   4_2_10       13     every read-modify-write of a slot, merged or not
-lx_crx_lane   8_2_10       24     lane buffer order, drop and slip under the cut-off rule
-lx_ctx_port   8_1_10       12     one grant message per matching on its launch cycle
-============  ===========  =====  ==============================================================
+============  ==============================================================
+Unit          Proved
+============  ==============================================================
+lx_voq_bank   every read-modify-write of a slot, merged or not
+lx_crx_lane   lane buffer order, drop and slip under the cut-off rule
+lx_ctx_port   one grant message per matching on its launch cycle
+============  ==============================================================
 
 The VOQ bank proof runs two inputs of four ports with the behavioural array of lx_ram_1r1w and the
 clear sweep of lx_voq. A reference follows one entry, chosen freely and then held, and applies
@@ -356,33 +404,31 @@ an entry still waiting. The cover task reaches two messages back to back after a
 a launch at the largest offset that still waits when the next matching is built. The offset rule
 itself belongs to lx_slot and is not part of this proof.
 
-The last run of ``make formal`` on these three files gave the results below. It took 94 s on a
-shared machine with a load of about six processes per core.
-
-===================  ======  ==========
-Task                 Result  Time (s)
-===================  ======  ==========
-lx_voq_bank prove    PASS    93
-lx_voq_bank cover    PASS    21
-lx_crx_lane prove    PASS    35
-lx_crx_lane cover    PASS    30
-lx_ctx_port prove    PASS    33
-lx_ctx_port cover    PASS    22
-===================  ======  ==========
-
 5.2 Multicast Selector and Merge
 --------------------------------
 
-The lx_mcsel proof runs at 8_1_10 and checks every stage of the effective-iteration rule against
-a reference in the harness: the pairwise compares and ranks, the per-output roots, the effective
-ranks, the threshold T, the OPI window and every grant of the weighted and round-robin stages,
-together with one input per output, no grant without a request and no requested output left free.
-Its induction step passes at depth 14 in about two minutes, but its base case takes most of half
-an hour: the last run of the prove task passed by k-induction in 1,689 s (1,556 s of CPU) with
-Bitwuzla on a shared machine. The prove task is therefore not in CI. It runs in ``make formal-long``
-with a limit of FORMAL_LONG_TIMEOUT (3,600 s). Every
-property of the harness is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel
-testbench against a sequential comparator and in every top-level test.
+The lx_mcsel proof checks every stage of the effective-iteration rule against a reference in the
+harness: the pairwise compares and ranks, the per-output roots, the effective ranks, the threshold
+T, the OPI window and every grant of the weighted and round-robin stages, together with one input
+per output, no grant without a request and no requested output left free. MC_J is a free input over
+its whole field, so every j from 0 to the port count is covered, as are larger values, which weigh
+every effective input, and the clamp at 64.
+
+The prove task runs at 4_1_10 in CI. The rule is the same logic at every size, and four inputs
+already meet j below, at and above the number of effective inputs, ties broken by the rotating
+pointer and outputs split between the two stages, so four ports is used although it lies below the
+shipped range. The prove8 task runs the same harness at 8_1_10. In its last run the induction step
+passed after six minutes and the base case after 29 minutes, with 1,543 s of CPU time in all, so it
+runs in ``make formal-long``. The cover task reaches a merge in which the first and the last output
+take different inputs.
+
+The harness drives the ports of lx_mcsel and reads, inside it, the pointer and j registers, the
+pairwise beats of lx_mcsel_rank, the ranks, the roots that leave each lx_mcsel_pick, the
+effective-rank and threshold registers of lx_mcsel_threshold, the weighted ranks and the OPI window.
+It reads no state inside lx_mcsel_pick and checks the grant only in the merge cycle c(S − 2), so the
+pick can be restructured or registered without a change to the proof. Every property of the harness
+is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel testbench against a sequential
+comparator and in every top-level test.
 
 The lx_merge proof runs at 8_4_10 and shows that an output takes at most one source and that an
 input is granted one kind of cell per matching, at every slot ratio and enable setting.

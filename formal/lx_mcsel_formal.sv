@@ -15,7 +15,8 @@
 //   threshold_is_reference       threshold_at_jth_effective_rank
 //   window_is_reference          window_after_opi
 // beats_are_reference and root_is_reference only split the proof, and the
-// rank and grant assertions cover them.
+// rank and grant assertions cover them. The roots are read where they leave
+// lx_mcsel_pick, and no state inside the pick is read.
 // rotate_matches, started_matches and iterations_match tie the harness's own
 // rp and j to the design.
 
@@ -278,10 +279,9 @@ module lx_mcsel_formal
     always_comb begin
       if (rst_n && rooted) begin
         root_is_reference :
-        assert ((u_mcsel.g_pick[output_port].u_pick.root_q.valid == root_found[output_port]) &&
+        assert ((u_mcsel.root_valid[output_port] == root_found[output_port]) &&
                 (!root_found[output_port] ||
-                 (u_mcsel.g_pick[output_port].u_pick.root_q.rank ==
-                  rank_seen[root_input[output_port]])));
+                 (u_mcsel.root_rank[output_port] == rank_seen[root_input[output_port]])));
       end
       if (rst_n) begin
         output_at_most_one : assert ((grant[output_port] & (grant[output_port] - 1'b1)) == '0);
