@@ -19,8 +19,8 @@ module lx_mcsel
   // ---------------------------------------------------------------------------
   // Stage strobes
   // ---------------------------------------------------------------------------
-  // Stages sit at fixed cycles, so the pick is ready by c8 at every slot length
-  // and holds until the merge at c(S - 2).
+  // Stages sit at fixed cycles. Where the merge comes after c8 the pick is
+  // registered at the end of c8 and held until the merge at c(S - 2).
   localparam cycle_t CYCLE_POINTER = CYCLE_W'(1);
   localparam cycle_t CYCLE_COMPARE = CYCLE_W'(2);
   localparam cycle_t CYCLE_RANK = CYCLE_W'(3);
@@ -28,6 +28,8 @@ module lx_mcsel
   localparam cycle_t CYCLE_ROOT = CYCLE_W'(5);
   localparam cycle_t CYCLE_COUNT = CYCLE_W'(6);
   localparam cycle_t CYCLE_WINDOW = CYCLE_W'(7);
+  localparam cycle_t CYCLE_PICK = CYCLE_W'(8);
+  localparam bit GRANT_REGISTERED = MERGE_CYCLE > int'(CYCLE_PICK);
 
   logic   running;
   cycle_t cycle;
@@ -39,6 +41,7 @@ module lx_mcsel
   logic   root_stage;
   logic   count_stage;
   logic   window_stage;
+  logic   pick_stage;
 
   assign running        = slot_all_timebase.running;
   assign cycle          = slot_all_timebase.cycle;
@@ -50,6 +53,7 @@ module lx_mcsel
   assign root_stage     = running && (cycle == CYCLE_ROOT);
   assign count_stage    = running && (cycle == CYCLE_COUNT);
   assign window_stage   = running && (cycle == CYCLE_WINDOW);
+  assign pick_stage     = running && (cycle == CYCLE_PICK);
 
   // ---------------------------------------------------------------------------
   // Rotating pointer and j, set at b(m)
@@ -127,12 +131,15 @@ module lx_mcsel
       end
     end
 
-    lx_mcsel_pick u_pick (
+    lx_mcsel_pick #(
+        .GRANT_REGISTERED(GRANT_REGISTERED)
+    ) u_pick (
         .clk           (clk),
         .rst_n         (rst_n),
         .tree_stage    (tree_stage),
         .root_stage    (root_stage),
         .weighted_stage(window_stage),
+        .pick_stage    (pick_stage),
         .column        (column),
         .rank          (rank),
         .rank_weighted (rank_weighted),

@@ -4,12 +4,18 @@
 
 module lx_mcsel_pick
   import lx_pkg::*;
-(
+#(
+    parameter bit GRANT_REGISTERED = 1'b1
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               tree_stage,
     input  logic                               root_stage,
     input  logic                               weighted_stage,
+    // The pick strobe is not needed where the pick goes straight to the merge
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                               pick_stage,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  port_vec_t                          column,
     input  logic      [ PORTS-1:0][PORT_W-1:0] rank,
     input  port_vec_t                          rank_weighted,
@@ -143,24 +149,7 @@ module lx_mcsel_pick
   end
 
   // ---------------------------------------------------------------------------
-  // Weighted stage (c7)
-  // ---------------------------------------------------------------------------
-  // Ranks of a non-power-of-two build are looked up in a padded vector
-  logic [(1<<PORT_W)-1:0] weighted_padded;
-  logic                   weighted_q;
-
-  assign weighted_padded = (1 << PORT_W)'(rank_weighted);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      weighted_q <= 1'b0;
-    end else if (weighted_stage) begin
-      weighted_q <= root_q.valid && weighted_padded[root_q.rank];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Final pick (c8)
+  // Weighted stage and early pick (c7)
   // ---------------------------------------------------------------------------
   function automatic port_vec_t lowest_set(input port_vec_t vector);
     port_vec_t below;
@@ -171,20 +160,82 @@ module lx_mcsel_pick
     return vector & ~below;
   endfunction
 
-  port_vec_t column_after;
-  port_vec_t round_robin;
-  port_vec_t weighted;
+  function automatic port_t one_hot_index(input port_vec_t vector);
+    port_t index;
+    index = '0;
+    for (int position = 0; position < PORTS; position++) begin
+      if (vector[position]) begin
+        index = index | PORT_W'(position);
+      end
+    end
+    return index;
+  endfunction
 
-  assign column_after = column & pointer_after;
-  assign round_robin  = (column_after != '0) ? lowest_set(column_after) : lowest_set(column);
+  // Ranks of a non-power-of-two build are looked up in a padded vector
+  logic  [(1<<PORT_W)-1:0] weighted_padded;
+  logic                    weighted_d;
+  logic                    weighted_q;
+  port_t                   early_index_d;
+  port_t                   early_index_q;
+  logic                    early_valid_q;
 
-  always_comb begin
-    weighted = '0;
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      weighted[input_port] = root_q.index == INDEX_W'(input_port);
+  assign weighted_padded = (1 << PORT_W)'(rank_weighted);
+  assign weighted_d      = root_q.valid && weighted_padded[root_q.rank];
+
+  // The early pick is the weighted winner, or else the lowest requester, which
+  // the round robin takes when no requester lies after the OPI. Neither needs
+  // the window, so only the windowed search is left to c8.
+  assign early_index_d   = weighted_d ? PORT_W'(root_q.index) : one_hot_index(lowest_set(column));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weighted_q    <= 1'b0;
+      early_index_q <= '0;
+      early_valid_q <= 1'b0;
+    end else if (weighted_stage) begin
+      weighted_q    <= weighted_d;
+      early_index_q <= early_index_d;
+      early_valid_q <= weighted_d || (column != '0);
     end
   end
 
-  assign grant = weighted_q ? weighted : round_robin;
+  // ---------------------------------------------------------------------------
+  // Final pick (c8)
+  // ---------------------------------------------------------------------------
+  port_vec_t column_after;
+  port_vec_t early_pick;
+  port_vec_t round_robin;
+  port_vec_t pick;
+
+  always_comb begin
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      early_pick[input_port] = early_valid_q && (early_index_q == PORT_W'(input_port));
+    end
+  end
+
+  assign column_after = column & pointer_after;
+  assign round_robin  = lowest_set(column_after);
+  assign pick         = (!weighted_q && (column_after != '0)) ? round_robin : early_pick;
+
+  // ---------------------------------------------------------------------------
+  // Grant register (end of c8)
+  // ---------------------------------------------------------------------------
+  // Where the merge comes after c8 it reads the pick from flops. At S = 10 the
+  // pick and the merge share c8, so the pick goes straight to the merge.
+  if (GRANT_REGISTERED) begin : g_grant_register
+    port_vec_t grant_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grant_q <= '0;
+      end else if (pick_stage) begin
+        grant_q <= pick;
+      end
+    end
+
+    assign grant = grant_q;
+  end else begin : g_grant_direct
+    assign grant = pick;
+  end
 
 endmodule

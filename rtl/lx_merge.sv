@@ -115,10 +115,24 @@ module lx_merge
   end
 
   // ---------------------------------------------------------------------------
-  // Eligible grants
+  // Eligible grants and sources
   // ---------------------------------------------------------------------------
-  // The multicast pick arrives late in this cycle, so everything taken from the
-  // unicast match and the masks is formed beside it and meets it at the end.
+  // The multicast pick arrives late in this cycle, and at S = 10 it comes
+  // straight from the pick logic. Everything taken from the unicast match and
+  // the masks is formed beside it, the sources of both sides included.
+  function automatic port_t one_hot_index(input port_vec_t vector);
+    port_t index;
+    index = '0;
+    for (int position = 0; position < PORTS; position++) begin
+      if (vector[position]) begin
+        index = index | PORT_W'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  port_vec_t [PORTS-1:0] eligible;
+  port_vec_t [PORTS-1:0] mc_allowed;
   port_vec_t [PORTS-1:0] mc_grant;
   port_vec_t [PORTS-1:0] uc_target;
   port_vec_t [PORTS-1:0] uc_source;
@@ -126,27 +140,44 @@ module lx_merge
   port_vec_t             mc_in;
   port_vec_t             mc_out;
   port_vec_t             uc_out;
+  port_t     [PORTS-1:0] mc_index;
+  port_t     [PORTS-1:0] uc_index;
 
   always_comb begin
-    mc_in  = '0;
-    uc_out = '0;
     for (int output_port = 0; output_port < PORTS; output_port++) begin
       for (int input_port = 0; input_port < PORTS; input_port++) begin
-        mc_grant[output_port][input_port] = owns_slot_q
-            && mcsel_merge_grant[output_port][input_port]
-            && cred_all_in_mask[input_port] && cred_all_out_mask[output_port];
-        uc_target[input_port][output_port] = owns_slot_q && ucm_merge_match[input_port].valid
-            && (ucm_merge_match[input_port].port == PORT_W'(output_port))
-            && cred_all_in_mask[input_port] && cred_all_out_mask[output_port];
+        eligible[output_port][input_port] = owns_slot_q && cred_all_in_mask[input_port]
+            && cred_all_out_mask[output_port];
+        uc_target[input_port][output_port] = eligible[output_port][input_port]
+            && ucm_merge_match[input_port].valid
+            && (ucm_merge_match[input_port].port == PORT_W'(output_port));
         uc_source[output_port][input_port] = uc_target[input_port][output_port];
       end
     end
+
+    mc_in  = '0;
+    uc_out = '0;
     for (int port = 0; port < PORTS; port++) begin
       uc_valid[port] = |uc_target[port];
-      mc_out[port]   = |mc_grant[port];
       for (int other = 0; other < PORTS; other++) begin
-        mc_in[port]  = mc_in[port] | mc_grant[other][port];
         uc_out[port] = uc_out[port] | uc_target[other][port];
+      end
+    end
+
+    // A unicast-first slot keeps a multicast grant only off every unicast pair
+    for (int output_port = 0; output_port < PORTS; output_port++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        mc_allowed[output_port][input_port] = eligible[output_port][input_port]
+            && (mc_first_q || (!uc_out[output_port] && !uc_valid[input_port]));
+      end
+      mc_grant[output_port] = mcsel_merge_grant[output_port] & eligible[output_port];
+      mc_out[output_port]   = |mc_grant[output_port];
+      mc_index[output_port] = one_hot_index(mc_grant[output_port]);
+      uc_index[output_port] = one_hot_index(uc_source[output_port]);
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      for (int other = 0; other < PORTS; other++) begin
+        mc_in[port] = mc_in[port] | mc_grant[other][port];
       end
     end
   end
@@ -154,6 +185,9 @@ module lx_merge
   // ---------------------------------------------------------------------------
   // Conflict resolution
   // ---------------------------------------------------------------------------
+  // A multicast-first slot drops a unicast pair whose input or output took a
+  // multicast grant. The input view and the output view are each formed from
+  // the multicast rows and columns, so neither waits for the other.
   port_vec_t [PORTS-1:0] mc_keep;
   port_vec_t             mc_keep_out;
   port_vec_t             uc_keep;
@@ -169,32 +203,19 @@ module lx_merge
       end
     end
     for (int output_port = 0; output_port < PORTS; output_port++) begin
-      if (mc_first_q) begin
-        mc_keep[output_port] = mc_grant[output_port];
-      end else if (uc_out[output_port]) begin
-        mc_keep[output_port] = '0;
-      end else begin
-        mc_keep[output_port] = mc_grant[output_port] & ~uc_valid;
-      end
+      mc_keep[output_port]     = mcsel_merge_grant[output_port] & mc_allowed[output_port];
       mc_keep_out[output_port] = |mc_keep[output_port];
-      uc_keep_out[output_port] = |(uc_source[output_port] & uc_keep);
+      if (mc_first_q) begin
+        uc_keep_out[output_port] = !mc_out[output_port] && (|(uc_source[output_port] & ~mc_in));
+      end else begin
+        uc_keep_out[output_port] = uc_out[output_port];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Final matching, both views
   // ---------------------------------------------------------------------------
-  function automatic port_t one_hot_index(input port_vec_t vector);
-    port_t index;
-    index = '0;
-    for (int position = 0; position < PORTS; position++) begin
-      if (vector[position]) begin
-        index = index | PORT_W'(position);
-      end
-    end
-    return index;
-  endfunction
-
   lx_in_grant_t  [PORTS-1:0] in_grant_d;
   lx_out_grant_t [PORTS-1:0] out_grant_d;
   port_vec_t                 idle_d;
@@ -212,17 +233,12 @@ module lx_merge
       idle_d[input_port] = !uc_keep[input_port] && !(|in_grant_d[input_port].mc_served);
     end
 
-    // Each side is encoded on its own, because at most one of them stands
+    // At most one side stands, so the two sources are merged by an OR
     for (int output_port = 0; output_port < PORTS; output_port++) begin
       out_grant_d[output_port].valid = mc_keep_out[output_port] || uc_keep_out[output_port];
       out_grant_d[output_port].mc = mc_keep_out[output_port];
-      if (mc_keep_out[output_port]) begin
-        out_grant_d[output_port].source = one_hot_index(mc_grant[output_port]);
-      end else if (uc_keep_out[output_port]) begin
-        out_grant_d[output_port].source = one_hot_index(uc_source[output_port]);
-      end else begin
-        out_grant_d[output_port].source = '0;
-      end
+      out_grant_d[output_port].source = (mc_keep_out[output_port] ? mc_index[output_port] : '0)
+          | (uc_keep_out[output_port] ? uc_index[output_port] : '0);
     end
   end
 

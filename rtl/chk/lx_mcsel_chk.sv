@@ -27,11 +27,12 @@ module lx_mcsel_chk
 );
 
   localparam int unsigned WINDOW_CYCLE = 7;
+  localparam int unsigned PICK_CYCLE = 8;
 
   logic merge_cycle;
   logic window_cycle;
 
-  assign merge_cycle = slot_all_timebase.running &&
+  assign merge_cycle  = slot_all_timebase.running &&
       (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
   assign window_cycle = slot_all_timebase.running &&
       (slot_all_timebase.cycle == CYCLE_W'(WINDOW_CYCLE));
@@ -127,8 +128,8 @@ module lx_mcsel_chk
     end
 
     for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
-      effective_expected[rank_value] = rank_effective[rank_value];
-      threshold_expected[rank_value] = threshold_is_rank && (rank_value == threshold);
+      effective_expected[rank_value]     = rank_effective[rank_value];
+      threshold_expected[rank_value]     = threshold_is_rank && (rank_value == threshold);
       rank_weighted_expected[rank_value] = rank_value <= threshold;
     end
     for (int input_port = 0; input_port < PORTS; input_port++) begin
@@ -206,6 +207,23 @@ module lx_mcsel_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         merge_cycle && !weighted_expected[output_port] |->
         mcsel_merge_grant[output_port] == grant_expected[output_port]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grant register
+  // ---------------------------------------------------------------------------
+  // Where the merge comes after c8 the grant loads only at the edge ending c8,
+  // so the merge sees the pick of its own slot whatever the slot length.
+  if (MERGE_CYCLE > PICK_CYCLE) begin : g_registered
+    logic pick_cycle;
+
+    assign pick_cycle = slot_all_timebase.running &&
+        (slot_all_timebase.cycle == CYCLE_W'(PICK_CYCLE));
+
+    grant_loads_after_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) !pick_cycle |=> $stable(
+        mcsel_merge_grant
+    ));
   end
 
 endmodule

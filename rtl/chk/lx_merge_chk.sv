@@ -14,8 +14,12 @@ module lx_merge_chk
     input lx_timebase_t                 slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [DELAY_W-1:0] slot_all_delay,
+    input lx_uc_match_t   [  PORTS-1:0] ucm_merge_match,
+    input port_vec_t      [  PORTS-1:0] mcsel_merge_grant,
     input port_vec_t                    cred_all_in_mask,
     input port_vec_t                    cred_all_out_mask,
+    input logic                         owns_slot,
+    input logic                         mc_first,
     input lx_match_info_t               merge_all_info,
     input lx_in_grant_t   [  PORTS-1:0] merge_all_in_grant,
     input lx_out_grant_t  [  PORTS-1:0] merge_all_out_grant,
@@ -112,6 +116,62 @@ module lx_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n) !idle_wrong);
 
   // ---------------------------------------------------------------------------
+  // Reference merge
+  // ---------------------------------------------------------------------------
+  // Formed from the inputs of the merge cycle in the order of the slot ratio
+  // rule, one side after the other.
+  lx_in_grant_t [PORTS-1:0] in_grant_expected;
+
+  always_comb begin
+    port_vec_t [PORTS-1:0] mc_eligible;
+    port_vec_t             uc_eligible;
+    port_vec_t             mc_input_used;
+    port_vec_t             mc_output_used;
+    port_vec_t             uc_input_used;
+    port_vec_t             uc_output_used;
+
+    mc_input_used  = '0;
+    mc_output_used = '0;
+    uc_input_used  = '0;
+    uc_output_used = '0;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      uc_eligible[input_port] = owns_slot && ucm_merge_match[input_port].valid
+          && (32'(ucm_merge_match[input_port].port) < PORTS) && cred_all_in_mask[input_port]
+          && cred_all_out_mask[ucm_merge_match[input_port].port];
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        mc_eligible[output_port][input_port] = owns_slot
+            && mcsel_merge_grant[output_port][input_port]
+            && cred_all_in_mask[input_port] && cred_all_out_mask[output_port];
+        if (mc_eligible[output_port][input_port]) begin
+          mc_input_used[input_port]   = 1'b1;
+          mc_output_used[output_port] = 1'b1;
+        end
+      end
+      if (uc_eligible[input_port]) begin
+        uc_input_used[input_port] = 1'b1;
+        uc_output_used[ucm_merge_match[input_port].port] = 1'b1;
+      end
+    end
+
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      logic uc_stands;
+      uc_stands = uc_eligible[input_port] && (!mc_first || (!mc_input_used[input_port]
+          && !mc_output_used[ucm_merge_match[input_port].port]));
+      in_grant_expected[input_port].uc = uc_stands ? ucm_merge_match[input_port] : '0;
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        in_grant_expected[input_port].mc_served[output_port] =
+            mc_eligible[output_port][input_port] && (mc_first
+            || (!uc_input_used[input_port] && !uc_output_used[output_port]));
+      end
+    end
+  end
+
+  a_reference_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> merge_all_in_grant == $past(
+      in_grant_expected
+  ));
+
+  // ---------------------------------------------------------------------------
   // Eligibility, seen against the masks of the merge cycle
   // ---------------------------------------------------------------------------
   a_inputs_eligible :
@@ -168,8 +228,12 @@ bind lx_merge lx_merge_chk u_lx_merge_chk (
     .rst_n              (rst_n),
     .slot_all_timebase  (slot_all_timebase),
     .slot_all_delay     (slot_all_delay),
+    .ucm_merge_match    (ucm_merge_match),
+    .mcsel_merge_grant  (mcsel_merge_grant),
     .cred_all_in_mask   (cred_all_in_mask),
     .cred_all_out_mask  (cred_all_out_mask),
+    .owns_slot          (owns_slot_q),
+    .mc_first           (mc_first_q),
     .merge_all_info     (merge_all_info),
     .merge_all_in_grant (merge_all_in_grant),
     .merge_all_out_grant(merge_all_out_grant),
