@@ -830,25 +830,64 @@ lx_csr      lx_cfg_t (active values), APB read data, counters, interrupt
 ------------------
 
 Every unit keys its stages to the cycle in slot c of ``lx_timebase_t``. A slot can be as short as
-S − 1 cycles, so the loop from one final matching to the next ends by cycle S − 2. The schedule is
-given in the table below.
+S − 1 cycles, so the loop from one final matching to the next ends by cycle S − 2. No path of this
+loop needs more than one cycle, and none is timed as a multicycle or false path. The work of each
+cycle is given in the table below, where U = UC_ITERATIONS (section 10.1).
 
-==========  ====================================================================================
-Cycle       Work
-==========  ====================================================================================
-last cycle  lane buffers release the updates of the next slot (registered at the edge ending it)
-c0          final matching of M(m − 1) and updates of slot m are visible; VOQ request capture with
-            the correction of section 6.3; credit update; residue, age, retire and promote;
-            pointer update; first VOQ RAM read of slot m
-c1          eligibility masks visible; unicast grant 1; multicast valid and weight
-c2          unicast accept 1; multicast pairwise compare
-c3 to c7    further unicast iterations (grant at odd, accept at even cycles); multicast rank (c3),
-            least-rank requester of each output (c4, c5), effective ranks and threshold (c6),
-            OPI and weighted stage (c7)
-c8          multicast round-robin completion and final pick, held until c(S − 2)
-c(S − 2)    merge; final matching of M(m) registered at the edge ending this cycle
-c0 to c8    VOQ RAM read-modify-writes of slot m, flags valid by the edge ending c(S − 2)
-==========  ====================================================================================
+==============  ================================================================================
+Cycle           Work
+==============  ================================================================================
+last cycle      lane buffers release the updates of the next slot (registered at the edge ending
+                it)
+c0              final matching of M(m − 1) and updates of slot m are visible; VOQ request capture
+                with the correction of section 6.3; credit update; residue, age, retire and
+                promote; pointer update; first VOQ RAM read of slot m
+c1              eligibility masks visible; unicast grant 1; multicast valid and weight
+c2              unicast accept 1; multicast pairwise compare
+c3 to c7        multicast rank (c3), least-rank requester of each output (c4, c5), effective ranks
+                and threshold (c6), OPI, weighted stage and early pick (c7)
+c3 to c(2·U)    further unicast iterations, grant at odd and accept at even cycles
+c8              multicast round-robin completion and final pick
+c(S − 2)        merge; final matching of M(m) registered at the edge ending this cycle
+c0 to c8        VOQ RAM read-modify-writes of slot m, flags valid by the edge ending c(S − 2)
+==============  ================================================================================
+
+Where S ≥ 11 the multicast grant is registered at the end of c8 and the merge reads flops only.
+At S = 10 the merge falls in c8, so the final pick and the merge share that cycle. The cycle at
+whose ending edge each register of the loop loads is given in the table below for every slot
+length. Grant and accept registers of ``lx_ucm`` load in every odd and every even cycle of their
+range, and the unicast match is also cleared at c0.
+
+==============================================  ========  ========  ========  =========  =========  =========  =========
+Register                                        S = 10    S = 11    S = 12    S = 13     S = 14     S = 15     S = 16
+==============================================  ========  ========  ========  =========  =========  =========  =========
+lx_voq request matrix                           c0        c0        c0        c0         c0         c0         c0
+lx_voq RAM writes and request flags             c1 to c8  c1 to c8  c1 to c8  c1 to c8   c1 to c8   c1 to c8   c1 to c8
+lx_cred credits and eligibility masks           c0        c0        c0        c0         c0         c0         c0
+lx_cred report window, count and balance        c1 to c3  c1 to c3  c1 to c3  c1 to c3   c1 to c3   c1 to c3   c1 to c3
+lx_mcib HOL cell, residue and age term          c0        c0        c0        c0         c0         c0         c0
+lx_mcib valid, request row and weight           c1        c1        c1        c1         c1         c1         c1
+lx_mcsel rp, j                                  c0        c0        c0        c0         c0         c0         c0
+lx_mcsel rp thermometers                        c1        c1        c1        c1         c1         c1         c1
+lx_mcsel pairwise compare                       c2        c2        c2        c2         c2         c2         c2
+lx_mcsel rank                                   c3        c3        c3        c3         c3         c3         c3
+lx_mcsel lower levels of the minimum trees      c4        c4        c4        c4         c4         c4         c4
+lx_mcsel roots, effective ranks                 c5        c5        c5        c5         c5         c5         c5
+lx_mcsel threshold, weighted ranks              c6        c6        c6        c6         c6         c6         c6
+lx_mcsel OPI window, weighted flag, early pick  c7        c7        c7        c7         c7         c7         c7
+lx_mcsel multicast grant                        none      c8        c8        c8         c8         c8         c8
+lx_ucm pointers                                 c0        c0        c0        c0         c0         c0         c0
+lx_ucm grants                                   c1 to c5  c1 to c7  c1 to c7  c1 to c9   c1 to c9   c1 to c11  c1 to c11
+lx_ucm accepts and unicast match                c2 to c6  c2 to c8  c2 to c8  c2 to c10  c2 to c10  c2 to c12  c2 to c12
+lx_merge slot ratio accumulator                 c0        c0        c0        c0         c0         c0         c0
+lx_merge data slot and ownership                c1        c1        c1        c1         c1         c1         c1
+lx_merge final matching                         c8        c9        c10       c11        c12        c13        c14
+==============================================  ========  ========  ========  =========  =========  =========  =========
+
+The default build and every build with S ≥ 11 are timed at 585.9375 MHz. A build with S = 10 is
+timed at 488.28 MHz (a 2,048 ps period), so that its slot of ten cycles also lasts 20.48 ns. Its
+longest loop path, from the multicast request flops of ``lx_mcib`` through the round-robin pick
+and the merge to the final matching, then has one period.
 
 The final matching of M(m) is valid from the cycle after its merge until the merge of M(m + 1).
 The update of a lane for slot m is valid from b(m) until the last cycle of slot m. The
@@ -890,7 +929,7 @@ lx_cred    cred_csr_event              logic [1:0][PORTS-1:0]         CREDIT_DRO
 lx_mcib    mcib_mcsel_request          lx_mc_request_t [PORTS]        from c2 to c(S − 2)
 lx_mcib    mcib_ctx_status             lx_mc_status_t [PORTS]         status of M(m), start cycle b(m + 1)
 lx_mcib    mcib_csr_event              port_vec_t                     ANNOUNCE_DROP per input
-lx_mcsel   mcsel_merge_grant           port_vec_t [PORTS]             one-hot input per output, in c(S − 2)
+lx_mcsel   mcsel_merge_grant           port_vec_t [PORTS]             one-hot input per output, from c9 to c(S − 2), in c8 at S = 10
 lx_ucm     ucm_merge_match             lx_uc_match_t [PORTS]          unicast pair per input, in c(S − 2)
 lx_merge   merge_all_info              lx_match_info_t                final matching, from c(S − 1) to next merge
 lx_merge   merge_all_in_grant          lx_in_grant_t [PORTS]          final grants per input, same timing
