@@ -885,9 +885,9 @@ lx_merge final matching                         c8        c9        c10       c1
 ==============================================  ========  ========  ========  =========  =========  =========  =========
 
 The default build and every build with S ≥ 11 are timed at 585.9375 MHz. A build with S = 10 is
-timed at 488.28 MHz (a 2,048 ps period), so that its slot of ten cycles also lasts 20.48 ns. Its
-longest loop path, from the multicast request flops of ``lx_mcib`` through the round-robin pick
-and the merge to the final matching, then has one period.
+timed at 488.28 MHz (a 2,048 ps period), so that its slot of ten cycles also lasts 20.48 ns. The
+path from the multicast request flops of ``lx_mcib`` through the round-robin pick and the merge to
+the final matching register then has one such period.
 
 The final matching of M(m) is valid from the cycle after its merge until the merge of M(m + 1).
 The update of a lane for slot m is valid from b(m) until the last cycle of slot m. The
