@@ -99,6 +99,10 @@ module lx_mcsel_rank_reset_miter
         assert (u_gold.g_pick[output_port].u_pick.root_q == u_mutant.g_pick[output_port].u_pick.root_q);
         assert (u_gold.g_pick[output_port].u_pick.weighted_q
                 == u_mutant.g_pick[output_port].u_pick.weighted_q);
+        assert (u_gold.g_pick[output_port].u_pick.early_index_q
+                == u_mutant.g_pick[output_port].u_pick.early_index_q);
+        assert (u_gold.g_pick[output_port].u_pick.early_valid_q
+                == u_mutant.g_pick[output_port].u_pick.early_valid_q);
       end
     end
   end
