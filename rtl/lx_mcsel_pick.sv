@@ -25,8 +25,10 @@ module lx_mcsel_pick
     output port_vec_t                          grant
 );
 
-  // Four-way minimum tree, all levels but the last in c4 and the last in c5
-  localparam int unsigned LEVELS = ($clog2(PORTS) + 1) / 2;
+  // Four-way minimum tree, all levels but the last in c4 and the last in c5.
+  // The c4 register needs a level below the root, so a build of four ports or
+  // fewer keeps two levels.
+  localparam int unsigned LEVELS = (PORTS > 4) ? ($clog2(PORTS) + 1) / 2 : 2;
   localparam int unsigned LEAVES = 1 << (2 * LEVELS);
   localparam int unsigned INDEX_W = 2 * LEVELS;
 
