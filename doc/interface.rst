@@ -36,7 +36,7 @@ data, ready and error included, are driven from flops.
 ==================  =========  ===============  =================================================
 Port                Direction  Width            Function
 ==================  =========  ===============  =================================================
-clk                 in         1                clock, 585.9375 MHz
+clk                 in         1                clock, 585.9375 MHz (488.28 MHz at S = 10)
 rst_n               in         1                asynchronous reset, active low
 slot_sync_i         in         1                slot sync pulse from the timing card, asynchronous
 ctl_word_i          in         PORTS x 32       control link words, one word per cycle per link
