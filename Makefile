@@ -31,6 +31,8 @@ SYNTH_SLOT_CYCLES ?= 12
 PNR_PORTS         ?= 16
 PNR_CLASSES       ?= 4
 PNR_SLOT_CYCLES   ?= 12
+SYNTH_UNIT_LIST   ?= lx_mcsel lx_voq lx_ctx lx_mcib lx_ucm lx_crx lx_merge lx_cred lx_xcfg \
+                     lx_csr lx_slot
 PNR_UNITS         ?= lx_slot lx_crx lx_voq lx_cred lx_mcib lx_mcsel lx_ucm lx_merge \
                      lx_xcfg lx_ctx lx_csr
 
@@ -70,9 +72,15 @@ dv_set_vars = BUILD_DIR=$(abspath $(BUILD_ROOT)/dv/$1) $(call define_args,,$1)
 ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
              LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
+UNITS_SET     = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
+UNITS_VARS    = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/units) LX_PORTS=$(SYNTH_PORTS) \
+                LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
+UNITS_RESULTS = $(abspath $(BUILD_ROOT)/units/results/asap7)
+UNITS_TOP     = $(UNITS_RESULTS)/$(TOP)_$(UNITS_SET)/base
+UNITS_GLUE    = $(UNITS_RESULTS)/$(TOP)_glue_$(UNITS_SET)/base
 
 .PHONY: all lint lint-wrappers elab test formal-long test-results test-summary test-one \
-        test-list check-flow synth pnr netlist-sim coverage formal mutants model clean FORCE
+        test-list check-flow synth synth-units synth-glue pnr netlist-sim coverage formal mutants model clean FORCE
 
 all: lint elab test
 
@@ -285,6 +293,37 @@ synth: check-flow
 	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(SYNTH_VARS) synth-report < /dev/null
 	$(MAKE) -C $(FLOW_HOME) $(SYNTH_VARS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
 	  RUN_LOG_NAME_STEM=1_3_timing < /dev/null
+
+# Where a flat run does not fit, every unit is synthesized alone at the build
+# named by SYNTH_PORTS, SYNTH_CLASSES and SYNTH_SLOT_CYCLES, from the same
+# config and SDC, and sized alone, and lx_top's own logic is synthesized with
+# the units as black boxes. The netlists are then linked under lx_top and
+# timed as one in OpenSTA, so that every path between units is timed with its
+# real drivers and loads. Units are listed largest first for make -j.
+synth-units: $(addprefix size-unit-,$(SYNTH_UNIT_LIST)) synth-glue
+	@mkdir -p $(UNITS_TOP)
+	python3 syn/link_units.py $(UNITS_TOP)/1_2_yosys.v $(UNITS_GLUE)/1_2_yosys.v \
+	  $(foreach unit,$(SYNTH_UNIT_LIST),$(UNITS_RESULTS)/$(unit)_$(UNITS_SET)/base/1_3_sized.v)
+	cp syn/constraints.sdc $(UNITS_TOP)/1_synth.sdc
+	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) OPENROAD_EXE=sta run \
+	  RUN_SCRIPT=$(abspath syn/link_timing.tcl) RUN_LOG_NAME_STEM=1_4_link_timing < /dev/null
+
+synth-unit-%: check-flow
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* synth < /dev/null
+
+# One unit alone, sized, and timed with the port budgets of the SDC
+timing-unit-%: synth-unit-%
+	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* run \
+	  RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_timing < /dev/null
+
+size-unit-%: synth-unit-%
+	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* SYNTH_SIZE_ONLY=1 run \
+	  RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_size < /dev/null
+
+synth-glue: check-flow
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) SYNTH_HIERARCHICAL=0 \
+	  DESIGN_NICKNAME=$(TOP)_glue_$(UNITS_SET) SYNTH_BLACKBOXES="$(SYNTH_UNIT_LIST)" \
+	  do-yosys-canonicalize do-yosys < /dev/null
 
 # Past 40,000 cells the design is placed and routed unit by unit at 16 ports,
 # each unit from the same config and SDC.

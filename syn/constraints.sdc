@@ -4,8 +4,19 @@
 
 # ---- Clock -------------------------------------------------------------------
 # The flow reads the period from a variable of exactly this name. ASAP7 times
-# are in picoseconds, and 1706.67 ps is 585.9375 MHz.
+# are in picoseconds, and 1706.67 ps is 585.9375 MHz. The flow's ABC mapping
+# takes the first literal period below, so it aims at 1706.67 ps in every
+# build.
 set clk_period 1706.67
+
+# A ten-cycle slot keeps the 20.48 ns slot on a clock of its own, 488.28 MHz.
+set slot_cycles 12
+if {[info exists ::env(LX_SLOT_CYCLES)]} {
+  set slot_cycles $::env(LX_SLOT_CYCLES)
+}
+if {$slot_cycles == 10} {
+  set clk_period 2048.0
+}
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
