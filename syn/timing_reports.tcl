@@ -60,10 +60,10 @@ proc ideal_reset_net {reset_pins ideal_slew} {
     }
   }
 
-  # The trace starts from the few reset nets, as one from every pin takes
-  # minutes at 64 ports
-  set reset_nets    [get_nets -quiet -of_objects $reset_pins]
-  set reset_drivers [get_pins -quiet [get_fanin -to $reset_nets -flat] -filter "direction == output"]
+  # The trace stops four cells back, because an unbounded one takes minutes
+  # and gigabytes at 64 ports
+  set reset_fanin   [get_fanin -to $reset_pins -flat -trace_arcs all -levels 4]
+  set reset_drivers [get_pins -quiet $reset_fanin -filter "direction == output"]
   set reset_cells   [get_cells -quiet -of_objects $reset_drivers -filter "ref_name !~ DFF*"]
   foreach cell $reset_cells {
     set cell_inputs  [get_pins -quiet -of_objects $cell -filter "direction == input"]
