@@ -42,7 +42,6 @@ CHK_F        = $(RTL_DIR)/lx_chk.f
 LINT_WAIVERS = scripts/lx_lint.vlt
 LINT_DIR     = $(BUILD_ROOT)/lint
 ELAB_DIR     = $(BUILD_ROOT)/elab
-RESULTS      = $(BUILD_ROOT)/test/results
 
 build_field  = $(word $2,$(subst _, ,$1))
 define_args  = $(1)LX_PORTS=$(call build_field,$2,1) \
@@ -60,14 +59,21 @@ UNIT_NAMES := $(patsubst dv/unit/%/Makefile,%,$(wildcard dv/unit/*/Makefile))
 ALL_TESTS  := $(addprefix unit/,$(UNIT_NAMES)) \
               $(foreach entry,$(TOP_ENTRIES),top/$(firstword $(subst @, ,$(entry))))
 
-# The top-level harness keeps every product under BUILD_ROOT
+# make test and make test-one each keep their unit builds, harness builds and
+# results under a run folder of their own, so that both can run at once on one
+# BUILD_ROOT. make test-one takes a folder per test.
+TEST_ROOT ?= $(BUILD_ROOT)/test
+ONE_ROOT  ?= $(BUILD_ROOT)/test-one/$(subst /,-,$(TEST))
+RUN_ROOT  ?= $(TEST_ROOT)
+RESULTS    = $(RUN_ROOT)/results
+
 DV_VARS = RTL_DIR=$(abspath $(RTL_DIR)) \
           LIST=$(abspath $(TOP_LIST)) \
-          DV_BUILD=$(abspath $(BUILD_ROOT)/dv) \
-          RESULTS=$(abspath $(BUILD_ROOT)/dv/results) \
-          TB_BUILD=$(abspath $(BUILD_ROOT)/tb) \
+          DV_BUILD=$(abspath $(RUN_ROOT)/dv) \
+          RESULTS=$(abspath $(RUN_ROOT)/dv/results) \
+          TB_BUILD=$(abspath $(RUN_ROOT)/tb) \
           JOBS=$(COMPILE_JOBS)
-dv_set_vars = BUILD_DIR=$(abspath $(BUILD_ROOT)/dv/$1) $(call define_args,,$1)
+dv_set_vars = BUILD_DIR=$(abspath $(RUN_ROOT)/dv/$1) $(call define_args,,$1)
 
 ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
@@ -179,7 +185,7 @@ test:
 # prerequisites in order and the 64-port builds are the longest steps.
 TOP_SETS_BY_SIZE = $(shell printf '%s\n' $(TOP_SETS) | sort -t_ -k1,1nr -k2,2nr -k3,3nr)
 
-test-results: $(addprefix $(BUILD_ROOT)/test/sets/,$(addsuffix .status,$(TOP_SETS_BY_SIZE))) \
+test-results: $(addprefix $(RUN_ROOT)/sets/,$(addsuffix .status,$(TOP_SETS_BY_SIZE))) \
               $(addprefix $(RESULTS)/unit/,$(addsuffix .result,$(UNIT_NAMES))) \
               $(if $(TOP_ENTRIES),$(RESULTS)/top.result)
 
@@ -210,9 +216,9 @@ test-list:
 
 test-one:
 	@$(if $(filter $(TEST),$(ALL_TESTS)),,echo "test-one: TEST must be one of: $(ALL_TESTS)"; exit 2)
-	@rm -f $(RESULTS)/$(TEST).result
-	@$(MAKE) --no-print-directory $(RESULTS)/$(TEST).result
-	@read -r status passed failed log < $(RESULTS)/$(TEST).result; \
+	@rm -f $(ONE_ROOT)/results/$(TEST).result
+	@$(MAKE) --no-print-directory RUN_ROOT=$(ONE_ROOT) $(ONE_ROOT)/results/$(TEST).result
+	@read -r status passed failed log < $(ONE_ROOT)/results/$(TEST).result; \
 	echo "$(TEST): $$status ($$log)"; \
 	[ "$$status" = PASS ]
 
@@ -232,9 +238,9 @@ echo "$$status $$passed $$failed $$log" > $@
 endef
 
 $(RESULTS)/unit/%.result: FORCE
-	@mkdir -p $(@D) $(BUILD_ROOT)/unit/$*
-	@log=$(abspath $(BUILD_ROOT)/unit/$*/test.log); \
-	vars="BUILD_DIR=$(abspath $(BUILD_ROOT)/unit/$*) RTL_DIR=$(abspath $(RTL_DIR)) JOBS=$(COMPILE_JOBS)"; \
+	@mkdir -p $(@D) $(RUN_ROOT)/unit/$*
+	@log=$(abspath $(RUN_ROOT)/unit/$*/test.log); \
+	vars="BUILD_DIR=$(abspath $(RUN_ROOT)/unit/$*) RTL_DIR=$(abspath $(RTL_DIR)) JOBS=$(COMPILE_JOBS)"; \
 	: > $$log; \
 	status=PASS; \
 	if grep -qE '^build[[:space:]]*:' dv/unit/$*/Makefile \
@@ -245,17 +251,17 @@ $(RESULTS)/unit/%.result: FORCE
 	fi; \
 	$(count_result)
 
-$(RESULTS)/top.result: $(addprefix $(BUILD_ROOT)/test/sets/,$(addsuffix .status,$(TOP_SETS)))
+$(RESULTS)/top.result: $(addprefix $(RUN_ROOT)/sets/,$(addsuffix .status,$(TOP_SETS)))
 	@mkdir -p $(@D)
-	@log=$(abspath $(BUILD_ROOT)/test/top.log); \
+	@log=$(abspath $(RUN_ROOT)/top.log); \
 	status=PASS; \
 	$(MAKE) --no-print-directory -C dv test $(DV_VARS) > $$log 2>&1 < /dev/null || status=FAIL; \
 	$(count_result)
 
-$(BUILD_ROOT)/test/sets/%.status: FORCE
-	@mkdir -p $(@D) $(BUILD_ROOT)/dv/$*
+$(RUN_ROOT)/sets/%.status: FORCE
+	@mkdir -p $(@D) $(RUN_ROOT)/dv/$*
 	@if $(MAKE) --no-print-directory -C dv build $(DV_VARS) $(call dv_set_vars,$*) \
-	    > $(BUILD_ROOT)/dv/$*/build.log 2>&1 < /dev/null; then \
+	    > $(RUN_ROOT)/dv/$*/build.log 2>&1 < /dev/null; then \
 	  echo PASS > $@; \
 	else \
 	  echo BUILD-ERROR > $@; \
@@ -264,9 +270,9 @@ $(BUILD_ROOT)/test/sets/%.status: FORCE
 # One test of the list, as run by the mutant script. The WBA study is made
 # first where the test reads it.
 .SECONDEXPANSION:
-$(RESULTS)/top/%.result: $(BUILD_ROOT)/test/sets/$$(call top_set,$$*).status FORCE
+$(RESULTS)/top/%.result: $(RUN_ROOT)/sets/$$(call top_set,$$*).status FORCE
 	@mkdir -p $(@D)
-	@set_dir=$(abspath $(BUILD_ROOT)/dv/$(call top_set,$*)); \
+	@set_dir=$(abspath $(RUN_ROOT)/dv/$(call top_set,$*)); \
 	log=$$set_dir/results/$*.log; \
 	if [ "$$(cat $<)" != PASS ]; then \
 	  echo "BUILD-ERROR 0 1 $$set_dir/build.log" > $@; \
@@ -435,19 +441,20 @@ coverage-build-%: FORCE
 # Every SymbiYosys file under formal/ has a prove task and a cover task that
 # shows the properties are not vacuous. The tasks run side by side, a prove
 # task on two solver processes. A task that ends in anything but PASS, or runs
-# past FORMAL_TIMEOUT seconds, fails. The base case of the lx_mcsel proof runs
-# past 25 minutes on one core, so its prove task runs in make formal-long with
-# FORMAL_LONG_TIMEOUT, outside CI. Its cover task stays here.
+# past FORMAL_TIMEOUT seconds, fails. FORMAL_LONG names further tasks, as
+# file.task, that run in make formal-long with FORMAL_LONG_TIMEOUT, outside CI.
+# The base case of the eight-port lx_mcsel proof runs past 25 minutes on one
+# core, so that task is one of them.
 FORMAL_DIR          ?= $(BUILD_ROOT)/formal
 FORMAL_TIMEOUT      ?= 600
-FORMAL_LONG         ?= lx_mcsel
+FORMAL_LONG         ?= lx_mcsel.prove8
 FORMAL_LONG_TIMEOUT ?= 3600
 FORMAL_JOBS    ?= $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
 FORMAL_FILES    = $(wildcard formal/*.sby)
 FORMAL_NAMES    = $(basename $(notdir $(FORMAL_FILES)))
 FORMAL_RESULTS  = $(patsubst %,$(FORMAL_DIR)/%.cover.result,$(FORMAL_NAMES)) \
-                  $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(filter-out $(FORMAL_LONG),$(FORMAL_NAMES)))
-FORMAL_LONG_RESULTS = $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(FORMAL_LONG))
+                  $(patsubst %,$(FORMAL_DIR)/%.prove.result,$(FORMAL_NAMES))
+FORMAL_LONG_RESULTS = $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_LONG))
 
 formal:
 	@$(if $(FORMAL_FILES),,echo "formal: no SymbiYosys files under formal/"; exit 2)

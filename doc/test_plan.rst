@@ -9,11 +9,12 @@ The block is verified at the top level by a C++ Verilator harness. Its line-card
 VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words
 and the configuration bus are compared with the transaction-level reference model in every cycle.
 So are PREADY, PRDATA and PSLVERR, which must be 0 outside the completion cycle of a transfer, and
-a read must return the model's register contents of its last wait state. The interrupt line is
-compared within a window of S + 4 cycles either way, because a status bit may appear a few cycles
-after its event, and the event of a slot-level update (a refresh, a clamp, a credit report or an
-announce) can fall anywhere in its slot. The scoreboard also checks the invariants of each
-matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
+a read must return the model's register contents of its last wait state. ``irq_o`` is compared
+with the model in every cycle as well. The model raises each event in the cycle that the
+specification gives for it (section 15 of the specification), adds it to its counter and
+INT_STATUS three cycles later and drives ``irq_o`` from INT_STATUS and INT_ENABLE of the cycle
+before, so a read of a counter or of INT_STATUS is exact in every cycle. The scoreboard also
+checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
 
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
 duplicated or misrouted cell fails the test. It also checks the per-output multicast order of the
@@ -66,15 +67,18 @@ usually touches several features and is listed under its main one. Long runs are
        ``crc_errors_lost_requests_long`` (long)
      - lx_crx and lx_voq testbenches
    * - Error events, counters and interrupt
-     - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``
-     - lx_crx and lx_voq testbenches
+     - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
+       ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``
+     - lx_crx and lx_voq testbenches, model self-test
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
        ``lost_grant_messages_long`` (long)
      -
    * - Reset and restart handshake
      - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``,
-       ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``
+       ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``,
+       ``reset_first_events_8_1_10``, ``reset_first_events_traffic_8_1_10``,
+       ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -88,8 +92,12 @@ usually touches several features and is listed under its main one. Long runs are
        ``register_changes_under_traffic_24_4_16``
      -
    * - Register map and APB
-     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``; the accesses right after
-       reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
+     - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``,
+       ``reset_first_write_8_1_10``, ``reset_first_write_traffic_8_1_10``,
+       ``reset_first_read_8_1_10``, ``reset_first_read_traffic_8_1_10``,
+       ``reset_first_write_24_4_16``, ``reset_first_write_traffic_24_4_16``,
+       ``reset_first_read_24_4_16``, ``reset_first_read_traffic_24_4_16``; the accesses right
+       after reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
      -
    * - Port enables and pause
      - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``
@@ -135,6 +143,15 @@ credit (ANNOUNCE_DROP), and five messages back to back (LANE_DROP). Each kind mu
 INT_STATUS bit and raise ``irq_o``, and ``irq_o`` must fall once INT_STATUS is cleared. After the
 drain every VOQ count and credit of the model must equal the line cards' queues and free counts.
 
+``irq_each_event_*`` raise all twelve events in turn, each with only its own bit set in
+INT_ENABLE, so that ``irq_o`` rises with the first count of that event and the exact comparison
+with the model checks the cycle of that kind of event. CRC_ERROR, SEQ_GAP and LANE_SLIP come from
+a corrupted message, a skipped sequence number and three messages back to back, RESYNC from a
+phase step of three cycles and SYNC_LOSS from a timing card that stops, and the other seven as in
+``error_events_counted_*``. After each event INT_ENABLE masks the bit and unmasks it again, and
+the bit is then cleared, and ``irq_o`` must follow each write in W + 2, W being the completion
+cycle of the write.
+
 ``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
 links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one
 unicast cell to its own output, and its line card refreshes that VOQ in every message. The first
@@ -146,6 +163,34 @@ count and credit must heal. The same test run once on the model with QUIET_SLOTS
 a grant to the empty VOQ. Both resets of the test also make an APB access whose access phase
 starts in the first cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write
 and a read in the first cycle after ``rst_n`` rises.
+
+The block has one clock domain and one reset, so each reset test resets the whole block. The
+``reset_first_*`` tests put an access or an event into the first cycles after a reset, once with
+the block drained and idle when ``rst_n`` asserts and once, in the ``_traffic`` variants, in
+mid-traffic with grant messages on their way and line cards still sending. Let r be the first
+cycle with ``rst_n`` high and T = r + 2 + 2·PORTS the first cycle after the RAM clear. The cases
+are listed in the table below.
+
+===================  ===========================================================================
+Test                 Case and check
+===================  ===========================================================================
+reset_first_write    Four resets, each with a write of INT_ENABLE whose access phase starts in
+                     r, in r + 2 (the first cycle after the internal reset), in T − 1 and in T.
+                     Each write completes in T + 1 and the value reads back.
+reset_first_read     The same four starting cycles with a read of STATUS. Each read completes in
+                     T + 1 and returns 0, the contents of cycle T with INIT_BUSY clear.
+reset_first_events   A request message that straddles the release of ``rst_n``, one with a bad
+                     CRC from r + 2 and restart messages from T − 1 and from T, sync pulses that
+                     rise in r + 2 and in T, and a write of 1s to INT_STATUS whose access phase
+                     starts in T. None may start the scheduler, count an event, set a lane phase
+                     or raise ``irq_o``, and after ENABLE is committed STATUS must show
+                     WAIT_SYNC until a new pulse. In the traffic variant ``irq_o`` is high from a
+                     bad field when ``rst_n`` asserts and must be low in the first reset cycle.
+===================  ===========================================================================
+
+Every cycle of these tests is also compared with the model, PREADY, PRDATA and ``irq_o``
+included. After each reset the scheduler is started again, and traffic then runs to a drain with
+every cell accounted for.
 
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
@@ -266,28 +311,24 @@ never excluded to reach the figure.
 4.2 Measured
 ------------
 
-The figures of the last run of ``make coverage`` are given in the table below. It ran the 31
-tests of the list at 8_1_10 and 24_4_16 and took 12 minutes 26 seconds on a shared machine with
-about 40 processes running on its eight cores, of which the coverage build of the 24-port harness
-took 10 minutes. Two tests failed and were not merged, because the RTL still reset WEIGHT_A to 1
-where the specification gives 15. ``register_map_sweep_8_1_10`` reads MC_CTRL after reset, and
-``reset_stale_restart_ack_24_4_16`` starts its second run at the reset weights. Both pass on the
-RTL that resets WEIGHT_A to 15.
+The figures of the last run of ``make coverage`` are given in the table below. It ran the 47
+tests of the list at 8_1_10 and 24_4_16 on the RTL of commit 644c99f with the harness of commit
+0f9e347, with two compile jobs and two test jobs, and took 7 minutes 13 seconds on a shared
+machine, of which the coverage build of the 24-port harness took 348 s. Every test passed and was
+merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               394          398         99.0%
-Branches            378          384         98.4%
+Lines               399          400         99.8%
+Branches            387          390         99.2%
 Excluded points     32
 Cover points hit    31           31
-Tests merged        29           31
+Tests merged        47           47
 ==================  ===========  ==========  ========
 
 The points left uncovered after exclusions are listed in the table below. Each can be reached,
-and none is excluded. The points of lx_csr.sv at lines 238, 303, 307, 440 and 445 and of
-lx_csr_counter.sv at line 64 were covered by the run before, in which all 31 tests passed on the
-RTL of that time and the exclusions were then moved to its lines.
+and none is excluded.
 
 ========================  ===================================================================
 Point                     What no test does
@@ -307,27 +348,75 @@ c_announce_drop_full and c_irq, and ``mc_j_zero_8_1_10`` hits c_mc_j_zero below 
 
 ``make formal`` runs every SymbiYosys file under ``formal/``. Each file has a prove task, a
 k-induction proof, and a cover task that reaches the cases named below, so that the proof is not
-vacuous. The prove task of lx_mcsel is the exception: it runs in ``make formal-long`` (section 5.2),
-outside CI, and only its cover task runs in ``make formal``. The unit is driven by a free slot timebase whose running slots are S − 1, S or S + 1
-cycles long in any order, so slews in both directions are included. The properties listed at the
-top of each harness are also concurrent assertions of the unit's bound checker and run in every
-Verilator test. The other assertions of a harness tie the unit's state to its reference, so that
-the induction closes. A task that is undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails
-the target.
+vacuous. Tasks named in FORMAL_LONG, written as file.task, run in ``make formal-long`` instead,
+outside CI, with a limit of FORMAL_LONG_TIMEOUT (3,600 s). The unit is driven by a free slot
+timebase whose running slots are S − 1, S or S + 1 cycles long in any order, so slews in both
+directions are included. The properties listed at the top of each harness are also concurrent
+assertions of the unit's bound checker and run in every Verilator test. The other assertions of a
+harness tie the unit's state to its reference, so that the induction closes. A task that is
+undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails the target.
+
+Every task is listed in the table below. The build is given as ports_classes_slotcycles. The
+depth is the length of the induction, or of the cover search, in cycles, and a slot is at most
+S + 1 = 11 cycles. Every engine is smtbmc.
+
+===================  ========  =====  ========  ======================
+Task                 Build     Depth  Solver    Target
+===================  ========  =====  ========  ======================
+lx_voq_bank prove    4_2_10    13     Yices     ``make formal``
+lx_voq_bank cover    4_2_10    36     Yices     ``make formal``
+lx_crx_lane prove    8_2_10    24     Yices     ``make formal``
+lx_crx_lane cover    8_2_10    48     Yices     ``make formal``
+lx_ctx_port prove    8_1_10    12     Yices     ``make formal``
+lx_ctx_port cover    8_1_10    48     Yices     ``make formal``
+lx_merge prove       8_4_10    24     Yices     ``make formal``
+lx_merge cover       8_4_10    24     Yices     ``make formal``
+lx_mcsel prove       4_1_10    14     Bitwuzla  ``make formal``
+lx_mcsel prove8      8_1_10    14     Bitwuzla  ``make formal-long``
+lx_mcsel cover       8_1_10    24     Bitwuzla  ``make formal``
+===================  ========  =====  ========  ======================
+
+The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
+give the reason for each.
+
+The last runs gave the results below. ``make formal FORMAL_JOBS=1`` ran the tasks one at a time,
+in 89 s of task time, on a shared machine with a load average of about 13 on its eight cores.
+``make formal-long`` ran the eight-port task at the same time, on the same machine.
+
+===================  ======  ========  ======================
+Task                 Result  Time (s)  Target
+===================  ======  ========  ======================
+lx_voq_bank prove    PASS    28        ``make formal``
+lx_voq_bank cover    PASS    3         ``make formal``
+lx_crx_lane prove    PASS    5         ``make formal``
+lx_crx_lane cover    PASS    4         ``make formal``
+lx_ctx_port prove    PASS    5         ``make formal``
+lx_ctx_port cover    PASS    5         ``make formal``
+lx_merge prove       PASS    11        ``make formal``
+lx_merge cover       PASS    3         ``make formal``
+lx_mcsel prove       FAILED  0         ``make formal``
+lx_mcsel prove8      PASS    1739      ``make formal-long``
+lx_mcsel cover       PASS    25        ``make formal``
+===================  ======  ========  ======================
+
+The lx_mcsel prove task failed before its solvers started, because lx_mcsel_pick does not
+elaborate below five ports: its minimum tree reads level LEVELS − 2, which does not exist where
+LEVELS is 1. With LEVELS held at 2 or more in the working copy, which leaves every build of 5 to
+64 ports unchanged, the same task (``make build/formal/lx_mcsel.prove.result``) passed by
+k-induction in 30 s, with 33 s of CPU time.
 
 5.1 VOQ Bank, Lane Buffer and Grant Launch
 ------------------------------------------
 
-The three proofs are listed in the table below. The depth is the length of the induction in
-cycles, and a slot is at most S + 1 = 11 cycles.
+What each of the three proofs shows is listed in the table below.
 
-============  ===========  =====  ==============================================================
-Unit          Build        Depth  Proved
-============  ===========  =====  ==============================================================
-lx_voq_bank   4_2_10       13     every read-modify-write of a slot, merged or not
-lx_crx_lane   8_2_10       24     lane buffer order, drop and slip under the cut-off rule
-lx_ctx_port   8_1_10       12     one grant message per matching on its launch cycle
-============  ===========  =====  ==============================================================
+============  ==============================================================
+Unit          Proved
+============  ==============================================================
+lx_voq_bank   every read-modify-write of a slot, merged or not
+lx_crx_lane   lane buffer order, drop and slip under the cut-off rule
+lx_ctx_port   one grant message per matching on its launch cycle
+============  ==============================================================
 
 The VOQ bank proof runs two inputs of four ports with the behavioural array of lx_ram_1r1w and the
 clear sweep of lx_voq. A reference follows one entry, chosen freely and then held, and applies
@@ -356,33 +445,31 @@ an entry still waiting. The cover task reaches two messages back to back after a
 a launch at the largest offset that still waits when the next matching is built. The offset rule
 itself belongs to lx_slot and is not part of this proof.
 
-The last run of ``make formal`` on these three files gave the results below. It took 94 s on a
-shared machine with a load of about six processes per core.
-
-===================  ======  ==========
-Task                 Result  Time (s)
-===================  ======  ==========
-lx_voq_bank prove    PASS    93
-lx_voq_bank cover    PASS    21
-lx_crx_lane prove    PASS    35
-lx_crx_lane cover    PASS    30
-lx_ctx_port prove    PASS    33
-lx_ctx_port cover    PASS    22
-===================  ======  ==========
-
 5.2 Multicast Selector and Merge
 --------------------------------
 
-The lx_mcsel proof runs at 8_1_10 and checks every stage of the effective-iteration rule against
-a reference in the harness: the pairwise compares and ranks, the per-output roots, the effective
-ranks, the threshold T, the OPI window and every grant of the weighted and round-robin stages,
-together with one input per output, no grant without a request and no requested output left free.
-Its induction step passes at depth 14 in about two minutes, but its base case takes most of half
-an hour: the last run of the prove task passed by k-induction in 1,689 s (1,556 s of CPU) with
-Bitwuzla on a shared machine. The prove task is therefore not in CI. It runs in ``make formal-long``
-with a limit of FORMAL_LONG_TIMEOUT (3,600 s). Every
-property of the harness is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel
-testbench against a sequential comparator and in every top-level test.
+The lx_mcsel proof checks every stage of the effective-iteration rule against a reference in the
+harness: the pairwise compares and ranks, the per-output roots, the effective ranks, the threshold
+T, the OPI window and every grant of the weighted and round-robin stages, together with one input
+per output, no grant without a request and no requested output left free. MC_J is a free input over
+its whole field, so every j from 0 to the port count is covered, as are larger values, which weigh
+every effective input, and the clamp at 64.
+
+The prove task runs at 4_1_10 in CI. The rule is the same logic at every size, and four inputs
+already meet j below, at and above the number of effective inputs, ties broken by the rotating
+pointer and outputs split between the two stages, so four ports is used although it lies below the
+shipped range. The prove8 task runs the same harness at 8_1_10. In its last run the induction step
+passed after six minutes and the base case after 29 minutes, with 1,543 s of CPU time in all, so it
+runs in ``make formal-long``. The cover task reaches a merge in which the first and the last output
+take different inputs.
+
+The harness drives the ports of lx_mcsel and reads, inside it, the pointer and j registers, the
+pairwise beats of lx_mcsel_rank, the ranks, the roots that leave each lx_mcsel_pick, the
+effective-rank and threshold registers of lx_mcsel_threshold, the weighted ranks and the OPI window.
+It reads no state inside lx_mcsel_pick and checks the grant only in the merge cycle c(S − 2), so the
+pick can be restructured or registered without a change to the proof. Every property of the harness
+is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel testbench against a sequential
+comparator and in every top-level test.
 
 The lx_merge proof runs at 8_4_10 and shows that an output takes at most one source and that an
 input is granted one kind of cell per matching, at every slot ratio and enable setting.
