@@ -14,18 +14,18 @@ set report_file  $::env(REPORTS_DIR)/link_timing.rpt
 set summary_file $::env(REPORTS_DIR)/link_timing_paths.txt
 
 # ---- Design ------------------------------------------------------------------
-define_corners {*}$::env(CORNERS)
-foreach corner $::env(CORNERS) {
-  foreach lib_file $::env([string toupper $corner]_LIB_FILES) {
-    read_liberty -corner $corner $lib_file
-  }
+# Only the slow corner is read, because a second corner doubles the memory of
+# the timing graph at this size.
+define_corners $corner_name
+foreach lib_file $::env([string toupper $corner_name]_LIB_FILES) {
+  read_liberty -corner $corner_name $lib_file
 }
 read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(RESULTS_DIR)/1_synth.sdc
 
 set reset_pins [all_registers -async_pins]
-ideal_reset_net $reset_pins 20.0
+ideal_reset_net $reset_pins 20.0 $corner_name
 
 # ---- Reports -----------------------------------------------------------------
 write_timing_reports $corner_name $path_count $report_file $summary_file $reset_pins

@@ -15,7 +15,7 @@ set summary_file $::env(REPORTS_DIR)/synth_timing_paths.txt
 set sized_file   $::env(RESULTS_DIR)/1_3_sized.v
 
 set reset_pins [all_registers -async_pins]
-ideal_reset_net $reset_pins 20.0
+ideal_reset_net $reset_pins 20.0 [env_var_or_empty CORNERS]
 
 # make synth-units takes only the sized netlist of each unit. The port delays
 # are dropped for it, because they do not change slew or capacitance, and with

@@ -46,16 +46,16 @@ proc starts_at_port {path} {
 # at its synchronizer. The recovery slack is then what the placed reset tree
 # may take. The synchronizer's own clock-to-output delay stays, because
 # removal is timed from it.
-proc ideal_reset_net {reset_pins ideal_slew} {
+proc ideal_reset_net {reset_pins ideal_slew scenes} {
   if {[llength $reset_pins] == 0} {
     return
   }
 
   # With several corners every assignment names its scene
   set scene_args {{}}
-  if {[info exists ::env(CORNERS)] && [llength $::env(CORNERS)] > 1} {
+  if {[llength $scenes] > 1} {
     set scene_args {}
-    foreach scene $::env(CORNERS) {
+    foreach scene $scenes {
       lappend scene_args [list -scene $scene]
     }
   }
