@@ -159,12 +159,12 @@ proc write_timing_reports {corner_name path_count report_file summary_file reset
   puts $summary "\nworst endpoint per unit, any start"
   foreach unit [lsort [array names unit_failing]] {
     if {![info exists unit_worst($unit)]} {
-      puts $summary [format "%-8s %s" $unit "no timed path"]
+      puts $summary [format "%-12s %s" $unit "no timed path"]
       continue
     }
     set path [lindex [worst_paths $corner_name 1 -to [lindex $unit_worst($unit) 1]] 0]
-    puts $summary [format "%-8s %s" $unit [string range [path_line 0 $path] 6 end]]
-    puts $summary [format "%-8s %d failing endpoints, through %s" "" $unit_failing($unit) \
+    puts $summary [format "%-12s %s" $unit [string range [path_line 0 $path] 6 end]]
+    puts $summary [format "%-12s %d failing endpoints, through %s" "" $unit_failing($unit) \
       [path_units $path]]
   }
 
@@ -177,9 +177,9 @@ proc write_timing_reports {corner_name path_count report_file summary_file reset
       set paths [find_timing_paths -path_delay $delay_type -corner $corner_name \
         -to $reset_pins -group_path_count 1 -endpoint_path_count 1]
       if {[llength $paths] == 0} {
-        puts $summary [format "%-8s %s" $check "no timed path"]
+        puts $summary [format "%-12s %s" $check "no timed path"]
       } else {
-        puts $summary [format "%-8s %s" $check [string range [path_line 0 [lindex $paths 0]] 6 end]]
+        puts $summary [format "%-12s %s" $check [string range [path_line 0 [lindex $paths 0]] 6 end]]
       }
     }
   }
@@ -205,13 +205,13 @@ proc write_timing_reports {corner_name path_count report_file summary_file reset
     set unit_cells($unit) [list $cells $flops $macros]
   }
   puts $summary "\ncells per unit"
-  puts $summary [format "%-8s %9s %8s %7s" unit cells flops macros]
+  puts $summary [format "%-12s %9s %8s %7s" unit cells flops macros]
   set totals {0 0 0}
   foreach unit [lsort [array names unit_cells]] {
-    puts $summary [format "%-8s %9d %8d %7d" $unit {*}$unit_cells($unit)]
+    puts $summary [format "%-12s %9d %8d %7d" $unit {*}$unit_cells($unit)]
     set totals [lmap total $totals count $unit_cells($unit) {expr {$total + $count}}]
   }
-  puts $summary [format "%-8s %9d %8d %7d" total {*}$totals]
+  puts $summary [format "%-12s %9d %8d %7d" total {*}$totals]
 
   # Failing endpoints
   set failing 0
