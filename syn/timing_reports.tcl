@@ -48,7 +48,7 @@ proc starts_at_port {path} {
 # removal is timed from it.
 proc ideal_reset_net {reset_pins ideal_slew scenes} {
   if {[llength $reset_pins] == 0} {
-    return
+    return {}
   }
 
   # With several corners every assignment names its scene
@@ -75,6 +75,7 @@ proc ideal_reset_net {reset_pins ideal_slew scenes} {
       }
     }
   }
+  return $reset_drivers
 }
 
 # ---- Reports -----------------------------------------------------------------
