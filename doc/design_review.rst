@@ -9,7 +9,8 @@ The plan was read by reviewers who had no part in it, with only the requirements
 hand. They worked concrete cases through it, recomputed its budgets and reported only faults that
 they could show with a failing case. The plan was then fixed, and the specification records the
 result. Each finding has one row below with the test or run that covers it. A second reading of
-the plan added the cases F1 to F4.
+the plan added the cases F1 to F4. The change that registers the multicast grant at the end of c8
+was read the same way and added the rows R12 to R15.
 
 2 Findings
 ==========
@@ -167,10 +168,9 @@ target is named.
        lx_mcsel_chk in every top-level test, the resync tests at 8_1_10 and 64_4_10 (S = 10)
        included, and in the lx_mcsel testbench. ``resync_steps_drift_loss_64_4_10``
        (``make -C dv test-long``) passes with 1,537 matchings checked over 1,540 slots, 10 resync
-       events and one sync loss. ``make synth`` of lx_mcsel, lx_merge and lx_mcib_input, each
-       alone at 64 ports: lx_merge and lx_mcib_input meet, lx_mcsel meets on its register
-       paths, and the c8 path through the lx_mcsel pick into lx_merge does not, listed in the
-       README's known issues
+       events and one sync loss. ``make synth-units`` at 64/4/12 before the multicast grant
+       register of rows R12 to R15: the c8 path from lx_mcib through the lx_mcsel pick into
+       lx_merge, timed whole, misses by 310 ps. The register splits it at S ≥ 11
    * - R10
      - The target metric read as time at HOL never reaches ten slots at any load, because the
        service rate at saturation holds it near five slots, so the target names no load.
@@ -188,3 +188,44 @@ target is named.
        (WEIGHT_A 15, WEIGHT_F 1) are those of the lowest ratio and the target is a known issue.
      - the WBA study of the model (``make -C dv study-grid``) and ``mc_target_cell_delay_j8_long``
        (same-arrival ratio 1.19 on the RTL)
+   * - R12
+     - The requirements give one clock at 585.9375 MHz. At S = 10 the pick and the merge share
+       c8, no cycle of the nine-cycle loop is free, and the shared path is about 2.05 ns at
+       64 ports, so the ten-cycle build would need a slower clock than the default build.
+     - medium
+     - The slot stays 20.48 ns at every length the customer runs, so a build with S = 10 is
+       clocked and timed at 488.28 MHz and every build with S ≥ 11 at 585.9375 MHz. The port
+       table and the slot schedule of the specification give both clocks. Timing sign-off is the
+       default build.
+     - ``syn/constraints.sdc`` sets the period from the build. The 64/4/10 timing of lx_mcsel and
+       lx_merge has not been run (README, known issues)
+   * - R13
+     - No run times the S = 10 variant. ``make synth`` and ``make pnr`` take S = 12, so a
+       claim that the shared c8 path meets 2,048 ps at 64 ports would stand unchecked.
+     - medium
+     - ``make synth-units SYNTH_SLOT_CYCLES=10`` synthesizes every unit at 64/4/10 and times them
+       linked under lx_top at 2,048 ps, the path through lx_mcib, lx_mcsel and lx_merge included.
+       Until it has run, the S = 10 timing is a known issue.
+     - not run yet (README, known issues)
+   * - R14
+     - Forming the unwindowed lowest-set search at c7 takes only a parallel leg out of c8. The
+       windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
+       starts at the request flop, so the pick half of the S = 10 path barely shrinks.
+     - low
+     - Accepted. At S = 10 the merge side is reduced instead: the input and output views of a
+       multicast-first slot are formed side by side from the multicast rows and columns, and
+       both source encodes sit beside the conflict logic. The remaining margin is to be
+       measured by the run of row R13.
+     - not run yet (README, known issues)
+   * - R15
+     - With the multicast grant registered at the end of c8, masking the multicast grants of a
+       unicast-first slot at the register input would use an unfinished unicast match at
+       S ≥ 11, where the last accept falls at c(2·floor((S − 3)/2)), up to c12. At S = 12 input
+       5, matched to output 9 by the fourth accept at c8, would also keep a multicast grant.
+     - medium
+     - The grant register holds the unmasked pick. lx_merge applies both maskings at c(S − 2)
+       from the registered pick and the final unicast match. The slot schedule of the
+       specification gives the unicast iterations up to c(2·U) for every S.
+     - every top-level test at 11_3_15, 13_2_11, 16_4_14, 37_3_13 and 64_4_12 (final matching
+       against the model on every slot), the reference merge assertion of lx_merge_chk, and the
+       grant-register assertion of lx_mcsel_chk
