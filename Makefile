@@ -31,8 +31,11 @@ SYNTH_SLOT_CYCLES ?= 12
 PNR_PORTS         ?= 16
 PNR_CLASSES       ?= 4
 PNR_SLOT_CYCLES   ?= 12
-PNR_UNITS         ?= lx_slot lx_crx lx_voq lx_cred lx_mcib lx_mcsel lx_ucm lx_merge \
-                     lx_xcfg lx_ctx lx_csr
+# Units up to 40,000 cells are laid out whole, smallest first. lx_voq is
+# larger, so its bank (with the register-file tile) and its history are laid
+# out alone in its place.
+PNR_UNITS         ?= lx_voq_hist lx_slot lx_voq_bank lx_csr lx_xcfg lx_merge lx_cred lx_ucm \
+                     lx_mcsel lx_mcib lx_ctx lx_crx
 
 # ---- Derived -----------------------------------------------------------------
 RTL_F        = $(RTL_DIR)/lx.f
@@ -287,7 +290,7 @@ synth: check-flow
 	  RUN_LOG_NAME_STEM=1_3_timing < /dev/null
 
 # Past 40,000 cells the design is placed and routed unit by unit at 16 ports,
-# each unit from the same config and SDC.
+# each unit (or sub-module of lx_voq) from the same config and SDC.
 pnr: check-flow
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \

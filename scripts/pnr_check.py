@@ -14,6 +14,13 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 STA_TIMEOUT = 1800
 
+# The PDK's fast-corner library times the XOR, XNOR and half-adder cells with
+# arcs that the slow-corner library lacks (OpenSTA warning STA-1111), so at BC
+# those cells keep their slow-corner delay and hold slack reads high. At 20 ps
+# input slew and 3 fF load the slow arc is 9 to 26 ps longer than the fast one,
+# so BC hold slack must clear 30 ps, about one large or two small such cells.
+HOLD_MARGIN = {"WC": 0.0, "BC": 30.0}
+
 # The flow's combined slack is the worst over every corner, so slack is also
 # timed per corner on the final database, and must agree with the flow's
 # figure to within rounding.
@@ -57,6 +64,7 @@ puts "pnr_check done"
 LINE_ROUTED = re.compile(r"^pnr_check routed ([01])$")
 LINE_SLACK = re.compile(r"^pnr_check slack (\w+) (setup|hold) (\S+)$")
 LINE_LIBERTY = re.compile(r"^read_liberty -corner (\w+) (\S+)$")
+LINE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+\.\d+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
 
 class Gate:
@@ -186,6 +194,29 @@ def time_corners(log_dir, results_dir, gate):
     return routed, slack
 
 
+def read_run_time(log_dir, gate):
+    """Run time and peak memory summed over the step logs of the flow."""
+    seconds = 0.0
+    peak = 0
+    steps = 0
+    for path in sorted(log_dir.glob("[1-6]_*.log")):
+        for line in path.read_text().splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            match = LINE_ELAPSED.match(line)
+            if not match:
+                gate.fail("run time", f"unparsed line in {path}: {line}")
+                return
+            hours, minutes, secs, memory = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak = max(peak, int(memory))
+            steps += 1
+    if steps == 0:
+        gate.fail("run time", f"no step time in {log_dir}")
+        return
+    print(f"read step logs: {steps} steps, run time {seconds / 60:.1f} min, peak memory {peak / 1048576:.2f} GB")
+
+
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: pnr_check.py LOG_DIR")
@@ -201,6 +232,8 @@ def main():
     for file, key in FIGURES:
         value, error = read_metric(log_dir, file, key)
         print(f"read {file}: {key} = {value if error is None else error}")
+
+    read_run_time(log_dir, gate)
 
     # Flow metrics
     combined = {}
@@ -223,7 +256,8 @@ def main():
                 if abs(value) >= 1e29:
                     gate.fail(f"{check} slack at {corner}", f"no timed path ({value})")
                 else:
-                    gate.result(value >= 0, f"{check} slack at {corner}", f"worst slack = {value:.2f} ps")
+                    margin = HOLD_MARGIN[corner] if check == "hold" else 0.0
+                    gate.result(value >= margin, f"{check} slack at {corner}", f"worst slack = {value:.2f} ps, at least {margin:.0f} ps")
         for check in ("setup", "hold"):
             key = f"finish__timing__{check}__ws"
             worst = min(slack[(corner, check)] for corner in CORNERS)

@@ -19,8 +19,8 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(LX_PORTS)_$(LX_CLASSES)_$(LX_SLOT_CYC
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell sed -e 's://.*$$::' $(RTL_DIR)/lx.f))
 export SDC_FILE      = $(LX_ROOT)/syn/constraints.sdc
 
-# The build machine is shared, so OpenROAD takes at most four threads.
-export NUM_CORES ?= 4
+# The build machine is shared, so OpenROAD takes at most three threads.
+export NUM_CORES ?= 3
 
 # ---- Synthesis ---------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
@@ -57,7 +57,24 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ---- Floorplan and placement -------------------------------------------------
-export CORE_UTILIZATION  ?= 40
+# The units meet timing before placement with 200 ps or more to spare, so
+# placement is not timing driven. The resizer repairs setup at CTS and after
+# global routing, at both corners.
+export CORE_UTILIZATION  ?= 55
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
-export PLACE_DENSITY     ?= 0.60
+export PLACE_DENSITY     ?= 0.68
+export GPL_TIMING_DRIVEN  = 0
+
+# The register-file tile of lx_voq_bank is 33.6 um tall, more than the side of
+# a square core at 55 %, so that bank is floorplanned at 40 %.
+ifeq ($(DESIGN_NAME),lx_voq_bank)
+  export CORE_UTILIZATION = 40
+endif
+
+# ---- Timing repair -----------------------------------------------------------
+# Hold is repaired to 40 ps at every corner, because the fast-corner check of
+# pnr_check.py asks for 30 ps (see the XOR note there) and routing moves short
+# paths by a few picoseconds.
+export HOLD_SLACK_MARGIN  = 40
+export SKIP_LAST_GASP     = 1
