@@ -39,6 +39,7 @@ FIGURES = [
     ("6_report.json", "finish__design__instance__count__stdcell"),
     ("6_report.json", "finish__design__instance__count__macros"),
     ("6_report.json", "finish__design__instance__utilization"),
+    ("6_report.json", "finish__design__die__area"),
     ("6_report.json", "finish__timing__drv__max_slew"),
     ("6_report.json", "finish__timing__drv__max_cap"),
 ]
