@@ -65,7 +65,7 @@ puts "pnr_check done"
 LINE_ROUTED = re.compile(r"^pnr_check routed ([01])$")
 LINE_SLACK = re.compile(r"^pnr_check slack (\w+) (setup|hold) (\S+)$")
 LINE_LIBERTY = re.compile(r"^read_liberty -corner (\w+) (\S+)$")
-LINE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+\.\d+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
+LINE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
 
 class Gate:
