@@ -44,7 +44,10 @@ Every feature below is built in RTL and exercised by the tests named in `doc/des
   weight a·age + f·(PORTS − fanout), with a·age formed as a product.
 - The WRRM selector: pairwise rank with a rotating tie-break, a weighted stage in which only
   effective inputs use up one of the j iterations (j from 0 to 64, changeable at run time), the
-  OPI and round-robin completion.
+  OPI and round-robin completion. In slots of eleven cycles or more the multicast grant is
+  registered after the pick, so every path of the decision loop takes one cycle. A build with
+  ten-cycle slots shares the pick and the merge in one cycle and is clocked at 488.28 MHz, so
+  that its slot also lasts 20.48 ns.
 - Prioritized request-grant-accept unicast matching with per-class pointers, floor((S − 3)/2)
   iterations, merged with multicast by a programmable slot ratio.
 - Configuration words with idle-input selects, parity and a programmable lead, and grant messages
@@ -52,8 +55,8 @@ Every feature below is built in RTL and exercised by the tests named in `doc/des
 - Slot timebase with sync capture, a one-cycle-per-slot slew in the shorter direction with slot
   lengths fixed eight slots ahead, and sync-loss detection.
 - APB4 registers that take effect together at a slot boundary, registered read data with one wait
-  state, writes held while a commit is pending, twelve event counters and an interrupt. Every
-  output of the block comes from a flop.
+  state, writes held while a commit is pending, twelve event counters and an interrupt whose
+  cycle the specification gives for every event. Every output of the block comes from a flop.
 
 ## Measured results
 
@@ -62,142 +65,163 @@ four classes and twelve-cycle slots.
 
 | Target | Figure | Run |
 |---|---|---|
-| Grant messages and configuration words equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all seven sets | `make test` |
+| Grant messages, configuration words and `irq_o` equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all seven sets | `make test` |
 | Request-to-earliest-grant latency, at most three slots and fixed | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12 and the four range sets | `make test` (`latency_fixed_three_slots_*`) |
-| Uniform Bernoulli unicast at 95% load, accepted over offered at least 94% | accepted over offered 0.9986 over 4,000 slots at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second; the 20,000-slot run gave 0.9997 with mean VOQ occupancy 25.1 cells per input in its first half and 25.3 in its second (bounded), on an earlier revision of the RTL, before the VOQ bank and merge changes, and was not rerun since | `make test` (`throughput_uniform_95_load_short`), `make -C dv test-long` (`throughput_uniform_95_load`) |
-| Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,244 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report) |
-| HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15, WEIGHT_F 1; longest HOL wait 13 matchings | `make test` (`mc_hol_bound_64_ports`) |
+| Uniform Bernoulli unicast at 95% load, accepted over offered at least 94% | accepted over offered 0.9986 over 4,000 slots at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second; the 20,000-slot runs gave 0.9997 (seed 7) and 0.9996 (seed 101), with mean VOQ occupancy 25.1 and 24.5 cells per input in their first halves and 25.3 and 25.1 in their second (bounded) | `make test` (`throughput_uniform_95_load_short`), `make -C dv test-long` (`throughput_uniform_95_load`) |
+| Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,243 matchings; at 90% load and S = 10, 90.7% over 20,270 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report), `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) |
+| HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15, WEIGHT_F 1; longest HOL wait 14 matchings, and 19 over 20,000 slots | `make test` (`mc_hol_bound_64_ports`), `make -C dv test-long` (`mc_hol_bound_64_ports_long`) |
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
-| Multicast: j = 8 within 15% of pure WBA at that load | missed (known issue): the study gives 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid goes below 1.19; on the RTL at 64/4/12 against the model's pure WBA on the same arrivals, 1.25 over 3,000 slots (seed 39) and 1.19 over 20,000 slots (seed 105) | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`), `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
+| Multicast: j = 8 within 15% of pure WBA at that load | missed (known issue): the study gives 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid goes below 1.19; on the RTL at 64/4/12 against the model's pure WBA on the same arrivals, 1.21 over 3,000 slots (seed 39) and 1.17 over 20,000 slots (seed 105) | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`), `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 99.2% of branches, 31 of 31 cover points hit | `make coverage` |
-| Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12) and lx_merge (8/4/10, depth 24), each with a cover task; the effective-iteration rule of lx_mcsel (8/1/10, depth 14) in 1,556 s of CPU, outside CI (known issue) | `make formal`, `make formal-long` |
-| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 26 killed by their tests, 4 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28), none waived, none surviving | `make mutants` |
+| Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel at four ports (4/1/10, depth 14, 31 s), each with a cover task (lx_mcsel's at 8/1/10); the lx_mcsel rule at eight ports (8/1/10, depth 14) in 1,547 s | `make formal`, `make formal-long` |
+| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 26 killed by their tests, 4 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28), none waived, none surviving (m22 left the table when its line was removed, and m33 was drawn in its place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (commit 3dd8591) | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it; one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
-| Layout at 16/4/12, unit by unit | lx_slot, lx_csr and lx_merge: every net routed, no DRC or antenna violation, setup slack +182, +511 and +212 ps at the slow corner, hold slack at least +6.7 ps at either corner; the other eight units not laid out (known issue) | `make pnr` (outside CI) |
+| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_merge and lx_cred: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other seven layout units not finished (known issue) | `make pnr` (outside CI) |
 
-Synthesis and timing come from `make synth` on ASAP7 with the project's `syn/config.mk` and
-`syn/constraints.sdc`, at the slow corner (WC) and 585.9375 MHz. `syn/synth_timing.tcl` times the
-netlist before placement: cell delays only, with the gates sized for slew and capacitance
-(`repair_design`) but no buffers added, so a net with hundreds of loads is slower than it will be
-once placed. Rows marked "unsized" were timed before that sizing step was added to the script.
+Synthesis and timing use ASAP7 with the project's `syn/config.mk` and `syn/constraints.sdc`, at
+the slow corner (WC) and 585.9375 MHz, or 488.28 MHz in a build with ten-cycle slots.
+`syn/synth_timing.tcl` and `syn/link_timing.tcl` time the netlist before placement: cell delays
+only, with the gates sized for slew and capacitance (`repair_design`) but no buffers added.
 
-The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`, commit 3dd8591) is 202,660 cells, 28,805
-flops and 8 register-file tiles (30,243 um2), and meets timing before placement with no failing
-endpoint. Its worst path, +388 ps, runs from a multicast request flop of lx_mcib through the
-round-robin pick of lx_mcsel into the final matching of lx_merge. Its units are listed in the
-table below, with the worst register path that ends in each.
+### Whole top at 64/4/12, by units
 
-| Unit at 16/4/12, in the whole top | Cells | Flops | Macros | Worst slack (ps) | Worst path |
-|---|---|---|---|---|---|
-| lx_voq (8 banks, 16 histories) | 41,028 | 7,048 | 8 | 580 | slot cycle to write delta |
-| lx_crx (16 lanes) | 33,654 | 7,360 | 0 | 835 | configuration to lane entry |
-| lx_ctx (16 ports) | 32,338 | 5,472 | 0 | 785 | running to message entry |
-| lx_mcib (16 inputs) | 26,368 | 2,416 | 0 | 494 | HOL residue to request row |
-| lx_mcsel | 21,992 | 1,006 | 0 | 576 | running to minimum tree |
-| lx_ucm | 13,511 | 720 | 0 | 725 | input mask to grant source |
-| lx_cred | 10,689 | 1,344 | 0 | 743 | matching to output mask |
-| lx_merge | 6,084 | 602 | 0 | 388 | multicast request through the pick to the final matching |
-| lx_xcfg | 6,077 | 953 | 0 | 661 | data slot to parity |
-| lx_csr | 6,068 | 1,014 | 0 | 773 | event counter carry |
-| lx_top glue, reset synchronizer | 2,766 | 660 | 0 | | |
-| lx_slot | 1,875 | 210 | 0 | 971 | delay line to data-slot cycles |
+The whole top at 64/4/12 was synthesized by units and timed linked (`make synth-units`). Each unit
+is synthesized and sized alone from the same config and SDC, lx_top's own logic is synthesized
+with the units as black boxes, and the netlists are linked under lx_top and timed as one in
+OpenSTA, so that every path between units sees its real drivers and loads. A flat run at 64 ports
+was not tried again, because it had not finished on a shared machine before. The units were run
+through the flow commands that `make synth-units` expands to, by hand and one or two at a time,
+not through the target itself. lx_mcsel and lx_merge in this link are the revision before the
+multicast grant register (commit 7b789f8). Every other unit is the current RTL.
 
-Reset recovery (+1,637 ps) and removal (+38 ps) are timed from the reset synchronizer with an
-ideal reset net. Only `rst_n` into the synchronizer is a false path. The VOQ banks map to one
-128 x 64 register-file tile each (arrays over 1,024 bits), which took the 16-port block from
-281,084 cells to about 200,000. The largest contributors at 16 ports are lx_voq, the lane
-buffers of lx_crx and the grant message buffers of lx_ctx, together half of the block. The plan
-expected about 100,000 cells at 16 ports.
+Synthesis leaves the nets of the slot timebase and the configuration registers with one small
+driver each and up to tens of thousands of loads, which placement buffers. The link is therefore
+reported twice: as synthesized, and with an estimate of a buffer tree on every net of more than 64
+loads (50 ps plus 25 ps per fanout-of-four level, 40 ps slew). The units are listed in the table
+below, with the worst endpoint in each unit from any start.
 
-At 64/4/12 the whole top was not synthesized. Each unit, or for the four units built from one
-repeated sub-module that sub-module, was synthesized alone from the same config and SDC; the table
-below gives them. A unit alone carries 30% input and output budgets at its ports, so a port path
-is pessimistic where its driver is a flop of another unit, and a path that crosses units is not
-timed whole.
+| Unit, linked at 64/4/12 | Cells | Flops | Macros | Worst slack as synthesized (ps) | Worst slack with buffer trees (ps) | Worst path with buffer trees |
+|---|---|---|---|---|---|---|
+| lx_mcsel (before the grant register) | 367,670 | 7,078 | 0 | −1,354.5 | +310.2 | effective ranks to threshold |
+| lx_voq | 329,157 | 67,816 | 32 | −743.7 | +623.3 | lx_slot cycle to write delta |
+| lx_ctx | 265,050 | 47,591 | 0 | −865.2 | +710.4 | lx_slot running to message entry |
+| lx_mcib | 225,135 | 29,700 | 0 | −1,590.8 | +137.5 | HOL cell to request row |
+| lx_ucm | 185,882 | 4,160 | 0 | −799.5 | +375.4 | grant source to unicast match |
+| lx_crx | 177,387 | 43,089 | 0 | −491.8 | +754.0 | sync flop of lx_slot to lane entry |
+| lx_merge (before the grant register) | 71,167 | 5,466 | 0 | −707.6 | −310.1 | lx_mcib request through the lx_mcsel pick to the final matching |
+| lx_cred | 40,844 | 5,328 | 0 | −696.1 | +640.8 | final matching to output mask |
+| lx_xcfg | 34,895 | 4,617 | 0 | −745.5 | +444.2 | data slot of lx_slot to parity |
+| lx_csr | 12,910 | 2,282 | 0 | −545.0 | +547.9 | event counter carry |
+| lx_slot | 5,275 | 498 | 0 | +29.2 | +1,036.1 | configuration to previous offset |
+| lx_top glue, reset synchronizer | 5 | 2 | 0 | +1,567.9 | +1,567.9 | synchronizer |
+| Whole top | 1,715,377 | 217,627 | 32 | 136,421 endpoints fail | 1,142 endpoints fail | |
 
-| Unit, run alone at 64/4/12 | Cells | Flops | Macros | Worst slack (ps) | Worst path |
-|---|---|---|---|---|---|
-| lx_mcsel | 367,538 | 7,078 | 0 | −241 | multicast request port through the round-robin pick to the grant port, through both budgets (4,096 endpoints); register paths 205 |
-| lx_ucm | 185,882 | 4,160 | 0 | 0.5 | input mask to grant valid, through the input budget; register paths 375 |
-| lx_merge (unsized) | 71,167 | 5,466 | 0 | 115 | input mask to final matching, through the input budget; register paths 533 |
-| lx_cred (unsized) | 40,844 | 5,328 | 0 | 392 | final matching to output mask |
-| lx_xcfg (unsized) | 34,895 | 4,617 | 0 | 101 | data slot to configuration parity |
-| lx_csr (unsized) | 12,909 | 2,282 | 0 | 501 | event counter carry |
-| lx_voq_bank, one of 32 (unsized) | 8,159 | 1,711 | 1 | 411 | timebase to write delta; register paths 766 |
-| lx_slot (unsized) | 5,275 | 498 | 0 | 217 | configuration to launch offset |
-| lx_ctx_port, one of 64 (unsized) | 4,165 | 738 | 0 | 689 | data-slot base to grant word |
-| lx_mcib_input, one of 64 | 3,251 | 391 | 0 | 33 | served outputs to status, through both budgets; register paths 155 |
-| lx_crx_lane, one of 64 (unsized) | 2,634 | 673 | 0 | 727 | slot end to lane entry |
-| lx_voq_hist, one of 64 (unsized) | 1,060 | 204 | 0 | 353 | input to refresh accept |
+As synthesized, the worst path (−1,590.8 ps) runs from one configuration bit of lx_csr, a single
+inverter with 450 loads and a 3.6 ns slew, to the age product of every lx_mcib input. With buffer
+trees the ten worst paths all run from one lx_mcib request flop through the round-robin pick of
+lx_mcsel to the final matching of lx_merge (−310.1 to −303.8 ps, 1,142 lx_merge endpoints in all):
+clock to output 109 ps, lx_mcsel about 850 ps, lx_merge about 905 ps and setup 33 ps. This is the
+single-cycle c8 path that the multicast grant register now splits at S ≥ 11. Reset recovery
+(+1,624.3 ps) and removal (+47.8 ps) are timed from the reset synchronizer with an ideal reset
+net. Only `rst_n` into the synchronizer is a false path. The link took 14 minutes and 7.6 GB in
+OpenSTA. lx_merge took 69 minutes of synthesis and lx_mcsel 47, each on one core.
 
-By these runs the block is about 1.69 million cells at 64 ports, against the plan's 700,000:
-lx_mcsel 368,000 (the 64 four-way minimum trees take 225,000 and the pairwise rank 121,000), lx_voq
-329,000, lx_ctx 267,000, lx_mcib 208,000, lx_ucm 186,000 (the request masks and grant decodes of
-the 64 x 64 matrix), lx_crx 169,000 and the rest about 165,000. The lx_mcib weight, once a sum of
-64 addends, is now f times a popcount, which with the age products formed side by side took
-each input from 4,370 to 3,251 cells.
+After the grant register, lx_mcsel at 64/4/12 is 382,298 cells, and alone its worst register
+path is +227.9 ps (`make synth-units` steps, sized). The new lx_merge at 64/4/12, the link with
+both changed units, and lx_mcsel and lx_merge at 64/4/10 (2,048 ps) were not finished (known
+issues).
+
+### Whole top at 16/4/12
+
+The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`, commit 3dd8591, before the grant
+register) is 202,660 cells, 28,805 flops and 8 register-file tiles (30,243 um2), and meets timing
+before placement with no failing endpoint. Its worst path, +388 ps, is the same c8 path. The VOQ
+banks map to one 128 x 64 register-file tile each (arrays over 1,024 bits).
+
+### Layout at 16/4/12
+
+`make pnr` takes each unit at 16/4/12 through the flow from the one config and SDC. lx_voq
+(41,028 cells) is above 40,000, so it is laid out by its bank (lx_voq_bank, with its register-file
+tile) and its input history (lx_voq_hist). The glue left out is lx_voq's own level, 57 cells
+(6.9 um2) in a synthesis of lx_voq alone. Every run is checked by `scripts/pnr_check.py`, which
+fails on a missing report, an unparsed line or any miss. Setup and hold are checked at the slow
+(WC) and the fast (BC) corner at 585.9375 MHz, with separate minimum and maximum delays on every
+port. The fast library times the XOR, XNOR and half-adder cells with arcs that the slow library
+lacks (OpenSTA warning STA-1111), so at BC these cells keep a delay up to 26 ps longer than their
+own and hold slack reads high. The check therefore asks for 30 ps of hold at BC, and the flow
+repairs hold to 40 ps. The finished runs are listed in the table below.
+
+| Unit at 16/4/12 | RTL commit | Cells, synthesis / final | Die (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|
+| lx_voq_hist (one of 16) | 644c99f | 921 / 1,373 | 406 | +204.1 / +464.5 | +44.0 / +38.7 | 8 min | 0.9 GB |
+| lx_slot | 644c99f | 1,875 / 2,703 | 611 | +125.7 / +424.8 | +46.3 / +39.3 | 22 min | 1.2 GB |
+| lx_csr | 524aa41 | 6,132 / 9,155 | 1,923 | +673.9 / +923.8 | +48.0 / +38.2 | 70 min | 2.4 GB |
+| lx_merge (with the grant register) | 524aa41 | 5,666 / 8,195 | 1,568 | +188.4 / +758.0 | +45.5 / +38.9 | 82 min | 5.2 GB |
+| lx_cred | 644c99f | 10,540 / 14,228 | 3,008 | +262.4 / +784.6 | +59.0 / +38.1 | 54 min | 4.2 GB |
+
+Every finished run has every net routed and no router DRC or antenna violation. The runs shared
+the machine with 64-port synthesis and simulation at a load of 10 to 15 on eight cores, on one to
+three threads each. Most of the time goes to detailed routing (lx_cred: 35 of 54 minutes, about
+8 CPU-minutes per 1,000 cells), and pin access runs once in global and once in detailed routing.
+Timing repair and route iteration limits are not the cause (26 s of repair at CTS, routing clean
+after four of 64 passes). `syn/config.mk` now sets 55 % utilization, a placement density of 0.68,
+placement that is not timing driven and no last-gasp repair. On lx_cred this took the flow from
+about 10,200 to about 11,600 cells an hour, but it raised the placed wirelength by 25 % and made
+lx_merge congested, so timing-driven placement at 40 to 45 % utilization may route faster and is
+yet to be tried.
 
 ## Known issues
 
-This is not release 1.0. The release is held back by the missed multicast target, timing at 64
-ports (the c8 path from lx_mcib through lx_mcsel into lx_merge) and the layout of eight of the
-eleven units at 16 ports, each listed below.
+This is not release 1.0. The release is held back by the missed multicast target, the 64-port
+timing of the whole top with the multicast grant register and of the ten-cycle build, and the
+layout of seven of the twelve layout units at 16 ports, each listed below.
 
-- The multicast target is missed. With only effective inputs counted in the weighted stage, the
-  study puts the mean cell delay at j = 8 at 1.19 times pure WBA's 9.76 slots (load 0.748,
-  WEIGHT_A 15, WEIGHT_F 1), and the grid over the ratio a / f gives 1.19 to 1.41, lowest once
-  a / f reaches four (specification, section 9.4). Refinements tried in a throwaway simulator
-  within the algorithm (round-robin completion from rp instead of the OPI, per-output pointers)
-  gave 1.17 to 1.40. On the RTL at 64 ports the ratio against the model's pure WBA on the same
-  arrivals is 1.25 over 3,000 slots and 1.19 over 20,000 slots. A single seed at 3,000 slots
-  varies the ratio from 1.15 to 1.25 across seeds. `mc_target_cell_delay_j8` and its long version
-  stay in the lists as known issues. `mc_target_hol_latency_j8` stays too: with HOL time alone
-  (first HOL matching to retire) the mean never reaches ten slots at any load, so that reading of
-  the target names no load.
-- The lx_mcsel k-induction proof is not in CI. It passes (8/1/10, depth 14), but it took 2,188 s
-  in its last run, so it runs in `make formal-long`. Its properties run as
-  assertions of lx_mcsel_chk in the lx_mcsel testbench and every top-level test.
-- Timing at 64 ports is not closed, after two attempts. lx_mcsel alone at 64/4/12 meets on its
-  register paths (+205 ps) since the OPI lookup reads its own copy of the ranks (it was -133 ps),
-  and misses by 241 ps on the path from its multicast request port through the round-robin pick
-  to its grant port, which carries both 30% budgets.
-  The c8 path from a multicast request flop of lx_mcib through the round-robin pick of lx_mcsel
-  and the merge into the final-matching register of lx_merge is not timed whole at 64 ports. Its
-  halves, each timed alone after sizing, take about 930 ps (lx_mcsel, request port to grant port)
-  and 1,020 ps (lx_merge, grant port to its flop, setup included), so with a flop's 100 ps the
-  whole path is estimated at about 2.05 ns against the 1.71 ns cycle, about 340 ps short. At 16
-  ports the same path has +388 ps. The decision loop leaves no spare cycle at SLOT_CYCLES = 10,
-  so the fix is a restructured pick and merge, which is not done. The whole top at 64 ports was
-  not synthesized, so the other paths between units are not timed at that size.
-- The block is about 1.69 million cells at 64 ports by its units, against the plan's 700,000,
-  and 202,660 cells at 16 ports against about 100,000 (see the synthesis tables). The largest
-  structures (the minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the
-  grant message buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
-- Layout (`make pnr`) at 16/4/12 reached the end for lx_slot, lx_csr and lx_merge only. lx_mcsel
-  was stopped in global placement, and lx_cred, lx_xcfg, lx_ucm, lx_mcib, lx_voq, lx_crx and
-  lx_ctx were not started: at one hour per 8,000 cells on the build machine they did not fit.
-  The hold figures at the fast corner may be optimistic on XOR, XNOR and half-adder cells,
-  whose fast-corner timing arcs in the PDK's library do not match the slow corner's (OpenSTA
-  warns STA-1111).
-- The interrupt timing is specified only as "within a few cycles" of an event, so the harness
-  checks `irq_o` within S + 4 cycles either way. The RTL was within three.
+- The multicast target is missed. The study puts the mean cell delay at j = 8 at 1.19 times pure
+  WBA's 9.76 slots (load 0.748, WEIGHT_A 15, WEIGHT_F 1), and its grid over a / f gives 1.19 to
+  1.41, lowest once a / f reaches four (specification, section 9.4). Refinements tried earlier in
+  a throwaway simulator within the algorithm (round-robin completion from rp instead of the OPI,
+  per-output pointers) gave 1.17 to 1.40. On the RTL at 64 ports the ratio against the model's
+  pure WBA on the same arrivals is 1.21 over 3,000 slots and 1.17 over 20,000 slots. Both moved
+  from 1.25 and 1.19 with this release's harness and model changes, which shift the stimulus of
+  the same seeds, and a single seed at 3,000 slots varies the ratio from 1.15 to 1.25 across
+  seeds. `mc_target_cell_delay_j8` and its long version stay in the lists as known issues.
+  `mc_target_hol_latency_j8` stays too: with HOL time alone (first HOL matching to retire) the
+  mean never reaches ten slots at any load, so that reading of the target names no load.
+- The whole top at 64/4/12 has not been timed with the multicast grant register. The link of the
+  previous revision misses by 310 ps on the single-cycle c8 path from lx_mcib through the lx_mcsel
+  pick into lx_merge, once a buffer tree is estimated on every net of more than 64 loads, and
+  meets everywhere else. With the register that path is two paths of one cycle each (about 1.0
+  and 1.05 ns by the same figures), and the new lx_mcsel meets alone (+227.9 ps), but the new
+  lx_merge did not finish synthesis, so the new link was not run. As synthesized, without buffer
+  trees, 136,421 endpoints fail (worst −1,590.8 ps), all from single drivers of the timebase and
+  configuration nets with hundreds to tens of thousands of loads. These are left to placement
+  buffering, which at 64 ports has not been run.
+- The ten-cycle build has not been timed. At S = 10 the pick and the merge share c8 at 488.28 MHz
+  (design review rows R12 to R14). lx_mcsel and lx_merge at 64/4/10 were started and did not
+  finish.
+- The block is about 1.72 million cells at 64 ports by its units, against the plan's 700,000,
+  and 202,660 cells at 16 ports against about 100,000. The largest structures (the minimum trees
+  and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message buffers of lx_ctx
+  and the 64 x 64 masks of lx_ucm) were not reduced.
+- Layout at 16/4/12 is clean for lx_voq_hist, lx_slot, lx_csr, lx_merge and lx_cred only.
+  lx_voq_bank was stopped with one router DRC violation left after four routing passes (setup
+  +426.9 ps and hold +40.7 ps after global routing). lx_xcfg, lx_ucm, lx_mcsel, lx_mcib, lx_ctx and
+  lx_crx were not started. The flow runs at about 11,600 cells an hour on a shared machine, not
+  the 30,000 aimed at, so a 30,000-cell unit takes about five CPU-hours of detailed routing.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
-- The VOQ bank proof runs at four ports, below the shipped range. lx_voq_hist and the CRC check
-  are outside the proofs and are covered by simulation.
-- `.ci/run` passed all six targets in 1,218 s (20 minutes, commit 83e2644) on eight cores in a
-  clean clone with an empty HOME (test 1,217 s, coverage 1,032 s, lint 979 s, mutants 902 s, elab
-  452 s, formal 114 s, side by side).
-  Restricted to two cores (taskset), it passed in 4,333 s (72 minutes) on the previous landing
-  (commit 9b4259f), within the 120-minute limit. Its longest steps there were coverage
-  (4,333 s), lint (4,224 s), mutants (4,001 s) and test (3,855 s), side by side.
-- The 64-port builds of the unit testbenches and the 64/4/10 runs are outside CI, in
-  `make -C dv test-long`. Of these, the 64-port lx_voq testbench and the re-sync run of design
-  review row R9 at 64/4/10 were run and pass; the rest of the long list was not rerun for this
-  release.
-- Two runs of `make test-one` and `make test` on the same BUILD_ROOT share the unit build folders
-  and can disturb each other.
+- The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
+  The lx_mcsel cover task runs at eight ports only. lx_voq_hist and the CRC check are outside the
+  proofs and are covered by simulation.
+- Mutant m33 sits on a line of lx_csr whose text appears twice in the file, so the row is found
+  by its line number alone, and an edit above it in lx_csr leaves it stale.
+- `.ci/run` passed all six targets in 2,878 s (48 minutes, commit 07928e3) on eight cores in a
+  clean clone, sharing the machine with synthesis and layout runs (test 2,787 s, coverage 2,878 s,
+  lint 2,561 s, mutants 2,257 s, elab 1,726 s, formal 194 s, side by side). On an idle machine
+  the previous landing took 20 minutes. Restricted to two cores it took 72 minutes on an earlier
+  landing (commit 9b4259f). This release adds 14 top-level tests and the four-port lx_mcsel
+  proof, and its two-core time was not measured.
 
 ## Layout
 
@@ -213,7 +237,7 @@ eleven units at 16 ports, each listed below.
 | `dv/mutants.tsv` | mutant table |
 | `doc/` | specification and design review |
 | `sw/lx_regs.h` | register header |
-| `syn/` | ASAP7 flow configuration and constraints |
+| `syn/` | ASAP7 flow configuration, constraints and the timing scripts of `make synth` and `make synth-units` |
 | `model/` | Murphi model of the link protocol (`make model`, outside CI) |
 | `formal/` | SymbiYosys proofs (`make formal`, `make formal-long`); `formal/mutants/` holds the mutant equivalence miters |
 
@@ -224,8 +248,11 @@ The test command is `make lint elab test coverage formal mutants`. `.ci/run` ins
 runs the six targets side by side, each as its own make with its log in `build/logs/`. It closes
 with one line per target and the count of targets passed and failed, and it fails when any
 target fails. Outside CI: the 20,000-slot runs, the 64/4/10 runs and the 64-port unit
-testbench builds (`make -C dv test-long`), the lx_mcsel prove task (`make formal-long`), the WBA
-grid (`make -C dv study-grid`), the link protocol model (`make model`, which needs the Debian
-package rumur), synthesis (`make synth`), layout (`make pnr`) and the gate netlist checks
-(`make netlist-sim`, on the netlist that `make synth` leaves).
+testbench builds (`make -C dv test-long`), the eight-port lx_mcsel prove task
+(`make formal-long`), the WBA grid (`make -C dv study-grid`), the link protocol model
+(`make model`, which needs the Debian package rumur), synthesis (`make synth` flat, or
+`make synth-units` unit by unit and linked), layout (`make pnr`) and the gate netlist checks
+(`make netlist-sim`, on the netlist that `make synth` leaves). `make test` and every
+`make test-one` keep their builds in folders of their own under `build/`, so they can run side by
+side.
 Build products go to `build/`.
