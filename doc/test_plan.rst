@@ -194,11 +194,11 @@ every cell accounted for.
 
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
-ways at S = 10 with the bound checkers on. On the RTL of commit 9b4259f the lx_voq testbench passed
+ways at S = 10 with the bound checkers on. On the RTL of commit 07928e3 the whole long list passed
+(13 passed, with ``mc_target_cell_delay_j8_long`` failing as listed). The lx_voq testbench passed
 at 64_4_12 with 15,419 request checks, 32,796 refreshes used, 7,649 dropped and 23,327 merged
-operations. The re-sync run passed with 1,537 matchings checked over 1,540 running slots, 10
-resync events and one sync loss. With two compile jobs on a shared machine the 64-port builds
-took about 13 minutes (lx_voq) and 53 minutes (the harness at 64_4_10).
+operations. The re-sync run passed with 1,536 matchings checked over 1,539 running slots, 10
+resync events and one sync loss.
 
 3 Cover Points
 ==============
