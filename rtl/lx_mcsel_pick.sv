@@ -162,17 +162,6 @@ module lx_mcsel_pick
     return vector & ~below;
   endfunction
 
-  function automatic port_t one_hot_index(input port_vec_t vector);
-    port_t index;
-    index = '0;
-    for (int position = 0; position < PORTS; position++) begin
-      if (vector[position]) begin
-        index = index | PORT_W'(position);
-      end
-    end
-    return index;
-  endfunction
-
   // Ranks of a non-power-of-two build are looked up in a padded vector
   logic  [(1<<PORT_W)-1:0] weighted_padded;
   logic                    weighted_d;

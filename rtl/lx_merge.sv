@@ -120,17 +120,6 @@ module lx_merge
   // The multicast pick arrives late in this cycle, and at S = 10 it comes
   // straight from the pick logic. Everything taken from the unicast match and
   // the masks is formed beside it, the sources of both sides included.
-  function automatic port_t one_hot_index(input port_vec_t vector);
-    port_t index;
-    index = '0;
-    for (int position = 0; position < PORTS; position++) begin
-      if (vector[position]) begin
-        index = index | PORT_W'(position);
-      end
-    end
-    return index;
-  endfunction
-
   port_vec_t [PORTS-1:0] eligible;
   port_vec_t [PORTS-1:0] mc_allowed;
   port_vec_t [PORTS-1:0] mc_grant;

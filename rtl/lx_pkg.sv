@@ -305,6 +305,20 @@ package lx_pkg;
   } lx_mc_status_t;
 
   // ---------------------------------------------------------------------------
+  // Index of the set bit of a one-hot port vector, 0 when none is set
+  // ---------------------------------------------------------------------------
+  function automatic port_t one_hot_index(input port_vec_t vector);
+    port_t index;
+    index = '0;
+    for (int position = 0; position < PORTS; position++) begin
+      if (vector[position]) begin
+        index = index | PORT_W'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // CRC-16 over one 32-bit word, most significant bit first
   // ---------------------------------------------------------------------------
   function automatic logic [15:0] crc16_word(input logic [15:0] crc_in, input word_t word);
