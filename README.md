@@ -222,10 +222,12 @@ layout of seven of the twelve layout units at 16 ports, each listed below.
   time.
 - Mutant m33 sits on a line of lx_csr whose text appears twice in the file, so the row is found
   by its line number alone, and an edit above it in lx_csr leaves it stale.
-- `.ci/run` passed all six targets in 2,878 s (48 minutes, commit 07928e3) on eight cores in a
-  clean clone, sharing the machine with synthesis and layout runs (test 2,787 s, coverage 2,878 s,
-  lint 2,561 s, mutants 2,257 s, elab 1,726 s, formal 194 s, side by side). On an idle machine
-  the previous landing took 20 minutes. Restricted to two cores it took 72 minutes on an earlier
+- `.ci/run` passed all six targets in 2,098 s (35 minutes, commit d13b345) on eight cores in a
+  clean clone with an empty HOME, sharing the machine with synthesis and layout runs (test
+  2,032 s, coverage 2,098 s, lint 2,011 s, mutants 1,644 s, elab 1,062 s, formal 152 s, side by
+  side). The later commits change documents and move one RTL function into lx_pkg, after which
+  lint at 8/1/10, 13/2/11 and 64/4/12, elab at 8/1/10 and 16/4/14, formal, the tests at 8/1/10
+  and 13/2/11 and the mutants of the two changed files were run again and pass. Restricted to two cores, `.ci/run` took 72 minutes on an earlier
   landing (commit 9b4259f). This release adds 14 top-level tests and the four-port lx_mcsel
   proof, and its two-core time was not measured.
 
