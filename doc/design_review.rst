@@ -197,8 +197,9 @@ target is named.
        clocked and timed at 488.28 MHz and every build with S ≥ 11 at 585.9375 MHz. The port
        table and the slot schedule of the specification give both clocks. Timing sign-off is the
        default build.
-     - ``syn/constraints.sdc`` sets the period from the build. The 64/4/10 timing of lx_mcsel and
-       lx_merge has not been run (README, known issues)
+     - ``syn/constraints.sdc`` sets the period from the build. ``make timing-unit-lx_mcsel`` and
+       ``make timing-unit-lx_merge`` with ``SYNTH_SLOT_CYCLES=10``: each meets alone at 64/4/10
+       and 2,048 ps (+44.8 ps and +553.9 ps)
    * - R13
      - No run times the S = 10 variant. ``make synth`` and ``make pnr`` take S = 12, so a
        claim that the shared c8 path meets 2,048 ps at 64 ports would stand unchecked.
@@ -206,7 +207,8 @@ target is named.
      - ``make synth-units SYNTH_SLOT_CYCLES=10`` synthesizes every unit at 64/4/10 and times them
        linked under lx_top at 2,048 ps, the path through lx_mcib, lx_mcsel and lx_merge included.
        Until it has run, the S = 10 timing is a known issue.
-     - not run yet (README, known issues)
+     - lx_mcsel and lx_merge timed alone at 64/4/10 (row R12), which puts the shared path near
+       1.76 ns. The linked run has not been made (README, known issues)
    * - R14
      - Forming the unwindowed lowest-set search at c7 takes only a parallel leg out of c8. The
        windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
@@ -216,7 +218,8 @@ target is named.
        multicast-first slot are formed side by side from the multicast rows and columns, and
        both source encodes sit beside the conflict logic. The remaining margin is to be
        measured by the run of row R13.
-     - not run yet (README, known issues)
+     - lx_mcsel alone at 64/4/10 meets by 44.8 ps from its request port to its grant port
+       through both port budgets (row R12)
    * - R15
      - With the multicast grant registered at the end of c8, masking the multicast grants of a
        unicast-first slot at the register input would use an unfinished unicast match at

@@ -128,9 +128,10 @@ net. Only `rst_n` into the synchronizer is a false path. The link took 14 minute
 OpenSTA. lx_merge took 69 minutes of synthesis and lx_mcsel 47, each on one core.
 
 After the grant register, lx_mcsel at 64/4/12 is 382,298 cells, and alone its worst register
-path is +227.9 ps (`make synth-units` steps, sized). The new lx_merge at 64/4/12, the link with
-both changed units, and lx_mcsel and lx_merge at 64/4/10 (2,048 ps) were not finished (known
-issues).
+path is +227.9 ps (`make synth-units` steps, sized). At 64/4/10 and 2,048 ps (`make timing-unit-lx_mcsel` and
+`make timing-unit-lx_merge` with `SYNTH_SLOT_CYCLES=10`), lx_mcsel alone is 361,574 cells and
+meets with +44.8 ps from its request port through the pick to its grant port, through both 30 %
+budgets, and lx_merge alone is 72,791 cells and meets with +553.9 ps.
 
 ### Whole top at 16/4/12
 
@@ -200,9 +201,11 @@ layout of seven of the twelve layout units at 16 ports, each listed below.
   trees, 136,421 endpoints fail (worst −1,590.8 ps), all from single drivers of the timebase and
   configuration nets with hundreds to tens of thousands of loads. These are left to placement
   buffering, which at 64 ports has not been run.
-- The ten-cycle build has not been timed. At S = 10 the pick and the merge share c8 at 488.28 MHz
-  (design review rows R12 to R14). lx_mcsel and lx_merge at 64/4/10 were started and did not
-  finish.
+- The ten-cycle build has been timed by its two changed units alone, not linked (design review
+  rows R12 to R14). At 64/4/10 and 2,048 ps, lx_mcsel meets with +44.8 ps from its request port
+  to its grant port through both 30 % budgets, and lx_merge meets with +553.9 ps. By these halves
+  the shared c8 path is about 1.76 ns (109 ps clock to output, about 774 ps in lx_mcsel, at most
+  880 ps in lx_merge with setup), about 290 ps inside the period, cell delays only.
 - The block is about 1.72 million cells at 64 ports by its units, against the plan's 700,000,
   and 202,660 cells at 16 ports against about 100,000. The largest structures (the minimum trees
   and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message buffers of lx_ctx
