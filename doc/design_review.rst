@@ -170,7 +170,8 @@ target is named.
        (``make -C dv test-long``) passes with 1,537 matchings checked over 1,540 slots, 10 resync
        events and one sync loss. ``make synth-units`` at 64/4/12 before the multicast grant
        register of rows R12 to R15: the c8 path from lx_mcib through the lx_mcsel pick into
-       lx_merge, timed whole, misses by 310 ps. The register splits it at S ≥ 11
+       lx_merge, timed whole, misses by 310 ps. The register splits it at S ≥ 11, and with it the
+       linked top has no failing endpoint once high-fanout nets get estimated buffer trees
    * - R10
      - The target metric read as time at HOL never reaches ten slots at any load, because the
        service rate at saturation holds it near five slots, so the target names no load.

@@ -77,6 +77,7 @@ four classes and twelve-cycle slots.
 | 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 26 killed by their tests, 4 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28), none waived, none surviving (m22 left the table when its line was removed, and m33 was drawn in its place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it (netlist of the RTL of commit 07928e3); one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle on the netlist of commit 3dd8591, not yet rerun on the current netlist (known issue) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
+| Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units linked under lx_top: no failing endpoint with an estimated buffer tree on every net over 64 loads (worst +137.5 ps); 140,965 endpoints fail as synthesized, behind unbuffered high-fanout nets (known issue) | `make synth-units` (outside CI) |
 | Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_merge and lx_cred: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other seven layout units not finished (known issue) | `make pnr` (outside CI) |
 
 Synthesis and timing use ASAP7 with the project's `syn/config.mk` and `syn/constraints.sdc`, at
@@ -92,46 +93,49 @@ with the units as black boxes, and the netlists are linked under lx_top and time
 OpenSTA, so that every path between units sees its real drivers and loads. A flat run at 64 ports
 was not tried again, because it had not finished on a shared machine before. The units were run
 through the flow commands that `make synth-units` expands to, by hand and one or two at a time,
-not through the target itself. lx_mcsel and lx_merge in this link are the revision before the
-multicast grant register (commit 7b789f8). Every other unit is the current RTL.
+not through the target itself. The link below has lx_mcsel and lx_merge with the multicast grant
+register, and every other unit at the current RTL.
 
 Synthesis leaves the nets of the slot timebase and the configuration registers with one small
 driver each and up to tens of thousands of loads, which placement buffers. The link is therefore
 reported twice: as synthesized, and with an estimate of a buffer tree on every net of more than 64
-loads (50 ps plus 25 ps per fanout-of-four level, 40 ps slew). The units are listed in the table
-below, with the worst endpoint in each unit from any start.
+loads (741 drivers, 50 ps plus 25 ps per fanout-of-four level, 40 ps slew). The units are listed
+in the table below, with the worst endpoint in each unit from any start.
 
 | Unit, linked at 64/4/12 | Cells | Flops | Macros | Worst slack as synthesized (ps) | Worst slack with buffer trees (ps) | Worst path with buffer trees |
 |---|---|---|---|---|---|---|
-| lx_mcsel (before the grant register) | 367,670 | 7,078 | 0 | −1,354.5 | +310.2 | effective ranks to threshold |
-| lx_voq | 329,157 | 67,816 | 32 | −743.7 | +623.3 | lx_slot cycle to write delta |
-| lx_ctx | 265,050 | 47,591 | 0 | −865.2 | +710.4 | lx_slot running to message entry |
+| lx_mcsel | 382,298 | 11,622 | 0 | −1,203.6 | +298.2 | effective ranks to threshold |
+| lx_voq | 329,157 | 67,816 | 32 | −738.1 | +623.3 | lx_slot cycle to write delta |
+| lx_ctx | 265,050 | 47,591 | 0 | −881.2 | +710.4 | lx_slot running to message entry |
 | lx_mcib | 225,135 | 29,700 | 0 | −1,590.8 | +137.5 | HOL cell to request row |
-| lx_ucm | 185,882 | 4,160 | 0 | −799.5 | +375.4 | grant source to unicast match |
-| lx_crx | 177,387 | 43,089 | 0 | −491.8 | +754.0 | sync flop of lx_slot to lane entry |
-| lx_merge (before the grant register) | 71,167 | 5,466 | 0 | −707.6 | −310.1 | lx_mcib request through the lx_mcsel pick to the final matching |
-| lx_cred | 40,844 | 5,328 | 0 | −696.1 | +640.8 | final matching to output mask |
-| lx_xcfg | 34,895 | 4,617 | 0 | −745.5 | +444.2 | data slot of lx_slot to parity |
+| lx_ucm | 185,882 | 4,160 | 0 | −815.6 | +375.4 | grant source to unicast match |
+| lx_crx | 177,387 | 43,089 | 0 | −508.7 | +754.0 | sync flop of lx_slot to lane entry |
+| lx_merge | 71,212 | 5,466 | 0 | −689.4 | +608.4 | output mask of lx_cred to final matching |
+| lx_cred | 40,844 | 5,328 | 0 | −712.4 | +640.8 | final matching to output mask |
+| lx_xcfg | 34,895 | 4,617 | 0 | −745.6 | +444.2 | data slot of lx_slot to parity |
 | lx_csr | 12,910 | 2,282 | 0 | −545.0 | +547.9 | event counter carry |
-| lx_slot | 5,275 | 498 | 0 | +29.2 | +1,036.1 | configuration to previous offset |
+| lx_slot | 5,275 | 498 | 0 | +38.1 | +1,036.1 | configuration to previous offset |
 | lx_top glue, reset synchronizer | 5 | 2 | 0 | +1,567.9 | +1,567.9 | synchronizer |
-| Whole top | 1,715,377 | 217,627 | 32 | 136,421 endpoints fail | 1,142 endpoints fail | |
+| Whole top | 1,730,050 | 222,171 | 32 | 140,965 endpoints fail | none fails | |
 
-As synthesized, the worst path (−1,590.8 ps) runs from one configuration bit of lx_csr, a single
-inverter with 450 loads and a 3.6 ns slew, to the age product of every lx_mcib input. With buffer
-trees the ten worst paths all run from one lx_mcib request flop through the round-robin pick of
-lx_mcsel to the final matching of lx_merge (−310.1 to −303.8 ps, 1,142 lx_merge endpoints in all):
-clock to output 109 ps, lx_mcsel about 850 ps, lx_merge about 905 ps and setup 33 ps. This is the
-single-cycle c8 path that the multicast grant register now splits at S ≥ 11. Reset recovery
+With buffer trees no endpoint fails, and the ten worst paths all lie inside lx_mcib, from the HOL
+cell to the request row (+137.5 ps). As synthesized, the worst path (−1,590.8 ps) runs from one
+configuration bit of lx_csr, a single inverter with 450 loads and a 3.6 ns slew, to the age product
+of every lx_mcib input, and every failing endpoint has such a driver on its path. Reset recovery
 (+1,624.3 ps) and removal (+47.8 ps) are timed from the reset synchronizer with an ideal reset
-net. Only `rst_n` into the synchronizer is a false path. The link took 14 minutes and 7.6 GB in
-OpenSTA. lx_merge took 69 minutes of synthesis and lx_mcsel 47, each on one core.
+net. Only `rst_n` into the synchronizer is a false path. The link took about 14 minutes and
+7.6 GB in OpenSTA. lx_merge took about 70 minutes of synthesis and lx_mcsel 46, each on one core.
 
-After the grant register, lx_mcsel at 64/4/12 is 382,298 cells, and alone its worst register
-path is +227.9 ps (`make synth-units` steps, sized). At 64/4/10 and 2,048 ps (`make timing-unit-lx_mcsel` and
-`make timing-unit-lx_merge` with `SYNTH_SLOT_CYCLES=10`), lx_mcsel alone is 361,574 cells and
-meets with +44.8 ps from its request port through the pick to its grant port, through both 30 %
-budgets, and lx_merge alone is 72,791 cells and meets with +553.9 ps.
+The same link with lx_mcsel and lx_merge of the revision before the grant register (commit
+7b789f8) failed with buffer trees on 1,142 endpoints, worst −310.1 ps, all on the single-cycle c8
+path from an lx_mcib request flop through the round-robin pick of lx_mcsel to the final matching
+of lx_merge (clock to output 109 ps, lx_mcsel about 850 ps, lx_merge about 905 ps, setup 33 ps).
+The grant register splits that path at S ≥ 11.
+
+At 64/4/10 and 2,048 ps (`make timing-unit-lx_mcsel` and `make timing-unit-lx_merge` with
+`SYNTH_SLOT_CYCLES=10`), lx_mcsel alone is 361,574 cells and meets with +44.8 ps from its request
+port through the pick to its grant port, through both 30 % budgets, and lx_merge alone is 72,791
+cells and meets with +553.9 ps.
 
 ### Whole top at 16/4/12
 
@@ -177,9 +181,9 @@ yet to be tried.
 
 ## Known issues
 
-This is not release 1.0. The release is held back by the missed multicast target, the 64-port
-timing of the whole top with the multicast grant register and of the ten-cycle build, and the
-layout of seven of the twelve layout units at 16 ports, each listed below.
+This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
+that is closed only before placement and with estimated buffer trees, and the layout of seven of
+the twelve layout units at 16 ports, each listed below.
 
 - The multicast target is missed. The study puts the mean cell delay at j = 8 at 1.19 times pure
   WBA's 9.76 slots (load 0.748, WEIGHT_A 15, WEIGHT_F 1), and its grid over a / f gives 1.19 to
@@ -192,15 +196,12 @@ layout of seven of the twelve layout units at 16 ports, each listed below.
   seeds. `mc_target_cell_delay_j8` and its long version stay in the lists as known issues.
   `mc_target_hol_latency_j8` stays too: with HOL time alone (first HOL matching to retire) the
   mean never reaches ten slots at any load, so that reading of the target names no load.
-- The whole top at 64/4/12 has not been timed with the multicast grant register. The link of the
-  previous revision misses by 310 ps on the single-cycle c8 path from lx_mcib through the lx_mcsel
-  pick into lx_merge, once a buffer tree is estimated on every net of more than 64 loads, and
-  meets everywhere else. With the register that path is two paths of one cycle each (about 1.0
-  and 1.05 ns by the same figures), and the new lx_mcsel meets alone (+227.9 ps), but the new
-  lx_merge did not finish synthesis, so the new link was not run. As synthesized, without buffer
-  trees, 136,421 endpoints fail (worst −1,590.8 ps), all from single drivers of the timebase and
-  configuration nets with hundreds to tens of thousands of loads. These are left to placement
-  buffering, which at 64 ports has not been run.
+- Timing at 64/4/12 is closed only before placement and with an estimate of buffer trees. The
+  whole top linked by units has no failing endpoint once every net of more than 64 loads gets an
+  estimated buffer tree (worst +137.5 ps), but as synthesized 140,965 endpoints fail (worst
+  −1,590.8 ps), all behind single drivers of the timebase and configuration nets with hundreds to
+  tens of thousands of loads. These are left to placement buffering, which has not been run at
+  64 ports.
 - The ten-cycle build has been timed by its two changed units alone, not linked (design review
   rows R12 to R14). At 64/4/10 and 2,048 ps, lx_mcsel meets with +44.8 ps from its request port
   to its grant port through both 30 % budgets, and lx_merge meets with +553.9 ps. By these halves
