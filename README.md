@@ -76,7 +76,7 @@ four classes and twelve-cycle slots.
 | Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel at four ports (4/1/10, depth 14, 31 s), each with a cover task (lx_mcsel's at 8/1/10); the lx_mcsel rule at eight ports (8/1/10, depth 14) in 1,547 s | `make formal`, `make formal-long` |
 | 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 26 killed by their tests, 4 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28), none waived, none surviving (m22 left the table when its line was removed, and m33 was drawn in its place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
-| Gate netlist of the whole top at 16/4/12 | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it (netlist of the RTL of commit 07928e3); one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle on the netlist of commit 3dd8591, not yet rerun on the current netlist (known issue) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
+| Gate netlist of the whole top at 16/4/12 (RTL of commit 07928e3, with the grant register) | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it; one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle (2 passed, 0 failed) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units linked under lx_top: no failing endpoint with an estimated buffer tree on every net over 64 loads (worst +137.5 ps); 140,965 endpoints fail as synthesized, behind unbuffered high-fanout nets (known issue) | `make synth-units` (outside CI) |
 | Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_merge and lx_cred: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other seven layout units not finished (known issue) | `make pnr` (outside CI) |
 
@@ -221,9 +221,6 @@ the twelve layout units at 16 ports, each listed below.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
   The lx_mcsel cover task runs at eight ports only. lx_voq_hist and the CRC check are outside the
   proofs and are covered by simulation.
-- The top-level test on the gate netlist at 16/4/12 was last passed on the netlist of commit
-  3dd8591. On the current netlist the reset check from X passes and the test did not finish in
-  time.
 - Mutant m33 sits on a line of lx_csr whose text appears twice in the file, so the row is found
   by its line number alone, and an edit above it in lx_csr leaves it stale.
 - `.ci/run` passed all six targets in 2,098 s (35 minutes, commit d13b345) on eight cores in a
