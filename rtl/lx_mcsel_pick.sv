@@ -153,15 +153,6 @@ module lx_mcsel_pick
   // ---------------------------------------------------------------------------
   // Weighted stage and early pick (c7)
   // ---------------------------------------------------------------------------
-  function automatic port_vec_t lowest_set(input port_vec_t vector);
-    port_vec_t below;
-    below = vector << 1;
-    for (int shift = 1; shift < PORTS; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
-    return vector & ~below;
-  endfunction
-
   // Ranks of a non-power-of-two build are looked up in a padded vector
   logic  [(1<<PORT_W)-1:0] weighted_padded;
   logic                    weighted_d;

@@ -144,20 +144,11 @@ module lx_mcsel_threshold
     end
   end
 
-  function automatic port_vec_t after_onehot(input port_vec_t onehot);
-    port_vec_t after;
-    after = onehot << 1;
-    for (int shift = 1; shift < PORTS; shift = shift << 1) begin
-      after = after | (after << shift);
-    end
-    return after;
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_after <= '0;
     end else if (window_stage) begin
-      pointer_after <= (threshold_q != '0) ? after_onehot(opi_onehot) : rotate_after;
+      pointer_after <= (threshold_q != '0) ? above_lowest(opi_onehot) : rotate_after;
     end
   end
 

@@ -305,6 +305,22 @@ package lx_pkg;
   } lx_mc_status_t;
 
   // ---------------------------------------------------------------------------
+  // Ports above the lowest set bit, and the lowest set bit alone
+  // ---------------------------------------------------------------------------
+  function automatic port_vec_t above_lowest(input port_vec_t vector);
+    port_vec_t above;
+    above = vector << 1;
+    for (int shift = 1; shift < PORTS; shift = shift << 1) begin
+      above = above | (above << shift);
+    end
+    return above;
+  endfunction
+
+  function automatic port_vec_t lowest_set(input port_vec_t vector);
+    return vector & ~above_lowest(vector);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Index of the set bit of a one-hot port vector, 0 when none is set
   // ---------------------------------------------------------------------------
   function automatic port_t one_hot_index(input port_vec_t vector);
