@@ -9,7 +9,8 @@ module lx_formal_timebase
     input  logic               start_request,
     input  logic         [1:0] length_choice,
     output logic               rst_n,
-    output lx_timebase_t       timebase
+    output lx_timebase_t       timebase,
+    output lx_timebase_t       ahead
 );
 
   // ---------------------------------------------------------------------------
@@ -69,6 +70,17 @@ module lx_formal_timebase
   assign timebase.last    = boundary_next;
   assign timebase.cycle   = cycle_q;
   assign timebase.slot    = slot_q;
+
+  // Next-cycle view; its last holds while the next cycle runs
+  cycle_t length_ahead;
+
+  assign length_ahead  = !boundary_next ? length_q
+                       : (running_q || start_request) ? length_next : CYCLE_W'(SLOT_CYCLES);
+  assign ahead.running = boundary_next ? (running_q || start_request) : running_q;
+  assign ahead.start = boundary_next;
+  assign ahead.cycle = boundary_next ? '0 : cycle_q + 1'b1;
+  assign ahead.last = (ahead.cycle == length_ahead - 1'b1);
+  assign ahead.slot = !boundary_next ? slot_q : running_q ? slot_q + 1'b1 : '0;
 
   // ---------------------------------------------------------------------------
   // Timebase invariants

@@ -3,6 +3,7 @@ lx_pkg.sv
 lx_sync.sv
 lx_rst_sync.sv
 lx_ram_1r1w.sv
+lx_stage_strobe.sv
 lx_slot.sv
 lx_crx_lane.sv
 lx_crx.sv

@@ -14,7 +14,9 @@ module lx_cred
     // configuration, the credit reports and the data slot ownership are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                          slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     input  lx_cfg_t                               csr_all_cfg,
+    input  lx_cfg_t csr_all_cfg_ahead,
     input  lx_update_t     [PORTS-1:0]            crx_all_update,
     input  port_vec_t                             crx_all_live,
     input  lx_match_info_t                        merge_all_info,

@@ -10,7 +10,9 @@ module lx_crx
     // Neither the start strobe nor any register but QUIET_SLOTS is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                        slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     input  lx_cfg_t                             csr_all_cfg,
+    input  lx_cfg_t csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  word_t        [PORTS-1:0]            ctl_word_i,
     output lx_update_t   [PORTS-1:0]            crx_all_update,

@@ -34,6 +34,7 @@ module lx_csr
     input  cycle_t       [     PORTS-1:0]            crx_csr_phase,
     input  port_vec_t                                crx_csr_phase_valid,
     output lx_cfg_t                                  csr_all_cfg,
+    output lx_cfg_t                                  csr_all_cfg_ahead,
     output logic         [          31:0]            apb_prdata_o,
     output logic                                     apb_pready_o,
     output logic                                     apb_pslverr_o,
@@ -318,25 +319,16 @@ module lx_csr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q                <= '0;
-      active_q.sync_tolerance <= RESET_SYNC_TOLERANCE;
-      active_q.sync_confirm   <= RESET_SYNC_CONFIRM;
-      active_q.sync_loss      <= RESET_SYNC_LOSS;
-      active_q.cfg_delay      <= RESET_CFG_DELAY;
-      active_q.cfg_lead       <= RESET_CFG_LEAD;
-      active_q.mc_j           <= RESET_MC_J;
-      active_q.weight_a       <= RESET_WEIGHT_A;
-      active_q.weight_f       <= RESET_WEIGHT_F;
-      active_q.mc_slots       <= RESET_MC_SLOTS;
-      active_q.quiet_slots    <= RESET_QUIET_SLOTS;
-      active_q.in_enable      <= '1;
-      active_q.out_enable     <= '1;
+      active_q <= CFG_RESET;
     end else if (commit_apply) begin
       active_q <= active_d;
     end
   end
 
+  // Units keep their own copies of the fields they use, loaded from the
+  // value that the active configuration takes in the next cycle.
   assign csr_all_cfg = active_q;
+  assign csr_all_cfg_ahead = commit_apply ? active_d : active_q;
 
   // ---------------------------------------------------------------------------
   // Counters and interrupt status

@@ -10,6 +10,7 @@ module lx_ctx
     // Only running and start are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t               slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  offset_t        [PORTS-1:0] slot_ctx_offset,
     input  logic           [      7:0] slot_ctx_ds_cycles,

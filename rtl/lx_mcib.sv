@@ -10,7 +10,9 @@ module lx_mcib
     // Only the strobes, the weights, OUT_ENABLE and the valid flag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t               slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     input  lx_cfg_t                    csr_all_cfg,
+    input  lx_cfg_t csr_all_cfg_ahead,
     input  lx_match_info_t             merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_update_t     [PORTS-1:0] crx_all_update,

@@ -10,7 +10,9 @@ module lx_mcsel
     // Only the strobes and MC_J are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t               slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     input  lx_cfg_t                    csr_all_cfg,
+    input  lx_cfg_t csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_mc_request_t [PORTS-1:0] mcib_mcsel_request,
     output port_vec_t      [PORTS-1:0] mcsel_merge_grant

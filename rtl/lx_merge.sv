@@ -11,7 +11,9 @@ module lx_merge
     // enables. The last-cycle flag of the timebase is not needed.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                 slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     input  lx_cfg_t                      csr_all_cfg,
+    input  lx_cfg_t csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [DELAY_W-1:0] slot_all_delay,
     input  lx_uc_match_t   [  PORTS-1:0] ucm_merge_match,

@@ -61,6 +61,8 @@ package lx_pkg;
   localparam int unsigned OFFSET_MAX      = 2 * SLOT_CYCLES;
   localparam int unsigned LENGTH_PLAN     = 8;
   localparam int unsigned GNT_BUFFER      = 4;
+  localparam int unsigned STROBE_GROUP    = 8;
+  localparam int unsigned STROBE_COPIES   = (PORTS + STROBE_GROUP - 1) / STROBE_GROUP;
 
   // ---------------------------------------------------------------------------
   // Link framing
@@ -189,6 +191,9 @@ package lx_pkg;
   // ---------------------------------------------------------------------------
   // Timebase from lx_slot
   // ---------------------------------------------------------------------------
+  // The ahead view carries the values of the next cycle. Its last field holds
+  // only while the next cycle runs, because the sync pulse that starts the
+  // scheduler cuts the stopped slot short without notice.
   typedef struct packed {
     logic   running;
     logic   start;
@@ -216,6 +221,23 @@ package lx_pkg;
     port_vec_t                out_enable;
     offset_t [PORTS-1:0]      launch_offset;
   } lx_cfg_t;
+
+  localparam lx_cfg_t CFG_RESET = '{
+      enable:         1'b0,
+      sync_tolerance: RESET_SYNC_TOLERANCE,
+      sync_confirm:   RESET_SYNC_CONFIRM,
+      sync_loss:      RESET_SYNC_LOSS,
+      cfg_delay:      RESET_CFG_DELAY,
+      cfg_lead:       RESET_CFG_LEAD,
+      mc_j:           RESET_MC_J,
+      weight_a:       RESET_WEIGHT_A,
+      weight_f:       RESET_WEIGHT_F,
+      mc_slots:       RESET_MC_SLOTS,
+      quiet_slots:    RESET_QUIET_SLOTS,
+      in_enable:      '1,
+      out_enable:     '1,
+      launch_offset:  '0
+  };
 
   // ---------------------------------------------------------------------------
   // Decoded request message, one per lane and slot

@@ -10,9 +10,10 @@ module lx_slot
     input  logic                       slot_sync_i,
     // Only the timing and sync fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_cfg_t                    csr_all_cfg,
+    input  lx_cfg_t                    csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     output lx_timebase_t               slot_all_timebase,
+    output lx_timebase_t               slot_all_ahead,
     output logic         [DELAY_W-1:0] slot_all_delay,
     output offset_t      [  PORTS-1:0] slot_ctx_offset,
     output logic         [        7:0] slot_ctx_ds_cycles,
@@ -41,6 +42,21 @@ module lx_slot
   localparam logic [LEAD_W-1:0] LEAD_LIMIT = LEAD_W'(LEAD_MAX);
   localparam offset_t OFFSET_LIMIT = OFFSET_W'(OFFSET_MAX);
   localparam offset_t OFFSET_FALL = OFFSET_W'(OFFSET_STEP);
+
+  // ---------------------------------------------------------------------------
+  // Configuration copy
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_cfg_t cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= CFG_RESET;
+    end else begin
+      cfg_q <= csr_all_cfg_ahead;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sync capture
@@ -85,6 +101,8 @@ module lx_slot
   logic                    align;
   logic                    last;
   logic                    plan_step;
+  logic                    running_next;
+  slot_t                   slot_next;
 
   logic   [PLAN_DEPTH-1:0] plan_long_q;
   logic   [PLAN_DEPTH-1:0] plan_short_q;
@@ -92,7 +110,7 @@ module lx_slot
 
   // The first pulse after ENABLE cuts the stopped slot short, so the next
   // cycle is b(0). This makes last depend on the edge detector.
-  assign align = csr_all_cfg.enable & ~running_q & sync_seen;
+  assign align = cfg_q.enable & ~running_q & sync_seen;
   assign last = last_natural_q | align;
   assign plan_step = start_q & running_q;
 
@@ -131,18 +149,26 @@ module lx_slot
   end
 
   // Slot numbers
+  always_comb begin
+    running_next = running_q;
+    slot_next    = slot_q;
+    if (last) begin
+      running_next = running_q | align;
+      slot_next    = running_q ? slot_q + 1'b1 : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q   <= 1'b0;
       slot_q      <= '0;
       data_slot_q <= slot_t'(1);
     end else if (last) begin
-      running_q <= running_q | align;
+      running_q <= running_next;
+      slot_q    <= slot_next;
       if (running_q) begin
-        slot_q      <= slot_q + 1'b1;
         data_slot_q <= data_slot_q + 1'b1;
       end else begin
-        slot_q      <= '0;
         data_slot_q <= slot_t'(1);
       end
     end
@@ -197,9 +223,8 @@ module lx_slot
   logic [CONFIRM_W-1:0] out_count_next;
 
   assign measure = sync_seen & running_q & ~slot_csr_slewing;
-  assign in_tolerance = (error_magnitude_q <= ERROR_W'(csr_all_cfg.sync_tolerance));
-  assign confirm_target = (csr_all_cfg.sync_confirm == '0) ? CONFIRM_W'(1)
-                                                           : csr_all_cfg.sync_confirm;
+  assign in_tolerance = (error_magnitude_q <= ERROR_W'(cfg_q.sync_tolerance));
+  assign confirm_target = (cfg_q.sync_confirm == '0) ? CONFIRM_W'(1) : cfg_q.sync_confirm;
   assign out_count_next = out_count_q + 1'b1;
   assign slew_confirm = measure & ~in_tolerance & (out_count_next >= confirm_target);
 
@@ -281,7 +306,7 @@ module lx_slot
   // Counted in the last cycle of each running slot, so the result shows at the boundary
   assign pulse_in_slot = pulse_in_slot_q | sync_seen;
   assign loss_step = last & running_q;
-  assign loss_target = (csr_all_cfg.sync_loss == '0) ? LOSS_W'(1) : csr_all_cfg.sync_loss;
+  assign loss_target = (cfg_q.sync_loss == '0) ? LOSS_W'(1) : cfg_q.sync_loss;
 
   always_comb begin
     loss_count_next = loss_count_q;
@@ -342,7 +367,7 @@ module lx_slot
   logic [DELAY_W-1:0] delay_active;
   logic [DELAY_W-1:0] delay_q;
 
-  assign delay_active = (csr_all_cfg.cfg_delay == '0) ? DELAY_W'(DELAY_MIN) : csr_all_cfg.cfg_delay;
+  assign delay_active = (cfg_q.cfg_delay == '0) ? DELAY_W'(DELAY_MIN) : cfg_q.cfg_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,8 +423,8 @@ module lx_slot
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      offset_target[port] = (csr_all_cfg.launch_offset[port] > OFFSET_LIMIT) ?
-          OFFSET_LIMIT : csr_all_cfg.launch_offset[port];
+      offset_target[port] = (cfg_q.launch_offset[port] > OFFSET_LIMIT) ?
+          OFFSET_LIMIT : cfg_q.launch_offset[port];
       offset_floor[port] = (offset_previous_q[port] > OFFSET_FALL) ?
           offset_previous_q[port] - OFFSET_FALL : '0;
       slot_ctx_offset[port] = (offset_target[port] > offset_floor[port]) ?
@@ -419,11 +444,17 @@ module lx_slot
   // Configuration prelaunch
   // ---------------------------------------------------------------------------
   logic   [LEAD_W-1:0] lead_active;
+  logic   [LEAD_W-1:0] lead_following;
+  cycle_t              length_following;
   cycle_t              prelaunch_cycle;
+  cycle_t              prelaunch_target;
   cycle_t              prelaunch_cycle_q;
+  logic                prelaunch_q;
 
-  assign lead_active     = (csr_all_cfg.cfg_lead > LEAD_LIMIT) ? LEAD_LIMIT : csr_all_cfg.cfg_lead;
+  assign lead_active = (cfg_q.cfg_lead > LEAD_LIMIT) ? LEAD_LIMIT : cfg_q.cfg_lead;
   assign prelaunch_cycle = length_current - cycle_t'(1) - cycle_t'(lead_active);
+  assign lead_following  = (csr_all_cfg_ahead.cfg_lead > LEAD_LIMIT) ? LEAD_LIMIT
+                                                                     : csr_all_cfg_ahead.cfg_lead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,9 +464,39 @@ module lx_slot
     end
   end
 
-  // With the largest lead in a short slot the prelaunch is the start cycle
-  assign slot_xcfg_prelaunch = running_q &
-      (cycle_q == (start_q ? prelaunch_cycle : prelaunch_cycle_q));
+  // Length of the slot that the next boundary opens
+  always_comb begin
+    length_following = LENGTH_NOMINAL;
+    if (plan_long_q[1]) begin
+      length_following = LENGTH_LONG;
+    end
+    if (plan_short_q[1]) begin
+      length_following = LENGTH_SHORT;
+    end
+  end
+
+  // Decoded one cycle ahead. With the largest lead in a short slot the
+  // prelaunch is the start cycle, so the target at a boundary comes from the
+  // following slot's length and lead.
+  always_comb begin
+    if (last) begin
+      prelaunch_target = length_following - cycle_t'(1) - cycle_t'(lead_following);
+    end else if (start_q) begin
+      prelaunch_target = prelaunch_cycle;
+    end else begin
+      prelaunch_target = prelaunch_cycle_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prelaunch_q <= 1'b0;
+    end else begin
+      prelaunch_q <= running_next & (cycle_next == prelaunch_target);
+    end
+  end
+
+  assign slot_xcfg_prelaunch = prelaunch_q;
   assign slot_xcfg_data_slot = data_slot_q;
 
   // ---------------------------------------------------------------------------
@@ -447,7 +508,13 @@ module lx_slot
   assign slot_all_timebase.cycle = cycle_q;
   assign slot_all_timebase.slot = slot_q;
 
-  assign slot_csr_wait_sync = csr_all_cfg.enable && !running_q;
+  assign slot_all_ahead.running = running_next;
+  assign slot_all_ahead.start = last;
+  assign slot_all_ahead.last = last_natural_next;
+  assign slot_all_ahead.cycle = cycle_next;
+  assign slot_all_ahead.slot = slot_next;
+
+  assign slot_csr_wait_sync = cfg_q.enable && !running_q;
   assign slot_csr_sync_lost = sync_lost_q;
   assign slot_csr_slewing = slewing_q;
   assign slot_csr_resync_event = resync_event_q;

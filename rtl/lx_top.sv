@@ -41,8 +41,10 @@ module lx_top
   // Unit connections
   // ---------------------------------------------------------------------------
   lx_cfg_t                                 csr_all_cfg;
+  lx_cfg_t                                 csr_all_cfg_ahead;
 
   lx_timebase_t                            slot_all_timebase;
+  lx_timebase_t                            slot_all_ahead;
   logic           [DELAY_W-1:0]            slot_all_delay;
   offset_t        [  PORTS-1:0]            slot_ctx_offset;
   logic           [        7:0]            slot_ctx_ds_cycles;
@@ -88,8 +90,9 @@ module lx_top
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .slot_sync_i             (slot_sync_i),
-      .csr_all_cfg             (csr_all_cfg),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
       .slot_all_timebase       (slot_all_timebase),
+      .slot_all_ahead          (slot_all_ahead),
       .slot_all_delay          (slot_all_delay),
       .slot_ctx_offset         (slot_ctx_offset),
       .slot_ctx_ds_cycles      (slot_ctx_ds_cycles),
@@ -109,7 +112,9 @@ module lx_top
       .clk                (clk),
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
+      .slot_all_ahead     (slot_all_ahead),
       .csr_all_cfg        (csr_all_cfg),
+      .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .ctl_word_i         (ctl_word_i),
       .crx_all_update     (crx_all_update),
       .crx_all_live       (crx_all_live),
@@ -125,6 +130,7 @@ module lx_top
       .clk               (clk),
       .rst_n             (core_rst_n),
       .slot_all_timebase (slot_all_timebase),
+      .slot_all_ahead    (slot_all_ahead),
       .crx_all_update    (crx_all_update),
       .merge_all_info    (merge_all_info),
       .merge_all_in_grant(merge_all_in_grant),
@@ -137,7 +143,9 @@ module lx_top
       .clk                (clk),
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
+      .slot_all_ahead     (slot_all_ahead),
       .csr_all_cfg        (csr_all_cfg),
+      .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .crx_all_update     (crx_all_update),
       .crx_all_live       (crx_all_live),
       .merge_all_info     (merge_all_info),
@@ -154,7 +162,9 @@ module lx_top
       .clk               (clk),
       .rst_n             (core_rst_n),
       .slot_all_timebase (slot_all_timebase),
+      .slot_all_ahead    (slot_all_ahead),
       .csr_all_cfg       (csr_all_cfg),
+      .csr_all_cfg_ahead (csr_all_cfg_ahead),
       .crx_all_update    (crx_all_update),
       .cred_all_in_mask  (cred_all_in_mask),
       .cred_all_out_mask (cred_all_out_mask),
@@ -169,7 +179,9 @@ module lx_top
       .clk               (clk),
       .rst_n             (core_rst_n),
       .slot_all_timebase (slot_all_timebase),
+      .slot_all_ahead    (slot_all_ahead),
       .csr_all_cfg       (csr_all_cfg),
+      .csr_all_cfg_ahead (csr_all_cfg_ahead),
       .mcib_mcsel_request(mcib_mcsel_request),
       .mcsel_merge_grant (mcsel_merge_grant)
   );
@@ -181,6 +193,7 @@ module lx_top
       .clk                (clk),
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
+      .slot_all_ahead     (slot_all_ahead),
       .voq_ucm_request    (voq_ucm_request),
       .cred_all_in_mask   (cred_all_in_mask),
       .cred_all_out_mask  (cred_all_out_mask),
@@ -194,7 +207,9 @@ module lx_top
       .clk                (clk),
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
+      .slot_all_ahead     (slot_all_ahead),
       .csr_all_cfg        (csr_all_cfg),
+      .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .slot_all_delay     (slot_all_delay),
       .ucm_merge_match    (ucm_merge_match),
       .mcsel_merge_grant  (mcsel_merge_grant),
@@ -215,6 +230,7 @@ module lx_top
       .clk                (clk),
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
+      .slot_all_ahead     (slot_all_ahead),
       .slot_xcfg_prelaunch(slot_xcfg_prelaunch),
       .slot_xcfg_data_slot(slot_xcfg_data_slot),
       .merge_all_info     (merge_all_info),
@@ -229,6 +245,7 @@ module lx_top
       .clk               (clk),
       .rst_n             (core_rst_n),
       .slot_all_timebase (slot_all_timebase),
+      .slot_all_ahead    (slot_all_ahead),
       .slot_ctx_offset   (slot_ctx_offset),
       .slot_ctx_ds_cycles(slot_ctx_ds_cycles),
       .merge_all_info    (merge_all_info),
@@ -266,6 +283,7 @@ module lx_top
       .crx_csr_phase           (crx_csr_phase),
       .crx_csr_phase_valid     (crx_csr_phase_valid),
       .csr_all_cfg             (csr_all_cfg),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
       .apb_prdata_o            (apb_prdata_o),
       .apb_pready_o            (apb_pready_o),
       .apb_pslverr_o           (apb_pslverr_o),

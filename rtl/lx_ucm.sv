@@ -10,6 +10,7 @@ module lx_ucm
     // Only running, start and cycle are read from the timebase.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t               slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  voq_row_t       [PORTS-1:0] voq_ucm_request,
     input  port_vec_t                  cred_all_in_mask,

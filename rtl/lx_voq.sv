@@ -13,6 +13,7 @@ module lx_voq
     // The timebase fields other than running, start, cycle and slot are unused.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                          slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     input  lx_update_t     [PORTS-1:0]            crx_all_update,
     input  lx_match_info_t                        merge_all_info,
     input  lx_in_grant_t   [PORTS-1:0]            merge_all_in_grant,

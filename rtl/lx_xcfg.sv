@@ -10,6 +10,7 @@ module lx_xcfg
     // Only start is used from the timebase, and only ownership from the info
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                    slot_all_timebase,
+    input  lx_timebase_t slot_all_ahead,
     input  logic                            slot_xcfg_prelaunch,
     input  slot_t                           slot_xcfg_data_slot,
     input  lx_match_info_t                  merge_all_info,

@@ -11,6 +11,7 @@ module lx_slot_chk
     input logic                     rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input lx_timebase_t             slot_all_timebase,
+    input lx_timebase_t             slot_all_ahead,
     input offset_t      [PORTS-1:0] slot_ctx_offset,
     input logic         [      7:0] slot_ctx_ds_cycles,
     input logic                     slot_xcfg_prelaunch,
@@ -20,6 +21,7 @@ module lx_slot_chk
     input logic                     slot_csr_resync_event,
     input logic                     slot_csr_sync_loss_event,
     input logic                     offset_update,
+    input cycle_t                   prelaunch_target_now,
     input logic                     enable
 );
 
@@ -117,8 +119,41 @@ module lx_slot_chk
   assert property (@(posedge clk) disable iff (!rst_n) !running && last |=> slot == '0);
 
   // ---------------------------------------------------------------------------
+  // Ahead view
+  // ---------------------------------------------------------------------------
+  // The first cycle after reset holds the reset state, not the ahead view
+  a_ahead_running :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> running == $past(
+      slot_all_ahead.running
+  ));
+
+  a_ahead_start :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> start == $past(
+      slot_all_ahead.start
+  ));
+
+  a_ahead_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> cycle == $past(
+      slot_all_ahead.cycle
+  ));
+
+  a_ahead_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> slot == $past(
+      slot_all_ahead.slot
+  ));
+
+  a_ahead_last :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && running |-> last == $past(
+      slot_all_ahead.last
+  ));
+
+  // ---------------------------------------------------------------------------
   // Configuration prelaunch
   // ---------------------------------------------------------------------------
+  a_prelaunch_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_xcfg_prelaunch == (running && cycle == prelaunch_target_now));
+
   a_prelaunch_running :
   assert property (@(posedge clk) disable iff (!rst_n) slot_xcfg_prelaunch |-> running);
 
@@ -174,6 +209,7 @@ bind lx_slot lx_slot_chk u_lx_slot_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .slot_all_timebase       (slot_all_timebase),
+    .slot_all_ahead          (slot_all_ahead),
     .slot_ctx_offset         (slot_ctx_offset),
     .slot_ctx_ds_cycles      (slot_ctx_ds_cycles),
     .slot_xcfg_prelaunch     (slot_xcfg_prelaunch),
@@ -183,5 +219,6 @@ bind lx_slot lx_slot_chk u_lx_slot_chk (
     .slot_csr_resync_event   (slot_csr_resync_event),
     .slot_csr_sync_loss_event(slot_csr_sync_loss_event),
     .offset_update           (offset_update),
-    .enable                  (csr_all_cfg.enable)
+    .prelaunch_target_now    (start_q ? prelaunch_cycle : prelaunch_cycle_q),
+    .enable                  (cfg_q.enable)
 );
