@@ -969,6 +969,7 @@ cycle in which ``start`` is 1.
 Unit       Port                        Type                           Meaning and timing
 =========  ==========================  =============================  ==========================================
 lx_slot    slot_all_timebase           lx_timebase_t                  running, start, last, cycle, slot
+lx_slot    slot_all_ahead              lx_timebase_t                  the same fields for the next cycle
 lx_slot    slot_all_delay              logic [DELAY_W-1:0]            D(m) in slot m, latched at b(m)
 lx_slot    slot_ctx_offset             offset_t [PORTS]               k(p, m), valid in the start cycle b(m + 1)
 lx_slot    slot_ctx_ds_cycles          logic [7:0]                    b(m + 1 + D(m)) − b(m + 1), start of b(m + 1)
@@ -1001,9 +1002,33 @@ lx_merge   merge_all_out_grant         lx_out_grant_t [PORTS]         final gran
 lx_merge   merge_all_idle              port_vec_t                     inputs granted nothing, same timing
 lx_merge   merge_all_live              port_vec_t                     ports live in this matching, same timing
 lx_csr     csr_all_cfg                 lx_cfg_t                       active registers, change at boundaries
+lx_csr     csr_all_cfg_ahead           lx_cfg_t                       active registers of the next cycle
 =========  ==========================  =============================  ==========================================
 
 The final matching registers hold an empty matching with ``valid`` 0 until M(0) is merged.
 Consumers that need a value latched at b(m) while they work on M(m) in slot m + 1 keep their own
 copy, because ``csr_all_cfg`` may change at b(m + 1). The event vectors of ``lx_csr`` count one per
 set bit per cycle.
+
+19.4 Stage strobes and configuration copies
+-------------------------------------------
+
+At 64 ports the timebase and the active configuration reach tens of thousands of flops, so no
+unit forms a flop enable from ``slot_all_timebase`` or reads ``csr_all_cfg`` directly. Each unit
+decodes its stage strobes from ``slot_all_ahead`` into flops of its own (``lx_stage_strobe``), and
+loads every configuration field it uses into a register of its own from ``csr_all_cfg_ahead`` in
+every cycle. A local strobe therefore equals, in every cycle, the decode of ``slot_all_timebase``
+that it replaces, and a local copy equals the field of ``csr_all_cfg``, so no cycle at the ports
+moves and every value is still the one latched at the boundary that section 4.5 gives. The slot
+number may still be read from ``slot_all_timebase`` as data.
+
+Where one strobe or field enables or feeds more than a few thousand flops at 64 ports, the unit
+keeps one copy per group of STROBE_GROUP (8) ports. Synthesis is kept from merging the copies.
+
+The ahead view is exact in running, start, cycle and slot. Its ``last`` holds only when the next
+cycle runs, because the sync pulse that starts the scheduler cuts the stopped slot short without
+notice (section 4.2), so a strobe of ``last`` is always gated by ``running``. ``lx_csr`` keeps its
+commit on ``slot_all_timebase.last``, because a commit must also apply while the scheduler is
+stopped. The first cycle after reset shows the reset state of the timebase (running 0, start 1,
+cycle 0, last 0, slot 0) and the reset configuration, and every local strobe and copy resets to
+the value that its source has in that state.

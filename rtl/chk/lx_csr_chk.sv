@@ -26,6 +26,7 @@ module lx_csr_chk
     input logic                                     apb_pslverr_o,
     input logic                                     irq_o,
     input lx_cfg_t                                  csr_all_cfg,
+    input lx_cfg_t                                  csr_all_cfg_ahead,
     input logic         [          31:0]            read_value,
     input logic                                     is_staged,
     input logic                                     is_commit,
@@ -176,6 +177,15 @@ module lx_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       armed_q && (csr_all_cfg != cfg_q) |-> pending_q && last_q);
 
+  // The first cycle after reset holds the reset configuration
+  active_follows_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> csr_all_cfg == $past(
+      csr_all_cfg_ahead
+  ));
+
+  active_reset_value :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> csr_all_cfg == CFG_RESET);
+
   // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
@@ -231,6 +241,7 @@ bind lx_csr lx_csr_chk u_lx_csr_chk (
     .apb_pslverr_o    (apb_pslverr_o),
     .irq_o            (irq_o),
     .csr_all_cfg      (csr_all_cfg),
+    .csr_all_cfg_ahead(csr_all_cfg_ahead),
     .read_value       (read_value),
     .is_staged        (is_staged),
     .is_commit        (is_commit),
