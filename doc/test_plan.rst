@@ -82,14 +82,19 @@ usually touches several features and is listed under its main one. Long runs are
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
-       ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long)
+       ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long),
+       ``start_near_sync_8_1_10``, ``start_near_sync_13_2_11``, ``start_near_sync_16_4_14``,
+       ``start_near_sync_24_4_16``
      -
    * - Lane cut-off and lane buffer
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
      - lx_crx testbench
    * - Register changes under traffic
      - ``register_changes_under_traffic_64_4_12``, ``register_changes_under_traffic_8_1_10``,
-       ``register_changes_under_traffic_24_4_16``
+       ``register_changes_under_traffic_24_4_16``, ``commit_every_cycle_8_1_10``,
+       ``commit_every_cycle_13_2_11``, ``commit_every_cycle_16_4_14``, ``commit_every_cycle_24_4_16``,
+       ``commit_every_cycle_slew_8_1_10``, ``commit_every_cycle_slew_13_2_11``,
+       ``commit_every_cycle_slew_16_4_14``, ``commit_every_cycle_slew_24_4_16``
      -
    * - Register map and APB
      - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``,
@@ -100,7 +105,9 @@ usually touches several features and is listed under its main one. Long runs are
        after reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
      -
    * - Port enables and pause
-     - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``
+     - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``,
+       ``enable_toggle_every_cycle_8_1_10``, ``enable_toggle_every_cycle_slew_13_2_11``,
+       ``enable_toggle_every_cycle_24_4_16``
      - lx_merge proof
    * - Multicast selection
      - ``mc_bernoulli_fanout4_j8``, ``mc_bernoulli_fanout4_mixed_24_4_16``,
@@ -192,6 +199,58 @@ Every cycle of these tests is also compared with the model, PREADY, PRDATA and `
 included. After each reset the scheduler is started again, and traffic then runs to a drain with
 every cell accounted for.
 
+The commit tests place the write of COMMIT in a chosen cycle t, under unicast and multicast
+traffic, so that commits land in every cycle of the slot, the cycle before a boundary and the
+boundary itself included. A change is one of WEIGHT_A, WEIGHT_F, MC_J, MC_SLOTS, IN_ENABLE,
+OUT_ENABLE, LAUNCH_OFFSET, CFG_DELAY, CFG_LEAD and ENABLE, or all of them together, with values
+that act as the limits among them (MC_J 127, MC_SLOTS 31, LAUNCH_OFFSET 63, CFG_LEAD 15,
+CFG_DELAY 0). A commit that misses its cycle fails the test. The matching records must show the
+new MC_J and CFG_DELAY in M(m) of the first boundary b(m) ≥ t + 2 and the old ones in M(m − 1),
+which checks the model's commit rule against the specification. The slew tests step the timing
+card's phase by 1 to (S − 1)/2 − 1 cycles every few pulses, late and early in turn, with
+TOLERANCE 0 and CONFIRM 1, and also change SYNC_CTRL. They aim commits from the length plan and
+fail unless every cycle of the slots of S − 1 and S + 1 cycles took a commit, their first two and
+last two cycles for every kind of change, and a CFG_LEAD rise from 0 to S − 2 took effect at the
+start of a slot of S − 1 cycles and held the configuration word before it for one cycle. The tests
+are listed in the table below.
+
+========================================  ====================================================================
+Test                                      Case and check
+========================================  ====================================================================
+commit_every_cycle_8_1_10                 every change committed in each of the 10 cycles, three times over
+commit_every_cycle_13_2_11                every change committed in each of the 11 cycles, three times over
+commit_every_cycle_16_4_14                every change committed in each of the 14 cycles, twice over
+commit_every_cycle_24_4_16                every change committed in each of the 16 cycles, twice over
+commit_every_cycle_slew_8_1_10            changes in turn under slews of up to 3 cycles, slots of 9 and 11
+commit_every_cycle_slew_13_2_11           changes in turn under slews of up to 4 cycles, slots of 10 and 12
+commit_every_cycle_slew_16_4_14           changes in turn under slews of up to 5 cycles, slots of 13 and 15
+commit_every_cycle_slew_24_4_16           changes in turn under slews of up to 6 cycles, slots of 15 and 17
+enable_toggle_every_cycle_8_1_10          ENABLE alone cleared and set in each of the 10 cycles, four times
+enable_toggle_every_cycle_slew_13_2_11    ENABLE and the all-at-once change in turn under slews
+enable_toggle_every_cycle_24_4_16         ENABLE alone cleared and set in each of the 16 cycles, four times
+start_near_sync_8_1_10                    the 27 starts of the next table at 8_1_10
+start_near_sync_13_2_11                   the 27 starts of the next table at 13_2_11
+start_near_sync_16_4_14                   the 27 starts of the next table at 16_4_14
+start_near_sync_24_4_16                   the 27 starts of the next table at 24_4_16
+========================================  ====================================================================
+
+``start_near_sync_*`` reset the drained block 27 times and start the scheduler with a commit close
+to the first sync pulse, in both orders. T is the cycle in which the pulse is seen, and b(0) must
+be T + 1 for the first pulse seen while ENABLE is active, which the test checks on the model. The
+rounds are listed in the table below.
+
+=======  ===================================================================================
+Rounds   Case and check
+=======  ===================================================================================
+7        ENABLE and every other staged value, RESTART_CTRL included, in one commit that
+         takes effect at a stopped boundary b, and the first pulse seen in b − 2, b − 1, b,
+         b + 1, b + 2, b + S − 1 or b + S. A pulse before b is ignored and the next one
+         starts the scheduler. M(0) must carry the committed values.
+20       ENABLE active, the pulse seen in cycle 0, 1, S/2 or S − 1 of a stopped slot, and the
+         commit of every other value landing in T − 3 to T + 1. A commit with t + 2 ≤ T + 1
+         reaches M(0), a later one M(1).
+=======  ===================================================================================
+
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
 ways at S = 10 with the bound checkers on. On the RTL of commit 07928e3 the whole long list passed
@@ -278,11 +337,11 @@ port is hit when any port meets the condition.
    * - ``c_irq``
      - ``irq_o`` rises.
 
-A configuration word held for one cycle after a CFG_LEAD rise has no cover point, because no test
-makes one. The word before a rise of r cycles is held len − r cycles, where len is the length of
-that slot, so one cycle needs a rise from 0 to S − 2 that takes effect in a slot slewed down to
-S − 1 cycles. The register tests raise CFG_LEAD from 0 to S − 2 only in slots of S cycles, which
-hold the word two cycles.
+A configuration word held for one cycle after a CFG_LEAD rise has no cover point. The word before
+a rise of r cycles is held len − r cycles, where len is the length of that slot, so one cycle needs
+a rise from 0 to S − 2 that takes effect in a slot slewed down to S − 1 cycles.
+``commit_every_cycle_slew_*`` make such rises and count the words launched in consecutive cycles,
+and fail if there is none.
 
 4 Coverage
 ==========

@@ -378,6 +378,18 @@ uint32_t Model::slot_length() const {
   return impl_->length;
 }
 
+uint32_t Model::planned_length(int ahead) const {
+  const Impl& state = *impl_;
+  if (!state.running || ahead < 0 || static_cast<size_t>(ahead) >= state.plan.size()) {
+    return static_cast<uint32_t>(state.slot_cycles);
+  }
+  return state.plan[static_cast<size_t>(ahead)];
+}
+
+bool Model::commit_pending() const {
+  return impl_->commit_pending;
+}
+
 uint64_t Model::cycle_count() const {
   return impl_->cycle;
 }

@@ -139,6 +139,8 @@ class Model {
   bool init_busy() const;          // RAM clear running (STATUS.INIT_BUSY)
   uint32_t cycle_in_slot() const;  // c of the current cycle
   uint32_t slot_length() const;    // length of the current slot
+  uint32_t planned_length(int ahead) const;  // slot 'ahead' after the current one, up to 8; S while stopped
+  bool commit_pending() const;     // STATUS.COMMIT_PENDING
   uint64_t cycle_count() const;    // cycles stepped since construction
   uint64_t live_mask() const;      // ports no longer awaiting restart (grant messages)
   uint32_t int_status() const;

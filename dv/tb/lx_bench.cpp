@@ -145,7 +145,11 @@ void Bench::cycle() {
     mix(digest, outputs.link.select[port]);
   }
   mix(digest, (outputs.link.xcfg_valid ? 1 : 0) | (outputs.link.irq ? 2 : 0) | (outputs.pready ? 4 : 0));
-  if (outputs.link.xcfg_valid) fabric.on_config(outputs.link.select);
+  if (outputs.link.xcfg_valid) {
+    if (context.cycle == last_config_cycle_ + 1) ++config_back_to_back;
+    last_config_cycle_ = context.cycle;
+    fabric.on_config(outputs.link.select);
+  }
   for (const lx::MatchRecord& record : model.take_matchings()) {
     scoreboard.on_record(record);
     fabric.on_matching(record);

@@ -148,6 +148,7 @@ class Bench {
   uint64_t apb_transfers = 0;
   bool irq = false;  // irq_o in the latest cycle
   uint64_t irq_rises = 0;
+  uint64_t config_back_to_back = 0;  // configuration words launched in consecutive cycles
 
   // Fiber on every grant link, in cycles; the fabric waits for it before resolving a data slot
   void set_grant_delay(int64_t cycles);
@@ -162,6 +163,7 @@ class Bench {
   uint64_t window_offered_    = 0;
   uint64_t window_delivered_  = 0;
   size_t rises_seen_          = 0;
+  int64_t last_config_cycle_  = -2;
   std::vector<std::deque<uint32_t>> fiber_;  // grant words on their way to each line card
   uint32_t read_data_         = 0;   // register contents in the latest read access cycle
   ApbTransfer last_transfer_;

@@ -5,9 +5,11 @@
 #include "lx_tests.h"
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <fstream>
 #include <sstream>
 
@@ -661,6 +663,581 @@ bool registers(Bench& bench, const Args& args) {
   if (!set_timing(2, 0)) return false;
 
   bench.print_figures();
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Commits at every cycle of the slot -----------------------------------------------------
+
+// Staged values as the test last wrote them
+struct StagedValues {
+  bool enable         = true;
+  int mc_j            = 8;
+  int weight_a        = 15;
+  int weight_f        = 1;
+  int mc_slots        = 8;
+  int cfg_delay       = 2;
+  int cfg_lead        = 0;
+  int tolerance       = 1;
+  int confirm         = 3;
+  int loss            = 16;
+  int quiet_slots     = 16;
+  uint64_t in_enable  = ~0ull;
+  uint64_t out_enable = ~0ull;
+  std::vector<int> offset;
+};
+
+StagedValues staged_from(const Bench& bench, const Setup& setup) {
+  StagedValues values;
+  values.mc_j       = setup.mc_j;
+  values.weight_a   = setup.weight_a;
+  values.weight_f   = setup.weight_f;
+  values.mc_slots   = setup.mc_slots;
+  values.cfg_delay  = setup.cfg_delay;
+  values.cfg_lead   = setup.cfg_lead;
+  values.tolerance  = setup.sync_tolerance;
+  values.confirm    = setup.sync_confirm;
+  values.loss       = setup.sync_loss;
+  values.in_enable  = setup.in_enable & bench.context.all_ports();
+  values.out_enable = setup.out_enable & bench.context.all_ports();
+  values.offset.assign(bench.params.ports, 0);
+  for (size_t port = 0; port < setup.launch_offset.size() && port < values.offset.size(); ++port) {
+    values.offset[port] = setup.launch_offset[port];
+  }
+  return values;
+}
+
+int pick_other(Rng& rng, const std::vector<int>& choices, int current) {
+  int value = current;
+  for (int attempt = 0; attempt < 16 && value == current; ++attempt) value = choices[rng.below(int(choices.size()))];
+  return value;
+}
+
+// A few ports off, or every port on again
+uint64_t pick_enables(Rng& rng, uint64_t all, int ports, uint64_t current) {
+  if (current != all && rng.below(2) == 0) return all;
+  uint64_t value = all;
+  const int off  = 1 + rng.below(3);
+  for (int index = 0; index < off; ++index) value &= ~(1ull << rng.below(ports));
+  return value;
+}
+
+const std::vector<std::string>& change_names() {
+  static const std::vector<std::string> names = {"weight_a", "weight_f", "mc_j",  "mc_slots", "in_enable", "out_enable",
+                                                 "offsets",  "delay",    "lead",  "enable",   "all",       "sync_ctrl"};
+  return names;
+}
+
+// New values for one change, written to the staging registers. The lead change alternates
+// between 0 and S - 2, so that its rises are as large as the limit allows.
+bool stage_change(Bench& bench, StagedValues& values, const std::string& change, bool sync_ctrl) {
+  const int ports       = bench.params.ports;
+  const int slot_cycles = bench.params.slot_cycles;
+  const uint64_t all    = bench.context.all_ports();
+  Rng& rng              = bench.context.error_rng;
+  const bool every      = change == "all";
+
+  if (change == "weight_a" || every) values.weight_a = values.weight_a >= 8 ? rng.below(4) : 12 + rng.below(4);
+  if (change == "weight_f" || every) values.weight_f = values.weight_f >= 8 ? rng.below(4) : 12 + rng.below(4);
+  if (change == "mc_j" || every) values.mc_j = pick_other(rng, {0, 1, 2, 3, ports / 2, ports, 64, 127}, values.mc_j);
+  if (change == "mc_slots" || every) {
+    values.mc_slots = values.mc_slots >= 8 ? pick_other(rng, {0, 1, 4}, -1) : pick_other(rng, {12, 15, 16, 31}, -1);
+  }
+  if (change == "in_enable" || every) values.in_enable = pick_enables(rng, all, ports, values.in_enable);
+  if (change == "out_enable" || every) values.out_enable = pick_enables(rng, all, ports, values.out_enable);
+  if (change == "delay" || every) values.cfg_delay = pick_other(rng, {0, 1, 2, 3, 4, 5, 6, 7}, values.cfg_delay);
+  if (change == "lead") values.cfg_lead = values.cfg_lead == 0 ? slot_cycles - 2 : 0;
+  if (every) values.cfg_lead = pick_other(rng, {0, 1, slot_cycles / 2, slot_cycles - 3, slot_cycles - 2, 15}, values.cfg_lead);
+  if (change == "enable") values.enable = !values.enable;
+  if (every) values.enable = true;
+  if (change == "sync_ctrl" || (every && sync_ctrl)) {
+    values.tolerance = 1 - values.tolerance;
+    values.confirm   = values.confirm == 1 ? 2 : 1;
+  }
+
+  if (change == "weight_a" || change == "weight_f" || change == "mc_j" || change == "mc_slots" || every) {
+    bench.write(kRegMcCtrl, mc_ctrl_value(values.mc_j, values.weight_a, values.weight_f, values.mc_slots));
+  }
+  if (change == "in_enable" || every) bench.write_enables(kRegInEnableLo, values.in_enable);
+  if (change == "out_enable" || every) bench.write_enables(kRegOutEnableLo, values.out_enable);
+  if (change == "offsets" || every) {
+    for (int port = 0; port < ports; ++port) {
+      if (rng.below(2) == 0) continue;
+      const int value = rng.below(8) == 0 ? 63 : rng.below(2 * slot_cycles + 1);
+      if (value == values.offset[port]) continue;
+      values.offset[port] = value;
+      bench.write(uint16_t(kRegOffsetBase + 4 * port), static_cast<uint32_t>(value));
+    }
+  }
+  if (change == "delay" || change == "lead" || every) bench.write(kRegTiming, timing_value(values.cfg_delay, values.cfg_lead));
+  if (change == "enable" || every) bench.write(kRegCtrl, values.enable ? 1 : 0);
+  if (change == "sync_ctrl" || (every && sync_ctrl)) {
+    bench.write(kRegSyncCtrl, sync_ctrl_value(values.tolerance, values.confirm, values.loss));
+  }
+  return bench.ok();
+}
+
+// Where a cycle falls in the slot timebase, from the model's length plan
+struct SlotPosition {
+  uint32_t length      = 0;
+  uint32_t cycle       = 0;
+  uint32_t next_length = 0;  // length of the slot after it
+  int slots_ahead      = 0;  // slots after the current one
+};
+
+// Position of the cycle 'ahead' cycles after the upcoming one; false past the length plan.
+bool position_ahead(const lx::Model& model, int64_t ahead, SlotPosition& position) {
+  int slots        = 0;
+  uint32_t cycle   = model.cycle_in_slot();
+  uint32_t length  = model.slot_length();
+  for (int64_t step = 0; step < ahead; ++step) {
+    if (++cycle == length) {
+      cycle  = 0;
+      length = model.planned_length(++slots);
+    }
+  }
+  if (slots + 1 > 8) return false;
+  position.length      = length;
+  position.cycle       = cycle;
+  position.next_length = model.planned_length(slots + 1);
+  position.slots_ahead = slots;
+  return true;
+}
+
+// Values that a matching record shows: effective j and D(m)
+struct Expected {
+  uint32_t slot  = 0;
+  uint32_t mc_j  = 0;
+  uint32_t delay = 0;
+};
+
+uint32_t effective_j(int value) { return static_cast<uint32_t>(std::min(value, 64)); }
+uint32_t effective_delay(int value) { return static_cast<uint32_t>(std::max(value, 1)); }
+
+// One commit write that completes 'ahead' cycles after the upcoming one. The values become active
+// at the first boundary b with b >= t + 2; M(m) of that boundary must carry them and M(m - 1) the
+// values before, which the records check against the model.
+bool commit_ahead(Bench& bench, int64_t ahead, const SlotPosition& target, const StagedValues& before,
+                  const StagedValues& after, std::deque<Expected>& checks) {
+  if (bench.model.commit_pending()) {
+    bench.context.fail("a commit is still pending where the test places the next one");
+    return false;
+  }
+  if (ahead > 1 && !bench.run_cycles(ahead - 1)) return false;
+  SlotPosition position;
+  if (!position_ahead(bench.model, 1, position) || position.length != target.length ||
+      position.cycle != target.cycle) {
+    bench.context.fail(strf("the length plan did not hold: the commit was aimed at cycle %u of a slot of %u",
+                            target.cycle, target.length));
+    return false;
+  }
+  const int64_t landing = bench.context.cycle + 1;
+  const uint32_t slot   = bench.model.slot();
+  if (!bench.commit()) return false;
+  if (bench.last_transfer().completed != landing) {
+    bench.context.fail(strf("the commit completed in cycle %lld, not in its target cycle %lld",
+                            static_cast<long long>(bench.last_transfer().completed), static_cast<long long>(landing)));
+    return false;
+  }
+
+  // Slot whose boundary takes the commit
+  const bool in_reach        = position.length - position.cycle >= 2;
+  const uint32_t effect_slot = (slot + 1 + position.slots_ahead + (in_reach ? 0 : 1)) & 0xFFFFu;
+  Expected previous;
+  previous.slot  = (effect_slot - 1) & 0xFFFFu;
+  previous.mc_j  = effective_j(before.mc_j);
+  previous.delay = effective_delay(before.cfg_delay);
+  Expected next;
+  next.slot  = effect_slot;
+  next.mc_j  = effective_j(after.mc_j);
+  next.delay = effective_delay(after.cfg_delay);
+  checks.push_back(previous);
+  checks.push_back(next);
+  return true;
+}
+
+bool check_record(Bench& bench, std::deque<Expected>& checks, const lx::MatchRecord& record) {
+  const uint32_t slot = record.slot & 0xFFFFu;
+  if (!checks.empty() && static_cast<int16_t>(slot - checks.front().slot) > 0) {
+    bench.context.fail(strf("no record of M(%u) was seen to check the commit", checks.front().slot));
+    return false;
+  }
+  while (!checks.empty() && checks.front().slot == slot) {
+    const Expected& expected = checks.front();
+    if (record.mc_j != expected.mc_j || record.delay != expected.delay) {
+      bench.context.fail(strf("M(%u) runs with j %u and D %u, the commits give j %u and D %u", slot, record.mc_j,
+                              record.delay, expected.mc_j, expected.delay));
+      return false;
+    }
+    checks.pop_front();
+  }
+  return true;
+}
+
+// Commits landed by slot length (S - 1, S, S + 1) and cycle
+struct LandingCount {
+  std::vector<std::vector<uint64_t>> count;  // [length - (S - 1)][cycle]
+  explicit LandingCount(int slot_cycles) : count(3, std::vector<uint64_t>(slot_cycles + 1, 0)) {}
+  uint64_t& at(int slot_cycles, const SlotPosition& position) {
+    return count[position.length + 1 - slot_cycles][position.cycle];
+  }
+};
+
+bool restore_defaults(Bench& bench, StagedValues& values, const Setup& setup, std::deque<Expected>& checks) {
+  StagedValues defaults = staged_from(bench, setup);
+  defaults.enable = true;
+  const StagedValues before = values;
+  bench.write(kRegMcCtrl, mc_ctrl_value(defaults.mc_j, defaults.weight_a, defaults.weight_f, defaults.mc_slots));
+  bench.write(kRegTiming, timing_value(defaults.cfg_delay, defaults.cfg_lead));
+  bench.write(kRegSyncCtrl, sync_ctrl_value(defaults.tolerance, defaults.confirm, defaults.loss));
+  bench.write_enables(kRegInEnableLo, bench.context.all_ports());
+  bench.write_enables(kRegOutEnableLo, bench.context.all_ports());
+  for (int port = 0; port < bench.params.ports; ++port) {
+    if (values.offset[port] != defaults.offset[port]) {
+      bench.write(uint16_t(kRegOffsetBase + 4 * port), static_cast<uint32_t>(defaults.offset[port]));
+    }
+  }
+  bench.write(kRegCtrl, 1);
+  SlotPosition position;
+  if (!bench.ok() || !position_ahead(bench.model, 1, position)) return false;
+  values = defaults;
+  if (!commit_ahead(bench, 1, position, before, values, checks)) return false;
+  bench.context.out_enable = bench.context.all_ports();
+  return true;
+}
+
+// Commits land at every cycle of the slot, one kind of change after another and all together.
+// With --slew, the timing card steps its phase every few pulses, and commits are aimed at every
+// cycle of the shortened and lengthened slots, the first and last two of each for every kind of
+// change, and a CFG_LEAD rise to S - 2 at the start of a shortened slot.
+bool commit_positions(Bench& bench, const Args& args) {
+  const int slot_cycles     = bench.params.slot_cycles;
+  const bool slew           = args.integer("slew", 0) != 0;
+  const int rounds          = static_cast<int>(args.integer("rounds", 1));
+  const int64_t max_commits = args.integer("max-commits", 4000);
+  Setup setup               = setup_from(args);
+  if (slew) {
+    setup.sync_tolerance = static_cast<int>(args.integer("sync-tolerance", 0));
+    setup.sync_confirm   = static_cast<int>(args.integer("sync-confirm", 1));
+    setup.sync_loss      = static_cast<int>(args.integer("sync-loss", 32));
+  }
+  std::vector<std::string> changes;
+  std::stringstream chosen_changes(args.text("changes", ""));
+  for (std::string name; std::getline(chosen_changes, name, ',');) {
+    if (std::find(change_names().begin(), change_names().end(), name) == change_names().end()) {
+      bench.context.fail("unknown change '" + name + "'");
+      return false;
+    }
+    changes.push_back(name);
+  }
+  if (changes.empty()) {
+    for (const std::string& name : change_names()) {
+      if (name != "sync_ctrl" || slew) changes.push_back(name);
+    }
+  }
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(args.integer("hold-slots", 30))) return false;
+
+  std::deque<Expected> checks;
+
+  // Phase steps of 1 to max_step cycles, late and early in turn, each after the slew before it
+  const int max_step    = std::max(1, (slot_cycles - 1) / 2 - 1);
+  const int step_pulses = static_cast<int>(args.integer("step-pulses", 12 + max_step));
+  int64_t pulses        = 0;
+  int step_index        = 0;
+  if (slew) {
+    bench.on_sync_seen = [&](int64_t) {
+      if (++pulses % step_pulses != 0) return;
+      const int magnitude = 1 + (step_index / 2) % max_step;
+      bench.timing.step_phase(step_index % 2 == 0 ? magnitude : -magnitude);
+      ++step_index;
+    };
+  }
+
+  // Slot lengths as they start
+  std::array<uint64_t, 3> slots_of_length{};
+  auto count_lengths = [&](const lx::MatchRecord& record) {
+    check_record(bench, checks, record);
+    const int index = static_cast<int>(bench.model.slot_length()) + 1 - slot_cycles;
+    if (index >= 0 && index < 3) ++slots_of_length[index];
+  };
+  bench.on_record = count_lengths;
+
+  // Targets: [change][length index][cycle] still to be hit, and every cycle of a slewed slot
+  const int change_count = static_cast<int>(changes.size());
+  auto boundary_cycle = [&](uint32_t length, uint32_t cycle) {
+    return cycle <= 1 || cycle + 2 >= length;
+  };
+  std::vector<LandingCount> per_change(change_count, LandingCount(slot_cycles));
+  LandingCount landed(slot_cycles);
+  uint64_t lead_rise_short = 0;
+  std::vector<int> sweep(change_count, 0);
+
+  auto slewed_done = [&]() {
+    if (!slew) return true;
+    for (uint32_t length : {uint32_t(slot_cycles - 1), uint32_t(slot_cycles + 1)}) {
+      for (uint32_t cycle = 0; cycle < length; ++cycle) {
+        SlotPosition position;
+        position.length = length;
+        position.cycle  = cycle;
+        if (landed.at(slot_cycles, position) == 0) return false;
+        for (int change = 0; change < change_count; ++change) {
+          if (boundary_cycle(length, cycle) && per_change[change].at(slot_cycles, position) == 0) return false;
+        }
+      }
+    }
+    return lead_rise_short > 0 || std::find(changes.begin(), changes.end(), "lead") == changes.end();
+  };
+
+  StagedValues values = staged_from(bench, setup);
+  int rotation = 0;
+  const int64_t nominal_commits = int64_t(rounds) * change_count * slot_cycles;
+  int64_t commits = 0;
+  for (; bench.ok() && commits < max_commits && (commits < nominal_commits || !slewed_done()); ++commits) {
+    // Without slews every change runs through the S cycles in turn. With them the change rotates,
+    // and a fall of CFG_LEAD to 0 is followed by a rise to S - 2, because the all-at-once change
+    // between two turns of the lead leaves it at some other value.
+    const int change = slew ? rotation % change_count : static_cast<int>((commits / slot_cycles) % change_count);
+    const std::string& name = changes[change];
+    const StagedValues before = values;
+    if (!stage_change(bench, values, name, slew)) return false;
+    if (!bench.run_until([&] { return !bench.model.commit_pending(); }, 2 * (slot_cycles + 1), "the commit before")) {
+      return false;
+    }
+    const bool lead_rise = name == "lead" && before.cfg_lead == 0 && values.cfg_lead == slot_cycles - 2;
+
+    // The first landing cycle that serves the most wanted target
+    int64_t chosen = -1;
+    SlotPosition target;
+    const int64_t horizon = int64_t(4) * (slot_cycles + 1);
+    for (int pass = 0; pass < 4 && chosen < 0; ++pass) {
+      if (!slew && pass < 3) continue;
+      for (int64_t ahead = 1; ahead <= (pass < 3 ? horizon : 2 * slot_cycles + 2) && chosen < 0; ++ahead) {
+        SlotPosition position;
+        if (!position_ahead(bench.model, ahead, position)) break;
+        const bool slewed = position.length != uint32_t(slot_cycles);
+        bool wanted       = false;
+        if (pass == 0) {
+          wanted = lead_rise && position.cycle + 2 == position.length && position.next_length + 1 == uint32_t(slot_cycles);
+        } else if (pass == 1) {
+          wanted = slewed && boundary_cycle(position.length, position.cycle) &&
+                   per_change[change].at(slot_cycles, position) == 0;
+        } else if (pass == 2) {
+          wanted = slewed && landed.at(slot_cycles, position) == 0;
+        } else {
+          wanted = position.cycle == uint32_t(sweep[change] % int(position.length));
+        }
+        if (wanted) {
+          chosen = ahead;
+          target = position;
+        }
+      }
+    }
+    if (chosen < 0) {
+      bench.context.fail("no landing cycle found for the next commit");
+      return false;
+    }
+    if (target.cycle == uint32_t(sweep[change] % int(target.length))) ++sweep[change];
+    if (name == "out_enable" || name == "all") bench.context.out_enable = values.out_enable;
+    if (!commit_ahead(bench, chosen, target, before, values, checks)) return false;
+    ++landed.at(slot_cycles, target);
+    ++per_change[change].at(slot_cycles, target);
+    if (lead_rise && target.cycle + 2 == target.length && target.next_length + 1 == uint32_t(slot_cycles)) {
+      ++lead_rise_short;
+    }
+    if (!(name == "lead" && values.cfg_lead == 0)) ++rotation;
+
+    // STATUS right after the commit, and a pause now and then
+    if (commits % 3 == 0) bench.read(kRegStatus);
+    if (commits % 7 == 0) bench.run_slots(1 + (commits / 7) % 3);
+  }
+  if (!bench.ok()) return false;
+  bench.on_sync_seen = nullptr;
+  if (!restore_defaults(bench, values, setup, checks) || !bench.run_slots(20)) return false;
+  bench.on_record = nullptr;
+
+  bench.print_figures();
+  printf("figure commits                %lld\n", static_cast<long long>(commits));
+  printf("figure slots_by_length        %llu of S - 1, %llu of S, %llu of S + 1\n",
+         static_cast<unsigned long long>(slots_of_length[0]), static_cast<unsigned long long>(slots_of_length[1]),
+         static_cast<unsigned long long>(slots_of_length[2]));
+  for (int index = 0; index < 3; ++index) {
+    const int length = slot_cycles - 1 + index;
+    std::string line;
+    for (int cycle = 0; cycle < length; ++cycle) {
+      line += strf(" %llu", static_cast<unsigned long long>(landed.count[index][cycle]));
+    }
+    printf("figure commits_in_slot_of_%-2d  by cycle:%s\n", length, line.c_str());
+  }
+  if (slew) {
+    printf("figure lead_rise_one_cycle    %llu commits, %llu configuration words held one cycle\n",
+           static_cast<unsigned long long>(lead_rise_short), static_cast<unsigned long long>(bench.config_back_to_back));
+    if (lead_rise_short > 0 && bench.config_back_to_back == 0) {
+      bench.context.fail("no configuration word was held for one cycle after a CFG_LEAD rise in a shortened slot");
+      return false;
+    }
+  }
+  if (!slewed_done()) {
+    bench.context.fail(strf("after %lld commits some landing cycles of slewed slots are still not hit",
+                            static_cast<long long>(commits)));
+    return false;
+  }
+  if (slew && (slots_of_length[0] == 0 || slots_of_length[2] == 0)) {
+    bench.context.fail("the timebase did not slew both ways");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Start with a commit near the first sync pulse ---------------------------------------------
+
+// Every port enabled again, so that the queues can drain
+bool enable_all_ports(Bench& bench) {
+  const uint64_t all = bench.context.all_ports();
+  bench.write_enables(kRegInEnableLo, all);
+  bench.write_enables(kRegOutEnableLo, all);
+  bench.write(kRegCtrl, 1);
+  bench.commit();
+  bench.context.out_enable = all;
+  return bench.ok();
+}
+
+// Resets the block with its queues drained and waits out the RAM clear.
+bool reset_drained(Bench& bench, const Args& args) {
+  if (!enable_all_ports(bench) || !bench.drain(drain_limit(bench, args))) return false;
+  bench.timing.stop();
+  bench.assert_reset(4);
+  bench.read(kRegId);
+  return bench.ok();
+}
+
+// Every staged value but ENABLE at random, RESTART_CTRL included
+bool stage_start_values(Bench& bench, StagedValues& values) {
+  if (!stage_change(bench, values, "all", false)) return false;
+  values.quiet_slots = pick_other(bench.context.error_rng, {0, 1, 3, 16}, values.quiet_slots);
+  return bench.write(kRegRestartCtrl, static_cast<uint32_t>(values.quiet_slots));
+}
+
+// Runs to the scheduler start and checks that b(0) is the cycle after 'seen', then lets every port
+// restart and carries traffic for a while.
+bool expect_start(Bench& bench, const Args& args, int64_t seen, const std::string& round) {
+  const int slot_cycles = bench.params.slot_cycles;
+  if (!bench.run_until([&] { return bench.model.running(); }, 4 * slot_cycles, "the scheduler to start (" + round + ")")) {
+    return false;
+  }
+  const int64_t start = bench.context.cycle - bench.model.cycle_in_slot();
+  if (bench.model.slot() != 0 || start != seen + 1) {
+    bench.context.fail(strf("%s: b(0) in cycle %lld, expected %lld, the cycle after the pulse seen in %lld", round.c_str(),
+                            static_cast<long long>(start), static_cast<long long>(seen + 1), static_cast<long long>(seen)));
+    return false;
+  }
+  if (!bench.wait_live(60)) return false;
+  traffic_from(bench, args);
+  return bench.run_slots(args.integer("slots", 40));
+}
+
+// The scheduler starts on the first pulse seen while ENABLE is active, and a commit around that
+// pulse takes effect at the first boundary b >= t + 2, the shortened slot's end b(0) included.
+// Each round resets the drained block. In the ENABLE rounds the pulse is seen delta cycles after
+// the boundary at which the commit of ENABLE and every other value takes effect, so a pulse
+// before it is ignored and the next one starts the scheduler. In the value rounds ENABLE is
+// already active, the pulse is seen in a given cycle of a stopped slot, and the commit of every
+// other value lands at a given offset from it.
+bool start_near_sync(Bench& bench, const Args& args) {
+  const int slot_cycles = bench.params.slot_cycles;
+  Setup setup           = setup_from(args);
+  const std::string all_deltas = strf("-2,-1,0,1,2,%d,%d", slot_cycles - 1, slot_cycles);
+  const std::vector<int> deltas = list_argument(args, "enable-offsets", all_deltas);
+  const std::vector<int> commit_offsets = list_argument(args, "commit-offsets", "-3,-2,-1,0,1");
+  const std::string all_cycles = strf("0,1,%d,%d", slot_cycles / 2, slot_cycles - 1);
+  const std::vector<int> pulse_cycles = list_argument(args, "pulse-cycles", all_cycles);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(args.integer("slots", 40))) return false;
+
+  std::deque<Expected> checks;
+  bench.on_record = [&](const lx::MatchRecord& record) { check_record(bench, checks, record); };
+  auto to_boundary = [&]() {
+    return bench.run_until([&] { return bench.model.cycle_in_slot() == 0; }, 2 * slot_cycles, "a boundary");
+  };
+  auto push_check = [&](uint32_t slot, const StagedValues& values) {
+    Expected expected;
+    expected.slot  = slot;
+    expected.mc_j  = effective_j(values.mc_j);
+    expected.delay = effective_delay(values.cfg_delay);
+    checks.push_back(expected);
+  };
+
+  // ENABLE and every other value in one commit, and the pulse delta cycles after it takes effect
+  int rounds = 0;
+  for (int delta : deltas) {
+    if (delta < 2 - slot_cycles) {
+      bench.context.fail(strf("enable offset %d is too early to schedule", delta));
+      return false;
+    }
+    const std::string round = strf("ENABLE round, pulse %+d cycles from the commit", delta);
+    if (!reset_drained(bench, args)) return false;
+    StagedValues values = staged_from(bench, Setup());
+    if (!stage_start_values(bench, values) || !to_boundary()) return false;
+
+    // The commit lands in b - 2, so ENABLE is active from the stopped boundary b.
+    const int64_t boundary = bench.context.cycle + slot_cycles;
+    const int64_t seen     = boundary + delta;
+    bench.timing.start(seen - kSyncLatency, slot_cycles);
+    if (!bench.run_cycles(slot_cycles - 3)) return false;
+    if (!bench.commit()) return false;
+    if (bench.last_transfer().completed != boundary - 2) {
+      bench.context.fail(round + ": the commit missed its cycle");
+      return false;
+    }
+    bench.context.out_enable = values.out_enable;
+    push_check(0, values);
+    if (!expect_start(bench, args, delta >= 0 ? seen : seen + slot_cycles, round)) return false;
+    ++rounds;
+  }
+
+  // ENABLE first, then every other value in a commit around the pulse
+  for (int pulse_cycle : pulse_cycles) {
+    for (int offset : commit_offsets) {
+      const std::string round = strf("value round, pulse in cycle %d, commit %+d cycles from it", pulse_cycle, offset);
+      if (!reset_drained(bench, args)) return false;
+      StagedValues values = staged_from(bench, Setup());
+      if (!bench.write(kRegCtrl, 1) || !bench.commit() || !bench.run_slots(2)) return false;
+      const StagedValues before = values;
+      if (!stage_start_values(bench, values) || !to_boundary()) return false;
+
+      // Stopped boundaries at x + S·k; the pulse is seen in cycle pulse_cycle of the second slot.
+      const int64_t start   = bench.context.cycle;
+      const int64_t seen    = start + slot_cycles + pulse_cycle;
+      const int64_t landing = seen + offset;
+      if (landing < start + 1 || pulse_cycle < 0 || pulse_cycle >= slot_cycles) {
+        bench.context.fail(round + ": cannot be scheduled");
+        return false;
+      }
+      bench.timing.start(seen - kSyncLatency, slot_cycles);
+      if (!bench.run_cycles(landing - start - 1) || !bench.commit()) return false;
+      if (bench.last_transfer().completed != landing) {
+        bench.context.fail(round + ": the commit missed its cycle");
+        return false;
+      }
+      bench.context.out_enable = values.out_enable;
+
+      // A stopped boundary up to the pulse, or b(0) = seen + 1, takes the commit if it is late enough.
+      const bool by_start = landing + 2 <= seen + 1;
+      push_check(0, by_start ? values : before);
+      push_check(1, values);
+      if (!expect_start(bench, args, seen, round)) return false;
+      ++rounds;
+    }
+  }
+  if (!checks.empty()) {
+    bench.context.fail("a matching that a commit had to reach was never checked");
+    return false;
+  }
+  bench.on_record = nullptr;
+  if (!enable_all_ports(bench)) return false;
+  bench.print_figures();
+  printf("figure start_rounds           %d\n", rounds);
   return finish(bench, args, kCleanEvents);
 }
 
@@ -1598,6 +2175,8 @@ const std::map<std::string, Scenario>& scenarios() {
       {"reset", reset_mid_traffic},
       {"resync", resync},
       {"registers", registers},
+      {"commit_positions", commit_positions},
+      {"start_near_sync", start_near_sync},
       {"lane_phase", lane_phase},
       {"register_map", register_map},
       {"enables", enables},
