@@ -317,6 +317,9 @@ module lx_csr
     end
   end
 
+  // Kept, because the copies in the units load the same next value and
+  // synthesis would otherwise merge them into this register.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= CFG_RESET;

@@ -50,6 +50,8 @@ module lx_slot
   lx_cfg_t cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Kept apart from the active register of lx_csr, which has the same next value
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q <= CFG_RESET;
