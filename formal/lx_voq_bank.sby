@@ -20,12 +20,13 @@ cover: depth 36
 smtbmc yices
 
 [script]
-read_slang -D LX_PORTS=4 -D LX_CLASSES=2 -D LX_SLOT_CYCLES=10 --top lx_voq_bank_formal lx_pkg.sv lx_ram_1r1w.sv lx_voq_bank.sv lx_formal_timebase.sv lx_voq_bank_formal.sv
+read_slang -D LX_PORTS=4 -D LX_CLASSES=2 -D LX_SLOT_CYCLES=10 --top lx_voq_bank_formal lx_pkg.sv lx_ram_1r1w.sv lx_stage_strobe.sv lx_voq_bank.sv lx_formal_timebase.sv lx_voq_bank_formal.sv
 prep -top lx_voq_bank_formal
 
 [files]
 ../rtl/lx_pkg.sv
 ../rtl/lx_ram_1r1w.sv
+../rtl/lx_stage_strobe.sv
 ../rtl/lx_voq_bank.sv
 lx_formal_timebase.sv
 lx_voq_bank_formal.sv

@@ -8,6 +8,9 @@
 //   read_not_written     a_read_not_written
 //   one_write_per_entry  a_one_write_per_entry
 //   touched_written      a_touched_written
+//   capture_strobe       a_capture_strobe
+//   schedule_strobe      a_schedule_strobe
+//   cycle_copy           a_cycle_copy
 // The RAM, flag and request assertions compare the bank at each boundary with
 // a reference of one entry. In simulation a_write_after_read and
 // a_flags_follow_write stand for them.
@@ -36,12 +39,14 @@ module lx_voq_bank_formal
   localparam int unsigned CLEAR_LAST = DEPTH - 1;
   localparam int unsigned SUM_W = VOQ_COUNT_W + 2;
   localparam int unsigned REFRESH_READY = 4;
+  localparam int unsigned RMW_SLOTS = 8;
 
   typedef logic [VOQ_COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   logic                       rst_n;
   lx_timebase_t               timebase;
+  lx_timebase_t               ahead;
   voq_row_t     [MEMBERS-1:0] request;
   logic         [MEMBERS-1:0] clamp;
 
@@ -50,7 +55,8 @@ module lx_voq_bank_formal
       .start_request(start_request),
       .length_choice(length_choice),
       .rst_n        (rst_n),
-      .timebase     (timebase)
+      .timebase     (timebase),
+      .ahead        (ahead)
   );
 
   // ---------------------------------------------------------------------------
@@ -72,19 +78,19 @@ module lx_voq_bank_formal
   lx_voq_bank #(
       .MEMBERS(MEMBERS)
   ) u_bank (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .slot_all_timebase(timebase),
-      .clear_enable     (init_busy_q),
-      .clear_address    (clear_address_q),
-      .grant_valid      (grant_valid),
-      .grant_match      (grant_match),
-      .member_update    (member_update),
-      .refresh_accept   (refresh_accept),
-      .refresh_clamp    (refresh_clamp),
-      .refresh_value    (refresh_value),
-      .member_request_q (request),
-      .member_clamp_q   (clamp)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_all_ahead  (ahead),
+      .clear_enable    (init_busy_q),
+      .clear_address   (clear_address_q),
+      .grant_valid     (grant_valid),
+      .grant_match     (grant_match),
+      .member_update   (member_update),
+      .refresh_accept  (refresh_accept),
+      .refresh_clamp   (refresh_clamp),
+      .refresh_value   (refresh_value),
+      .member_request_q(request),
+      .member_clamp_q  (clamp)
   );
 
   // ---------------------------------------------------------------------------
@@ -298,6 +304,21 @@ module lx_voq_bank_formal
     end
     if (rst_n) begin
       clear_stops_scheduler : assert (!(init_busy_q && timebase.running));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage strobes
+  // ---------------------------------------------------------------------------
+  // The bank's own strobes and cycle copy equal the timebase decodes that they
+  // replace, from the first cycle after reset on.
+  always_comb begin
+    if (rst_n) begin
+      capture_strobe : assert (u_bank.capture_enable == capture);
+      schedule_strobe :
+      assert (u_bank.schedule_active_q
+              == (timebase.running && (timebase.cycle < CYCLE_W'(RMW_SLOTS))));
+      cycle_copy : assert (u_bank.cycle_q == timebase.cycle);
     end
   end
 

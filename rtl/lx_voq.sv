@@ -10,10 +10,10 @@ module lx_voq
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // The timebase fields other than running, start, cycle and slot are unused.
+    // Only the slot number of the timebase is read, by the grant histories.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                          slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
+    input  lx_timebase_t                          slot_all_ahead,
     input  lx_update_t     [PORTS-1:0]            crx_all_update,
     input  lx_match_info_t                        merge_all_info,
     input  lx_in_grant_t   [PORTS-1:0]            merge_all_in_grant,
@@ -51,6 +51,57 @@ module lx_voq
   assign voq_csr_init_busy = init_busy_q;
 
   // ---------------------------------------------------------------------------
+  // History stage strobes
+  // ---------------------------------------------------------------------------
+  // The capture strobe loads about 170 flops per input, so each group of
+  // STROBE_GROUP inputs has its own copy. The later stages load few enough
+  // flops for one copy each.
+  logic [STROBE_COPIES-1:0] history_capture_q;
+  logic                     history_match_q;
+  logic                     history_count_q;
+  logic                     history_value_q;
+
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (0)
+  ) u_history_capture (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (history_capture_q)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (1)
+  ) u_history_match (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (history_match_q)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (2)
+  ) u_history_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (history_count_q)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (3)
+  ) u_history_value (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (history_value_q)
+  );
+
+  // ---------------------------------------------------------------------------
   // Grant and refresh history per input
   // ---------------------------------------------------------------------------
   logic         [PORTS-1:0]                  grant_valid;
@@ -69,6 +120,10 @@ module lx_voq
         .clk(clk),
         .rst_n(rst_n),
         .slot_all_timebase(slot_all_timebase),
+        .capture_enable(history_capture_q[input_port/STROBE_GROUP]),
+        .match_enable(history_match_q),
+        .count_enable(history_count_q),
+        .value_enable(history_value_q),
         .grant_valid(merge_all_info.valid && merge_all_in_grant[input_port].uc.valid),
         .grant_port(merge_all_in_grant[input_port].uc.port),
         .grant_class(merge_all_in_grant[input_port].uc.cls),
@@ -95,19 +150,19 @@ module lx_voq
     lx_voq_bank #(
         .MEMBERS(MEMBERS)
     ) u_bank (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .slot_all_timebase(slot_all_timebase),
-        .clear_enable     (init_busy_q),
-        .clear_address    (clear_address_q),
-        .grant_valid      (grant_valid[FIRST+:MEMBERS]),
-        .grant_match      (grant_match[FIRST+:MEMBERS]),
-        .member_update    (crx_all_update[FIRST+:MEMBERS]),
-        .refresh_accept   (refresh_accept[FIRST+:MEMBERS]),
-        .refresh_clamp    (refresh_clamp[FIRST+:MEMBERS]),
-        .refresh_value    (refresh_value[FIRST+:MEMBERS]),
-        .member_request_q (voq_ucm_request[FIRST+:MEMBERS]),
-        .member_clamp_q   (clamp_event[FIRST+:MEMBERS])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .slot_all_ahead  (slot_all_ahead),
+        .clear_enable    (init_busy_q),
+        .clear_address   (clear_address_q),
+        .grant_valid     (grant_valid[FIRST+:MEMBERS]),
+        .grant_match     (grant_match[FIRST+:MEMBERS]),
+        .member_update   (crx_all_update[FIRST+:MEMBERS]),
+        .refresh_accept  (refresh_accept[FIRST+:MEMBERS]),
+        .refresh_clamp   (refresh_clamp[FIRST+:MEMBERS]),
+        .refresh_value   (refresh_value[FIRST+:MEMBERS]),
+        .member_request_q(voq_ucm_request[FIRST+:MEMBERS]),
+        .member_clamp_q  (clamp_event[FIRST+:MEMBERS])
     );
   end
 

@@ -12,9 +12,9 @@ module lx_voq_bank
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
-    // The slot number and last flag of the timebase are not needed here.
+    // Only running and cycle of the ahead view are decoded here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                                slot_all_timebase,
+    input  lx_timebase_t                                slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                        clear_enable,
     input  logic         [CLEAR_W-1:0]                  clear_address,
@@ -72,13 +72,39 @@ module lx_voq_bank
   } entry_t;
 
   // ---------------------------------------------------------------------------
+  // Stage strobes and schedule cycle
+  // ---------------------------------------------------------------------------
+  // Every bank keeps its own copies, decoded from the ahead view, so the
+  // timebase drives one flop per bank instead of the schedule logic.
+  logic   capture_enable;
+  logic   schedule_active_q;
+  cycle_t cycle_q;
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (0)
+  ) u_capture_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (capture_enable)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      schedule_active_q <= 1'b0;
+      cycle_q           <= '0;
+    end else begin
+      schedule_active_q <= slot_all_ahead.running && (slot_all_ahead.cycle < cycle_t'(RMW_SLOTS));
+      cycle_q           <= slot_all_ahead.cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Operation capture
   // ---------------------------------------------------------------------------
-  logic                      capture_enable;
   member_ops_t [MEMBERS-1:0] ops_d;
   member_ops_t [MEMBERS-1:0] ops_q;
-
-  assign capture_enable = slot_all_timebase.running && slot_all_timebase.start;
 
   always_comb begin
     for (int member = 0; member < MEMBERS; member++) begin
@@ -115,7 +141,6 @@ module lx_voq_bank
   // the capture cycle and takes its operations straight from the inputs. Only
   // the scheduled operation is merged with the others of its entry, so one
   // merge serves all eight slots.
-  logic              schedule_active;
   logic              slot_member;
   logic        [1:0] slot_operation;
   logic              slot_present;
@@ -124,16 +149,14 @@ module lx_voq_bank
   port_t             slot_port;
   entry_t            slot_entry;
 
-  assign schedule_active = slot_all_timebase.running
-                        && (slot_all_timebase.cycle < cycle_t'(RMW_SLOTS));
-  assign slot_member = slot_all_timebase.cycle[0];
-  assign slot_operation = slot_all_timebase.cycle[2:1];
+  assign slot_member = cycle_q[0];
+  assign slot_operation = cycle_q[2:1];
   assign slot_present = (MEMBERS > 1) || !slot_member;
 
   always_comb begin
     slot_ops = '0;
     if (slot_present) begin
-      if (slot_all_timebase.cycle == '0) begin
+      if (cycle_q == '0) begin
         slot_ops = ops_d[0];
       end else begin
         slot_ops = ops_q[slot_member];
@@ -196,7 +219,7 @@ module lx_voq_bank
     if (!rst_n) begin
       write_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= schedule_active && slot_entry.valid && slot_entry.leader;
+      write_valid_q <= schedule_active_q && slot_entry.valid && slot_entry.leader;
     end
   end
 
@@ -206,7 +229,7 @@ module lx_voq_bank
       write_port_q    <= '0;
       write_delta_q   <= '0;
       write_refresh_q <= '0;
-    end else if (schedule_active) begin
+    end else if (schedule_active_q) begin
       write_member_q  <= slot_member;
       write_port_q    <= slot_entry.port;
       write_delta_q   <= slot_entry.delta;
@@ -227,7 +250,7 @@ module lx_voq_bank
   count_t [  CLASSES-1:0] update_value;
   logic   [  CLASSES-1:0] update_clamp;
 
-  assign read_enable = schedule_active && slot_entry.valid;
+  assign read_enable = schedule_active_q && slot_entry.valid;
   assign read_address = entry_address(slot_entry.port, slot_member);
 
   assign ram_write_enable = clear_write || write_valid_q;

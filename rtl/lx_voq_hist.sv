@@ -7,10 +7,14 @@ module lx_voq_hist
 (
     input  logic                           clk,
     input  logic                           rst_n,
-    // The last flag of the timebase is not needed here.
+    // Only the slot number of the timebase is read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                   slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           capture_enable,
+    input  logic                           match_enable,
+    input  logic                           count_enable,
+    input  logic                           value_enable,
     input  logic                           grant_valid,
     input  port_t                          grant_port,
     input  class_t                         grant_class,
@@ -37,19 +41,6 @@ module lx_voq_hist
     port_t  port;
     class_t cls;
   } history_entry_t;
-
-  // ---------------------------------------------------------------------------
-  // Stage enables
-  // ---------------------------------------------------------------------------
-  logic capture_enable;
-  logic match_enable;
-  logic count_enable;
-  logic value_enable;
-
-  assign capture_enable = slot_all_timebase.running && slot_all_timebase.start;
-  assign match_enable   = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(1));
-  assign count_enable   = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(2));
-  assign value_enable   = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(3));
 
   // ---------------------------------------------------------------------------
   // Ack tag distance

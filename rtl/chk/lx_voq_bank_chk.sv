@@ -16,6 +16,9 @@ module lx_voq_bank_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input lx_timebase_t                                  slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                          capture_enable,
+    input logic                                          schedule_active_q,
+    input cycle_t                                        cycle_q,
     input logic                                          clear_enable,
     input logic         [  MEMBERS-1:0]                  grant_valid,
     // The first-iteration flag of the grant and the message fields other than
@@ -56,6 +59,19 @@ module lx_voq_bank_chk
       written_q[ram_write_address] <= 1'b1;
     end
   end
+
+  // ---- Stage strobes ------------------------------------------------------------
+  a_capture_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture_enable == (slot_all_timebase.running && slot_all_timebase.start));
+
+  a_schedule_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   schedule_active_q == (slot_all_timebase.running
+                                         && (slot_all_timebase.cycle < cycle_t'(LAST_WRITE))));
+
+  a_cycle_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_q == slot_all_timebase.cycle);
 
   // ---- Schedule -----------------------------------------------------------------
   a_read_window :
@@ -259,6 +275,8 @@ module lx_voq_bank_chk
 
 endmodule
 
+// The bank reads only the ahead view, so the timebase comes from the lx_voq
+// that holds it.
 bind lx_voq_bank lx_voq_bank_chk #(
     .MEMBERS  (MEMBERS),
     .DEPTH    (DEPTH),
@@ -267,7 +285,10 @@ bind lx_voq_bank lx_voq_bank_chk #(
 ) u_lx_voq_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .slot_all_timebase(slot_all_timebase),
+    .slot_all_timebase(lx_voq.slot_all_timebase),
+    .capture_enable   (capture_enable),
+    .schedule_active_q(schedule_active_q),
+    .cycle_q          (cycle_q),
     .clear_enable     (clear_enable),
     .grant_valid      (grant_valid),
     .grant_match      (grant_match),

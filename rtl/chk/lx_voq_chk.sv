@@ -5,19 +5,23 @@
 module lx_voq_chk
   import lx_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
+    input logic                                          clk,
+    input logic                                          rst_n,
     // Only some fields of the timebase and the matching are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                          slot_all_timebase,
-    input lx_update_t     [PORTS-1:0]            crx_all_update,
-    input lx_match_info_t                        merge_all_info,
-    input lx_in_grant_t   [PORTS-1:0]            merge_all_in_grant,
+    input lx_timebase_t                                  slot_all_timebase,
+    input lx_update_t     [        PORTS-1:0]            crx_all_update,
+    input lx_match_info_t                                merge_all_info,
+    input lx_in_grant_t   [        PORTS-1:0]            merge_all_in_grant,
     /* verilator lint_on UNUSEDSIGNAL */
-    input voq_row_t       [PORTS-1:0]            voq_ucm_request,
-    input logic                                  voq_csr_init_busy,
-    input logic           [      1:0][PORTS-1:0] voq_csr_event,
-    input logic           [ PORT_W:0]            clear_address_q
+    input voq_row_t       [        PORTS-1:0]            voq_ucm_request,
+    input logic                                          voq_csr_init_busy,
+    input logic           [              1:0][PORTS-1:0] voq_csr_event,
+    input logic           [         PORT_W:0]            clear_address_q,
+    input logic           [STROBE_COPIES-1:0]            history_capture_q,
+    input logic                                          history_match_q,
+    input logic                                          history_count_q,
+    input logic                                          history_value_q
 );
 
   localparam int unsigned CLEAR_LAST = 2 * PORTS - 1;
@@ -51,6 +55,26 @@ module lx_voq_chk
       end
     end
   end
+
+  // ---- History strobes -----------------------------------------------------------
+  a_history_capture_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   history_capture_q == {STROBE_COPIES{capture}});
+
+  a_history_match_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   history_match_q == (slot_all_timebase.running
+                                       && (slot_all_timebase.cycle == cycle_t'(1))));
+
+  a_history_count_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   history_count_q == (slot_all_timebase.running
+                                       && (slot_all_timebase.cycle == cycle_t'(2))));
+
+  a_history_value_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   history_value_q == (slot_all_timebase.running
+                                       && (slot_all_timebase.cycle == cycle_t'(3))));
 
   // ---- Clear ------------------------------------------------------------------
   a_clear_not_running :
@@ -103,5 +127,9 @@ bind lx_voq lx_voq_chk u_lx_voq_chk (
     .voq_ucm_request   (voq_ucm_request),
     .voq_csr_init_busy (voq_csr_init_busy),
     .voq_csr_event     (voq_csr_event),
-    .clear_address_q   (clear_address_q)
+    .clear_address_q   (clear_address_q),
+    .history_capture_q (history_capture_q),
+    .history_match_q   (history_match_q),
+    .history_count_q   (history_count_q),
+    .history_value_q   (history_value_q)
 );

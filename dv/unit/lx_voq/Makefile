@@ -13,6 +13,7 @@ CONFIGS ?= 8_4_10 8_1_10 25_3_13
 
 SOURCES := $(RTL_DIR)/lx_pkg.sv \
            $(RTL_DIR)/lx_ram_1r1w.sv \
+           $(RTL_DIR)/lx_stage_strobe.sv \
            $(RTL_DIR)/lx_voq_hist.sv \
            $(RTL_DIR)/lx_voq_bank.sv \
            $(RTL_DIR)/lx_voq.sv \

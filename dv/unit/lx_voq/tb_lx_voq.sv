@@ -19,6 +19,7 @@ module tb_lx_voq;
   logic                                  clk;
   logic                                  rst_n;
   lx_timebase_t                          timebase;
+  lx_timebase_t                          ahead;
   lx_update_t     [PORTS-1:0]            update;
   lx_match_info_t                        info;
   lx_in_grant_t   [PORTS-1:0]            in_grant;
@@ -30,6 +31,7 @@ module tb_lx_voq;
       .clk               (clk),
       .rst_n             (rst_n),
       .slot_all_timebase (timebase),
+      .slot_all_ahead    (ahead),
       .crx_all_update    (update),
       .merge_all_info    (info),
       .merge_all_in_grant(in_grant),
@@ -400,6 +402,26 @@ module tb_lx_voq;
         timebase.start <= 1'b0;
         timebase.last  <= (cycle + 1 == length - 1);
       end
+    end
+  end
+
+  // Next-cycle view, as the timebase process below will load it
+  always_comb begin
+    ahead = timebase;
+    if (int'(timebase.cycle) == length - 1) begin
+      ahead.cycle = '0;
+      ahead.start = 1'b1;
+      ahead.last  = 1'b0;
+      if (timebase.running) begin
+        ahead.slot = timebase.slot + 1'b1;
+      end else if (!init_busy && (stopped_slots + 1 >= 2)) begin
+        ahead.running = 1'b1;
+        ahead.slot    = '0;
+      end
+    end else begin
+      ahead.cycle = timebase.cycle + 1'b1;
+      ahead.start = 1'b0;
+      ahead.last  = (int'(timebase.cycle) + 2 == length);
     end
   end
 
