@@ -10,13 +10,11 @@ module lx_cred
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // Only running, start and cycle of the timebase, the enables of the
-    // configuration, the credit reports and the data slot ownership are used.
+    input  lx_timebase_t                          slot_all_ahead,
+    // Only the enables of the configuration, the credit reports and the data
+    // slot ownership are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                          slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
-    input  lx_cfg_t                               csr_all_cfg,
-    input  lx_cfg_t csr_all_cfg_ahead,
+    input  lx_cfg_t                               csr_all_cfg_ahead,
     input  lx_update_t     [PORTS-1:0]            crx_all_update,
     input  port_vec_t                             crx_all_live,
     input  lx_match_info_t                        merge_all_info,
@@ -42,17 +40,91 @@ module lx_cred
   typedef logic [CREDIT_W-1:0] credit_t;
 
   // ---------------------------------------------------------------------------
-  // Stage enables
+  // Stage strobes
   // ---------------------------------------------------------------------------
-  logic capture_enable;
-  logic window_enable;
-  logic count_enable;
-  logic balance_enable;
+  // The capture strobe loads about 45 flops per port, so each group of
+  // STROBE_GROUP ports has its own copy.
+  logic      [STROBE_COPIES-1:0] capture_q;
+  port_vec_t                     capture_enable;
+  logic                          window_enable;
+  logic                          count_enable;
+  logic                          balance_enable;
 
-  assign capture_enable = slot_all_timebase.running && slot_all_timebase.start;
-  assign window_enable  = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(1));
-  assign count_enable   = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(2));
-  assign balance_enable = slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(3));
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (0)
+  ) u_capture (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (capture_q)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (1)
+  ) u_window (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (window_enable)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (2)
+  ) u_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (count_enable)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (3)
+  ) u_balance (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (balance_enable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Configuration copies
+  // ---------------------------------------------------------------------------
+  // The global enable reaches every port, so it is copied per group as well.
+  logic      [STROBE_COPIES-1:0] enable_q;
+  port_vec_t                     in_enable_q;
+  port_vec_t                     out_enable_q;
+  port_vec_t                     port_enable;
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_enable_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q[copy] <= CFG_RESET.enable;
+      end else begin
+        enable_q[copy] <= csr_all_cfg_ahead.enable;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_enable_q  <= CFG_RESET.in_enable;
+      out_enable_q <= CFG_RESET.out_enable;
+    end else begin
+      in_enable_q  <= csr_all_cfg_ahead.in_enable;
+      out_enable_q <= csr_all_cfg_ahead.out_enable;
+    end
+  end
+
+  // Copies of each port
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_copy
+    assign capture_enable[port] = capture_q[port/STROBE_GROUP];
+    assign port_enable[port]    = enable_q[port/STROBE_GROUP];
+  end
 
   // ---------------------------------------------------------------------------
   // Data slot ownership of the final matching
@@ -85,7 +157,7 @@ module lx_cred
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       highest_q <= '0;
-    end else if (capture_enable) begin
+    end else if (capture_q[0]) begin
       highest_q <= highest_next;
     end
   end
@@ -102,11 +174,13 @@ module lx_cred
       report_valid_q <= '0;
       report_free_q  <= '0;
       report_tag_q   <= '0;
-    end else if (capture_enable) begin
+    end else begin
       for (int port = 0; port < PORTS; port++) begin
-        report_valid_q[port] <= crx_all_update[port].valid;
-        report_free_q[port]  <= crx_all_update[port].credit.free;
-        report_tag_q[port]   <= crx_all_update[port].credit.tag;
+        if (capture_enable[port]) begin
+          report_valid_q[port] <= crx_all_update[port].valid;
+          report_free_q[port]  <= crx_all_update[port].credit.free;
+          report_tag_q[port]   <= crx_all_update[port].credit.tag;
+        end
       end
     end
   end
@@ -142,7 +216,7 @@ module lx_cred
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         history_q <= '0;
-      end else if (capture_enable) begin
+      end else if (capture_enable[output_port]) begin
         history_q <= (history_q & ~clear_mask) | (granted[output_port] ? owned_onehot : '0);
       end
     end
@@ -222,7 +296,7 @@ module lx_cred
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credit_q <= '0;
-      end else if (capture_enable) begin
+      end else if (capture_enable[output_port]) begin
         credit_q <= credit_d;
       end
     end
@@ -238,10 +312,14 @@ module lx_cred
     if (!rst_n) begin
       in_mask_q  <= '0;
       out_mask_q <= '0;
-    end else if (capture_enable) begin
-      in_mask_q <= {PORTS{csr_all_cfg.enable}} & csr_all_cfg.in_enable & crx_all_live;
-      out_mask_q <= {PORTS{csr_all_cfg.enable}} & csr_all_cfg.out_enable & crx_all_live
-                  & credit_positive;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (capture_enable[port]) begin
+          in_mask_q[port] <= port_enable[port] && in_enable_q[port] && crx_all_live[port];
+          out_mask_q[port] <= port_enable[port] && out_enable_q[port] && crx_all_live[port]
+                           && credit_positive[port];
+        end
+      end
     end
   end
 
@@ -256,8 +334,8 @@ module lx_cred
       drop_event_q <= '0;
       clip_event_q <= '0;
     end else begin
-      drop_event_q <= capture_enable ? drop_event_d : '0;
-      clip_event_q <= capture_enable ? clip_event_d : '0;
+      drop_event_q <= capture_enable & drop_event_d;
+      clip_event_q <= capture_enable & clip_event_d;
     end
   end
 

@@ -142,9 +142,7 @@ module lx_top
   lx_cred u_cred (
       .clk                (clk),
       .rst_n              (core_rst_n),
-      .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
-      .csr_all_cfg        (csr_all_cfg),
       .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .crx_all_update     (crx_all_update),
       .crx_all_live       (crx_all_live),

@@ -16,11 +16,12 @@ prove: depth 12
 smtbmc yices
 
 [script]
-read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_cred_report_valid_miter lx_pkg.sv lx_cred.sv lx_cred_mutant.sv lx_formal_timebase.sv lx_cred_report_valid_miter.sv
+read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_cred_report_valid_miter lx_pkg.sv lx_stage_strobe.sv lx_cred.sv lx_cred_mutant.sv lx_formal_timebase.sv lx_cred_report_valid_miter.sv
 prep -top lx_cred_report_valid_miter
 
 [files]
 lx_pkg.sv
+lx_stage_strobe.sv
 lx_cred.sv
 lx_cred_mutant.sv
 lx_formal_timebase.sv

@@ -8,7 +8,7 @@ module lx_cred_report_valid_miter
     input logic                       clk,
     input logic                       start_request,
     input logic           [      1:0] length_choice,
-    input lx_cfg_t                    cfg,
+    input lx_cfg_t                    cfg_ahead,
     input lx_update_t     [PORTS-1:0] update,
     input port_vec_t                  live,
     input lx_match_info_t             info,
@@ -20,6 +20,7 @@ module lx_cred_report_valid_miter
   // ---------------------------------------------------------------------------
   logic                          rst_n;
   lx_timebase_t                  timebase;
+  lx_timebase_t                  ahead;
   port_vec_t                     gold_in_mask;
   port_vec_t                     gold_out_mask;
   logic         [1:0][PORTS-1:0] gold_event;
@@ -32,14 +33,15 @@ module lx_cred_report_valid_miter
       .start_request(start_request),
       .length_choice(length_choice),
       .rst_n        (rst_n),
-      .timebase     (timebase)
+      .timebase     (timebase),
+      .ahead        (ahead)
   );
 
   lx_cred u_gold (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_all_timebase  (timebase),
-      .csr_all_cfg        (cfg),
+      .slot_all_ahead     (ahead),
+      .csr_all_cfg_ahead  (cfg_ahead),
       .crx_all_update     (update),
       .crx_all_live       (live),
       .merge_all_info     (info),
@@ -52,8 +54,8 @@ module lx_cred_report_valid_miter
   lx_cred_mutant u_mutant (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_all_timebase  (timebase),
-      .csr_all_cfg        (cfg),
+      .slot_all_ahead     (ahead),
+      .csr_all_cfg_ahead  (cfg_ahead),
       .crx_all_update     (update),
       .crx_all_live       (live),
       .merge_all_info     (info),
@@ -88,8 +90,21 @@ module lx_cred_report_valid_miter
   // ---------------------------------------------------------------------------
   // Outputs and state equal
   // ---------------------------------------------------------------------------
+  // The strobes of both copies follow the timebase, which the first-capture
+  // invariants below rely on.
   always_comb begin
     if (rst_n) begin
+      assert (u_gold.capture_q == {STROBE_COPIES{timebase.running && timebase.start}});
+      assert (u_gold.window_enable == (timebase.running && (timebase.cycle == CYCLE_W'(1))));
+      assert (u_gold.count_enable == (timebase.running && (timebase.cycle == CYCLE_W'(2))));
+      assert (u_gold.balance_enable == (timebase.running && (timebase.cycle == CYCLE_W'(3))));
+      assert (u_gold.capture_q == u_mutant.capture_q);
+      assert (u_gold.window_enable == u_mutant.window_enable);
+      assert (u_gold.count_enable == u_mutant.count_enable);
+      assert (u_gold.balance_enable == u_mutant.balance_enable);
+      assert (u_gold.enable_q == u_mutant.enable_q);
+      assert (u_gold.in_enable_q == u_mutant.in_enable_q);
+      assert (u_gold.out_enable_q == u_mutant.out_enable_q);
       assert (gold_in_mask == mutant_in_mask);
       assert (gold_out_mask == mutant_out_mask);
       assert (gold_event == mutant_event);

@@ -5,23 +5,44 @@
 module lx_cred_chk
   import lx_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
+    input logic                                          clk,
+    input logic                                          rst_n,
     // Only some fields of the timebase and the matching are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                          slot_all_timebase,
-    input lx_match_info_t                        merge_all_info,
+    input lx_timebase_t                                  slot_all_timebase,
+    input lx_match_info_t                                merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input lx_out_grant_t  [PORTS-1:0]            merge_all_out_grant,
-    input port_vec_t                             cred_all_in_mask,
-    input port_vec_t                             cred_all_out_mask,
-    input logic           [      1:0][PORTS-1:0] cred_csr_event,
-    input port_vec_t                             granted,
-    input slot_t                                 highest_q
+    input lx_out_grant_t  [        PORTS-1:0]            merge_all_out_grant,
+    input port_vec_t                                     cred_all_in_mask,
+    input port_vec_t                                     cred_all_out_mask,
+    input logic           [              1:0][PORTS-1:0] cred_csr_event,
+    input port_vec_t                                     granted,
+    input slot_t                                         highest_q,
+    // Only the enables of the configuration are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_cfg_t                                       csr_all_cfg_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [STROBE_COPIES-1:0]            capture_q,
+    input logic                                          window_enable,
+    input logic                                          count_enable,
+    input logic                                          balance_enable,
+    input logic           [STROBE_COPIES-1:0]            enable_q,
+    input port_vec_t                                     in_enable_q,
+    input port_vec_t                                     out_enable_q
 );
 
   logic      capture;
   port_vec_t grant_valid;
+  logic      armed_q;
+
+  // The first cycle after reset holds the reset configuration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -30,6 +51,48 @@ module lx_cred_chk
   end
 
   assign capture = slot_all_timebase.running && slot_all_timebase.start;
+
+  // ---- Stage strobes ------------------------------------------------------------
+  a_capture_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_q == {STROBE_COPIES{capture}});
+
+  a_window_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   window_enable == (slot_all_timebase.running
+                                     && (slot_all_timebase.cycle == cycle_t'(1))));
+
+  a_count_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   count_enable == (slot_all_timebase.running
+                                    && (slot_all_timebase.cycle == cycle_t'(2))));
+
+  a_balance_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   balance_enable == (slot_all_timebase.running
+                                      && (slot_all_timebase.cycle == cycle_t'(3))));
+
+  // ---- Configuration copies -------------------------------------------------------
+  a_enable_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   armed_q |-> (enable_q == {STROBE_COPIES{$past(
+      csr_all_cfg_ahead.enable
+  )}}));
+
+  a_in_enable_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> (in_enable_q == $past(
+      csr_all_cfg_ahead.in_enable
+  )));
+
+  a_out_enable_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> (out_enable_q == $past(
+      csr_all_cfg_ahead.out_enable
+  )));
+
+  a_copies_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !armed_q |-> (enable_q == {STROBE_COPIES{CFG_RESET.enable}})
+                                && (in_enable_q == CFG_RESET.in_enable)
+                                && (out_enable_q == CFG_RESET.out_enable));
 
   // ---- Masks --------------------------------------------------------------------
   a_masks_idle :
@@ -72,15 +135,24 @@ module lx_cred_chk
 
 endmodule
 
+// lx_cred reads only the ahead view, so the timebase comes from the top.
 bind lx_cred lx_cred_chk u_lx_cred_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .slot_all_timebase  (slot_all_timebase),
+    .slot_all_timebase  (lx_top.slot_all_timebase),
     .merge_all_info     (merge_all_info),
     .merge_all_out_grant(merge_all_out_grant),
     .cred_all_in_mask   (cred_all_in_mask),
     .cred_all_out_mask  (cred_all_out_mask),
     .cred_csr_event     (cred_csr_event),
     .granted            (granted),
-    .highest_q          (highest_q)
+    .highest_q          (highest_q),
+    .csr_all_cfg_ahead  (csr_all_cfg_ahead),
+    .capture_q          (capture_q),
+    .window_enable      (window_enable),
+    .count_enable       (count_enable),
+    .balance_enable     (balance_enable),
+    .enable_q           (enable_q),
+    .in_enable_q        (in_enable_q),
+    .out_enable_q       (out_enable_q)
 );
