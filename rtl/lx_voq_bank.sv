@@ -74,8 +74,8 @@ module lx_voq_bank
   // ---------------------------------------------------------------------------
   // Stage strobes and schedule cycle
   // ---------------------------------------------------------------------------
-  // Every bank keeps its own copies, decoded from the ahead view, so the
-  // timebase drives one flop per bank instead of the schedule logic.
+  // Every bank decodes its own copies from the ahead view, so the timebase
+  // loads a few flops per bank rather than the schedule logic.
   logic   capture_enable;
   logic   schedule_active_q;
   cycle_t cycle_q;
