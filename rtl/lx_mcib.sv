@@ -7,12 +7,10 @@ module lx_mcib
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    // Only the strobes, the weights, OUT_ENABLE and the valid flag are used
+    // Only running and cycle, the weights, OUT_ENABLE and the valid flag are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
-    input  lx_cfg_t                    csr_all_cfg,
-    input  lx_cfg_t csr_all_cfg_ahead,
+    input  lx_timebase_t               slot_all_ahead,
+    input  lx_cfg_t                    csr_all_cfg_ahead,
     input  lx_match_info_t             merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_update_t     [PORTS-1:0] crx_all_update,
@@ -27,36 +25,91 @@ module lx_mcib
   // ---------------------------------------------------------------------------
   // Stage strobes
   // ---------------------------------------------------------------------------
-  logic boundary_stage;
-  logic commit_stage;
-  logic weight_stage;
+  // One copy of each per group of inputs. The boundary strobe is c0 of a
+  // running slot, and the commit strobe adds the valid flag of the matching.
+  logic [STROBE_COPIES-1:0] boundary_stage_q;
+  logic [STROBE_COPIES-1:0] group_commit_stage;
+  logic                     commit_stage;
+  logic [STROBE_COPIES-1:0] weight_stage_q;
 
-  assign boundary_stage = slot_all_timebase.running && slot_all_timebase.start;
-  assign commit_stage   = boundary_stage && merge_all_info.valid;
-  assign weight_stage   = slot_all_timebase.running && (slot_all_timebase.cycle == CYCLE_W'(1));
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (0)
+  ) u_boundary_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (boundary_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (1)
+  ) u_weight_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (weight_stage_q)
+  );
+
+  assign group_commit_stage = boundary_stage_q & {STROBE_COPIES{merge_all_info.valid}};
+
+  // The cover points read the strobe of the first group under its old name
+  assign commit_stage = group_commit_stage[0];
+
+  // ---------------------------------------------------------------------------
+  // Configuration copies
+  // ---------------------------------------------------------------------------
+  // Each group of inputs reads its own copy of the active weights and
+  // OUT_ENABLE, loaded every cycle from the next-cycle configuration.
+  logic      [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_a_copy_q;
+  logic      [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_f_copy_q;
+  port_vec_t [STROBE_COPIES-1:0]                    out_enable_copy_q;
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_cfg_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_a_copy_q[copy]   <= CFG_RESET.weight_a;
+        weight_f_copy_q[copy]   <= CFG_RESET.weight_f;
+        out_enable_copy_q[copy] <= CFG_RESET.out_enable;
+      end else begin
+        weight_a_copy_q[copy]   <= csr_all_cfg_ahead.weight_a;
+        weight_f_copy_q[copy]   <= csr_all_cfg_ahead.weight_f;
+        out_enable_copy_q[copy] <= csr_all_cfg_ahead.out_enable;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Values latched at b(m) for M(m)
   // ---------------------------------------------------------------------------
   // The update of slot m is taken at b(m + 1), when crx already shows the next
   // one, so the restart flag and announce are kept here for one slot. WEIGHT_A
-  // is read straight from the configuration in the boundary cycle, where the
-  // age term is formed.
-  port_vec_t                        out_enable_q;
-  logic         [WEIGHT_COEF_W-1:0] weight_f_q;
-  port_vec_t                        restart_q;
-  lx_announce_t [        PORTS-1:0] announce_q;
+  // is read from the copy in the boundary cycle, where the age term is formed.
+  port_vec_t    [STROBE_COPIES-1:0]                    out_enable_q;
+  logic         [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_f_q;
+  port_vec_t                                           restart_q;
+  lx_announce_t [        PORTS-1:0]                    announce_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_enable_q <= '0;
-      weight_f_q   <= '0;
-      restart_q    <= '0;
-      announce_q   <= '0;
-    end else if (boundary_stage) begin
-      out_enable_q <= csr_all_cfg.out_enable;
-      weight_f_q   <= csr_all_cfg.weight_f;
-      for (int port = 0; port < PORTS; port++) begin
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_group_latch
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_enable_q[copy] <= '0;
+        weight_f_q[copy]   <= '0;
+      end else if (boundary_stage_q[copy]) begin
+        out_enable_q[copy] <= out_enable_copy_q[copy];
+        weight_f_q[copy]   <= weight_f_copy_q[copy];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_update_latch
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restart_q[port]  <= 1'b0;
+        announce_q[port] <= '0;
+      end else if (boundary_stage_q[port/STROBE_GROUP]) begin
         restart_q[port] <= crx_all_update[port].valid && crx_all_update[port].restart;
         announce_q[port] <= crx_all_update[port].announce;
         announce_q[port].valid <= crx_all_update[port].valid && crx_all_update[port].announce.valid;
@@ -68,15 +121,17 @@ module lx_mcib
   // Input blocks
   // ---------------------------------------------------------------------------
   for (genvar port = 0; port < PORTS; port++) begin : g_input
+    localparam int unsigned GROUP = port / STROBE_GROUP;
+
     lx_mcib_input u_input (
         .clk            (clk),
         .rst_n          (rst_n),
-        .boundary_stage (boundary_stage),
-        .commit_stage   (commit_stage),
-        .weight_stage   (weight_stage),
-        .out_enable     (out_enable_q),
-        .weight_a       (csr_all_cfg.weight_a),
-        .weight_f       (weight_f_q),
+        .boundary_stage (boundary_stage_q[GROUP]),
+        .commit_stage   (group_commit_stage[GROUP]),
+        .weight_stage   (weight_stage_q[GROUP]),
+        .out_enable     (out_enable_q[GROUP]),
+        .weight_a       (weight_a_copy_q[GROUP]),
+        .weight_f       (weight_f_q[GROUP]),
         .update_restart (restart_q[port]),
         .update_announce(announce_q[port]),
         .served         (merge_all_in_grant[port].mc_served),

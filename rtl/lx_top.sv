@@ -161,9 +161,7 @@ module lx_top
   lx_mcib u_mcib (
       .clk               (clk),
       .rst_n             (core_rst_n),
-      .slot_all_timebase (slot_all_timebase),
       .slot_all_ahead    (slot_all_ahead),
-      .csr_all_cfg       (csr_all_cfg),
       .csr_all_cfg_ahead (csr_all_cfg_ahead),
       .crx_all_update    (crx_all_update),
       .cred_all_in_mask  (cred_all_in_mask),

@@ -5,25 +5,86 @@
 module lx_mcib_chk
   import lx_pkg::*;
 (
-    input logic                               clk,
+    input logic                                                  clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                               rst_n,
+    input logic                                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // The slot number is not needed
+    // Only running, start, last, cycle and the copied fields are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                       slot_all_timebase,
+    input lx_timebase_t                                          slot_all_ahead,
+    input lx_cfg_t                                               csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                               merge_all_info_valid,
-    input port_vec_t                          cred_all_in_mask,
-    input port_vec_t                          cred_all_out_mask,
-    input lx_mc_request_t [        PORTS-1:0] mcib_mcsel_request,
-    input lx_mc_status_t  [        PORTS-1:0] mcib_ctx_status,
-    input port_vec_t                          mcib_csr_event,
-    input port_vec_t                          restart_q,
-    input logic           [WEIGHT_COEF_W-1:0] weight_a,
-    input logic           [WEIGHT_COEF_W-1:0] weight_f
+    input logic                                                  merge_all_info_valid,
+    input port_vec_t                                             cred_all_in_mask,
+    input port_vec_t                                             cred_all_out_mask,
+    input lx_mc_request_t [        PORTS-1:0]                    mcib_mcsel_request,
+    input lx_mc_status_t  [        PORTS-1:0]                    mcib_ctx_status,
+    input port_vec_t                                             mcib_csr_event,
+    input port_vec_t                                             restart_q,
+    input logic           [STROBE_COPIES-1:0]                    boundary_stage_q,
+    input logic           [STROBE_COPIES-1:0]                    weight_stage_q,
+    input logic           [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_a_copy_q,
+    input logic           [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_f_copy_q,
+    input port_vec_t      [STROBE_COPIES-1:0]                    out_enable_copy_q
 );
+
+  // ---------------------------------------------------------------------------
+  // Timebase seen by the unit
+  // ---------------------------------------------------------------------------
+  // The unit takes only the ahead view, so the timebase is rebuilt here from
+  // it, starting at the reset state. lx_slot_chk ties the ahead view to the
+  // timebase itself (last only while running).
+  // The slot number is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_timebase_t timebase_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timebase_q <= '{start: 1'b1, default: '0};
+      armed_q    <= 1'b0;
+    end else begin
+      timebase_q <= slot_all_ahead;
+      armed_q    <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage strobes and configuration copies
+  // ---------------------------------------------------------------------------
+  logic boundary_expected;
+  logic weight_expected;
+
+  assign boundary_expected = timebase_q.running && timebase_q.start;
+  assign weight_expected   = timebase_q.running && (timebase_q.cycle == CYCLE_W'(1));
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_copy
+    boundary_strobe_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        boundary_stage_q[copy] == boundary_expected);
+
+    weight_strobe_matches :
+    assert property (@(posedge clk) disable iff (!rst_n) weight_stage_q[copy] == weight_expected);
+
+    // The first cycle after reset holds the reset configuration
+    cfg_copies_reset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !armed_q |-> (weight_a_copy_q[copy] == CFG_RESET.weight_a) &&
+        (weight_f_copy_q[copy] == CFG_RESET.weight_f) &&
+        (out_enable_copy_q[copy] == CFG_RESET.out_enable));
+
+    cfg_copies_follow_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        armed_q |-> (weight_a_copy_q[copy] == $past(
+        csr_all_cfg_ahead.weight_a
+    )) && (weight_f_copy_q[copy] == $past(
+        csr_all_cfg_ahead.weight_f
+    )) && (out_enable_copy_q[copy] == $past(
+        csr_all_cfg_ahead.out_enable
+    )));
+  end
 
   // The HOL bound holds only for multicast-only traffic at j = PORTS with
   // credits to spare, so tests that meet that premise turn it on with
@@ -39,17 +100,17 @@ module lx_mcib_chk
   logic [WEIGHT_COEF_W-1:0] weight_a_q;
   logic [WEIGHT_COEF_W-1:0] weight_f_q;
 
-  assign commit_stage   = slot_all_timebase.running && slot_all_timebase.start && merge_all_info_valid;
-  assign request_window = slot_all_timebase.running && (slot_all_timebase.cycle >= CYCLE_W'(2));
+  assign commit_stage   = timebase_q.running && timebase_q.start && merge_all_info_valid;
+  assign request_window = timebase_q.running && (timebase_q.cycle >= CYCLE_W'(2));
 
   // Coefficients of the matching
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       weight_a_q <= '0;
       weight_f_q <= '0;
-    end else if (slot_all_timebase.running && slot_all_timebase.start) begin
-      weight_a_q <= weight_a;
-      weight_f_q <= weight_f;
+    end else if (timebase_q.running && timebase_q.start) begin
+      weight_a_q <= weight_a_copy_q[0];
+      weight_f_q <= weight_f_copy_q[0];
     end
   end
 
@@ -80,7 +141,7 @@ module lx_mcib_chk
 
     request_stable_in_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
-        request_window && !slot_all_timebase.last |=> $stable(
+        request_window && !timebase_q.last |=> $stable(
         mcib_mcsel_request[port]
     ));
 
@@ -137,7 +198,8 @@ endmodule
 bind lx_mcib lx_mcib_chk u_lx_mcib_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .slot_all_timebase   (slot_all_timebase),
+    .slot_all_ahead      (slot_all_ahead),
+    .csr_all_cfg_ahead   (csr_all_cfg_ahead),
     .merge_all_info_valid(merge_all_info.valid),
     .cred_all_in_mask    (cred_all_in_mask),
     .cred_all_out_mask   (cred_all_out_mask),
@@ -145,6 +207,9 @@ bind lx_mcib lx_mcib_chk u_lx_mcib_chk (
     .mcib_ctx_status     (mcib_ctx_status),
     .mcib_csr_event      (mcib_csr_event),
     .restart_q           (restart_q),
-    .weight_a            (csr_all_cfg.weight_a),
-    .weight_f            (csr_all_cfg.weight_f)
+    .boundary_stage_q    (boundary_stage_q),
+    .weight_stage_q      (weight_stage_q),
+    .weight_a_copy_q     (weight_a_copy_q),
+    .weight_f_copy_q     (weight_f_copy_q),
+    .out_enable_copy_q   (out_enable_copy_q)
 );
