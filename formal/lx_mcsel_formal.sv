@@ -18,7 +18,8 @@
 // rank and grant assertions cover them. The roots are read where they leave
 // lx_mcsel_pick, and no state inside the pick is read.
 // rotate_matches, started_matches and iterations_match tie the harness's own
-// rp and j to the design.
+// rp and j to the design, and the strobe and MC_J copy assertions tie the
+// design's own registers to the timebase and the active configuration.
 
 module lx_mcsel_formal
   import lx_pkg::*;
@@ -26,7 +27,7 @@ module lx_mcsel_formal
     input logic                       clk,
     input logic                       start_request,
     input logic           [      1:0] length_choice,
-    input lx_cfg_t                    cfg_in,
+    input lx_cfg_t                    cfg_ahead,
     input lx_mc_request_t [PORTS-1:0] request_in
 );
 
@@ -34,6 +35,7 @@ module lx_mcsel_formal
 
   logic                       rst_n;
   lx_timebase_t               timebase;
+  lx_timebase_t               ahead;
   port_vec_t      [PORTS-1:0] grant;
   lx_cfg_t                    cfg_q;
   lx_mc_request_t [PORTS-1:0] request_q;
@@ -45,14 +47,15 @@ module lx_mcsel_formal
       .start_request(start_request),
       .length_choice(length_choice),
       .rst_n        (rst_n),
-      .timebase     (timebase)
+      .timebase     (timebase),
+      .ahead        (ahead)
   );
 
   lx_mcsel u_mcsel (
       .clk               (clk),
       .rst_n             (rst_n),
-      .slot_all_timebase (timebase),
-      .csr_all_cfg       (cfg_in),
+      .slot_all_ahead    (ahead),
+      .csr_all_cfg_ahead (cfg_ahead),
       .mcib_mcsel_request(request_in),
       .mcsel_merge_grant (grant)
   );
@@ -74,16 +77,24 @@ module lx_mcsel_formal
   assign rooted  = request_window && (timebase.cycle >= CYCLE_W'(6));
   assign counted = request_window && (timebase.cycle >= CYCLE_W'(7));
 
+  // The active configuration, which starts at its reset value
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= CFG_RESET;
+    end else begin
+      cfg_q <= cfg_ahead;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    cfg_q     <= cfg_in;
     request_q <= request_in;
   end
 
   // Active registers change only at a boundary. Requests hold from c2 to the
   // merge, and a valid input has a nonempty row and a weight lx_mcib can form.
   always_comb begin
-    if (rst_n && !timebase.start) begin
-      assume (cfg_in == cfg_q);
+    if (rst_n && !ahead.start) begin
+      assume (cfg_ahead == cfg_q);
     end
     if (rst_n && request_window && (timebase.cycle != CYCLE_W'(2))) begin
       assume (request_in == request_q);
@@ -114,7 +125,7 @@ module lx_mcsel_formal
       if (rotate_started_q) begin
         rotate_q <= (rotate_q == port_t'(PORTS - 1)) ? '0 : rotate_q + 1'b1;
       end
-      iterations_q <= (cfg_in.mc_j > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : cfg_in.mc_j;
+      iterations_q <= (cfg_q.mc_j > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : cfg_q.mc_j;
     end
   end
 
@@ -123,6 +134,30 @@ module lx_mcsel_formal
       rotate_matches : assert (u_mcsel.rotate_q == rotate_q);
       started_matches : assert (u_mcsel.started_q == rotate_started_q);
       iterations_match : assert (u_mcsel.iterations_q == iterations_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Strobes and MC_J copy of the design
+  // ---------------------------------------------------------------------------
+  function automatic logic at_cycle(input int unsigned stage_cycle);
+    return timebase.running && (timebase.cycle == cycle_t'(stage_cycle));
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      boundary_strobe_matches :
+      assert (u_mcsel.boundary_stage_q == (timebase.running && timebase.start));
+      pointer_strobe_matches : assert (u_mcsel.pointer_stage_q == at_cycle(1));
+      compare_strobe_matches : assert (u_mcsel.compare_stage_q == {STROBE_COPIES{at_cycle(2)}});
+      rank_strobe_matches : assert (u_mcsel.rank_stage_q == at_cycle(3));
+      tree_strobe_matches : assert (u_mcsel.tree_stage_q == {STROBE_COPIES{at_cycle(4)}});
+      root_strobe_matches : assert (u_mcsel.root_stage_q == at_cycle(5));
+      count_strobe_matches : assert (u_mcsel.count_stage_q == at_cycle(6));
+      window_strobe_matches : assert (u_mcsel.window_stage_q == at_cycle(7));
+      pick_strobe_matches :
+      assert (u_mcsel.pick_stage_q == {STROBE_COPIES{(MERGE_CYCLE > 8) && at_cycle(8)}});
+      mc_j_copy_matches : assert (u_mcsel.mc_j_q == cfg_q.mc_j);
     end
   end
 

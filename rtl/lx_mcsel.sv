@@ -7,12 +7,10 @@ module lx_mcsel
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    // Only the strobes and MC_J are used
+    // Only running, cycle and MC_J are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
-    input  lx_cfg_t                    csr_all_cfg,
-    input  lx_cfg_t csr_all_cfg_ahead,
+    input  lx_timebase_t               slot_all_ahead,
+    input  lx_cfg_t                    csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_mc_request_t [PORTS-1:0] mcib_mcsel_request,
     output port_vec_t      [PORTS-1:0] mcsel_merge_grant
@@ -22,40 +20,136 @@ module lx_mcsel
   // Stage strobes
   // ---------------------------------------------------------------------------
   // Stages sit at fixed cycles. Where the merge comes after c8 the pick is
-  // registered at the end of c8 and held until the merge at c(S - 2).
-  localparam cycle_t CYCLE_POINTER = CYCLE_W'(1);
-  localparam cycle_t CYCLE_COMPARE = CYCLE_W'(2);
-  localparam cycle_t CYCLE_RANK = CYCLE_W'(3);
-  localparam cycle_t CYCLE_TREE = CYCLE_W'(4);
-  localparam cycle_t CYCLE_ROOT = CYCLE_W'(5);
-  localparam cycle_t CYCLE_COUNT = CYCLE_W'(6);
-  localparam cycle_t CYCLE_WINDOW = CYCLE_W'(7);
-  localparam cycle_t CYCLE_PICK = CYCLE_W'(8);
-  localparam bit GRANT_REGISTERED = MERGE_CYCLE > int'(CYCLE_PICK);
+  // registered at the end of c8 and held until the merge at c(S - 2). The
+  // compare, tree and pick strobes each enable thousands of flops, so they
+  // have one copy per group of inputs (compare) or outputs (tree and pick).
+  localparam int unsigned CYCLE_BOUNDARY = 0;
+  localparam int unsigned CYCLE_POINTER = 1;
+  localparam int unsigned CYCLE_COMPARE = 2;
+  localparam int unsigned CYCLE_RANK = 3;
+  localparam int unsigned CYCLE_TREE = 4;
+  localparam int unsigned CYCLE_ROOT = 5;
+  localparam int unsigned CYCLE_COUNT = 6;
+  localparam int unsigned CYCLE_WINDOW = 7;
+  localparam int unsigned CYCLE_PICK = 8;
+  localparam bit GRANT_REGISTERED = MERGE_CYCLE > CYCLE_PICK;
 
-  logic   running;
-  cycle_t cycle;
-  logic   boundary_stage;
-  logic   pointer_stage;
-  logic   compare_stage;
-  logic   rank_stage;
-  logic   tree_stage;
-  logic   root_stage;
-  logic   count_stage;
-  logic   window_stage;
-  logic   pick_stage;
+  logic                     boundary_stage_q;
+  logic                     pointer_stage_q;
+  logic [STROBE_COPIES-1:0] compare_stage_q;
+  logic                     rank_stage_q;
+  logic [STROBE_COPIES-1:0] tree_stage_q;
+  logic                     root_stage_q;
+  logic                     count_stage_q;
+  logic                     window_stage_q;
+  logic [STROBE_COPIES-1:0] pick_stage_q;
 
-  assign running        = slot_all_timebase.running;
-  assign cycle          = slot_all_timebase.cycle;
-  assign boundary_stage = running && slot_all_timebase.start;
-  assign pointer_stage  = running && (cycle == CYCLE_POINTER);
-  assign compare_stage  = running && (cycle == CYCLE_COMPARE);
-  assign rank_stage     = running && (cycle == CYCLE_RANK);
-  assign tree_stage     = running && (cycle == CYCLE_TREE);
-  assign root_stage     = running && (cycle == CYCLE_ROOT);
-  assign count_stage    = running && (cycle == CYCLE_COUNT);
-  assign window_stage   = running && (cycle == CYCLE_WINDOW);
-  assign pick_stage     = running && (cycle == CYCLE_PICK);
+  lx_stage_strobe #(
+      .CYCLE(CYCLE_BOUNDARY)
+  ) u_boundary_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (boundary_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .CYCLE(CYCLE_POINTER)
+  ) u_pointer_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (pointer_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (CYCLE_COMPARE)
+  ) u_compare_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (compare_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .CYCLE(CYCLE_RANK)
+  ) u_rank_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (rank_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (CYCLE_TREE)
+  ) u_tree_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (tree_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .CYCLE(CYCLE_ROOT)
+  ) u_root_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (root_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .CYCLE(CYCLE_COUNT)
+  ) u_count_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (count_stage_q)
+  );
+
+  lx_stage_strobe #(
+      .CYCLE(CYCLE_WINDOW)
+  ) u_window_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (window_stage_q)
+  );
+
+  // The cover points read the tree strobe of the first group under its old name
+  logic tree_stage;
+
+  assign tree_stage = tree_stage_q[0];
+
+  // At S = 10 the pick goes straight to the merge and has no strobe
+  if (GRANT_REGISTERED) begin : g_pick_strobe
+    lx_stage_strobe #(
+        .COPIES(STROBE_COPIES),
+        .CYCLE (CYCLE_PICK)
+    ) u_pick_strobe (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .slot_all_ahead(slot_all_ahead),
+        .stage_q       (pick_stage_q)
+    );
+  end else begin : g_pick_unused
+    assign pick_stage_q = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // MC_J copy
+  // ---------------------------------------------------------------------------
+  logic [MC_J_W-1:0] mc_j_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mc_j_q <= CFG_RESET.mc_j;
+    end else begin
+      mc_j_q <= csr_all_cfg_ahead.mc_j;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Rotating pointer and j, set at b(m)
@@ -71,12 +165,12 @@ module lx_mcsel
       started_q    <= 1'b0;
       rotate_q     <= '0;
       iterations_q <= '0;
-    end else if (boundary_stage) begin
+    end else if (boundary_stage_q) begin
       started_q <= 1'b1;
       if (started_q) begin
         rotate_q <= (rotate_q == port_t'(PORTS - 1)) ? '0 : rotate_q + 1'b1;
       end
-      iterations_q <= (csr_all_cfg.mc_j > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : csr_all_cfg.mc_j;
+      iterations_q <= (mc_j_q > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : mc_j_q;
     end
   end
 
@@ -85,7 +179,7 @@ module lx_mcsel
     if (!rst_n) begin
       rotate_above_q <= '0;
       rotate_after_q <= '0;
-    end else if (pointer_stage) begin
+    end else if (pointer_stage_q) begin
       for (int port = 0; port < PORTS; port++) begin
         rotate_above_q[port] <= rotate_q > port_t'(port);
         rotate_after_q[port] <= port_t'(port) > rotate_q;
@@ -101,8 +195,8 @@ module lx_mcsel
   lx_mcsel_rank u_rank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .compare_stage(compare_stage),
-      .rank_stage   (rank_stage),
+      .compare_stage(compare_stage_q),
+      .rank_stage   (rank_stage_q),
       .request      (mcib_mcsel_request),
       .pointer_above(rotate_above_q),
       .rank         (rank)
@@ -124,6 +218,8 @@ module lx_mcsel
   end
 
   for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_pick
+    localparam int unsigned GROUP = output_port / STROBE_GROUP;
+
     port_vec_t column;
 
     always_comb begin
@@ -138,10 +234,10 @@ module lx_mcsel
     ) u_pick (
         .clk           (clk),
         .rst_n         (rst_n),
-        .tree_stage    (tree_stage),
-        .root_stage    (root_stage),
-        .weighted_stage(window_stage),
-        .pick_stage    (pick_stage),
+        .tree_stage    (tree_stage_q[GROUP]),
+        .root_stage    (root_stage_q),
+        .weighted_stage(window_stage_q),
+        .pick_stage    (pick_stage_q[GROUP]),
         .column        (column),
         .rank          (rank),
         .rank_weighted (rank_weighted),
@@ -158,9 +254,9 @@ module lx_mcsel
   lx_mcsel_threshold u_threshold (
       .clk            (clk),
       .rst_n          (rst_n),
-      .effective_stage(root_stage),
-      .count_stage    (count_stage),
-      .window_stage   (window_stage),
+      .effective_stage(root_stage_q),
+      .count_stage    (count_stage_q),
+      .window_stage   (window_stage_q),
       .root_valid     (root_valid),
       .root_rank      (root_rank),
       .request_valid  (request_valid),

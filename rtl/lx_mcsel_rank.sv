@@ -5,13 +5,13 @@
 module lx_mcsel_rank
   import lx_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   compare_stage,
-    input  logic                                   rank_stage,
-    input  lx_mc_request_t [PORTS-1:0]             request,
-    input  port_vec_t                              pointer_above,
-    output logic           [PORTS-1:0][PORT_W-1:0] rank
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic           [STROBE_COPIES-1:0]             compare_stage,
+    input  logic                                           rank_stage,
+    input  lx_mc_request_t [        PORTS-1:0]             request,
+    input  port_vec_t                                      pointer_above,
+    output logic           [        PORTS-1:0][PORT_W-1:0] rank
 );
 
   localparam int unsigned PAIRS = (PORTS * (PORTS - 1)) / 2;
@@ -46,11 +46,18 @@ module lx_mcsel_rank
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lower_wins_q <= '0;
-    end else if (compare_stage) begin
-      lower_wins_q <= lower_wins;
+  // The pairs of each lower input are stored together and load with the
+  // compare strobe of that input's group.
+  for (genvar lower = 0; lower < PORTS - 1; lower++) begin : g_compare
+    localparam int unsigned FIRST = (lower * (2 * PORTS - lower - 1)) / 2;
+    localparam int unsigned COUNT = PORTS - 1 - lower;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lower_wins_q[FIRST+:COUNT] <= '0;
+      end else if (compare_stage[lower/STROBE_GROUP]) begin
+        lower_wins_q[FIRST+:COUNT] <= lower_wins[FIRST+:COUNT];
+      end
     end
   end
 

@@ -176,9 +176,7 @@ module lx_top
   lx_mcsel u_mcsel (
       .clk               (clk),
       .rst_n             (core_rst_n),
-      .slot_all_timebase (slot_all_timebase),
       .slot_all_ahead    (slot_all_ahead),
-      .csr_all_cfg       (csr_all_cfg),
       .csr_all_cfg_ahead (csr_all_cfg_ahead),
       .mcib_mcsel_request(mcib_mcsel_request),
       .mcsel_merge_grant (mcsel_merge_grant)

@@ -17,7 +17,7 @@ prove: depth 12
 smtbmc yices
 
 [script]
-read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_rank_reset_miter lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel_threshold.sv lx_mcsel.sv lx_mcsel_rank_mutant.sv lx_mcsel_mutant.sv lx_formal_timebase.sv lx_mcsel_rank_reset_miter.sv
+read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_rank_reset_miter lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel_threshold.sv lx_stage_strobe.sv lx_mcsel.sv lx_mcsel_rank_mutant.sv lx_mcsel_mutant.sv lx_formal_timebase.sv lx_mcsel_rank_reset_miter.sv
 prep -top lx_mcsel_rank_reset_miter
 
 [files]
@@ -26,6 +26,7 @@ lx_mc_popcount.sv
 lx_mcsel_rank.sv
 lx_mcsel_pick.sv
 lx_mcsel_threshold.sv
+lx_stage_strobe.sv
 lx_mcsel.sv
 lx_mcsel_rank_mutant.sv
 lx_mcsel_mutant.sv

@@ -8,7 +8,7 @@ module lx_mcsel_rank_reset_miter
     input logic                       clk,
     input logic                       start_request,
     input logic           [      1:0] length_choice,
-    input lx_cfg_t                    cfg,
+    input lx_cfg_t                    cfg_ahead,
     input lx_mc_request_t [PORTS-1:0] request
 );
 
@@ -19,6 +19,7 @@ module lx_mcsel_rank_reset_miter
   // of rank works in c4 or later of a running slot and rank loads in c3.
   logic                     rst_n;
   lx_timebase_t             timebase;
+  lx_timebase_t             ahead;
   port_vec_t    [PORTS-1:0] gold_grant;
   port_vec_t    [PORTS-1:0] mutant_grant;
 
@@ -27,14 +28,15 @@ module lx_mcsel_rank_reset_miter
       .start_request(start_request),
       .length_choice(length_choice),
       .rst_n        (rst_n),
-      .timebase     (timebase)
+      .timebase     (timebase),
+      .ahead        (ahead)
   );
 
   lx_mcsel u_gold (
       .clk               (clk),
       .rst_n             (rst_n),
-      .slot_all_timebase (timebase),
-      .csr_all_cfg       (cfg),
+      .slot_all_ahead    (ahead),
+      .csr_all_cfg_ahead (cfg_ahead),
       .mcib_mcsel_request(request),
       .mcsel_merge_grant (gold_grant)
   );
@@ -42,8 +44,8 @@ module lx_mcsel_rank_reset_miter
   lx_mcsel_mutant u_mutant (
       .clk               (clk),
       .rst_n             (rst_n),
-      .slot_all_timebase (timebase),
-      .csr_all_cfg       (cfg),
+      .slot_all_ahead    (ahead),
+      .csr_all_cfg_ahead (cfg_ahead),
       .mcib_mcsel_request(request),
       .mcsel_merge_grant (mutant_grant)
   );
@@ -54,7 +56,7 @@ module lx_mcsel_rank_reset_miter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ranked_q <= 1'b0;
-    end else if (u_gold.rank_stage) begin
+    end else if (u_gold.rank_stage_q) begin
       ranked_q <= 1'b1;
     end
   end
@@ -62,9 +64,38 @@ module lx_mcsel_rank_reset_miter
   // ---------------------------------------------------------------------------
   // Outputs and state equal
   // ---------------------------------------------------------------------------
+  // The strobes of both copies follow the timebase
+  function automatic logic at_cycle(input int unsigned stage_cycle);
+    return timebase.running && (timebase.cycle == cycle_t'(stage_cycle));
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_gold.boundary_stage_q == (timebase.running && timebase.start));
+      assert (u_gold.pointer_stage_q == at_cycle(1));
+      assert (u_gold.compare_stage_q == {STROBE_COPIES{at_cycle(2)}});
+      assert (u_gold.rank_stage_q == at_cycle(3));
+      assert (u_gold.tree_stage_q == {STROBE_COPIES{at_cycle(4)}});
+      assert (u_gold.root_stage_q == at_cycle(5));
+      assert (u_gold.count_stage_q == at_cycle(6));
+      assert (u_gold.window_stage_q == at_cycle(7));
+      assert (u_gold.pick_stage_q == {STROBE_COPIES{(MERGE_CYCLE > 8) && at_cycle(8)}});
+      assert (u_mutant.boundary_stage_q == u_gold.boundary_stage_q);
+      assert (u_mutant.pointer_stage_q == u_gold.pointer_stage_q);
+      assert (u_mutant.compare_stage_q == u_gold.compare_stage_q);
+      assert (u_mutant.rank_stage_q == u_gold.rank_stage_q);
+      assert (u_mutant.tree_stage_q == u_gold.tree_stage_q);
+      assert (u_mutant.root_stage_q == u_gold.root_stage_q);
+      assert (u_mutant.count_stage_q == u_gold.count_stage_q);
+      assert (u_mutant.window_stage_q == u_gold.window_stage_q);
+      assert (u_mutant.pick_stage_q == u_gold.pick_stage_q);
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       assert (gold_grant == mutant_grant);
+      assert (u_gold.mc_j_q == u_mutant.mc_j_q);
       assert (u_gold.started_q == u_mutant.started_q);
       assert (u_gold.rotate_q == u_mutant.rotate_q);
       assert (u_gold.iterations_q == u_mutant.iterations_q);

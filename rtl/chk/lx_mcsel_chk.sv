@@ -5,37 +5,123 @@
 module lx_mcsel_chk
   import lx_pkg::*;
 (
-    input logic                                    clk,
+    input logic                                           clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                    rst_n,
+    input logic                                           rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // The slot number is not needed
+    // Only running, start, cycle and MC_J are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                            slot_all_timebase,
+    input lx_timebase_t                                   slot_all_ahead,
+    input lx_cfg_t                                        csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input lx_mc_request_t [ PORTS-1:0]             mcib_mcsel_request,
-    input port_vec_t      [ PORTS-1:0]             mcsel_merge_grant,
-    input logic           [ PORTS-1:0][PORT_W-1:0] rank,
-    input port_t                                   rotate_q,
-    input logic           [MC_J_W-1:0]             iterations_q,
-    input port_vec_t                               effective_q,
-    input port_vec_t                               threshold_q,
-    input port_vec_t                               rank_weighted,
-    input logic           [ PORTS-1:0][PORT_W-1:0] window_rank_q,
-    input port_vec_t                               opi_after
+    input lx_mc_request_t [        PORTS-1:0]             mcib_mcsel_request,
+    input port_vec_t      [        PORTS-1:0]             mcsel_merge_grant,
+    input logic           [        PORTS-1:0][PORT_W-1:0] rank,
+    input port_t                                          rotate_q,
+    input logic           [       MC_J_W-1:0]             iterations_q,
+    input port_vec_t                                      effective_q,
+    input port_vec_t                                      threshold_q,
+    input port_vec_t                                      rank_weighted,
+    input logic           [        PORTS-1:0][PORT_W-1:0] window_rank_q,
+    input port_vec_t                                      opi_after,
+    input logic                                           boundary_stage_q,
+    input logic                                           pointer_stage_q,
+    input logic           [STROBE_COPIES-1:0]             compare_stage_q,
+    input logic                                           rank_stage_q,
+    input logic           [STROBE_COPIES-1:0]             tree_stage_q,
+    input logic                                           root_stage_q,
+    input logic                                           count_stage_q,
+    input logic                                           window_stage_q,
+    input logic           [STROBE_COPIES-1:0]             pick_stage_q,
+    input logic           [       MC_J_W-1:0]             mc_j_q
 );
 
   localparam int unsigned WINDOW_CYCLE = 7;
   localparam int unsigned PICK_CYCLE = 8;
 
+  // ---------------------------------------------------------------------------
+  // Timebase seen by the unit
+  // ---------------------------------------------------------------------------
+  // The unit takes only the ahead view, so the timebase is rebuilt here from
+  // it, starting at the reset state. lx_slot_chk ties the ahead view to the
+  // timebase itself. Its slot number and last are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_timebase_t timebase_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timebase_q <= '{start: 1'b1, default: '0};
+      armed_q    <= 1'b0;
+    end else begin
+      timebase_q <= slot_all_ahead;
+      armed_q    <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage strobes and MC_J copy
+  // ---------------------------------------------------------------------------
+  function automatic logic at_cycle(input cycle_t stage_cycle);
+    return timebase_q.running && (timebase_q.cycle == stage_cycle);
+  endfunction
+
+  boundary_strobe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary_stage_q == (timebase_q.running && timebase_q.start));
+
+  pointer_strobe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) pointer_stage_q == at_cycle(cycle_t'(1)));
+
+  rank_strobe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) rank_stage_q == at_cycle(cycle_t'(3)));
+
+  root_strobe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) root_stage_q == at_cycle(cycle_t'(5)));
+
+  count_strobe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) count_stage_q == at_cycle(cycle_t'(6)));
+
+  window_strobe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) window_stage_q == at_cycle(
+      cycle_t'(WINDOW_CYCLE)
+  ));
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_copy
+    compare_strobe_matches :
+    assert property (@(posedge clk) disable iff (!rst_n) compare_stage_q[copy] == at_cycle(
+        cycle_t'(2)
+    ));
+
+    tree_strobe_matches :
+    assert property (@(posedge clk) disable iff (!rst_n) tree_stage_q[copy] == at_cycle(
+        cycle_t'(4)
+    ));
+
+    // Only a registered grant has a pick strobe
+    pick_strobe_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pick_stage_q[copy] == ((MERGE_CYCLE > PICK_CYCLE) && at_cycle(
+        cycle_t'(PICK_CYCLE)
+    )));
+  end
+
+  // The first cycle after reset holds the reset configuration
+  mc_j_copy_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> mc_j_q == CFG_RESET.mc_j);
+
+  mc_j_copy_follows_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> mc_j_q == $past(
+      csr_all_cfg_ahead.mc_j
+  ));
+
   logic merge_cycle;
   logic window_cycle;
 
-  assign merge_cycle  = slot_all_timebase.running &&
-      (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
-  assign window_cycle = slot_all_timebase.running &&
-      (slot_all_timebase.cycle == CYCLE_W'(WINDOW_CYCLE));
+  assign merge_cycle  = timebase_q.running && (timebase_q.cycle == CYCLE_W'(MERGE_CYCLE));
+  assign window_cycle = timebase_q.running && (timebase_q.cycle == CYCLE_W'(WINDOW_CYCLE));
 
   // ---------------------------------------------------------------------------
   // Reference selection
@@ -217,8 +303,7 @@ module lx_mcsel_chk
   if (MERGE_CYCLE > PICK_CYCLE) begin : g_registered
     logic pick_cycle;
 
-    assign pick_cycle = slot_all_timebase.running &&
-        (slot_all_timebase.cycle == CYCLE_W'(PICK_CYCLE));
+    assign pick_cycle = timebase_q.running && (timebase_q.cycle == CYCLE_W'(PICK_CYCLE));
 
     grant_loads_after_pick :
     assert property (@(posedge clk) disable iff (!rst_n) !pick_cycle |=> $stable(
@@ -231,7 +316,8 @@ endmodule
 bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
     .clk               (clk),
     .rst_n             (rst_n),
-    .slot_all_timebase (slot_all_timebase),
+    .slot_all_ahead    (slot_all_ahead),
+    .csr_all_cfg_ahead (csr_all_cfg_ahead),
     .mcib_mcsel_request(mcib_mcsel_request),
     .mcsel_merge_grant (mcsel_merge_grant),
     .rank              (rank),
@@ -241,5 +327,15 @@ bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
     .threshold_q       (u_threshold.threshold_q),
     .rank_weighted     (rank_weighted),
     .window_rank_q     (u_threshold.window_rank_q),
-    .opi_after         (opi_after)
+    .opi_after         (opi_after),
+    .boundary_stage_q  (boundary_stage_q),
+    .pointer_stage_q   (pointer_stage_q),
+    .compare_stage_q   (compare_stage_q),
+    .rank_stage_q      (rank_stage_q),
+    .tree_stage_q      (tree_stage_q),
+    .root_stage_q      (root_stage_q),
+    .count_stage_q     (count_stage_q),
+    .window_stage_q    (window_stage_q),
+    .pick_stage_q      (pick_stage_q),
+    .mc_j_q            (mc_j_q)
 );

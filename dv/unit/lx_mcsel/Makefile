@@ -23,7 +23,7 @@ CONFIGS ?= 8_1_10 24_2_16
 NO_CHECKER ?=
 
 # The lx_mcsel files are taken from the design file list, in its order
-DESIGN  := $(addprefix $(RTL_DIR)/,lx_pkg.sv lx_mc_popcount.sv \
+DESIGN  := $(addprefix $(RTL_DIR)/,lx_pkg.sv lx_mc_popcount.sv lx_stage_strobe.sv \
              $(filter lx_mcsel%,$(shell sed -e 's://.*::' $(RTL_DIR)/lx.f)))
 CHECKER := $(RTL_DIR)/chk/lx_mcsel_chk.sv
 BENCH   := $(ROOT)/dv/unit/lx_mcsel/tb_lx_mcsel.cpp

@@ -10,6 +10,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vlx_mcsel.h"
@@ -157,7 +158,7 @@ class Bench {
  public:
   Bench(VerilatedContext* context, uint32_t seed)
       : context_(context), random_(seed), dut_(new Vlx_mcsel(context)) {
-    static_assert(words_of<decltype(Vlx_mcsel::csr_all_cfg)>() == (kCfgW + 31) / 32,
+    static_assert(words_of<decltype(Vlx_mcsel::csr_all_cfg_ahead)>() == (kCfgW + 31) / 32,
                   "lx_cfg_t width differs from the bench layout");
     static_assert(words_of<decltype(Vlx_mcsel::mcib_mcsel_request)>() ==
                       (kPorts * kRequestW + 31) / 32,
@@ -222,6 +223,8 @@ class Bench {
   std::mt19937 random_;
   std::unique_ptr<Vlx_mcsel> dut_;
   bool running_ = false;
+  bool edge_pending_ = false;
+  std::remove_reference_t<decltype(Vlx_mcsel::csr_all_cfg_ahead)> config_{};
   uint32_t slot_number_ = 0;
   int rp_ = 0;
   int mismatches_ = 0;
@@ -242,8 +245,12 @@ class Bench {
     dut_->eval();
   }
 
+  // The edge that ends a cycle is deferred until the next cycle is known,
+  // because lx_mcsel samples the timebase and the configuration of the next
+  // cycle at that edge. A reset drops a pending edge.
   void reset(int cycles) {
     running_ = false;
+    edge_pending_ = false;
     slot_number_ = 0;
     rp_ = 0;
     dut_->clk = 0;
@@ -255,6 +262,8 @@ class Bench {
     dut_->eval();
   }
 
+  // Starts a cycle: the pending edge takes this cycle's timebase and
+  // configuration as its ahead view.
   void drive_timebase(int cycle, int length) {
     uint32_t timebase = 0;
     put_bits(timebase, kTimebaseRunning, 1, running_);
@@ -262,15 +271,22 @@ class Bench {
     put_bits(timebase, kTimebaseLast, 1, cycle == length - 1);
     put_bits(timebase, kTimebaseCycle, 5, cycle);
     put_bits(timebase, 0, 16, running_ ? slot_number_ : 0);
-    dut_->slot_all_timebase = timebase;
+    if (edge_pending_) {
+      dut_->slot_all_ahead = timebase;
+      dut_->csr_all_cfg_ahead = config_;
+      clock();
+      edge_pending_ = false;
+    }
   }
+
+  void end_cycle() { edge_pending_ = true; }
 
   // Only MC_J is read, so every other field carries noise. The active
   // registers change only at a boundary, so the whole word is held through
   // the slot.
   void drive_config(int mc_j) {
-    fill_bits(dut_->csr_all_cfg, kCfgW, random_);
-    put_bits(dut_->csr_all_cfg, kCfgMcJ, kMcJW, static_cast<uint64_t>(mc_j));
+    fill_bits(config_, kCfgW, random_);
+    put_bits(config_, kCfgMcJ, kMcJW, static_cast<uint64_t>(mc_j));
   }
 
   void drive_request(const std::vector<Request>& request) {
@@ -311,7 +327,7 @@ class Bench {
         drive_timebase(cycle, length);
         drive_noise();
         dut_->eval();
-        clock();
+        end_cycle();
       }
     }
     running_ = true;
@@ -333,7 +349,7 @@ class Bench {
       }
       dut_->eval();
       if (check && cycle == kMergeCycle) compare(plan, expected);
-      clock();
+      end_cycle();
     }
 
     slot_number_ = (slot_number_ + 1) % kSlotNumbers;
@@ -409,7 +425,7 @@ class Bench {
         drive_timebase(cycle, length);
         drive_request(plan.request);
         dut_->eval();
-        clock();
+        end_cycle();
       }
       reset(random_int(1, 4));
       stopped_slots(random_int(1, 3));
