@@ -14,12 +14,13 @@
 //   weighted_ranks_are_reference threshold_at_jth_effective_rank
 //   threshold_is_reference       threshold_at_jth_effective_rank
 //   window_is_reference          window_after_opi
+//   mc_j_copy_matches            mc_j_copy_follows_ahead
+//   each *_strobe_matches        the assertion of the same name
 // beats_are_reference and root_is_reference only split the proof, and the
 // rank and grant assertions cover them. The roots are read where they leave
 // lx_mcsel_pick, and no state inside the pick is read.
 // rotate_matches, started_matches and iterations_match tie the harness's own
-// rp and j to the design, and the strobe and MC_J copy assertions tie the
-// design's own registers to the timebase and the active configuration.
+// rp and j to the design.
 
 module lx_mcsel_formal
   import lx_pkg::*;
