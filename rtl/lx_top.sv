@@ -192,7 +192,6 @@ module lx_top
   lx_ucm u_ucm (
       .clk                (clk),
       .rst_n              (core_rst_n),
-      .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
       .voq_ucm_request    (voq_ucm_request),
       .cred_all_in_mask   (cred_all_in_mask),

@@ -7,10 +7,9 @@ module lx_ucm
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    // Only running, start and cycle are read from the timebase.
+    // Only running, start and cycle are read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
+    input  lx_timebase_t               slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  voq_row_t       [PORTS-1:0] voq_ucm_request,
     input  port_vec_t                  cred_all_in_mask,
@@ -29,24 +28,59 @@ module lx_ucm
   localparam int unsigned FIRST_ACCEPT_CYCLE = 2;
 
   // ---------------------------------------------------------------------------
-  // Stage enables
+  // Stage strobes
   // ---------------------------------------------------------------------------
-  logic   running;
-  cycle_t cycle;
-  logic   clear_enable;
-  logic   grant_enable;
-  logic   accept_enable;
-  logic   pointer_enable;
-  logic   first_iteration;
+  // The clear follows start also while stopped, so its flop resets to 1, the
+  // value of start in the first cycle after reset.
+  logic                     clear_next;
+  logic                     grant_next;
+  logic                     accept_next;
+  logic                     first_iteration_next;
+  logic                     pointer_next;
 
-  assign running = slot_all_timebase.running;
-  assign cycle = slot_all_timebase.cycle;
-  assign clear_enable = slot_all_timebase.start;
-  assign grant_enable = running && cycle[0] && (cycle <= CYCLE_W'(LAST_GRANT_CYCLE));
-  assign accept_enable   = running && !cycle[0] && (cycle >= CYCLE_W'(FIRST_ACCEPT_CYCLE))
-                           && (cycle <= CYCLE_W'(LAST_ACCEPT_CYCLE));
-  assign first_iteration = (cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE));
-  assign pointer_enable = running && slot_all_timebase.start && merge_all_info.valid;
+  logic                     clear_enable_q;
+  logic                     grant_enable_q;
+  logic                     accept_enable_q;
+  logic                     first_iteration_q;
+  logic [STROBE_COPIES-1:0] pointer_strobe_q;
+  logic [STROBE_COPIES-1:0] pointer_enable;
+
+  assign clear_next = slot_all_ahead.start;
+  assign grant_next = slot_all_ahead.running && slot_all_ahead.cycle[0]
+                      && (slot_all_ahead.cycle <= CYCLE_W'(LAST_GRANT_CYCLE));
+  assign accept_next = slot_all_ahead.running && !slot_all_ahead.cycle[0]
+                       && (slot_all_ahead.cycle >= CYCLE_W'(FIRST_ACCEPT_CYCLE))
+                       && (slot_all_ahead.cycle <= CYCLE_W'(LAST_ACCEPT_CYCLE));
+  assign first_iteration_next = (slot_all_ahead.cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE));
+  assign pointer_next = slot_all_ahead.running && slot_all_ahead.start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_enable_q    <= 1'b1;
+      grant_enable_q    <= 1'b0;
+      accept_enable_q   <= 1'b0;
+      first_iteration_q <= 1'b0;
+    end else begin
+      clear_enable_q    <= clear_next;
+      grant_enable_q    <= grant_next;
+      accept_enable_q   <= accept_next;
+      first_iteration_q <= first_iteration_next;
+    end
+  end
+
+  // Pointer strobe, one copy per port group
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_pointer_strobe
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pointer_strobe_q[copy] <= 1'b0;
+      end else begin
+        pointer_strobe_q[copy] <= pointer_next;
+      end
+    end
+
+    assign pointer_enable[copy] = pointer_strobe_q[copy] && merge_all_info.valid;
+  end
 
   // ---------------------------------------------------------------------------
   // Iteration state
@@ -110,7 +144,7 @@ module lx_ucm
     if (!rst_n) begin
       grant_valid_q  <= '0;
       grant_source_q <= '0;
-    end else if (grant_enable) begin
+    end else if (grant_enable_q) begin
       grant_valid_q  <= grant_pick_valid & out_free;
       grant_source_q <= grant_pick_index;
     end
@@ -153,13 +187,13 @@ module lx_ucm
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         match_q[input_port] <= '0;
-      end else if (clear_enable) begin
+      end else if (clear_enable_q) begin
         match_q[input_port] <= '0;
-      end else if (accept_enable && accept_pick_valid[input_port]) begin
+      end else if (accept_enable_q && accept_pick_valid[input_port]) begin
         match_q[input_port].valid <= 1'b1;
         match_q[input_port].port  <= accept_pick_index[input_port];
         match_q[input_port].cls   <= accept_pick_class[input_port];
-        match_q[input_port].first <= first_iteration;
+        match_q[input_port].first <= first_iteration_q;
       end
     end
   end
@@ -181,7 +215,8 @@ module lx_ucm
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       logic update;
 
-      assign update = pointer_enable && final_match.valid && final_match.first
+      assign update = pointer_enable[input_port/STROBE_GROUP] && final_match.valid
+                      && final_match.first
                       && (final_match.cls == CLASS_W'(cls));
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -208,8 +243,8 @@ module lx_ucm
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       logic update;
 
-      assign update = pointer_enable && out_grant.valid && !out_grant.mc && source_valid
-                      && source_first && (source_class == CLASS_W'(cls));
+      assign update = pointer_enable[output_port/STROBE_GROUP] && out_grant.valid
+                      && !out_grant.mc && source_valid && source_first && (source_class == CLASS_W'(cls));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -6,7 +6,7 @@ module lx_ucm_grant_source_miter
   import lx_pkg::*;
 (
     input logic                       clk,
-    input lx_timebase_t               timebase,
+    input lx_timebase_t               ahead,
     input voq_row_t       [PORTS-1:0] request,
     input port_vec_t                  in_mask,
     input port_vec_t                  out_mask,
@@ -39,7 +39,7 @@ module lx_ucm_grant_source_miter
   lx_ucm u_gold (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_all_timebase  (timebase),
+      .slot_all_ahead     (ahead),
       .voq_ucm_request    (request),
       .cred_all_in_mask   (in_mask),
       .cred_all_out_mask  (out_mask),
@@ -52,7 +52,7 @@ module lx_ucm_grant_source_miter
   lx_ucm_mutant u_mutant (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_all_timebase  (timebase),
+      .slot_all_ahead     (ahead),
       .voq_ucm_request    (request),
       .cred_all_in_mask   (in_mask),
       .cred_all_out_mask  (out_mask),
@@ -72,6 +72,11 @@ module lx_ucm_grant_source_miter
       assert (u_gold.grant_valid_q == u_mutant.grant_valid_q);
       assert (u_gold.grant_pointer_q == u_mutant.grant_pointer_q);
       assert (u_gold.accept_pointer_q == u_mutant.accept_pointer_q);
+      assert (u_gold.clear_enable_q == u_mutant.clear_enable_q);
+      assert (u_gold.grant_enable_q == u_mutant.grant_enable_q);
+      assert (u_gold.accept_enable_q == u_mutant.accept_enable_q);
+      assert (u_gold.first_iteration_q == u_mutant.first_iteration_q);
+      assert (u_gold.pointer_strobe_q == u_mutant.pointer_strobe_q);
     end
   end
 

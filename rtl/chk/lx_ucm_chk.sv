@@ -5,26 +5,63 @@
 module lx_ucm_chk
   import lx_pkg::*;
 (
-    input logic                                  clk,
+    input logic                                          clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                  rst_n,
+    input logic                                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                          slot_all_timebase,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input voq_row_t     [PORTS-1:0]              voq_ucm_request,
-    input port_vec_t                             cred_all_in_mask,
-    input port_vec_t                             cred_all_out_mask,
-    input lx_uc_match_t [PORTS-1:0]              ucm_merge_match,
-    input port_t        [PORTS-1:0][CLASSES-1:0] grant_pointer_q,
-    input port_t        [PORTS-1:0][CLASSES-1:0] accept_pointer_q
+    input lx_timebase_t                                  slot_all_ahead,
+    input voq_row_t     [        PORTS-1:0]              voq_ucm_request,
+    input port_vec_t                                     cred_all_in_mask,
+    input port_vec_t                                     cred_all_out_mask,
+    input lx_uc_match_t [        PORTS-1:0]              ucm_merge_match,
+    input port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q,
+    input port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q,
+    input logic                                          clear_enable_q,
+    input logic                                          grant_enable_q,
+    input logic                                          accept_enable_q,
+    input logic                                          first_iteration_q,
+    input logic         [STROBE_COPIES-1:0]              pointer_strobe_q
 );
 
-  logic merge_cycle;
+  localparam int unsigned LAST_GRANT_CYCLE = 2 * UC_ITERATIONS - 1;
+  localparam int unsigned LAST_ACCEPT_CYCLE = 2 * UC_ITERATIONS;
+  localparam int unsigned FIRST_ACCEPT_CYCLE = 2;
 
-  assign merge_cycle = slot_all_timebase.running
-                       && (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+  // ---------------------------------------------------------------------------
+  // Timebase of this cycle
+  // ---------------------------------------------------------------------------
+  // lx_ucm has no timebase port, so the checker rebuilds the timebase from the
+  // ahead view, with the reset state in the first cycle after reset.
+  // lx_slot_chk checks the ahead view against the timebase itself.
+  localparam lx_timebase_t TIMEBASE_RESET = '{
+      running: 1'b0,
+      start: 1'b1,
+      last: 1'b0,
+      cycle: '0,
+      slot: '0
+  };
+
+  // Only running, start and cycle are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_timebase_t slot_all_timebase;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_all_timebase <= TIMEBASE_RESET;
+    end else begin
+      slot_all_timebase <= slot_all_ahead;
+    end
+  end
+
+  logic   running;
+  cycle_t cycle;
+  logic   merge_cycle;
+
+  assign running     = slot_all_timebase.running;
+  assign cycle       = slot_all_timebase.cycle;
+  assign merge_cycle = running && (cycle == CYCLE_W'(MERGE_CYCLE));
 
   // ---------------------------------------------------------------------------
   // Match bookkeeping
@@ -120,16 +157,44 @@ module lx_ucm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_all_timebase.start |=> ucm_merge_match == '0);
 
+  // ---------------------------------------------------------------------------
+  // Stage strobes against the timebase decode
+  // ---------------------------------------------------------------------------
+  a_clear_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_enable_q == slot_all_timebase.start);
+
+  a_grant_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_enable_q == (running && cycle[0] && (cycle <= CYCLE_W'(LAST_GRANT_CYCLE))));
+
+  a_accept_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_enable_q == (running && !cycle[0] && (cycle >= CYCLE_W'(FIRST_ACCEPT_CYCLE))
+                          && (cycle <= CYCLE_W'(LAST_ACCEPT_CYCLE))));
+
+  a_first_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_iteration_q == (cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE)));
+
+  a_pointer_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pointer_strobe_q == {STROBE_COPIES{running && slot_all_timebase.start}});
+
 endmodule
 
 bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .slot_all_timebase(slot_all_timebase),
+    .slot_all_ahead   (slot_all_ahead),
     .voq_ucm_request  (voq_ucm_request),
     .cred_all_in_mask (cred_all_in_mask),
     .cred_all_out_mask(cred_all_out_mask),
     .ucm_merge_match  (ucm_merge_match),
     .grant_pointer_q  (grant_pointer_q),
-    .accept_pointer_q (accept_pointer_q)
+    .accept_pointer_q (accept_pointer_q),
+    .clear_enable_q   (clear_enable_q),
+    .grant_enable_q   (grant_enable_q),
+    .accept_enable_q  (accept_enable_q),
+    .first_iteration_q(first_iteration_q),
+    .pointer_strobe_q (pointer_strobe_q)
 );

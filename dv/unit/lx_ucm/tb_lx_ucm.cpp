@@ -156,13 +156,13 @@ class Bench {
 
   void run(int slots) {
     reset(3);
-    for (int slot = 0; slot < 4; slot++) idle_slot();
+    for (int slot = 0; slot < 4; slot++) idle_slot(slot == 3);
     running_ = true;
     slot_number_ = 0;
     for (int slot = 0; slot < slots && errors_ < 10; slot++) {
       if (slot > 0 && random_() % 400 == 0) {
         reset(1 + random_() % 4);
-        for (int idle = 0; idle < 2; idle++) idle_slot();
+        for (int idle = 0; idle < 2; idle++) idle_slot(idle == 1);
         running_ = true;
         slot_number_ = 0;
       }
@@ -182,14 +182,20 @@ class Bench {
 
   bool chance(int percent) { return static_cast<int>(random_() % 100) < percent; }
 
-  void drive_timebase(bool start, bool last, int cycle) {
-    uint32_t timebase = 0;
-    put_bits(timebase, 23, 1, running_);
-    put_bits(timebase, 22, 1, start);
-    put_bits(timebase, 21, 1, last);
-    put_bits(timebase, 16, 5, cycle);
-    put_bits(timebase, 0, 16, running_ ? slot_number_ : 0);
-    dut_->slot_all_timebase = timebase;
+  // The ahead view is the timebase of the next cycle. The slot after this one
+  // runs when next_running is set and then carries next_slot.
+  void drive_ahead(int cycle, int length, bool next_running, uint32_t next_slot) {
+    const bool ends = cycle == length - 1;
+    const bool running = ends ? next_running : running_;
+    const int next_cycle = ends ? 0 : cycle + 1;
+    const uint32_t slot = ends ? next_slot : slot_number_;
+    uint32_t ahead = 0;
+    put_bits(ahead, 23, 1, running);
+    put_bits(ahead, 22, 1, ends);
+    put_bits(ahead, 21, 1, !ends && next_cycle == length - 1);
+    put_bits(ahead, 16, 5, next_cycle);
+    put_bits(ahead, 0, 16, running ? slot : 0);
+    dut_->slot_all_ahead = ahead;
   }
 
   void clock() {
@@ -326,9 +332,11 @@ class Bench {
     return kSlotCycles;
   }
 
-  void idle_slot() {
-    for (int cycle = 0; cycle < kSlotCycles; cycle++) {
-      drive_timebase(cycle == 0, cycle == kSlotCycles - 1, cycle);
+  // The sync pulse that starts the scheduler may cut the stopped slot short
+  void idle_slot(bool next_running) {
+    const int length = next_running ? 1 + static_cast<int>(random_() % kSlotCycles) : kSlotCycles;
+    for (int cycle = 0; cycle < length; cycle++) {
+      drive_ahead(cycle, length, next_running, 0);
       drive_noise();
       drive_final(false);
       dut_->eval();
@@ -372,7 +380,7 @@ class Bench {
     const std::vector<Pair> expected = reference_.match(request, in_mask, out_mask);
 
     for (int cycle = 0; cycle < length; cycle++) {
-      drive_timebase(cycle == 0, cycle == length - 1, cycle);
+      drive_ahead(cycle, length, true, (slot_number_ + 1) & 0xFFFF);
       if (cycle == 0) {
         drive_noise();
         drive_final(true);
