@@ -6,6 +6,10 @@
 // runs in simulation:
 //   output_one_source  a_output_once
 //   input_one_kind     a_input_one_kind
+//   ratio_strobe       a_ratio_strobe
+//   plan_strobe        a_plan_strobe
+//   merge_strobe       a_merge_strobe
+//   mc_slots_copy      a_mc_slots_copy
 
 module lx_merge_formal
   import lx_pkg::*;
@@ -13,7 +17,7 @@ module lx_merge_formal
     input logic                       clk,
     input logic                       start_request,
     input logic         [        1:0] length_choice,
-    input lx_cfg_t                    cfg_in,
+    input lx_cfg_t                    cfg_ahead_in,
     input logic         [DELAY_W-1:0] delay_in,
     input lx_uc_match_t [  PORTS-1:0] match_in,
     input port_vec_t    [  PORTS-1:0] mc_grant_in,
@@ -24,6 +28,7 @@ module lx_merge_formal
 
   logic                         rst_n;
   lx_timebase_t                 timebase;
+  lx_timebase_t                 ahead;
   lx_match_info_t               info;
   lx_in_grant_t   [  PORTS-1:0] in_grant;
   lx_out_grant_t  [  PORTS-1:0] out_grant;
@@ -38,14 +43,16 @@ module lx_merge_formal
       .start_request(start_request),
       .length_choice(length_choice),
       .rst_n        (rst_n),
-      .timebase     (timebase)
+      .timebase     (timebase),
+      .ahead        (ahead)
   );
 
   lx_merge u_merge (
       .clk                (clk),
       .rst_n              (rst_n),
       .slot_all_timebase  (timebase),
-      .csr_all_cfg        (cfg_in),
+      .slot_all_ahead     (ahead),
+      .csr_all_cfg_ahead  (cfg_ahead_in),
       .slot_all_delay     (delay_in),
       .ucm_merge_match    (match_in),
       .mcsel_merge_grant  (mc_grant_in),
@@ -64,16 +71,27 @@ module lx_merge_formal
   // ---------------------------------------------------------------------------
   assign merge_cycle = timebase.running && (timebase.cycle == CYCLE_W'(MERGE_CYCLE));
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= CFG_RESET;
+    end else begin
+      cfg_q <= cfg_ahead_in;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    cfg_q   <= cfg_in;
     delay_q <= delay_in;
   end
 
-  // Registers and D(m) change only at a boundary. At the merge the unicast
-  // pairs form a matching and each multicast column is one-hot or empty.
+  // Registers and D(m) change only at a boundary, so the next configuration
+  // differs from the active one only before a start cycle. At the merge the
+  // unicast pairs form a matching and each multicast column is one-hot or
+  // empty.
   always_comb begin
+    if (rst_n && !ahead.start) begin
+      assume (cfg_ahead_in == cfg_q);
+    end
     if (rst_n && !timebase.start) begin
-      assume (cfg_in == cfg_q);
       assume (delay_in == delay_q);
     end
     if (rst_n) begin
@@ -114,6 +132,19 @@ module lx_merge_formal
         output_one_source : assert ((claims[port] & (claims[port] - 1'b1)) == '0);
         input_one_kind : assert (!(in_grant[port].uc.valid && (in_grant[port].mc_served != '0)));
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage strobes and configuration copy
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n) begin
+      ratio_strobe : assert (u_merge.ratio_enable_q == (timebase.running && timebase.start));
+      plan_strobe :
+      assert (u_merge.plan_enable_q == (timebase.running && (timebase.cycle == CYCLE_W'(1))));
+      merge_strobe : assert (u_merge.merge_strobe_q == {STROBE_COPIES{merge_cycle}});
+      mc_slots_copy : assert (u_merge.mc_slots_q == cfg_q.mc_slots);
     end
   end
 

@@ -7,13 +7,13 @@ module lx_merge
 (
     input  logic                         clk,
     input  logic                         rst_n,
-    // Only MC_SLOTS is read from the configuration, because lx_cred applies the
-    // enables. The last-cycle flag of the timebase is not needed.
+    // The timebase gives only the slot number and the ahead view only running,
+    // start and cycle. MC_SLOTS is the only configuration field read, because
+    // lx_cred applies the enables.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                 slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
-    input  lx_cfg_t                      csr_all_cfg,
-    input  lx_cfg_t csr_all_cfg_ahead,
+    input  lx_timebase_t                 slot_all_ahead,
+    input  lx_cfg_t                      csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [DELAY_W-1:0] slot_all_delay,
     input  lx_uc_match_t   [  PORTS-1:0] ucm_merge_match,
@@ -33,17 +33,50 @@ module lx_merge
   localparam int unsigned ACC_SUM_W = ACC_W + 1;
 
   // ---------------------------------------------------------------------------
-  // Stage enables
+  // Stage strobes and configuration
   // ---------------------------------------------------------------------------
-  logic running;
-  logic ratio_enable;
-  logic plan_enable;
-  logic merge_enable;
+  logic                     ratio_next;
+  logic                     ratio_enable_q;
+  logic                     plan_enable_q;
+  logic [STROBE_COPIES-1:0] merge_strobe_q;
+  logic                     merge_enable;
+  logic [   MC_SLOTS_W-1:0] mc_slots_q;
 
-  assign running      = slot_all_timebase.running;
-  assign ratio_enable = running && slot_all_timebase.start;
-  assign plan_enable  = running && (slot_all_timebase.cycle == CYCLE_W'(PLAN_CYCLE));
-  assign merge_enable = running && (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+  assign ratio_next = slot_all_ahead.running && slot_all_ahead.start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ratio_enable_q <= 1'b0;
+      mc_slots_q     <= CFG_RESET.mc_slots;
+    end else begin
+      ratio_enable_q <= ratio_next;
+      mc_slots_q     <= csr_all_cfg_ahead.mc_slots;
+    end
+  end
+
+  lx_stage_strobe #(
+      .COPIES(1),
+      .CYCLE (PLAN_CYCLE)
+  ) u_plan_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (plan_enable_q)
+  );
+
+  // The final matching loads from one copy per port group, and the registers
+  // shared by all ports from the first copy.
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (MERGE_CYCLE)
+  ) u_merge_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (merge_strobe_q)
+  );
+
+  assign merge_enable = merge_strobe_q[0];
 
   // ---------------------------------------------------------------------------
   // Slot ratio accumulator, at b(m)
@@ -55,10 +88,10 @@ module lx_merge
   logic                 mc_first_d;
 
   always_comb begin
-    if (csr_all_cfg.mc_slots > MC_SLOTS_W'(MC_SLOTS_PERIOD)) begin
+    if (mc_slots_q > MC_SLOTS_W'(MC_SLOTS_PERIOD)) begin
       mc_slots_limited = ACC_SUM_W'(MC_SLOTS_PERIOD);
     end else begin
-      mc_slots_limited = ACC_SUM_W'(csr_all_cfg.mc_slots);
+      mc_slots_limited = ACC_SUM_W'(mc_slots_q);
     end
     accumulator_sum = ACC_SUM_W'(accumulator_q) + mc_slots_limited;
     mc_first_d      = accumulator_sum[ACC_W];
@@ -68,7 +101,7 @@ module lx_merge
     if (!rst_n) begin
       accumulator_q <= '0;
       mc_first_q    <= 1'b0;
-    end else if (ratio_enable) begin
+    end else if (ratio_enable_q) begin
       accumulator_q <= accumulator_sum[ACC_W-1:0];
       mc_first_q    <= mc_first_d;
     end
@@ -99,7 +132,7 @@ module lx_merge
       slot_q      <= '0;
       data_slot_q <= '0;
       owns_slot_q <= 1'b0;
-    end else if (plan_enable) begin
+    end else if (plan_enable_q) begin
       slot_q      <= slot_all_timebase.slot;
       data_slot_q <= data_slot_d;
       owns_slot_q <= owns_slot_d;
@@ -238,21 +271,29 @@ module lx_merge
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_all_info      <= '0;
-      merge_all_in_grant  <= '0;
-      merge_all_out_grant <= '0;
-      merge_all_idle      <= '1;
-      merge_all_live      <= '0;
+      merge_all_info <= '0;
     end else if (merge_enable) begin
       merge_all_info.valid     <= 1'b1;
       merge_all_info.owns_slot <= owns_slot_q;
       merge_all_info.mc_first  <= mc_first_q;
       merge_all_info.slot      <= slot_q;
       merge_all_info.data_slot <= data_slot_q;
-      merge_all_in_grant       <= in_grant_d;
-      merge_all_out_grant      <= out_grant_d;
-      merge_all_idle           <= idle_d;
-      merge_all_live           <= crx_all_live;
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_final
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        merge_all_in_grant[port]  <= '0;
+        merge_all_out_grant[port] <= '0;
+        merge_all_idle[port]      <= 1'b1;
+        merge_all_live[port]      <= 1'b0;
+      end else if (merge_strobe_q[port/STROBE_GROUP]) begin
+        merge_all_in_grant[port]  <= in_grant_d[port];
+        merge_all_out_grant[port] <= out_grant_d[port];
+        merge_all_idle[port]      <= idle_d[port];
+        merge_all_live[port]      <= crx_all_live[port];
+      end
     end
   end
 

@@ -207,7 +207,6 @@ module lx_top
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
-      .csr_all_cfg        (csr_all_cfg),
       .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .slot_all_delay     (slot_all_delay),
       .ucm_merge_match    (ucm_merge_match),

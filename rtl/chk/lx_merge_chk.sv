@@ -5,31 +5,52 @@
 module lx_merge_chk
   import lx_pkg::*;
 (
-    input logic                         clk,
+    input logic                               clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                         rst_n,
+    input logic                               rst_n,
     /* verilator lint_on SYNCASYNCNET */
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                 slot_all_timebase,
+    input lx_timebase_t                       slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [DELAY_W-1:0] slot_all_delay,
-    input lx_uc_match_t   [  PORTS-1:0] ucm_merge_match,
-    input port_vec_t      [  PORTS-1:0] mcsel_merge_grant,
-    input port_vec_t                    cred_all_in_mask,
-    input port_vec_t                    cred_all_out_mask,
-    input logic                         owns_slot,
-    input logic                         mc_first,
-    input lx_match_info_t               merge_all_info,
-    input lx_in_grant_t   [  PORTS-1:0] merge_all_in_grant,
-    input lx_out_grant_t  [  PORTS-1:0] merge_all_out_grant,
-    input port_vec_t                    merge_all_idle
+    input logic           [      DELAY_W-1:0] slot_all_delay,
+    input lx_uc_match_t   [        PORTS-1:0] ucm_merge_match,
+    input port_vec_t      [        PORTS-1:0] mcsel_merge_grant,
+    input port_vec_t                          cred_all_in_mask,
+    input port_vec_t                          cred_all_out_mask,
+    input logic                               owns_slot,
+    input logic                               mc_first,
+    input lx_match_info_t                     merge_all_info,
+    input lx_in_grant_t   [        PORTS-1:0] merge_all_in_grant,
+    input lx_out_grant_t  [        PORTS-1:0] merge_all_out_grant,
+    input port_vec_t                          merge_all_idle,
+    // Only MC_SLOTS is compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_cfg_t                            csr_all_cfg_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                               ratio_enable_q,
+    input logic                               plan_enable_q,
+    input logic           [STROBE_COPIES-1:0] merge_strobe_q,
+    input logic           [   MC_SLOTS_W-1:0] mc_slots_q
 );
+
+  localparam int unsigned PLAN_CYCLE = 1;
 
   logic merge_cycle;
 
   assign merge_cycle = slot_all_timebase.running
                        && (slot_all_timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+
+  // The first cycle after reset shows the reset state, not the ahead view
+  logic armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Views of the final matching
@@ -221,6 +242,30 @@ module lx_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_cycle |-> slot_all_delay >= DELAY_W'(DELAY_MIN));
 
+  // ---------------------------------------------------------------------------
+  // Stage strobes and configuration copy
+  // ---------------------------------------------------------------------------
+  a_ratio_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ratio_enable_q == (slot_all_timebase.running && slot_all_timebase.start));
+
+  a_plan_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_enable_q == (slot_all_timebase.running
+                        && (slot_all_timebase.cycle == CYCLE_W'(PLAN_CYCLE))));
+
+  a_merge_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_strobe_q == {STROBE_COPIES{merge_cycle}});
+
+  a_mc_slots_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> mc_slots_q == CFG_RESET.mc_slots);
+
+  a_mc_slots_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> mc_slots_q == $past(
+      csr_all_cfg_ahead.mc_slots
+  ));
+
 endmodule
 
 bind lx_merge lx_merge_chk u_lx_merge_chk (
@@ -237,5 +282,10 @@ bind lx_merge lx_merge_chk u_lx_merge_chk (
     .merge_all_info     (merge_all_info),
     .merge_all_in_grant (merge_all_in_grant),
     .merge_all_out_grant(merge_all_out_grant),
-    .merge_all_idle     (merge_all_idle)
+    .merge_all_idle     (merge_all_idle),
+    .csr_all_cfg_ahead  (csr_all_cfg_ahead),
+    .ratio_enable_q     (ratio_enable_q),
+    .plan_enable_q      (plan_enable_q),
+    .merge_strobe_q     (merge_strobe_q),
+    .mc_slots_q         (mc_slots_q)
 );
