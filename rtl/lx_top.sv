@@ -227,7 +227,6 @@ module lx_top
   lx_xcfg u_xcfg (
       .clk                (clk),
       .rst_n              (core_rst_n),
-      .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
       .slot_xcfg_prelaunch(slot_xcfg_prelaunch),
       .slot_xcfg_data_slot(slot_xcfg_data_slot),

@@ -7,10 +7,9 @@ module lx_xcfg
 (
     input  logic                            clk,
     input  logic                            rst_n,
-    // Only start is used from the timebase, and only ownership from the info
+    // Only start is used from the ahead view, and only ownership from the info
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                    slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
+    input  lx_timebase_t                    slot_all_ahead,
     input  logic                            slot_xcfg_prelaunch,
     input  slot_t                           slot_xcfg_data_slot,
     input  lx_match_info_t                  merge_all_info,
@@ -41,20 +40,41 @@ module lx_xcfg
   } link_t;
 
   // ---------------------------------------------------------------------------
+  // Start strobe
+  // ---------------------------------------------------------------------------
+  // The capture follows start also while stopped, so each copy resets to 1,
+  // the value of start in the first cycle after reset. The history payload
+  // loads from one copy per port group.
+  logic [STROBE_COPIES-1:0] start_q;
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_start_strobe
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_q[copy] <= 1'b1;
+      end else begin
+        start_q[copy] <= slot_all_ahead.start;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Matching history by data slot
   // ---------------------------------------------------------------------------
-  logic      [  HISTORY-1:0]            history_valid_q;
-  tag_t      [  HISTORY-1:0]            history_tag_q;
-  link_t     [  HISTORY-1:0][PORTS-1:0] history_link_q;
-  port_vec_t [  HISTORY-1:0]            history_idle_q;
+  logic      [      HISTORY-1:0]            history_valid_q;
+  tag_t      [      HISTORY-1:0]            history_tag_q;
+  link_t     [      HISTORY-1:0][PORTS-1:0] history_link_q;
+  port_vec_t [      HISTORY-1:0]            history_idle_q;
 
-  logic                                 capture;
-  logic      [HISTORY_W-1:0]            capture_index;
-  logic      [HISTORY_W-1:0]            launch_index;
-  link_t     [    PORTS-1:0]            live_link;
+  logic                                     capture;
+  logic      [STROBE_COPIES-1:0]            capture_group;
+  logic      [    HISTORY_W-1:0]            capture_index;
+  logic      [    HISTORY_W-1:0]            launch_index;
+  link_t     [        PORTS-1:0]            live_link;
 
   // M(m) is final from the cycle after its merge, so b(m + 1) always sees it
-  assign capture = slot_all_timebase.start & merge_all_info.valid & merge_all_info.owns_slot;
+  assign capture = capture_group[0];
+  assign capture_group = start_q & {STROBE_COPIES{merge_all_info.valid & merge_all_info.owns_slot}};
   assign capture_index = merge_all_info.data_slot[HISTORY_W-1:0];
   assign launch_index = slot_xcfg_data_slot[HISTORY_W-1:0];
 
@@ -84,12 +104,20 @@ module lx_xcfg
   end
 
   // Payload is qualified by the valid bits above
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < HISTORY; entry++) begin
-      if (capture && capture_index == HISTORY_W'(entry)) begin
-        history_tag_q[entry]  <= merge_all_info.data_slot[TAG_W-1:0];
-        history_link_q[entry] <= live_link;
-        history_idle_q[entry] <= merge_all_idle;
+  for (genvar entry = 0; entry < HISTORY; entry++) begin : g_entry
+    logic [STROBE_COPIES-1:0] load;
+
+    assign load = capture_group & {STROBE_COPIES{capture_index == HISTORY_W'(entry)}};
+
+    always_ff @(posedge clk) begin
+      if (load[0]) begin
+        history_tag_q[entry] <= merge_all_info.data_slot[TAG_W-1:0];
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (load[port/STROBE_GROUP]) begin
+          history_link_q[entry][port] <= live_link[port];
+          history_idle_q[entry][port] <= merge_all_idle[port];
+        end
       end
     end
   end

@@ -6,7 +6,7 @@ module lx_xcfg_lowest_idle_miter
   import lx_pkg::*;
 (
     input logic                       clk,
-    input lx_timebase_t               timebase,
+    input lx_timebase_t               ahead,
     input logic                       prelaunch,
     input slot_t                      data_slot,
     input lx_match_info_t             info,
@@ -41,7 +41,7 @@ module lx_xcfg_lowest_idle_miter
   lx_xcfg u_gold (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_all_timebase  (timebase),
+      .slot_all_ahead     (ahead),
       .slot_xcfg_prelaunch(prelaunch),
       .slot_xcfg_data_slot(data_slot),
       .merge_all_info     (info),
@@ -55,7 +55,7 @@ module lx_xcfg_lowest_idle_miter
   lx_xcfg_mutant u_mutant (
       .clk                (clk),
       .rst_n              (rst_n),
-      .slot_all_timebase  (timebase),
+      .slot_all_ahead     (ahead),
       .slot_xcfg_prelaunch(prelaunch),
       .slot_xcfg_data_slot(data_slot),
       .merge_all_info     (info),
@@ -95,6 +95,7 @@ module lx_xcfg_lowest_idle_miter
       assert (gold_parity == mutant_parity);
       assert (gold_valid == mutant_valid);
       assert (u_gold.history_valid_q == u_mutant.history_valid_q);
+      assert (u_gold.start_q == u_mutant.start_q);
     end
   end
 

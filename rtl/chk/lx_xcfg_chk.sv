@@ -8,28 +8,49 @@ module lx_xcfg_chk
     parameter int unsigned HISTORY   = 8,
     parameter int unsigned HISTORY_W = 3
 ) (
-    input logic                                    clk,
+    input logic                                        clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                    rst_n,
+    input logic                                        rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                    slot_xcfg_prelaunch,
-    input slot_t                                   slot_xcfg_data_slot,
-    input lx_out_grant_t [    PORTS-1:0]           merge_all_out_grant,
-    input logic          [    PORTS-1:0][     5:0] xcfg_select_o,
-    input port_vec_t                               xcfg_parity_o,
-    input logic                                    xcfg_valid_o,
-    input logic                                    capture,
-    input logic          [HISTORY_W-1:0]           capture_index,
-    input logic          [HISTORY_W-1:0]           launch_index,
-    input logic                                    live_hit,
-    input logic                                    history_hit,
-    input logic          [    PORTS-1:0][PORT_W:0] word_link,
-    input port_vec_t                               word_idle
+    // Only start is read from the ahead view
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_timebase_t                                slot_all_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                        slot_xcfg_prelaunch,
+    input slot_t                                       slot_xcfg_data_slot,
+    input lx_out_grant_t [        PORTS-1:0]           merge_all_out_grant,
+    input logic          [        PORTS-1:0][     5:0] xcfg_select_o,
+    input port_vec_t                                   xcfg_parity_o,
+    input logic                                        xcfg_valid_o,
+    input logic                                        capture,
+    input logic          [    HISTORY_W-1:0]           capture_index,
+    input logic          [    HISTORY_W-1:0]           launch_index,
+    input logic                                        live_hit,
+    input logic                                        history_hit,
+    input logic          [        PORTS-1:0][PORT_W:0] word_link,
+    input port_vec_t                                   word_idle,
+    input logic          [STROBE_COPIES-1:0]           start_q
 );
 
   localparam int unsigned WIDE_PORTS = 64;
   localparam int unsigned COUNT_W = 7;
+
+  // ---------------------------------------------------------------------------
+  // Start of this cycle
+  // ---------------------------------------------------------------------------
+  // lx_xcfg has no timebase port, so the checker rebuilds start from the ahead
+  // view, with 1 in the first cycle after reset. lx_slot_chk checks the ahead
+  // view against the timebase itself.
+  logic start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start <= 1'b1;
+    end else begin
+      start <= slot_all_ahead.start;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Multicast flags of every captured entry
@@ -123,6 +144,9 @@ module lx_xcfg_chk
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  a_start_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) start_q == {STROBE_COPIES{start}});
+
   a_valid_after_prelaunch :
   assert property (@(posedge clk) disable iff (!rst_n) xcfg_valid_o == $past(slot_xcfg_prelaunch));
 
@@ -168,6 +192,7 @@ bind lx_xcfg lx_xcfg_chk #(
 ) u_lx_xcfg_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .slot_all_ahead     (slot_all_ahead),
     .slot_xcfg_prelaunch(slot_xcfg_prelaunch),
     .slot_xcfg_data_slot(slot_xcfg_data_slot),
     .merge_all_out_grant(merge_all_out_grant),
@@ -180,5 +205,6 @@ bind lx_xcfg lx_xcfg_chk #(
     .live_hit           (live_hit),
     .history_hit        (history_hit),
     .word_link          (word_link),
-    .word_idle          (word_idle)
+    .word_idle          (word_idle),
+    .start_q            (start_q)
 );
