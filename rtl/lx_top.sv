@@ -186,7 +186,6 @@ module lx_top
   lx_ucm u_ucm (
       .clk                (clk),
       .rst_n              (core_rst_n),
-      .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
       .voq_ucm_request    (voq_ucm_request),
       .cred_all_in_mask   (cred_all_in_mask),
@@ -202,7 +201,6 @@ module lx_top
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
-      .csr_all_cfg        (csr_all_cfg),
       .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .slot_all_delay     (slot_all_delay),
       .ucm_merge_match    (ucm_merge_match),
@@ -223,7 +221,6 @@ module lx_top
   lx_xcfg u_xcfg (
       .clk                (clk),
       .rst_n              (core_rst_n),
-      .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
       .slot_xcfg_prelaunch(slot_xcfg_prelaunch),
       .slot_xcfg_data_slot(slot_xcfg_data_slot),
