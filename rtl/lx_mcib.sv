@@ -29,7 +29,6 @@ module lx_mcib
   // running slot, and the commit strobe adds the valid flag of the matching.
   logic [STROBE_COPIES-1:0] boundary_stage_q;
   logic [STROBE_COPIES-1:0] group_commit_stage;
-  logic                     commit_stage;
   logic [STROBE_COPIES-1:0] weight_stage_q;
 
   lx_stage_strobe #(
@@ -53,9 +52,6 @@ module lx_mcib
   );
 
   assign group_commit_stage = boundary_stage_q & {STROBE_COPIES{merge_all_info.valid}};
-
-  // The cover points read the strobe of the first group under its old name
-  assign commit_stage = group_commit_stage[0];
 
   // ---------------------------------------------------------------------------
   // Configuration copies

@@ -118,11 +118,6 @@ module lx_mcsel
       .stage_q       (window_stage_q)
   );
 
-  // The cover points read the tree strobe of the first group under its old name
-  logic tree_stage;
-
-  assign tree_stage = tree_stage_q[0];
-
   // At S = 10 the pick goes straight to the merge and has no strobe
   if (GRANT_REGISTERED) begin : g_pick_strobe
     lx_stage_strobe #(
