@@ -19,11 +19,12 @@ cover: depth 48
 smtbmc yices
 
 [script]
-read_slang -D LX_PORTS=8 -D LX_CLASSES=2 -D LX_SLOT_CYCLES=10 --top lx_crx_lane_formal lx_pkg.sv lx_crx_lane.sv lx_formal_timebase.sv lx_crx_lane_formal.sv
+read_slang -D LX_PORTS=8 -D LX_CLASSES=2 -D LX_SLOT_CYCLES=10 --top lx_crx_lane_formal lx_pkg.sv lx_stage_strobe.sv lx_crx_lane.sv lx_formal_timebase.sv lx_crx_lane_formal.sv
 prep -top lx_crx_lane_formal
 
 [files]
 ../rtl/lx_pkg.sv
+../rtl/lx_stage_strobe.sv
 ../rtl/lx_crx_lane.sv
 lx_formal_timebase.sv
 lx_crx_lane_formal.sv

@@ -7,6 +7,14 @@
 //   update_in_order  update_in_order
 //   drop_counted     drop_counted
 //   slip_counted     slip_counted
+// The lane strobes are made as lx_crx makes them, from the ahead view, and
+// checked against the timebase as in lx_crx_chk:
+//   lane_running_exact  lane_running_matches_timebase
+//   lane_last_exact     lane_last_matches_timebase
+//   word_running_exact  word_running_matches_timebase
+//   word_cycle_exact    word_cycle_matches_timebase
+// The reference buffer pops on last alone, so the proof also covers the
+// running gate on the lane pop.
 // The CRC verdict is taken from the lane, because the CRC check is not what
 // this proof is about and its XOR trees are slow to prove. The buffer,
 // framing and restart assertions tie the lane state to the reference queue,
@@ -36,6 +44,7 @@ module lx_crx_lane_formal
 
   logic               rst_n;
   lx_timebase_t       timebase;
+  lx_timebase_t       ahead;
   logic               running_q;
   cycle_t             cycle_q;
   logic               quiet_open_q;
@@ -52,11 +61,46 @@ module lx_crx_lane_formal
       .start_request(start_request),
       .length_choice(length_choice),
       .rst_n        (rst_n),
-      .timebase     (timebase)
+      .timebase     (timebase),
+      .ahead        (ahead)
   );
 
-  // Registered timebase, as lx_crx gives it to its lanes. The quiet slots
-  // are any number of slots from b(0), ended freely at a boundary.
+  // ---------------------------------------------------------------------------
+  // Lane strobes, as lx_crx makes them
+  // ---------------------------------------------------------------------------
+  logic   lane_running_q;
+  logic   lane_last_q;
+  logic   word_running_q;
+  cycle_t cycle_now_q;
+  cycle_t word_cycle_q;
+
+  lx_stage_strobe #(
+      .COPIES (1),
+      .CYCLE  (0),
+      .AT_LAST(1'b1)
+  ) u_lane_last (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(ahead),
+      .stage_q       (lane_last_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_running_q <= 1'b0;
+      word_running_q <= 1'b0;
+      cycle_now_q    <= '0;
+      word_cycle_q   <= '0;
+    end else begin
+      lane_running_q <= ahead.running;
+      word_running_q <= lane_running_q;
+      cycle_now_q    <= ahead.cycle;
+      word_cycle_q   <= cycle_now_q;
+    end
+  end
+
+  // Registered timebase, which the strobes must match. The quiet slots are
+  // any number of slots from b(0), ended freely at a boundary.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q    <= 1'b0;
@@ -74,20 +118,29 @@ module lx_crx_lane_formal
   end
 
   lx_crx_lane u_lane (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .timebase_running  (timebase.running),
-      .timebase_last     (timebase.last),
-      .timebase_running_q(running_q),
-      .timebase_cycle_q  (cycle_q),
-      .timebase_quiet_q  (quiet_q),
-      .ctl_word_i        (ctl_word),
-      .lane_update_q     (update),
-      .lane_live_q       (live),
-      .lane_phase_q      (phase),
-      .lane_phase_valid_q(phase_valid),
-      .lane_event_q      (events)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .timebase_running     (lane_running_q),
+      .timebase_running_last(lane_last_q),
+      .timebase_running_q   (word_running_q),
+      .timebase_cycle_q     (word_cycle_q),
+      .timebase_quiet_q     (quiet_q),
+      .ctl_word_i           (ctl_word),
+      .lane_update_q        (update),
+      .lane_live_q          (live),
+      .lane_phase_q         (phase),
+      .lane_phase_valid_q   (phase_valid),
+      .lane_event_q         (events)
   );
+
+  always_comb begin
+    if (rst_n) begin
+      lane_running_exact : assert (lane_running_q == timebase.running);
+      lane_last_exact : assert (lane_last_q == (timebase.running && timebase.last));
+      word_running_exact : assert (word_running_q == running_q);
+      word_cycle_exact : assert (word_cycle_q == cycle_q);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Line card

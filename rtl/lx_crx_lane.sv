@@ -8,7 +8,7 @@ module lx_crx_lane
     input  logic             clk,
     input  logic             rst_n,
     input  logic             timebase_running,
-    input  logic             timebase_last,
+    input  logic             timebase_running_last,
     input  logic             timebase_running_q,
     input  cycle_t           timebase_cycle_q,
     input  logic             timebase_quiet_q,
@@ -373,7 +373,7 @@ module lx_crx_lane
   logic                          buffer_drop;
   logic                          buffer_slip;
 
-  assign buffer_pop  = timebase_last && (buffer_count_q != '0);
+  assign buffer_pop  = timebase_running_last && (buffer_count_q != '0);
   assign buffer_held = buffer_count_q - {1'b0, buffer_pop};
   assign buffer_push = message_accept && (buffer_held != 2'd2);
   assign buffer_drop = message_accept && (buffer_held == 2'd2);
@@ -407,7 +407,7 @@ module lx_crx_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_update_q <= '0;
-    end else if (timebase_last) begin
+    end else if (timebase_running_last) begin
       lane_update_q <= buffer_pop ? entry_q[0] : '0;
     end
   end
@@ -415,7 +415,7 @@ module lx_crx_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_live_q <= 1'b0;
-    end else if (timebase_last && lane_update_q.valid && lane_update_q.restart) begin
+    end else if (timebase_running_last && lane_update_q.valid && lane_update_q.restart) begin
       lane_live_q <= 1'b1;
     end
   end

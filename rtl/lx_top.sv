@@ -113,7 +113,6 @@ module lx_top
       .rst_n              (core_rst_n),
       .slot_all_timebase  (slot_all_timebase),
       .slot_all_ahead     (slot_all_ahead),
-      .csr_all_cfg        (csr_all_cfg),
       .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .ctl_word_i         (ctl_word_i),
       .crx_all_update     (crx_all_update),

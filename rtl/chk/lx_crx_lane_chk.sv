@@ -7,8 +7,9 @@ module lx_crx_lane_chk
 (
     input logic             clk,
     input logic             rst_n,
+    input logic             timebase_running,
     input logic             timebase_running_q,
-    input logic             timebase_last,
+    input logic             timebase_running_last,
     input logic             timebase_quiet_q,
     input logic       [2:0] frame_q,
     input logic       [1:0] buffer_count_q,
@@ -48,16 +49,20 @@ module lx_crx_lane_chk
   // ---------------------------------------------------------------------------
   // Lane buffer
   // ---------------------------------------------------------------------------
+  last_only_while_running :
+  assert property (@(posedge clk) disable iff (checks_off)
+      timebase_running_last |-> timebase_running);
+
   buffer_at_most_two :
   assert property (@(posedge clk) disable iff (checks_off) buffer_count_q <= 2'd2);
 
   empty_pop_gives_no_update :
   assert property (@(posedge clk) disable iff (checks_off)
-      timebase_last && (buffer_count_q == '0) |=> !lane_update_q.valid);
+      timebase_running_last && (buffer_count_q == '0) |=> !lane_update_q.valid);
 
   full_pop_gives_update :
   assert property (@(posedge clk) disable iff (checks_off)
-      timebase_last && (buffer_count_q != '0) |=> lane_update_q.valid);
+      timebase_running_last && (buffer_count_q != '0) |=> lane_update_q.valid);
 
   accept_is_push_or_drop :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -68,7 +73,7 @@ module lx_crx_lane_chk
 
   drop_needs_full_buffer :
   assert property (@(posedge clk) disable iff (checks_off)
-      buffer_drop |-> (buffer_count_q == 2'd2) && !timebase_last);
+      buffer_drop |-> (buffer_count_q == 2'd2) && !timebase_running_last);
 
   slip_and_drop_exclusive :
   assert property (@(posedge clk) disable iff (checks_off) !(buffer_slip && buffer_drop));
@@ -80,7 +85,7 @@ module lx_crx_lane_chk
   assert property (@(posedge clk) disable iff (checks_off) lane_update_q.valid |-> timebase_running_q);
 
   update_stable_within_slot :
-  assert property (@(posedge clk) disable iff (checks_off) !timebase_last |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) !timebase_running_last |=> $stable(
       lane_update_q
   ));
 
@@ -158,7 +163,7 @@ module lx_crx_lane_chk
   logic             expected_drop_q;
   logic             expected_slip_q;
 
-  assign reference_pop  = timebase_last && (reference_count_q != '0);
+  assign reference_pop  = timebase_running_last && (reference_count_q != '0);
   assign reference_held = reference_count_q - {1'b0, reference_pop};
   assign reference_push = message_accept && (reference_held != 2'd2);
 
@@ -177,7 +182,7 @@ module lx_crx_lane_chk
       if (reference_push) begin
         reference_q[reference_held[0]] <= message;
       end
-      if (timebase_last) begin
+      if (timebase_running_last) begin
         expected_update_q <= reference_pop ? reference_q[0] : '0;
       end
       expected_drop_q <= message_accept && (reference_held == 2'd2);
@@ -199,22 +204,23 @@ module lx_crx_lane_chk
 endmodule
 
 bind lx_crx_lane lx_crx_lane_chk u_lx_crx_lane_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .timebase_running_q(timebase_running_q),
-    .timebase_last     (timebase_last),
-    .timebase_quiet_q  (timebase_quiet_q),
-    .frame_q           (frame_q),
-    .buffer_count_q    (buffer_count_q),
-    .buffer_push       (buffer_push),
-    .buffer_drop       (buffer_drop),
-    .buffer_slip       (buffer_slip),
-    .message_end       (message_end),
-    .message_accept    (message_accept),
-    .message           (message),
-    .awaiting_q        (awaiting_q),
-    .lane_update_q     (lane_update_q),
-    .lane_live_q       (lane_live_q),
-    .lane_phase_valid_q(lane_phase_valid_q),
-    .lane_event_q      (lane_event_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .timebase_running     (timebase_running),
+    .timebase_running_q   (timebase_running_q),
+    .timebase_running_last(timebase_running_last),
+    .timebase_quiet_q     (timebase_quiet_q),
+    .frame_q              (frame_q),
+    .buffer_count_q       (buffer_count_q),
+    .buffer_push          (buffer_push),
+    .buffer_drop          (buffer_drop),
+    .buffer_slip          (buffer_slip),
+    .message_end          (message_end),
+    .message_accept       (message_accept),
+    .message              (message),
+    .awaiting_q           (awaiting_q),
+    .lane_update_q        (lane_update_q),
+    .lane_live_q          (lane_live_q),
+    .lane_phase_valid_q   (lane_phase_valid_q),
+    .lane_event_q         (lane_event_q)
 );

@@ -11,6 +11,7 @@ CONFIGS   ?= 8_4_12 24_1_10
 JOBS      ?= 2
 
 RTL := $(RTL_DIR)/lx_pkg.sv \
+       $(RTL_DIR)/lx_stage_strobe.sv \
        $(RTL_DIR)/lx_crx_lane.sv \
        $(RTL_DIR)/lx_crx.sv \
        $(RTL_DIR)/chk/lx_crx_lane_chk.sv \

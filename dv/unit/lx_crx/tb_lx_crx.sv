@@ -47,6 +47,7 @@ module tb_lx_crx;
   logic                                clk = 1'b0;
   logic                                rst_n = 1'b0;
   lx_timebase_t                        timebase;
+  lx_timebase_t                        ahead;
   word_t        [PORTS-1:0]            ctl_word;
   lx_update_t   [PORTS-1:0]            crx_all_update;
   port_vec_t                           crx_all_live;
@@ -54,18 +55,20 @@ module tb_lx_crx;
   port_vec_t                           crx_csr_phase_valid;
   logic         [      4:0][PORTS-1:0] crx_csr_event;
   logic         [      7:0]            quiet_slots = '0;
-  lx_cfg_t                             csr_all_cfg;
+  logic         [      7:0]            quiet_slots_ahead = '0;
+  lx_cfg_t                             csr_all_cfg_ahead;
 
   always_comb begin
-    csr_all_cfg             = '0;
-    csr_all_cfg.quiet_slots = quiet_slots;
+    csr_all_cfg_ahead             = CFG_RESET;
+    csr_all_cfg_ahead.quiet_slots = quiet_slots_ahead;
   end
 
   lx_crx u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .slot_all_timebase  (timebase),
-      .csr_all_cfg        (csr_all_cfg),
+      .slot_all_ahead     (ahead),
+      .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .ctl_word_i         (ctl_word),
       .crx_all_update     (crx_all_update),
       .crx_all_live       (crx_all_live),
@@ -680,6 +683,7 @@ module tb_lx_crx;
   // ---------------------------------------------------------------------------
   initial begin
     timebase = '0;
+    ahead    = '0;
     ctl_word = '0;
 
     // CRC check value of "123456789"
@@ -779,15 +783,61 @@ module tb_lx_crx;
   int         quiet_change_cycle = -1;
   logic [7:0] quiet_changed_value = '0;
 
+  // Timebase of one cycle. A stopped slot is S cycles long, and the sync pulse
+  // cuts it short before RUN_START.
+  function automatic lx_timebase_t timebase_view(input bit running, input int cycle_in_slot,
+                                                 input int length, input int slot, input int cycle);
+    lx_timebase_t view;
+    view.running = running;
+    view.start = running && cycle_in_slot == 0;
+    view.cycle = cycle_t'(cycle_in_slot);
+    view.slot = slot_t'(slot);
+    view.last    = running ? (cycle_in_slot == length - 1) :
+        (cycle_in_slot == S - 1 || cycle == RUN_START - 1);
+    return view;
+  endfunction
+
+  // Timebase state of the next cycle
+  function automatic void advance(input int cycle, inout bit running, inout int cycle_in_slot,
+                                  inout int length, inout int slot);
+    if (timebase_view(running, cycle_in_slot, length, slot, cycle).last) begin
+      cycle_in_slot = 0;
+      if (running) begin
+        slot++;
+        length = slot_length[slot];
+      end
+    end else begin
+      cycle_in_slot++;
+    end
+    if (cycle + 1 == RUN_START) begin
+      running       = 1'b1;
+      cycle_in_slot = 0;
+      slot          = 0;
+      length        = slot_length[0];
+    end
+  endfunction
+
+  // Drive the timebase of one cycle with its ahead view, and step the state.
+  // As from lx_slot, the pulse that starts the scheduler is not announced ahead.
+  function automatic void drive_timebase(input int cycle, inout bit running,
+                                         inout int cycle_in_slot, inout int length, inout int slot);
+    timebase = timebase_view(running, cycle_in_slot, length, slot, cycle);
+    advance(cycle, running, cycle_in_slot, length, slot);
+    ahead = timebase_view(running, cycle_in_slot, length, slot, cycle + 1);
+    if (!running) ahead.last = (cycle_in_slot == S - 1);
+  endfunction
+
   // Reset is asserted at a negative edge, so it can cut a message in half.
   task automatic run_episode(input int slots);
     bit running = 1'b0;
     int cycle_in_slot = 0;
     int length = S;
     int slot = 0;
+    int slot_now;
 
     @(negedge clk);
     rst_n = 1'b0;
+    quiet_slots_ahead = quiet_slots;
     model_reset();
     mismatches = 0;
     seen_update.delete();
@@ -805,42 +855,26 @@ module tb_lx_crx;
     rst_n = 1'b1;
 
     for (int cycle = 0; cycle < boundary[slots]; cycle++) begin
-      if (cycle == RUN_START) begin
-        running       = 1'b1;
-        cycle_in_slot = 0;
-        slot          = 0;
-        length        = slot_length[0];
-      end
-      timebase.running = running;
-      timebase.start = running && cycle_in_slot == 0;
-      timebase.cycle = cycle_t'(cycle_in_slot);
-      timebase.slot = slot_t'(slot);
-      timebase.last    = running ? (cycle_in_slot == length - 1) :
-          (cycle_in_slot == S - 1 || cycle == RUN_START - 1);
+      slot_now = slot;
+      drive_timebase(cycle, running, cycle_in_slot, length, slot);
       for (int lane = 0; lane < PORTS; lane++) begin
         ctl_word[lane] = plan.exists(plan_key(cycle, lane)) ? plan[plan_key(cycle, lane)] :
             idle_word(lane);
       end
       if (cycle == quiet_change_cycle) quiet_slots = quiet_changed_value;
+      quiet_slots_ahead = (cycle + 1 == quiet_change_cycle) ? quiet_changed_value : quiet_slots;
       model_edge(timebase, ctl_word);
 
       @(negedge clk);
-      if (running && slot < model_quiet_limit) begin
+      if (timebase.running && slot_now < model_quiet_limit) begin
         for (int lane = 0; lane < PORTS; lane++)
         quiet_phase_seen[lane] |= crx_csr_phase_valid[lane];
       end
-      compare(cycle, slot + (timebase.last ? 1 : 0), running && timebase.last);
-
-      if (timebase.last) begin
-        cycle_in_slot = 0;
-        if (running) begin
-          slot++;
-          length = slot_length[slot];
-        end
-      end else begin
-        cycle_in_slot++;
-      end
+      compare(cycle, slot_now + (timebase.last ? 1 : 0), timebase.running && timebase.last);
     end
+
+    // The timebase runs on through the cycle before the next reset
+    drive_timebase(boundary[slots], running, cycle_in_slot, length, slot);
   endtask
 
 endmodule
