@@ -8,6 +8,9 @@
 //   idle_between       idle_between_messages
 //   message_in_order   message_in_order
 //   no_overwrite       no_overwrite
+// The build strobe is a start strobe decoded from the ahead view, as lx_ctx
+// makes it, and start_exact checks it against the timebase as
+// start_matches_timebase of lx_ctx_chk does.
 // The entry and sender assertions tie the buffer to the expected launches, so
 // that the induction closes.
 
@@ -43,6 +46,7 @@ module lx_ctx_port_formal
 
   logic         rst_n;
   lx_timebase_t timebase;
+  lx_timebase_t ahead;
   word_t        gnt_word;
 
   lx_formal_timebase u_timebase (
@@ -50,7 +54,8 @@ module lx_ctx_port_formal
       .start_request(start_request),
       .length_choice(length_choice),
       .rst_n        (rst_n),
-      .timebase     (timebase)
+      .timebase     (timebase),
+      .ahead        (ahead)
   );
 
   // ---------------------------------------------------------------------------
@@ -59,6 +64,7 @@ module lx_ctx_port_formal
   // A matching is built at every boundary of the running scheduler. The offset
   // takes a rise at once and falls by at most OFFSET_STEP per matching, as the
   // active launch offset does.
+  logic                  start_q;
   logic                  build;
   logic    [ENTRY_W-1:0] build_entry_q;
   logic    [STAMP_W-1:0] timer_q;
@@ -67,7 +73,15 @@ module lx_ctx_port_formal
   offset_t               offset_floor;
   offset_t               offset;
 
-  assign build = timebase.running && timebase.start;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= ahead.running && ahead.start;
+    end
+  end
+
+  assign build = start_q;
   assign offset_target = (offset_register > OFFSET_LIMIT) ? OFFSET_LIMIT : offset_register;
   assign offset_floor = (offset_previous_q > OFFSET_FALL) ? offset_previous_q - OFFSET_FALL : '0;
   assign offset = (offset_target > offset_floor) ? offset_target : offset_floor;
@@ -183,6 +197,7 @@ module lx_ctx_port_formal
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n) begin
+      start_exact : assert (start_q == (timebase.running && timebase.start));
       launch_on_time : assert (start_seen == head_due);
       if ((frame_q == '0) && !start_seen) begin
         idle_between : assert (gnt_word == IDLE_WORD);

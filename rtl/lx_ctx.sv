@@ -9,8 +9,7 @@ module lx_ctx
     input  logic                       rst_n,
     // Only running and start are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_timebase,
-    input  lx_timebase_t slot_all_ahead,
+    input  lx_timebase_t               slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  offset_t        [PORTS-1:0] slot_ctx_offset,
     input  logic           [      7:0] slot_ctx_ds_cycles,
@@ -36,13 +35,45 @@ module lx_ctx
   localparam int unsigned STAMP_W = $clog2(OFFSET_MAX + 2);
 
   // ---------------------------------------------------------------------------
-  // Build strobe and stamp timer
+  // Start strobes
   // ---------------------------------------------------------------------------
-  logic               build;
-  logic [ENTRY_W-1:0] build_entry_q;
-  logic [STAMP_W-1:0] timer_q;
+  // Start of a running slot, one copy for the shared ring and one per group of
+  // STROBE_GROUP links, each decoded from the ahead view.
+  logic                     start_q;
+  logic [STROBE_COPIES-1:0] group_start_q;
+  logic                     start_next;
 
-  assign build = slot_all_timebase.running && slot_all_timebase.start && merge_all_info.valid;
+  assign start_next = slot_all_ahead.running && slot_all_ahead.start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start_next;
+    end
+  end
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_start
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_start_q[copy] <= 1'b0;
+      end else begin
+        group_start_q[copy] <= start_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Build strobes and stamp timer
+  // ---------------------------------------------------------------------------
+  logic                     build;
+  logic [STROBE_COPIES-1:0] group_build;
+  logic [      ENTRY_W-1:0] build_entry_q;
+  logic [      STAMP_W-1:0] timer_q;
+
+  assign build       = start_q && merge_all_info.valid;
+  assign group_build = group_start_q & {STROBE_COPIES{merge_all_info.valid}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,8 +121,7 @@ module lx_ctx
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         echo_seq_q[port] <= '0;
-      end else if (slot_all_timebase.running && slot_all_timebase.start
-                   && crx_all_update[port].valid) begin
+      end else if (group_start_q[port/STROBE_GROUP] && crx_all_update[port].valid) begin
         echo_seq_q[port] <= crx_all_update[port].seq;
       end
     end
@@ -107,7 +137,7 @@ module lx_ctx
     ) u_port (
         .clk               (clk),
         .rst_n             (rst_n),
-        .build             (build),
+        .build             (group_build[port/STROBE_GROUP]),
         .build_entry       (build_entry_q),
         .timer             (timer_q),
         .slot_ctx_offset   (slot_ctx_offset[port]),

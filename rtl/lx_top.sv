@@ -243,7 +243,6 @@ module lx_top
   lx_ctx u_ctx (
       .clk               (clk),
       .rst_n             (core_rst_n),
-      .slot_all_timebase (slot_all_timebase),
       .slot_all_ahead    (slot_all_ahead),
       .slot_ctx_offset   (slot_ctx_offset),
       .slot_ctx_ds_cycles(slot_ctx_ds_cycles),

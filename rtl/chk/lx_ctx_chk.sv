@@ -7,24 +7,47 @@ module lx_ctx_chk
 #(
     parameter int unsigned ENTRY_W = 2
 ) (
-    input logic                         clk,
+    input logic                               clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                         rst_n,
+    input logic                               rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Only running and start are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                 slot_all_timebase,
+    input lx_timebase_t                       slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input offset_t        [  PORTS-1:0] slot_ctx_offset,
+    input offset_t        [        PORTS-1:0] slot_ctx_offset,
     // Only valid is checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_match_info_t               merge_all_info,
+    input lx_match_info_t                     merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                         build,
-    input logic           [ENTRY_W-1:0] build_entry_q,
-    input word_t          [  PORTS-1:0] gnt_word_o
+    input logic                               start_q,
+    input logic           [STROBE_COPIES-1:0] group_start_q,
+    input logic                               build,
+    input logic           [STROBE_COPIES-1:0] group_build,
+    input logic           [      ENTRY_W-1:0] build_entry_q,
+    input word_t          [        PORTS-1:0] gnt_word_o
 );
+
+  // ---------------------------------------------------------------------------
+  // Reference timebase
+  // ---------------------------------------------------------------------------
+  // The unit has no timebase port, so running and start are rebuilt from the
+  // ahead view. The reset values are those of the timebase in the first cycle
+  // after reset, and the assertions of lx_slot tie the ahead view to the
+  // timebase in every later cycle.
+  logic timebase_running_q;
+  logic timebase_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timebase_running_q <= 1'b0;
+      timebase_start_q   <= 1'b1;
+    end else begin
+      timebase_running_q <= slot_all_ahead.running;
+      timebase_start_q   <= slot_all_ahead.start;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Cycles since the last build
@@ -63,11 +86,31 @@ module lx_ctx_chk
   end
 
   // ---------------------------------------------------------------------------
+  // Start strobes
+  // ---------------------------------------------------------------------------
+  start_matches_timebase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_q == (timebase_running_q && timebase_start_q));
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_copy
+    group_start_matches_timebase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_start_q[copy] == (timebase_running_q && timebase_start_q));
+
+    group_build_matches_build :
+    assert property (@(posedge clk) disable iff (!rst_n) group_build[copy] == build);
+  end
+
+  // ---------------------------------------------------------------------------
   // Build
   // ---------------------------------------------------------------------------
   build_in_start_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build |-> slot_all_timebase.running && slot_all_timebase.start);
+      build |-> timebase_running_q && timebase_start_q);
+
+  build_needs_matching :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build == (timebase_running_q && timebase_start_q && merge_all_info.valid));
 
   matching_stays_valid :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> merge_all_info.valid);
@@ -88,7 +131,7 @@ module lx_ctx_chk
 
     idle_while_stopped :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !slot_all_timebase.running |-> (gnt_word_o[port] == IDLE_WORD));
+        !timebase_running_q |-> (gnt_word_o[port] == IDLE_WORD));
   end
 
 endmodule
@@ -96,12 +139,15 @@ endmodule
 bind lx_ctx lx_ctx_chk #(
     .ENTRY_W(ENTRY_W)
 ) u_lx_ctx_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .slot_all_timebase(slot_all_timebase),
-    .slot_ctx_offset  (slot_ctx_offset),
-    .merge_all_info   (merge_all_info),
-    .build            (build),
-    .build_entry_q    (build_entry_q),
-    .gnt_word_o       (gnt_word_o)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_all_ahead (slot_all_ahead),
+    .slot_ctx_offset(slot_ctx_offset),
+    .merge_all_info (merge_all_info),
+    .start_q        (start_q),
+    .group_start_q  (group_start_q),
+    .build          (build),
+    .group_build    (group_build),
+    .build_entry_q  (build_entry_q),
+    .gnt_word_o     (gnt_word_o)
 );
