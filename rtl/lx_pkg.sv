@@ -222,21 +222,22 @@ package lx_pkg;
     offset_t [PORTS-1:0]      launch_offset;
   } lx_cfg_t;
 
-  localparam lx_cfg_t CFG_RESET = '{
-      enable:         1'b0,
-      sync_tolerance: RESET_SYNC_TOLERANCE,
-      sync_confirm:   RESET_SYNC_CONFIRM,
-      sync_loss:      RESET_SYNC_LOSS,
-      cfg_delay:      RESET_CFG_DELAY,
-      cfg_lead:       RESET_CFG_LEAD,
-      mc_j:           RESET_MC_J,
-      weight_a:       RESET_WEIGHT_A,
-      weight_f:       RESET_WEIGHT_F,
-      mc_slots:       RESET_MC_SLOTS,
-      quiet_slots:    RESET_QUIET_SLOTS,
-      in_enable:      '1,
-      out_enable:     '1,
-      launch_offset:  '0
+  // Field order of lx_cfg_t. Icarus reads no named assignment pattern here.
+  localparam lx_cfg_t CFG_RESET = {
+    1'b0,
+    RESET_SYNC_TOLERANCE,
+    RESET_SYNC_CONFIRM,
+    RESET_SYNC_LOSS,
+    RESET_CFG_DELAY,
+    RESET_CFG_LEAD,
+    RESET_MC_J,
+    RESET_WEIGHT_A,
+    RESET_WEIGHT_F,
+    RESET_MC_SLOTS,
+    RESET_QUIET_SLOTS,
+    {PORTS{1'b1}},
+    {PORTS{1'b1}},
+    {PORTS * OFFSET_W{1'b0}}
   };
 
   // ---------------------------------------------------------------------------
