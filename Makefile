@@ -31,13 +31,24 @@ SYNTH_SLOT_CYCLES ?= 12
 PNR_PORTS         ?= 16
 PNR_CLASSES       ?= 4
 PNR_SLOT_CYCLES   ?= 12
-SYNTH_UNIT_LIST   ?= lx_mcsel lx_voq lx_ctx lx_mcib lx_ucm lx_crx lx_merge lx_cred lx_xcfg \
+# Units of lx_top, largest first. make synth-units synthesizes and links
+# those of SYNTH_UNIT_LIST and keeps the others as black boxes.
+LX_UNITS          := lx_mcsel lx_voq lx_ctx lx_mcib lx_ucm lx_crx lx_merge lx_cred lx_xcfg \
                      lx_csr lx_slot
+SYNTH_UNIT_LIST   ?= $(LX_UNITS)
+SYNTH_LINK_NAME   ?= $(TOP)
+# The ten-cycle build shares the pick of lx_mcsel and the merge in one cycle,
+# so make synth-units-ten links the units of that path alone.
+SYNTH_PATH_UNITS  ?= lx_mcib lx_mcsel lx_merge
 # Units up to 40,000 cells are laid out whole, smallest first. lx_voq is
 # larger, so its bank (with the register-file tile) and its history are laid
 # out alone in its place.
 PNR_UNITS         ?= lx_voq_hist lx_slot lx_voq_bank lx_csr lx_xcfg lx_merge lx_cred lx_ucm \
                      lx_mcsel lx_mcib lx_ctx lx_crx
+# Layout runs one unit at a time on every core. Detailed routing keeps every
+# thread busy, and two large units at once can take more memory than the
+# machine has (60,000 cells take about 18 GB).
+PNR_CORES         ?= $(shell nproc)
 
 # ---- Derived -----------------------------------------------------------------
 RTL_F        = $(RTL_DIR)/lx.f
@@ -81,15 +92,23 @@ dv_set_vars = BUILD_DIR=$(abspath $(RUN_ROOT)/dv/$1) $(call define_args,,$1)
 ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
              LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
-UNITS_SET     = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
-UNITS_VARS    = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/units) LX_PORTS=$(SYNTH_PORTS) \
-                LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
-UNITS_RESULTS = $(abspath $(BUILD_ROOT)/units/results/asap7)
-UNITS_TOP     = $(UNITS_RESULTS)/$(TOP)_$(UNITS_SET)/base
-UNITS_GLUE    = $(UNITS_RESULTS)/$(TOP)_glue_$(UNITS_SET)/base
+UNITS_SET         = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
+UNITS_VARS        = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/units) LX_PORTS=$(SYNTH_PORTS) \
+                    LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
+UNITS_RESULTS     = $(abspath $(BUILD_ROOT)/units/results/asap7)
+UNITS_TOP         = $(UNITS_RESULTS)/$(SYNTH_LINK_NAME)_$(UNITS_SET)/base
+UNITS_REPORT_ROOT = $(abspath $(BUILD_ROOT)/units/reports/asap7)
+UNITS_REPORTS     = $(UNITS_REPORT_ROOT)/$(SYNTH_LINK_NAME)_$(UNITS_SET)/base
+UNITS_GLUE        = $(UNITS_RESULTS)/$(TOP)_glue_$(UNITS_SET)/base
+
+# Key of a unit's netlists: the build set, the RTL and every file of the flow
+# that shapes them
+SYNTH_INPUTS = $(RTL_F) $(addprefix $(RTL_DIR)/,$(shell sed -e 's://.*$$::' $(RTL_F))) \
+               syn/config.mk syn/constraints.sdc syn/synth_timing.tcl syn/timing_reports.tcl
+synth_key    = $(shell { echo $1 $(UNITS_SET); cat $(SYNTH_INPUTS); } | sha256sum | cut -c1-16)
 
 .PHONY: all lint lint-wrappers elab test formal-long test-results test-summary test-one \
-        test-list check-flow synth synth-units synth-glue pnr netlist-sim coverage formal mutants model clean FORCE
+        test-list check-flow synth synth-units synth-units-ten synth-glue pnr netlist-sim coverage formal mutants model clean FORCE
 
 all: lint elab test
 
@@ -305,34 +324,65 @@ synth: check-flow
 
 # Where a flat run does not fit, every unit is synthesized alone at the build
 # named by SYNTH_PORTS, SYNTH_CLASSES and SYNTH_SLOT_CYCLES, from the same
-# config and SDC, and sized alone, and lx_top's own logic is synthesized with
-# the units as black boxes. The netlists are then linked under lx_top and
-# timed as one in OpenSTA, so that every path between units is timed with its
-# real drivers and loads. Units are listed largest first for make -j.
+# config and SDC, then buffered and sized alone, and lx_top's own logic is
+# synthesized with the units as black boxes. The netlists are then linked
+# under lx_top and timed as one in OpenSTA, so that every path between units
+# is timed with its real drivers and loads. Units are listed largest first for
+# make -j2. syn/units_report.py then tabulates every unit and fails on a
+# missing or unparsed report.
 synth-units: $(addprefix size-unit-,$(SYNTH_UNIT_LIST)) synth-glue
 	@mkdir -p $(UNITS_TOP)
 	python3 syn/link_units.py $(UNITS_TOP)/1_2_yosys.v $(UNITS_GLUE)/1_2_yosys.v \
 	  $(foreach unit,$(SYNTH_UNIT_LIST),$(UNITS_RESULTS)/$(unit)_$(UNITS_SET)/base/1_3_sized.v)
 	cp syn/constraints.sdc $(UNITS_TOP)/1_synth.sdc
-	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) OPENROAD_EXE=sta run \
+	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) \
+	  DESIGN_NICKNAME=$(SYNTH_LINK_NAME)_$(UNITS_SET) OPENROAD_EXE=sta run \
 	  RUN_SCRIPT=$(abspath syn/link_timing.tcl) RUN_LOG_NAME_STEM=1_4_link_timing < /dev/null
+	python3 syn/units_report.py $(UNITS_REPORTS) \
+	  $(foreach unit,$(SYNTH_UNIT_LIST),$(unit)=$(UNITS_REPORT_ROOT)/$(unit)_$(UNITS_SET)/base) \
+	  | tee $(UNITS_REPORTS)/units.txt
+
+# The ten-cycle link at the ports and classes given
+synth-units-ten:
+	$(MAKE) --no-print-directory synth-units SYNTH_SLOT_CYCLES=10 \
+	  SYNTH_UNIT_LIST="$(SYNTH_PATH_UNITS)" SYNTH_LINK_NAME=$(TOP)_path
 
 synth-unit-%: check-flow
 	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* synth < /dev/null
 
-# One unit alone, sized, and timed with the port budgets of the SDC
+# One unit alone, buffered, sized, and timed with the port budgets of the SDC
 timing-unit-%: synth-unit-%
 	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* run \
 	  RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_timing < /dev/null
 
-size-unit-%: synth-unit-%
-	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* SYNTH_SIZE_ONLY=1 run \
-	  RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_size < /dev/null
+# A unit whose key matches the key stored with its sized netlist is reused.
+# Otherwise its old results are cleaned first, because the flow's own file
+# dependencies do not follow the config or the SDC.
+size-unit-%: check-flow
+	@key=$(call synth_key,$*); dir=$(UNITS_RESULTS)/$*_$(UNITS_SET)/base; \
+	if [ -f $$dir/1_3_sized.v ] && [ "$$(cat $$dir/1_3_sized.key 2>/dev/null)" = "$$key" ]; then \
+	  echo "size-unit-$*: reusing the netlists of key $$key"; \
+	else \
+	  $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* clean_synth < /dev/null; \
+	  TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* synth < /dev/null; \
+	  $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* SYNTH_SIZE_ONLY=1 run \
+	    RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_size < /dev/null; \
+	  echo $$key > $$dir/1_3_sized.key; \
+	fi
 
+# lx_top's own logic is the reset synchronizer, whose output is the ideal
+# reset net, so it is linked as synthesized. It is keyed like a unit.
 synth-glue: check-flow
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) SYNTH_HIERARCHICAL=0 \
-	  DESIGN_NICKNAME=$(TOP)_glue_$(UNITS_SET) SYNTH_BLACKBOXES="$(SYNTH_UNIT_LIST)" \
-	  do-yosys-canonicalize do-yosys < /dev/null
+	@key=$(call synth_key,glue); dir=$(UNITS_GLUE); \
+	if [ -f $$dir/1_2_yosys.v ] && [ "$$(cat $$dir/1_2_yosys.key 2>/dev/null)" = "$$key" ]; then \
+	  echo "synth-glue: reusing the netlist of key $$key"; \
+	else \
+	  rm -f $$dir/1_2_yosys.key; \
+	  TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) SYNTH_HIERARCHICAL=0 \
+	    DESIGN_NICKNAME=$(TOP)_glue_$(UNITS_SET) SYNTH_BLACKBOXES="$(LX_UNITS)" \
+	    do-yosys-canonicalize do-yosys < /dev/null; \
+	  echo $$key > $$dir/1_2_yosys.key; \
+	fi
 
 # Past 40,000 cells the design is placed and routed unit by unit at 16 ports,
 # each unit (or sub-module of lx_voq) from the same config and SDC.
@@ -341,7 +391,7 @@ pnr: check-flow
 	for unit in $(PNR_UNITS); do \
 	  name=$${unit}_$(PNR_PORTS)_$(PNR_CLASSES)_$(PNR_SLOT_CYCLES); \
 	  echo "pnr $$name"; \
-	  if TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_VARS) DESIGN_NAME=$$unit \
+	  if TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_VARS) DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) \
 	      LX_PORTS=$(PNR_PORTS) LX_CLASSES=$(PNR_CLASSES) LX_SLOT_CYCLES=$(PNR_SLOT_CYCLES) \
 	      WORK_HOME=$(abspath $(BUILD_ROOT)/pnr) finish < /dev/null \
 	    && python3 scripts/pnr_check.py $(BUILD_ROOT)/pnr/logs/asap7/$$name/base; then \

@@ -205,8 +205,8 @@ target is named.
      - No run times the S = 10 variant. ``make synth`` and ``make pnr`` take S = 12, so a
        claim that the shared c8 path meets 2,048 ps at 64 ports would stand unchecked.
      - medium
-     - ``make synth-units SYNTH_SLOT_CYCLES=10`` synthesizes every unit at 64/4/10 and times them
-       linked under lx_top at 2,048 ps, the path through lx_mcib, lx_mcsel and lx_merge included.
+     - ``make synth-units-ten`` synthesizes lx_mcib, lx_mcsel and lx_merge at 64/4/10 and times
+       them linked under lx_top at 2,048 ps, the shared path through the three included.
        Until it has run, the S = 10 timing is a known issue.
      - lx_mcsel and lx_merge timed alone at 64/4/10 (row R12), which puts the shared path near
        1.76 ns. The linked run has not been made (README, known issues)

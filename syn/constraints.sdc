@@ -44,6 +44,12 @@ foreach port $data_inputs {
 }
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 
+# ---- Design rules ------------------------------------------------------------
+# The slot timebase and the configuration leave synthesis with one driver for
+# thousands of pins, so every net is limited to 32 loads and repair_design
+# builds their buffer trees before placement as well as at placement.
+set_max_fanout 32 [current_design]
+
 # ---- Reset -------------------------------------------------------------------
 # In lx_top the rst_n port reaches only the two flops of lx_rst_sync. Its
 # assertion is asynchronous by design and its release is resynchronized there,

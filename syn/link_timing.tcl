@@ -5,13 +5,14 @@
 source [file join [file dirname [info script]] timing_reports.tcl]
 
 # ---- Settings ----------------------------------------------------------------
-# The units arrive sized by synth_timing.tcl, each in its own run, and are
-# timed here in OpenSTA, whose netlist takes far less memory than OpenROAD's
-# at this size. Wires carry no parasitics, as in synth_timing.tcl.
+# The units arrive buffered and sized by synth_timing.tcl, each in its own
+# run, and are timed here in OpenSTA, whose netlist takes far less memory than
+# OpenROAD's at this size. Wires carry no parasitics, as in synth_timing.tcl.
 set corner_name  $::env(CORNER)
 set path_count   20
 set report_file  $::env(REPORTS_DIR)/link_timing.rpt
 set summary_file $::env(REPORTS_DIR)/link_timing_paths.txt
+set check_file   $::env(REPORTS_DIR)/link_checks.txt
 
 # ---- Design ------------------------------------------------------------------
 # Only the slow corner is read, because a second corner doubles the memory of
@@ -27,48 +28,41 @@ read_sdc $::env(RESULTS_DIR)/1_synth.sdc
 set reset_pins [all_registers -async_pins]
 set reset_drivers [ideal_reset_net $reset_pins 20.0 $corner_name]
 
-# ---- Reports -----------------------------------------------------------------
-write_timing_reports $corner_name $path_count $report_file $summary_file $reset_pins
+# ---- Checks ------------------------------------------------------------------
+# Units left out of the link stay black boxes, and paths to and from them are
+# not timed. Every net over the SDC's fanout limit is listed, and only the
+# ideal reset nets may be among them.
+set checks [open $check_file w]
+set black_boxes {}
+foreach cell [get_cells *] {
+  if {![get_property $cell is_hierarchical] && [get_property $cell liberty_cell] in {"" NULL}} {
+    lappend black_boxes "[get_full_name $cell] ([get_property $cell ref_name])"
+  }
+}
+puts $checks "black boxes: [llength $black_boxes]"
+foreach name [lsort $black_boxes] {
+  puts $checks "black box: $name"
+}
 
-# ---- Broadcast nets ----------------------------------------------------------
-# Before placement a net keeps its one driver however many pins it reaches,
-# and the slot timebase and the configuration reach tens of thousands. The
-# reports above keep those drivers as they are. A second set gives the driver
-# of every net over 64 loads the delay of a buffer tree instead: 50 ps for the
-# driver and 25 ps per fanout-of-four level, with a 40 ps slew at the loads.
-set fanout_limit 64
-set fanout_file  $::env(REPORTS_DIR)/link_fanout.rpt
-set_max_fanout $fanout_limit [current_design]
-report_check_types -max_fanout -violators > $fanout_file
-
-# The reset net stays ideal
 set reset_names {}
 foreach pin $reset_drivers {
   lappend reset_names [get_full_name $pin]
 }
-
-set fanout_report [open $fanout_file]
-set broadcast_count 0
+report_check_types -max_fanout -violators > $::env(REPORTS_DIR)/link_fanout.rpt
+set fanout_report [open $::env(REPORTS_DIR)/link_fanout.rpt]
+set over_limit 0
 foreach line [split [read $fanout_report] "\n"] {
-  if {![regexp "^(\\S+/\\S+)\\s+$fanout_limit\\s+(\\d+)" $line match pin_name fanout]} {
-    continue
+  if {[regexp {^(\S+)\s+\d+\s+(\d+)\s+(?:-?\d+\s+)?\(VIOLATED\)} $line match pin_name fanout]} {
+    set kind [expr {$pin_name in $reset_names || $pin_name eq "rst_n" ? "reset" : "data"}]
+    puts $checks "over fanout limit: $kind $pin_name $fanout"
+    if {$kind eq "data"} {
+      incr over_limit
+    }
   }
-  set driver [get_pins -quiet $pin_name]
-  if {[llength $driver] != 1 || $pin_name in $reset_names} {
-    continue
-  }
-  set inputs [get_pins -quiet -of_objects [get_cells -of_objects $driver] -filter "direction == input"]
-  if {[llength $inputs] == 0} {
-    continue
-  }
-  set levels [expr {int(ceil(log($fanout) / log(4.0)))}]
-  set_assigned_delay -cell -from $inputs -to $driver [expr {50.0 + 25.0 * $levels}]
-  set_assigned_transition 40.0 $driver
-  incr broadcast_count
 }
 close $fanout_report
-puts "link timing: $broadcast_count drivers over $fanout_limit loads given a buffer tree"
+puts $checks "data nets over fanout limit: $over_limit"
+close $checks
 
-set report_file  $::env(REPORTS_DIR)/link_timing_buffered.rpt
-set summary_file $::env(REPORTS_DIR)/link_timing_buffered_paths.txt
+# ---- Reports -----------------------------------------------------------------
 write_timing_reports $corner_name $path_count $report_file $summary_file $reset_pins

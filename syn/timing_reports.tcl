@@ -7,7 +7,8 @@ proc path_line {rank path} {
   set slack [get_property $path slack]
   set start [get_full_name [get_property $path startpoint]]
   set end   [get_full_name [get_property $path endpoint]]
-  return [format "%-5d %9.1f  %-70s %s" $rank $slack $start $end]
+  return [format "%-5d %9.1f  %-12s %-12s %-70s %s" $rank $slack [unit_of $start] [unit_of $end] \
+    $start $end]
 }
 
 proc worst_paths {corner_name count args} {
@@ -32,6 +33,26 @@ proc path_units {path} {
     }
   }
   return [join $units " > "]
+}
+
+# Leaf cells, flops and macros among the given cells, black boxes left out
+proc leaf_counts {cells} {
+  set counts {0 0 0}
+  foreach cell $cells {
+    if {[get_property $cell is_hierarchical] || [get_property $cell liberty_cell] in {"" NULL}} {
+      continue
+    }
+    set master [get_property $cell ref_name]
+    lassign $counts total flops macros
+    incr total
+    if {[regexp {DFF|DHL|DLL} $master]} {
+      incr flops
+    } elseif {[string match fake* $master]} {
+      incr macros
+    }
+    set counts [list $total $flops $macros]
+  }
+  return $counts
 }
 
 # A top-level port has no hierarchy divider in its name
@@ -90,7 +111,8 @@ proc write_timing_reports {corner_name path_count report_file summary_file reset
   report_wns -digits 1 >> $report_file
 
   set summary [open $summary_file w]
-  set header  [format "%-5s %9s  %-70s %s" rank slack_ps startpoint endpoint]
+  set header  [format "%-5s %9s  %-12s %-12s %-70s %s" rank slack_ps start_unit end_unit \
+    startpoint endpoint]
 
   # Worst paths of the whole design
   set merged {}
@@ -186,24 +208,13 @@ proc write_timing_reports {corner_name path_count report_file summary_file reset
   }
 
   # Cells per unit
-  array set unit_cells {}
+  array set unit_members {}
   foreach cell [get_cells -hierarchical *] {
-    if {[get_property $cell is_hierarchical]} {
-      continue
-    }
-    set unit   [unit_of [get_full_name $cell]]
-    set master [get_property $cell ref_name]
-    if {![info exists unit_cells($unit)]} {
-      set unit_cells($unit) {0 0 0}
-    }
-    lassign $unit_cells($unit) cells flops macros
-    incr cells
-    if {[regexp {DFF|DHL|DLL} $master]} {
-      incr flops
-    } elseif {[string match fake* $master]} {
-      incr macros
-    }
-    set unit_cells($unit) [list $cells $flops $macros]
+    lappend unit_members([unit_of [get_full_name $cell]]) $cell
+  }
+  array set unit_cells {}
+  foreach unit [array names unit_members] {
+    set unit_cells($unit) [leaf_counts $unit_members($unit)]
   }
   puts $summary "\ncells per unit"
   puts $summary [format "%-12s %9s %8s %7s" unit cells flops macros]

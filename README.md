@@ -82,8 +82,12 @@ four classes and twelve-cycle slots.
 
 Synthesis and timing use ASAP7 with the project's `syn/config.mk` and `syn/constraints.sdc`, at
 the slow corner (WC) and 585.9375 MHz, or 488.28 MHz in a build with ten-cycle slots.
-`syn/synth_timing.tcl` and `syn/link_timing.tcl` time the netlist before placement: cell delays
-only, with the gates sized for slew and capacitance (`repair_design`) but no buffers added.
+`syn/synth_timing.tcl` and `syn/link_timing.tcl` time the netlist before placement, with cell
+delays only. Each netlist is first given port buffers and buffered and sized by the pre-placement
+pass of `repair_design` for the SDC's limit of 32 loads per net, pin capacitance and slew. The
+reset nets are left unbuffered and ideal, because their tree is built at placement. The figures
+below that name buffer trees come from an earlier estimate in `syn/link_timing.tcl`, which gave
+every driver of more than 64 loads a fixed delay instead of buffers, and which has been removed.
 
 ### Whole top at 64/4/12, by units
 
@@ -260,7 +264,8 @@ target fails. Outside CI: the 20,000-slot runs, the 64/4/10 runs and the 64-port
 testbench builds (`make -C dv test-long`), the eight-port lx_mcsel prove task
 (`make formal-long`), the WBA grid (`make -C dv study-grid`), the link protocol model
 (`make model`, which needs the Debian package rumur), synthesis (`make synth` flat, or
-`make synth-units` unit by unit and linked), layout (`make pnr`) and the gate netlist checks
+`make synth-units` unit by unit and linked, and `make synth-units-ten` for lx_mcib, lx_mcsel and
+lx_merge alone at ten-cycle slots), layout (`make pnr`) and the gate netlist checks
 (`make netlist-sim`, on the netlist that `make synth` leaves). `make test` and every
 `make test-one` keep their builds in folders of their own under `build/`, so they can run side by
 side.
