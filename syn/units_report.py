@@ -189,9 +189,14 @@ def main():
         alone = "no timed path" if size["worst_setup"] == "none" else slack_text(size["worst_setup"])
         print(f"{name:<10} {cells:>9} {size['buffers_ports']:>9} {size['buffers_repair']:>10} {flops:>8} "
               f"{macros:>6}  {alone}")
-    for name in sorted(set(link["cells"]) - {instance for _, instance, _ in units}):
+    for name in sorted(set(link["cells"]) - {instance for _, instance, _ in units} - {"total"}):
         cells, flops, macros = link["cells"][name]
         print(f"{name:<10} {cells:>9} {'-':>9} {'-':>10} {flops:>8} {macros:>6}  linked as synthesized")
+    if "total" not in link["cells"]:
+        sys.exit("units_report.py: no total in the cells per unit of the link")
+    cells, flops, macros = link["cells"]["total"]
+    buffers = sum(size["buffers_ports"] + size["buffers_repair"] for _, _, size in units)
+    print(f"{'total':<10} {cells:>9} {buffers:>20} {flops:>8} {macros:>6}")
 
     print("\nWorst endpoint of each unit in the link, any start")
     for name in sorted(link["units"]):
