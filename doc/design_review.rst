@@ -10,7 +10,9 @@ hand. They worked concrete cases through it, recomputed its budgets and reported
 they could show with a failing case. The plan was then fixed, and the specification records the
 result. Each finding has one row below with the test or run that covers it. A second reading of
 the plan added the cases F1 to F4. The change that registers the multicast grant at the end of c8
-was read the same way and added the rows R12 to R15.
+was read the same way and added the rows R12 to R15. The change that gives every unit registered
+stage strobes and configuration copies (section 19.4 of the specification) added the rows R16 and
+R17.
 
 2 Findings
 ==========
@@ -233,3 +235,34 @@ target is named.
      - every top-level test at 11_3_15, 13_2_11, 16_4_14, 37_3_13 and 64_4_12 (final matching
        against the model on every slot), the reference merge assertion of lx_merge_chk, and the
        grant-register assertion of lx_mcsel_chk
+   * - R16
+     - At 64/4/12 each stage enable is a compare of the broadcast cycle count and each
+       configuration field comes straight from the active register of lx_csr, so single drivers
+       reach up to tens of thousands of pins. As synthesized, one configuration bit (an inverter
+       with 450 loads and a 3.6 ns slew) into the age product of every lx_mcib input missed by
+       1,590.8 ps, and 140,965 endpoints failed behind such drivers. The earlier figure that
+       closed timing gave those drivers an assigned buffer-tree delay instead of real buffers.
+     - high
+     - Every unit decodes its stage strobes one cycle ahead from ``slot_all_ahead`` into flops
+       of its own, with one copy per group of eight ports where a strobe enables thousands of
+       flops, and loads every configuration field it uses into its own register from
+       ``csr_all_cfg_ahead``. ``syn/constraints.sdc`` limits every net to 32 loads, and
+       ``repair_design`` buffers each unit before the link. The assigned-delay estimate is gone.
+     - the bound checkers' assertions that every local strobe equals the decode it replaces and
+       every copy its source of the cycle before, in every top-level test at the seven sets; the
+       commit tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and
+       ``start_near_sync_*``; ``make synth-units`` (README, 64/4/12 by units)
+   * - R17
+     - A configuration copy loads ``commit_apply ? active_d : active_q`` and resets to the same
+       value as lx_csr's active register, so after the enable becomes a multiplexer both have the
+       same next state. Flattened, lx_slot's copy of 406 flops merged into the active register,
+       and eight group copies written alike synthesize to one flop, which restores the single
+       driver.
+     - medium
+     - The active register, every configuration copy and every strobe copy are kept with a
+       ``keep`` attribute on their always_ff. Unused bits of a copy are still removed.
+     - a flattened synthesis of lx_slot with lx_csr with both kept (2,484 flops, none merged);
+       ``make synth SYNTH_PORTS=16`` (flat, before the single copies of lx_cred, lx_crx,
+       lx_mcsel and lx_merge were kept): 29,489 flops and no failing endpoint (worst +499.9 ps).
+       No CI check counts the copies (README, known issues)
+

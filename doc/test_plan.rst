@@ -15,6 +15,9 @@ specification gives for it (section 15 of the specification), adds it to its cou
 INT_STATUS three cycles later and drives ``irq_o`` from INT_STATUS and INT_ENABLE of the cycle
 before, so a read of a counter or of INT_STATUS is exact in every cycle. The scoreboard also
 checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
+Among them, every stage strobe of a unit is asserted equal to the decode of the timebase that it
+replaces, and every configuration copy equal to the next-cycle value of the cycle before
+(section 19.4 of the specification).
 
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
 duplicated or misrouted cell fails the test. It also checks the per-output multicast order of the

@@ -110,6 +110,7 @@ module lx_cred
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_enable_q  <= CFG_RESET.in_enable;

@@ -108,6 +108,7 @@ module lx_crx
   logic                     quiet;
   logic [STROBE_COPIES-1:0] word_quiet_q;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_quiet_slots_q <= CFG_RESET.quiet_slots;

@@ -138,6 +138,7 @@ module lx_mcsel
   // ---------------------------------------------------------------------------
   logic [MC_J_W-1:0] mc_j_q;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mc_j_q <= CFG_RESET.mc_j;

@@ -44,6 +44,7 @@ module lx_merge
 
   assign ratio_next = slot_all_ahead.running && slot_all_ahead.start;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ratio_enable_q <= 1'b0;
