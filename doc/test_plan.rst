@@ -373,20 +373,18 @@ never excluded to reach the figure.
 4.2 Measured
 ------------
 
-The figures of the last run of ``make coverage`` are given in the table below. It ran the 47
-tests of the list at 8_1_10 and 24_4_16 on the RTL of commit 644c99f with the harness of commit
-0f9e347, with two compile jobs and two test jobs, and took 7 minutes 13 seconds on a shared
-machine, of which the coverage build of the 24-port harness took 348 s. Every test passed and was
+The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
+on the RTL and harness of commit 8c8c10f, restricted to two cores shared with the other five
+targets, and it took 6,449 s. Every test of the list at 8_1_10 and 24_4_16 passed and was
 merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               399          400         99.8%
-Branches            387          390         99.2%
-Excluded points     32
+Lines               417          418         99.8%
+Branches            437          440         99.3%
+Excluded points     34
 Cover points hit    31           31
-Tests merged        47           47
 ==================  ===========  ==========  ========
 
 The points left uncovered after exclusions are listed in the table below. Each can be reached,
@@ -395,10 +393,10 @@ and none is excluded.
 ========================  ===================================================================
 Point                     What no test does
 ========================  ===================================================================
-lx_csr.sv line 299        commit SYNC_CTRL with CONFIRM 0
-lx_csr.sv line 300        commit SYNC_CTRL with LOSS 0
-lx_slot.sv line 290       run 255 slots without a sync pulse, so that the loss count saturates
-lx_voq_bank.sv line 272   raise a VOQ counter above 4095
+lx_csr.sv line 302        commit SYNC_CTRL with CONFIRM 0
+lx_csr.sv line 303        commit SYNC_CTRL with LOSS 0
+lx_slot.sv line 317       run 255 slots without a sync pulse, so that the loss count saturates
+lx_voq_bank.sv line 295   raise a VOQ counter above 4095
 ========================  ===================================================================
 
 Every cover point is hit. ``error_events_counted_8_1_10`` and ``error_events_counted_24_4_16`` hit
@@ -441,31 +439,25 @@ lx_mcsel cover       8_1_10    24     Bitwuzla  ``make formal``
 The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
 give the reason for each.
 
-The last runs gave the results below. ``make formal FORMAL_JOBS=1`` ran the tasks one at a time,
-in 89 s of task time, on a shared machine with a load average of about 13 on its eight cores.
-``make formal-long`` ran the eight-port task at the same time, on the same machine.
+The last run gave the results below. ``.ci/run`` ran ``make formal`` on commit 8c8c10f, restricted
+to two cores and beside the other five targets, with FORMAL_JOBS at its default. The eight-port
+task of ``make formal-long`` was not run again on this RTL. Its last result, a pass in 1,739 s,
+is of the RTL before the stage strobes of section 19.4 of the specification.
 
 ===================  ======  ========  ======================
 Task                 Result  Time (s)  Target
 ===================  ======  ========  ======================
-lx_voq_bank prove    PASS    28        ``make formal``
-lx_voq_bank cover    PASS    3         ``make formal``
-lx_crx_lane prove    PASS    5         ``make formal``
-lx_crx_lane cover    PASS    4         ``make formal``
-lx_ctx_port prove    PASS    5         ``make formal``
-lx_ctx_port cover    PASS    5         ``make formal``
-lx_merge prove       PASS    11        ``make formal``
-lx_merge cover       PASS    3         ``make formal``
-lx_mcsel prove       FAILED  0         ``make formal``
-lx_mcsel prove8      PASS    1739      ``make formal-long``
-lx_mcsel cover       PASS    25        ``make formal``
+lx_voq_bank prove    PASS    240       ``make formal``
+lx_voq_bank cover    PASS    12        ``make formal``
+lx_crx_lane prove    PASS    25        ``make formal``
+lx_crx_lane cover    PASS    15        ``make formal``
+lx_ctx_port prove    PASS    18        ``make formal``
+lx_ctx_port cover    PASS    16        ``make formal``
+lx_merge prove       PASS    40        ``make formal``
+lx_merge cover       PASS    14        ``make formal``
+lx_mcsel prove       PASS    223       ``make formal``
+lx_mcsel cover       PASS    137       ``make formal``
 ===================  ======  ========  ======================
-
-The lx_mcsel prove task failed before its solvers started, because lx_mcsel_pick does not
-elaborate below five ports: its minimum tree reads level LEVELS − 2, which does not exist where
-LEVELS is 1. With LEVELS held at 2 or more in the working copy, which leaves every build of 5 to
-64 ports unchanged, the same task (``make build/formal/lx_mcsel.prove.result``) passed by
-k-induction in 30 s, with 33 s of CPU time.
 
 5.1 VOQ Bank, Lane Buffer and Grant Launch
 ------------------------------------------
