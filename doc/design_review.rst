@@ -211,7 +211,8 @@ target is named.
        them linked under lx_top at 2,048 ps, the shared path through the three included.
        Until it has run, the S = 10 timing is a known issue.
      - lx_mcsel and lx_merge timed alone at 64/4/10 (row R12), which puts the shared path near
-       1.76 ns. The linked run has not been made (README, known issues)
+       1.76 ns; ``make synth-units-ten`` at 16/4/10 meets by +673.8 ps on that path. The linked
+       run at 64 ports has not been made (README, known issues)
    * - R14
      - Forming the unwindowed lowest-set search at c7 takes only a parallel leg out of c8. The
        windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
@@ -251,7 +252,8 @@ target is named.
      - the bound checkers' assertions that every local strobe equals the decode it replaces and
        every copy its source of the cycle before, in every top-level test at the seven sets; the
        commit tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and
-       ``start_near_sync_*``; ``make synth-units`` (README, 64/4/12 by units)
+       ``start_near_sync_*``; ``make synth-units`` at 64/4/12, units buffered and linked: no
+       failing endpoint, worst +54.6 ps inside lx_mcib
    * - R17
      - A configuration copy loads ``commit_apply ? active_d : active_q`` and resets to the same
        value as lx_csr's active register, so after the enable becomes a multiplexer both have the

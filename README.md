@@ -57,6 +57,10 @@ Every feature below is built in RTL and exercised by the tests named in `doc/des
 - APB4 registers that take effect together at a slot boundary, registered read data with one wait
   state, writes held while a commit is pending, twelve event counters and an interrupt whose
   cycle the specification gives for every event. Every output of the block comes from a flop.
+- Every unit decodes its stage strobes one cycle ahead into flops of its own and loads the
+  configuration fields it uses into registers of its own, with one copy per eight ports where a
+  strobe or field reaches thousands of flops, so no enable or configuration net is broadcast from
+  lx_slot or lx_csr.
 
 ## Measured results
 
@@ -72,83 +76,82 @@ four classes and twelve-cycle slots.
 | HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15, WEIGHT_F 1; longest HOL wait 14 matchings, and 19 over 20,000 slots | `make test` (`mc_hol_bound_64_ports`), `make -C dv test-long` (`mc_hol_bound_64_ports_long`) |
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
 | Multicast: j = 8 within 15% of pure WBA at that load | missed (known issue): the study gives 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid goes below 1.19; on the RTL at 64/4/12 against the model's pure WBA on the same arrivals, 1.21 over 3,000 slots (seed 39) and 1.17 over 20,000 slots (seed 105) | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`), `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
-| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 99.2% of branches, 31 of 31 cover points hit | `make coverage` |
-| Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel at four ports (4/1/10, depth 14, 31 s), each with a cover task (lx_mcsel's at 8/1/10); the lx_mcsel rule at eight ports (8/1/10, depth 14) in 1,547 s | `make formal`, `make formal-long` |
-| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 26 killed by their tests, 4 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28), none waived, none surviving (m22 left the table when its line was removed, and m33 was drawn in its place) | `make mutants` |
+| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 99.3% of branches, 31 of 31 cover points hit (commit 8c8c10f) | `make coverage` |
+| Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel at four ports (4/1/10, depth 14, 223 s on two shared cores), each with a cover task (lx_mcsel's at 8/1/10), 10 passed; the lx_mcsel rule at eight ports (8/1/10, depth 14) passed in 1,547 s on the RTL before the stage strobes and was not run again | `make formal`, `make formal-long` |
+| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving (m02, m12, m22 and m27 left the table when their lines were removed or rewritten, and m33 to m36 were drawn in their place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
-| Gate netlist of the whole top at 16/4/12 (RTL of commit 07928e3, with the grant register) | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it; one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle (2 passed, 0 failed) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
-| Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units linked under lx_top: no failing endpoint with an estimated buffer tree on every net over 64 loads (worst +137.5 ps); 140,965 endpoints fail as synthesized, behind unbuffered high-fanout nets (known issue) | `make synth-units` (outside CI) |
-| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_merge and lx_cred: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other seven layout units not finished (known issue) | `make pnr` (outside CI) |
+| Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it; one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle (2 passed, 0 failed) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
+| Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
+| Layout at 16/4/12, unit by unit | lx_voq_hist and lx_slot on the current RTL, and lx_csr, lx_merge and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other seven layout units not finished (known issue) | `make pnr` (outside CI) |
 
 Synthesis and timing use ASAP7 with the project's `syn/config.mk` and `syn/constraints.sdc`, at
 the slow corner (WC) and 585.9375 MHz, or 488.28 MHz in a build with ten-cycle slots.
 `syn/synth_timing.tcl` and `syn/link_timing.tcl` time the netlist before placement, with cell
-delays only. Each netlist is first given port buffers and buffered and sized by the pre-placement
-pass of `repair_design` for the SDC's limit of 32 loads per net, pin capacitance and slew. The
-reset nets are left unbuffered and ideal, because their tree is built at placement. The figures
-below that name buffer trees come from an earlier estimate in `syn/link_timing.tcl`, which gave
-every driver of more than 64 loads a fixed delay instead of buffers, and which has been removed.
+delays only. Each netlist is first given port buffers and is then buffered and sized by the
+pre-placement pass of `repair_design` for the SDC's limit of 32 loads per net, pin capacitance and
+slew. The units are not placed first, because a floorplan and global placement of lx_mcib alone
+took 13 minutes at 16 ports and the OpenSTA link reads netlists without parasitics. The reset
+nets are left unbuffered and ideal, because their tree is built at placement.
 
 ### Whole top at 64/4/12, by units
 
-The whole top at 64/4/12 was synthesized by units and timed linked (`make synth-units`). Each unit
-is synthesized and sized alone from the same config and SDC, lx_top's own logic is synthesized
-with the units as black boxes, and the netlists are linked under lx_top and timed as one in
-OpenSTA, so that every path between units sees its real drivers and loads. A flat run at 64 ports
-was not tried again, because it had not finished on a shared machine before. The units were run
-through the flow commands that `make synth-units` expands to, by hand and one or two at a time,
-not through the target itself. The link below has lx_mcsel and lx_merge with the multicast grant
-register, and every other unit at the current RTL.
+`make synth-units` synthesizes every unit alone from the same config and SDC, buffers and sizes
+it alone, synthesizes lx_top's own logic with the units as black boxes, links the netlists under
+lx_top and times them as one in OpenSTA, so that every path between units sees its real drivers
+and loads. A unit whose netlists carry the key of the same RTL, flow files and build is reused,
+so a second run only links. The run below was made by the target itself (`make -j4`) from a
+clean build folder, on the RTL of commit cfbabd9 with the flow scripts of commit f000d04.
+lx_merge was made by the same target's `size-unit-lx_merge` in a second folder beside it and
+taken in by its key. Later commits change the spelling of CFG_RESET in lx_pkg and keep four
+single configuration copies, which changes no logic of a unit synthesized alone. The figures
+below are those of `syn/units_report.py`.
 
-Synthesis leaves the nets of the slot timebase and the configuration registers with one small
-driver each and up to tens of thousands of loads, which placement buffers. The link is therefore
-reported twice: as synthesized, and with an estimate of a buffer tree on every net of more than 64
-loads (741 drivers, 50 ps plus 25 ps per fanout-of-four level, 40 ps slew). The units are listed
-in the table below, with the worst endpoint in each unit from any start.
+The whole top at 64/4/12 links with no failing endpoint at the slow corner. The ten worst paths
+lie inside lx_mcib (HOL cell to request row, +54.6 ps to +139.3 ps) and lx_mcsel (effective rank
+to threshold, +128.7 ps). Reset recovery is +1,624.3 ps and removal +47.8 ps from the reset
+synchronizer with an ideal reset net, which is the only net left over the limit of 32 loads
+(143,477 loads). Only `rst_n` into the synchronizer is a false path. The run took 2 hours 16
+minutes of wall time with four units at a time on a shared machine, the link about 8 minutes and
+7.8 GB in OpenSTA. The units are listed in the table below, with the worst endpoint in each unit
+from any start.
 
-| Unit, linked at 64/4/12 | Cells | Flops | Macros | Worst slack as synthesized (ps) | Worst slack with buffer trees (ps) | Worst path with buffer trees |
-|---|---|---|---|---|---|---|
-| lx_mcsel | 382,298 | 11,622 | 0 | −1,203.6 | +298.2 | effective ranks to threshold |
-| lx_voq | 329,157 | 67,816 | 32 | −738.1 | +623.3 | lx_slot cycle to write delta |
-| lx_ctx | 265,050 | 47,591 | 0 | −881.2 | +710.4 | lx_slot running to message entry |
-| lx_mcib | 225,135 | 29,700 | 0 | −1,590.8 | +137.5 | HOL cell to request row |
-| lx_ucm | 185,882 | 4,160 | 0 | −815.6 | +375.4 | grant source to unicast match |
-| lx_crx | 177,387 | 43,089 | 0 | −508.7 | +754.0 | sync flop of lx_slot to lane entry |
-| lx_merge | 71,212 | 5,466 | 0 | −689.4 | +608.4 | output mask of lx_cred to final matching |
-| lx_cred | 40,844 | 5,328 | 0 | −712.4 | +640.8 | final matching to output mask |
-| lx_xcfg | 34,895 | 4,617 | 0 | −745.6 | +444.2 | data slot of lx_slot to parity |
-| lx_csr | 12,910 | 2,282 | 0 | −545.0 | +547.9 | event counter carry |
-| lx_slot | 5,275 | 498 | 0 | +38.1 | +1,036.1 | configuration to previous offset |
-| lx_top glue, reset synchronizer | 5 | 2 | 0 | +1,567.9 | +1,567.9 | synchronizer |
-| Whole top | 1,730,050 | 222,171 | 32 | 140,965 endpoints fail | none fails | |
+| Unit at 64/4/12 | Cells | Port buffers | `repair_design` buffers | Flops | Macros | Worst slack alone (ps) | Worst slack linked (ps) | Worst path linked |
+|---|---|---|---|---|---|---|---|---|
+| lx_mcsel | 412,289 | 8,653 | 34,989 | 11,659 | 0 | +128.7 | +128.7 | effective rank to threshold |
+| lx_voq | 377,402 | 20,687 | 21,873 | 68,051 | 32 | +641.0 | +641.0 | register-file read to two-or-more flag |
+| lx_ctx | 298,855 | 12,506 | 20,227 | 47,599 | 0 | +908.2 | +690.1 | lx_mcib status to message entry |
+| lx_mcib | 251,206 | 18,959 | 12,639 | 30,768 | 0 | +54.6 | +54.6 | HOL cell to request row |
+| lx_ucm | 223,540 | 17,986 | 12,690 | 4,172 | 0 | +150.2 | +150.2 | grant source to unicast match |
+| lx_crx | 199,464 | 12,575 | 9,810 | 43,132 | 0 | +935.4 | +904.5 | lx_slot running through the commit of lx_csr to the QUIET_SLOTS copy |
+| lx_merge | 85,617 | 10,232 | 6,412 | 5,481 | 0 | +483.8 | +422.7 | unicast match of lx_ucm to final matching |
+| lx_cred | 45,288 | 1,615 | 2,725 | 5,475 | 0 | +664.8 | +607.8 | final matching to grant history |
+| lx_xcfg | 38,160 | 601 | 2,985 | 4,625 | 0 | +519.3 | +359.8 | data slot of lx_slot to parity |
+| lx_csr | 15,624 | 2,243 | 660 | 2,282 | 0 | +449.5 | +449.5 | event counter carry |
+| lx_slot | 7,146 | 872 | 347 | 905 | 0 | +990.4 | +750.0 | running to configuration prelaunch |
+| lx_top glue, reset synchronizer | 5 | | | 2 | 0 | | +1,567.9 | synchronizer |
+| Whole top | 1,954,596 | 232,286 (both kinds) | | 224,151 | 32 | | none fails | |
 
-With buffer trees no endpoint fails, and the ten worst paths all lie inside lx_mcib, from the HOL
-cell to the request row (+137.5 ps). As synthesized, the worst path (−1,590.8 ps) runs from one
-configuration bit of lx_csr, a single inverter with 450 loads and a 3.6 ns slew, to the age product
-of every lx_mcib input, and every failing endpoint has such a driver on its path. Reset recovery
-(+1,624.3 ps) and removal (+47.8 ps) are timed from the reset synchronizer with an ideal reset
-net. Only `rst_n` into the synchronizer is a false path. The link took about 14 minutes and
-7.6 GB in OpenSTA. lx_merge took about 70 minutes of synthesis and lx_mcsel 46, each on one core.
+"Alone" is register to register in the unit's own sizing run, without the port budgets.
+Before the stage strobes and copies the same link failed on 140,965 endpoints (worst
+−1,590.8 ps, one configuration bit of lx_csr with 450 loads into the age product of every lx_mcib
+input), and met only when a removed estimate gave every net over 64 loads a fixed buffer-tree
+delay.
 
-The same link with lx_mcsel and lx_merge of the revision before the grant register (commit
-7b789f8) failed with buffer trees on 1,142 endpoints, worst −310.1 ps, all on the single-cycle c8
-path from an lx_mcib request flop through the round-robin pick of lx_mcsel to the final matching
-of lx_merge (clock to output 109 ps, lx_mcsel about 850 ps, lx_merge about 905 ps, setup 33 ps).
-The grant register splits that path at S ≥ 11.
-
-At 64/4/10 and 2,048 ps (`make timing-unit-lx_mcsel` and `make timing-unit-lx_merge` with
-`SYNTH_SLOT_CYCLES=10`), lx_mcsel alone is 361,574 cells and meets with +44.8 ps from its request
-port through the pick to its grant port, through both 30 % budgets, and lx_merge alone is 72,791
-cells and meets with +553.9 ps.
+The ten-cycle build was not linked at 64 ports. `make synth-units-ten` was started at 64/4/10 and
+stopped after about 30 minutes, to leave the machine to the 64/4/12 run. At 16/4/10 the same
+target links lx_mcib, lx_mcsel and lx_merge with the other eight units as black boxes and meets
+2,048 ps with +673.8 ps, all ten worst paths on the c8 path from a request flop of lx_mcib
+through the pick of lx_mcsel into the final matching of lx_merge. Before this release lx_mcsel and
+lx_merge met alone at 64/4/10 (+44.8 ps and +553.9 ps, RTL before the stage strobes).
 
 ### Whole top at 16/4/12
 
-The whole top at 16/4/12 with the multicast grant register (`make synth SYNTH_PORTS=16`, RTL of
-commit 07928e3) is 203,022 cells and 8 register-file tiles (30,360 um2), and meets timing before
-placement with no failing endpoint. Its worst path, +573.8 ps, runs from the cycle counter of
-lx_slot to the write delta of a VOQ bank. The c8 path through the pick into the merge, the worst
-path of the previous revision at +388 ps, is now split: lx_mcsel's worst endpoint has +758.3 ps
-and lx_merge's +609.5 ps. Reset recovery is +1,637.4 ps and removal +38.0 ps. The VOQ banks map
+The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`, RTL of commit 0d1e7d7) is 205,692 cells
+as synthesized and 221,768 after 1,211 port buffers and 14,865 buffers of `repair_design`, with
+29,489 flops and 8 register-file tiles. No endpoint fails. The worst path, +499.9 ps, runs from
+the running flop of lx_slot through the commit multiplexer of lx_csr back to lx_slot's
+configuration prelaunch flop, and the next ones (+520.1 ps) from the HOL cell to the request row
+of lx_mcib. Reset recovery is +1,637.4 ps and removal +38.0 ps, with the reset net ideal. The VOQ banks map
 to one 128 x 64 register-file tile each (arrays over 1,024 bits).
 
 ### Layout at 16/4/12
@@ -171,6 +174,8 @@ repairs hold to 40 ps. The finished runs are listed in the table below.
 | lx_csr | 524aa41 | 6,132 / 9,155 | 1,923 | +673.9 / +923.8 | +48.0 / +38.2 | 70 min | 2.4 GB |
 | lx_merge (with the grant register) | 524aa41 | 5,666 / 8,195 | 1,568 | +188.4 / +758.0 | +45.5 / +38.9 | 82 min | 5.2 GB |
 | lx_cred | 644c99f | 10,540 / 14,228 | 3,008 | +262.4 / +784.6 | +59.0 / +38.1 | 54 min | 4.2 GB |
+| lx_voq_hist (one of 16), current RTL | a4a5ce2 | 948 / 1,399 | 407 | +235.1 / +475.9 | +43.7 / +39.9 | 5 min | 1.7 GB |
+| lx_slot, current RTL | a4a5ce2 | 2,002 / 3,301 | 711 | +335.0 / +796.1 | +40.3 / +37.8 | 7 min | 2.0 GB |
 
 Every finished run has every net routed and no router DRC or antenna violation. The runs shared
 the machine with 64-port synthesis and simulation at a load of 10 to 15 on eight cores, on one to
@@ -181,13 +186,18 @@ after four of 64 passes). `syn/config.mk` now sets 55 % utilization, a placement
 placement that is not timing driven and no last-gasp repair. On lx_cred this took the flow from
 about 10,200 to about 11,600 cells an hour, but it raised the placed wirelength by 25 % and made
 lx_merge congested, so timing-driven placement at 40 to 45 % utilization may route faster and is
-yet to be tried.
+yet to be tried. `make pnr` now passes every core of the machine to one layout at a time
+(PNR_CORES), and the SDC's limit of 32 loads per net applies in layout as well. The last two rows
+are of the RTL with the stage strobes and configuration copies, run by `make pnr` with
+`PNR_UNITS` naming them and four cores each, beside one other layout at the end of the 64-port
+synthesis. Every other row is of earlier RTL.
 
 ## Known issues
 
 This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
-that is closed only before placement and with estimated buffer trees, and the layout of seven of
-the twelve layout units at 16 ports, each listed below.
+that is met only before placement, the ten-cycle link at 64 ports that has not been run, and the
+layout at 16 ports, finished on the current RTL for two of the twelve layout units, each listed
+below.
 
 - The multicast target is missed. The study puts the mean cell delay at j = 8 at 1.19 times pure
   WBA's 9.76 slots (load 0.748, WEIGHT_A 15, WEIGHT_F 1), and its grid over a / f gives 1.19 to
@@ -200,41 +210,44 @@ the twelve layout units at 16 ports, each listed below.
   seeds. `mc_target_cell_delay_j8` and its long version stay in the lists as known issues.
   `mc_target_hol_latency_j8` stays too: with HOL time alone (first HOL matching to retire) the
   mean never reaches ten slots at any load, so that reading of the target names no load.
-- Timing at 64/4/12 is closed only before placement and with an estimate of buffer trees. The
-  whole top linked by units has no failing endpoint once every net of more than 64 loads gets an
-  estimated buffer tree (worst +137.5 ps), but as synthesized 140,965 endpoints fail (worst
-  −1,590.8 ps), all behind single drivers of the timebase and configuration nets with hundreds to
-  tens of thousands of loads. These are left to placement buffering, which has not been run at
+- Timing at 64/4/12 is met before placement only. The linked top with every unit buffered by
+  `repair_design` has no failing endpoint, but its worst path in lx_mcib has +54.6 ps with cell
+  delays only, no wire parasitics and an ideal clock and reset, and no unit has been placed at
   64 ports.
-- The ten-cycle build has been timed by its two changed units alone, not linked (design review
-  rows R12 to R14). At 64/4/10 and 2,048 ps, lx_mcsel meets with +44.8 ps from its request port
-  to its grant port through both 30 % budgets, and lx_merge meets with +553.9 ps. By these halves
-  the shared c8 path is about 1.76 ns (109 ps clock to output, about 774 ps in lx_mcsel, at most
-  880 ps in lx_merge with setup), about 290 ps inside the period, cell delays only.
-- The block is about 1.72 million cells at 64 ports by its units, against the plan's 700,000,
-  and 202,660 cells at 16 ports against about 100,000. The largest structures (the minimum trees
+- The ten-cycle build has not been linked at 64 ports (design review rows R12 to R14). The 16/4/10
+  link of lx_mcib, lx_mcsel and lx_merge meets 2,048 ps by +673.8 ps on the c8 path, and at
+  64/4/10 lx_mcsel and lx_merge met alone on the RTL before the stage strobes (+44.8 ps and
+  +553.9 ps).
+- The block is about 1.7 million cells at 64 ports by its units, against the plan's 700,000, and
+  about 222,000 cells at 16 ports against about 100,000. The largest structures (the minimum trees
   and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message buffers of lx_ctx
   and the 64 x 64 masks of lx_ucm) were not reduced.
-- Layout at 16/4/12 is clean for lx_voq_hist, lx_slot, lx_csr, lx_merge and lx_cred only.
-  lx_voq_bank was stopped with one router DRC violation left after four routing passes (setup
-  +426.9 ps and hold +40.7 ps after global routing). lx_xcfg, lx_ucm, lx_mcsel, lx_mcib, lx_ctx and
-  lx_crx were not started. The flow runs at about 11,600 cells an hour on a shared machine, not
-  the 30,000 aimed at, so a 30,000-cell unit takes about five CPU-hours of detailed routing.
+- Only lx_voq_hist and lx_slot have been laid out on the RTL with the stage strobes and
+  configuration copies, both clean. lx_csr, lx_merge and lx_cred are clean on earlier RTL only,
+  lx_voq_bank was stopped with one router DRC violation, and lx_xcfg, lx_ucm, lx_mcsel, lx_mcib,
+  lx_ctx and lx_crx have never finished a layout.
+- No CI check counts the strobe and configuration copies after synthesis, so a lost `keep`
+  attribute would show only as a merged driver in `make synth` or `make synth-units`.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
-  The lx_mcsel cover task runs at eight ports only. lx_voq_hist and the CRC check are outside the
-  proofs and are covered by simulation.
-- Mutant m33 sits on a line of lx_csr whose text appears twice in the file, so the row is found
-  by its line number alone, and an edit above it in lx_csr leaves it stale.
-- `.ci/run` passed all six targets in 2,098 s (35 minutes, commit d13b345) on eight cores in a
-  clean clone with an empty HOME, sharing the machine with synthesis and layout runs (test
-  2,032 s, coverage 2,098 s, lint 2,011 s, mutants 1,644 s, elab 1,062 s, formal 152 s, side by
-  side). The later commits change documents and move one RTL function into lx_pkg, after which
-  lint at 8/1/10, 13/2/11 and 64/4/12, elab at 8/1/10 and 16/4/14, formal, the tests at 8/1/10
-  and 13/2/11 and the mutants of the two changed files were run again and pass. Restricted to two cores, `.ci/run` took 72 minutes on an earlier
-  landing (commit 9b4259f). This release adds 14 top-level tests and the four-port lx_mcsel
-  proof, and its two-core time was not measured.
+  The lx_mcsel cover task runs at eight ports only. The eight-port lx_mcsel proof of
+  `make formal-long` has not been run on the RTL with the stage strobes. lx_voq_hist and the CRC
+  check are outside the proofs and are covered by simulation.
+- Mutants m03, m08 and m33 sit on lines whose text appears more than once in their files, so
+  those rows are found by their line numbers alone, and an edit above them leaves them stale.
+- The checkers of units that no longer take the timebase (lx_mcib, lx_mcsel, lx_ucm, lx_xcfg,
+  lx_ctx) compare their strobes with a timebase rebuilt from the ahead view, and lx_slot_chk ties
+  that view to the timebase. The checkers of lx_cred and the VOQ banks reach the timebase by an
+  upward name instead.
+- `.ci/run` was timed once restricted to two cores (`taskset`, commit 8c8c10f, clean clone,
+  empty HOME): 6,480 s (108 minutes), above the 100 minutes aimed at. The two cores were not
+  its own, because 64-port synthesis ran on the machine at a load of 12 to 18 on eight cores.
+  Test passed (169 passed, 0 failed, 5,883 s), coverage passed (99.8 % lines, 99.3 % branches,
+  31 of 31 cover points, 6,449 s), lint (6,250 s), elab (1,744 s) and formal (10 passed, 741 s)
+  passed, and mutants failed on m36 alone (25 killed, 4 proved, 1 survived, 6,279 s). The next
+  commit proves m36 equivalent (`make mutants`, run for m36 alone: 1 proved). The builds were not
+  made cheaper, and the two-core time was not measured on an idle machine.
 
 ## Layout
 
