@@ -1,4 +1,5 @@
 // Bound checkers for simulation, paths relative to this file
+chk/lx_chk_timebase.sv
 chk/lx_slot_chk.sv
 chk/lx_crx_lane_chk.sv
 chk/lx_crx_chk.sv

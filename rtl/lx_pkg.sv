@@ -202,6 +202,9 @@ package lx_pkg;
     slot_t  slot;
   } lx_timebase_t;
 
+  // State of the timebase in reset and in the first cycle after it
+  localparam lx_timebase_t TIMEBASE_RESET = {1'b0, 1'b1, 1'b0, cycle_t'(0), slot_t'(0)};
+
   // ---------------------------------------------------------------------------
   // Active configuration from lx_csr
   // ---------------------------------------------------------------------------

@@ -32,24 +32,19 @@ module lx_mcib_chk
   // ---------------------------------------------------------------------------
   // Timebase seen by the unit
   // ---------------------------------------------------------------------------
-  // The unit takes only the ahead view, so the timebase is rebuilt here from
-  // it, starting at the reset state. lx_slot_chk ties the ahead view to the
-  // timebase itself (last only while running).
   // The slot number is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   lx_timebase_t timebase_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         armed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timebase_q <= '{start: 1'b1, default: '0};
-      armed_q    <= 1'b0;
-    end else begin
-      timebase_q <= slot_all_ahead;
-      armed_q    <= 1'b1;
-    end
-  end
+  lx_chk_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .timebase_q    (timebase_q),
+      .armed_q       (armed_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage strobes and configuration copies

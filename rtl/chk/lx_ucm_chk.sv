@@ -31,29 +31,20 @@ module lx_ucm_chk
   // ---------------------------------------------------------------------------
   // Timebase of this cycle
   // ---------------------------------------------------------------------------
-  // lx_ucm has no timebase port, so the checker rebuilds the timebase from the
-  // ahead view, with the reset state in the first cycle after reset.
-  // lx_slot_chk checks the ahead view against the timebase itself.
-  localparam lx_timebase_t TIMEBASE_RESET = '{
-      running: 1'b0,
-      start: 1'b1,
-      last: 1'b0,
-      cycle: '0,
-      slot: '0
-  };
-
-  // Only running, start and cycle are checked
+  // lx_ucm has no timebase port, so the checker rebuilds it. Only running,
+  // start and cycle are checked.
   /* verilator lint_off UNUSEDSIGNAL */
   lx_timebase_t slot_all_timebase;
+  logic         armed_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_all_timebase <= TIMEBASE_RESET;
-    end else begin
-      slot_all_timebase <= slot_all_ahead;
-    end
-  end
+  lx_chk_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .timebase_q    (slot_all_timebase),
+      .armed_q       (armed_q)
+  );
 
   logic   running;
   cycle_t cycle;

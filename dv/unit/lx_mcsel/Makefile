@@ -25,7 +25,7 @@ NO_CHECKER ?=
 # The lx_mcsel files are taken from the design file list, in its order
 DESIGN  := $(addprefix $(RTL_DIR)/,lx_pkg.sv lx_mc_popcount.sv lx_stage_strobe.sv \
              $(filter lx_mcsel%,$(shell sed -e 's://.*::' $(RTL_DIR)/lx.f)))
-CHECKER := $(RTL_DIR)/chk/lx_mcsel_chk.sv
+CHECKER := $(RTL_DIR)/chk/lx_chk_timebase.sv $(RTL_DIR)/chk/lx_mcsel_chk.sv
 BENCH   := $(ROOT)/dv/unit/lx_mcsel/tb_lx_mcsel.cpp
 
 # At 64 ports the generated C++ is large, so it is split finely and

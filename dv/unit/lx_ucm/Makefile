@@ -16,6 +16,7 @@ SOURCES := $(RTL_DIR)/lx_pkg.sv \
 	       $(RTL_DIR)/lx_ucm_ppe.sv \
 	       $(RTL_DIR)/lx_ucm_arbiter.sv \
 	       $(RTL_DIR)/lx_ucm.sv \
+	       $(RTL_DIR)/chk/lx_chk_timebase.sv \
 	       $(RTL_DIR)/chk/lx_ucm_chk.sv
 
 BENCH := $(ROOT)/dv/unit/lx_ucm/tb_lx_ucm.cpp
