@@ -245,9 +245,9 @@ below.
   its own, because 64-port synthesis ran on the machine at a load of 12 to 18 on eight cores.
   Test passed (169 passed, 0 failed, 5,883 s), coverage passed (99.8 % lines, 99.3 % branches,
   31 of 31 cover points, 6,449 s), lint (6,250 s), elab (1,744 s) and formal (10 passed, 741 s)
-  passed, and mutants failed on m36 alone (25 killed, 4 proved, 1 survived, 6,279 s). The next
-  commit proves m36 equivalent (`make mutants`, run for m36 alone: 1 proved). The builds were not
-  made cheaper, and the two-core time was not measured on an idle machine.
+  passed, and mutants failed on m36 alone (25 killed, 4 proved, 1 survived, 6,279 s). Commit
+  3887273 proves m36 equivalent by a miter (`scripts/mutants.py run` for m36 alone: 1 proved).
+  The builds were not made cheaper, and the two-core time was not measured on an idle machine.
 
 ## Layout
 
