@@ -7,9 +7,9 @@ module lx_cred_chk
 (
     input logic                                          clk,
     input logic                                          rst_n,
-    // Only some fields of the timebase and the matching are checked.
+    input lx_timebase_t                                  slot_all_ahead,
+    // Only some fields of the matching are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                                  slot_all_timebase,
     input lx_match_info_t                                merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input lx_out_grant_t  [        PORTS-1:0]            merge_all_out_grant,
@@ -31,18 +31,23 @@ module lx_cred_chk
     input port_vec_t                                     out_enable_q
 );
 
+  // ---- Timebase seen by the unit ---------------------------------------------------
+  // Its slot number and last are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_timebase_t timebase_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         armed_q;
+
+  lx_chk_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .timebase_q    (timebase_q),
+      .armed_q       (armed_q)
+  );
+
   logic      capture;
   port_vec_t grant_valid;
-  logic      armed_q;
-
-  // The first cycle after reset holds the reset configuration
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else begin
-      armed_q <= 1'b1;
-    end
-  end
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -50,7 +55,7 @@ module lx_cred_chk
     end
   end
 
-  assign capture = slot_all_timebase.running && slot_all_timebase.start;
+  assign capture = timebase_q.running && timebase_q.start;
 
   // ---- Stage strobes ------------------------------------------------------------
   a_capture_strobe :
@@ -58,18 +63,18 @@ module lx_cred_chk
 
   a_window_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   window_enable == (slot_all_timebase.running
-                                     && (slot_all_timebase.cycle == cycle_t'(1))));
+                   window_enable == (timebase_q.running
+                                     && (timebase_q.cycle == cycle_t'(1))));
 
   a_count_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   count_enable == (slot_all_timebase.running
-                                    && (slot_all_timebase.cycle == cycle_t'(2))));
+                   count_enable == (timebase_q.running
+                                    && (timebase_q.cycle == cycle_t'(2))));
 
   a_balance_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   balance_enable == (slot_all_timebase.running
-                                      && (slot_all_timebase.cycle == cycle_t'(3))));
+                   balance_enable == (timebase_q.running
+                                      && (timebase_q.cycle == cycle_t'(3))));
 
   // ---- Configuration copies -------------------------------------------------------
   a_enable_copy :
@@ -97,7 +102,7 @@ module lx_cred_chk
   // ---- Masks --------------------------------------------------------------------
   a_masks_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !slot_all_timebase.running
+                   !timebase_q.running
                    |-> ((cred_all_in_mask == '0) && (cred_all_out_mask == '0)));
 
   a_masks_stable :
@@ -127,7 +132,7 @@ module lx_cred_chk
   // ---- Events -------------------------------------------------------------------
   a_event_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (cred_csr_event != '0) |-> (slot_all_timebase.cycle == cycle_t'(1)));
+                   (cred_csr_event != '0) |-> (timebase_q.cycle == cycle_t'(1)));
 
   a_event_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,11 +140,10 @@ module lx_cred_chk
 
 endmodule
 
-// lx_cred reads only the ahead view, so the timebase comes from the top.
 bind lx_cred lx_cred_chk u_lx_cred_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .slot_all_timebase  (lx_top.slot_all_timebase),
+    .slot_all_ahead     (slot_all_ahead),
     .merge_all_info     (merge_all_info),
     .merge_all_out_grant(merge_all_out_grant),
     .cred_all_in_mask   (cred_all_in_mask),

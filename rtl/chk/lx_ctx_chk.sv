@@ -12,10 +12,7 @@ module lx_ctx_chk
     /* verilator lint_off SYNCASYNCNET */
     input logic                               rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // Only running and start are checked here
-    /* verilator lint_off UNUSEDSIGNAL */
     input lx_timebase_t                       slot_all_ahead,
-    /* verilator lint_on UNUSEDSIGNAL */
     input offset_t        [        PORTS-1:0] slot_ctx_offset,
     // Only valid is checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -30,24 +27,21 @@ module lx_ctx_chk
 );
 
   // ---------------------------------------------------------------------------
-  // Reference timebase
+  // Timebase seen by the unit
   // ---------------------------------------------------------------------------
-  // The unit has no timebase port, so running and start are rebuilt from the
-  // ahead view. The reset values are those of the timebase in the first cycle
-  // after reset, and the assertions of lx_slot tie the ahead view to the
-  // timebase in every later cycle.
-  logic timebase_running_q;
-  logic timebase_start_q;
+  // Only running and start are needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_timebase_t timebase_q;
+  logic         armed_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timebase_running_q <= 1'b0;
-      timebase_start_q   <= 1'b1;
-    end else begin
-      timebase_running_q <= slot_all_ahead.running;
-      timebase_start_q   <= slot_all_ahead.start;
-    end
-  end
+  lx_chk_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .timebase_q    (timebase_q),
+      .armed_q       (armed_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Cycles since the last build
@@ -90,12 +84,12 @@ module lx_ctx_chk
   // ---------------------------------------------------------------------------
   start_matches_timebase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_q == (timebase_running_q && timebase_start_q));
+      start_q == (timebase_q.running && timebase_q.start));
 
   for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_copy
     group_start_matches_timebase :
     assert property (@(posedge clk) disable iff (!rst_n)
-        group_start_q[copy] == (timebase_running_q && timebase_start_q));
+        group_start_q[copy] == (timebase_q.running && timebase_q.start));
 
     group_build_matches_build :
     assert property (@(posedge clk) disable iff (!rst_n) group_build[copy] == build);
@@ -106,11 +100,11 @@ module lx_ctx_chk
   // ---------------------------------------------------------------------------
   build_in_start_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build |-> timebase_running_q && timebase_start_q);
+      build |-> timebase_q.running && timebase_q.start);
 
   build_needs_matching :
   assert property (@(posedge clk) disable iff (!rst_n)
-      build == (timebase_running_q && timebase_start_q && merge_all_info.valid));
+      build == (timebase_q.running && timebase_q.start && merge_all_info.valid));
 
   matching_stays_valid :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> merge_all_info.valid);
@@ -131,7 +125,7 @@ module lx_ctx_chk
 
     idle_while_stopped :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !timebase_running_q |-> (gnt_word_o[port] == IDLE_WORD));
+        !timebase_q.running |-> (gnt_word_o[port] == IDLE_WORD));
   end
 
 endmodule

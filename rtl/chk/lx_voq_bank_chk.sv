@@ -12,10 +12,7 @@ module lx_voq_bank_chk
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
-    // Only running, start, last and cycle of the timebase are checked.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                                  slot_all_timebase,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input lx_timebase_t                                  slot_all_ahead,
     input logic                                          capture_enable,
     input logic                                          schedule_active_q,
     input cycle_t                                        cycle_q,
@@ -44,6 +41,21 @@ module lx_voq_bank_chk
 
   localparam int unsigned LAST_WRITE = 8;
 
+  // Timebase seen by the bank
+  // Its slot number and the armed flag are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_timebase_t timebase_q;
+  logic         armed_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lx_chk_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .timebase_q    (timebase_q),
+      .armed_q       (armed_q)
+  );
+
   // Entries written in the current slot
   logic [DEPTH-1:0] written_q;
   logic             repeated;
@@ -53,7 +65,7 @@ module lx_voq_bank_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-    end else if (slot_all_timebase.start) begin
+    end else if (timebase_q.start) begin
       written_q <= '0;
     end else if (write_valid_q) begin
       written_q[ram_write_address] <= 1'b1;
@@ -63,31 +75,31 @@ module lx_voq_bank_chk
   // ---- Stage strobes ------------------------------------------------------------
   a_capture_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   capture_enable == (slot_all_timebase.running && slot_all_timebase.start));
+                   capture_enable == (timebase_q.running && timebase_q.start));
 
   a_schedule_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   schedule_active_q == (slot_all_timebase.running
-                                         && (slot_all_timebase.cycle < cycle_t'(LAST_WRITE))));
+                   schedule_active_q == (timebase_q.running
+                                         && (timebase_q.cycle < cycle_t'(LAST_WRITE))));
 
   a_cycle_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) cycle_q == slot_all_timebase.cycle);
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_q == timebase_q.cycle);
 
   // ---- Schedule -----------------------------------------------------------------
   a_read_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   read_enable |-> (slot_all_timebase.running
-                                    && (slot_all_timebase.cycle < cycle_t'(LAST_WRITE))));
+                   read_enable |-> (timebase_q.running
+                                    && (timebase_q.cycle < cycle_t'(LAST_WRITE))));
 
   a_write_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write_valid_q |-> (slot_all_timebase.running
-                                      && (slot_all_timebase.cycle >= cycle_t'(1))
-                                      && (slot_all_timebase.cycle <= cycle_t'(LAST_WRITE))));
+                   write_valid_q |-> (timebase_q.running
+                                      && (timebase_q.cycle >= cycle_t'(1))
+                                      && (timebase_q.cycle <= cycle_t'(LAST_WRITE))));
 
   a_write_by_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write_valid_q |-> (slot_all_timebase.cycle <= cycle_t'(SLOT_CYCLES - 2)));
+                   write_valid_q |-> (timebase_q.cycle <= cycle_t'(SLOT_CYCLES - 2)));
 
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -127,7 +139,7 @@ module lx_voq_bank_chk
   logic                                     captured_q;
   logic                                     capture;
 
-  assign capture = slot_all_timebase.running && slot_all_timebase.start;
+  assign capture = timebase_q.running && timebase_q.start;
 
   always_comb begin
     operation_d = '0;
@@ -263,7 +275,7 @@ module lx_voq_bank_chk
 
   a_touched_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   slot_all_timebase.running && slot_all_timebase.last && captured_q |->
+                   timebase_q.running && timebase_q.last && captured_q |->
                    ((written_q | (DEPTH'(write_valid_q) << ram_write_address)) == touched));
 
   a_flags_follow_write :
@@ -275,8 +287,6 @@ module lx_voq_bank_chk
 
 endmodule
 
-// The bank reads only the ahead view, so the timebase comes from the lx_voq
-// that holds it.
 bind lx_voq_bank lx_voq_bank_chk #(
     .MEMBERS  (MEMBERS),
     .DEPTH    (DEPTH),
@@ -285,7 +295,7 @@ bind lx_voq_bank lx_voq_bank_chk #(
 ) u_lx_voq_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .slot_all_timebase(lx_voq.slot_all_timebase),
+    .slot_all_ahead   (slot_all_ahead),
     .capture_enable   (capture_enable),
     .schedule_active_q(schedule_active_q),
     .cycle_q          (cycle_q),

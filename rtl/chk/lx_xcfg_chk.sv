@@ -13,10 +13,7 @@ module lx_xcfg_chk
     /* verilator lint_off SYNCASYNCNET */
     input logic                                        rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // Only start is read from the ahead view
-    /* verilator lint_off UNUSEDSIGNAL */
     input lx_timebase_t                                slot_all_ahead,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                        slot_xcfg_prelaunch,
     input slot_t                                       slot_xcfg_data_slot,
     input lx_out_grant_t [        PORTS-1:0]           merge_all_out_grant,
@@ -37,20 +34,21 @@ module lx_xcfg_chk
   localparam int unsigned COUNT_W = 7;
 
   // ---------------------------------------------------------------------------
-  // Start of this cycle
+  // Timebase seen by the unit
   // ---------------------------------------------------------------------------
-  // lx_xcfg has no timebase port, so the checker rebuilds start from the ahead
-  // view, with 1 in the first cycle after reset. lx_slot_chk checks the ahead
-  // view against the timebase itself.
-  logic start;
+  // Only start is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_timebase_t timebase_q;
+  logic         armed_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start <= 1'b1;
-    end else begin
-      start <= slot_all_ahead.start;
-    end
-  end
+  lx_chk_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .timebase_q    (timebase_q),
+      .armed_q       (armed_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Multicast flags of every captured entry
@@ -145,7 +143,7 @@ module lx_xcfg_chk
   // Assertions
   // ---------------------------------------------------------------------------
   a_start_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) start_q == {STROBE_COPIES{start}});
+  assert property (@(posedge clk) disable iff (!rst_n) start_q == {STROBE_COPIES{timebase_q.start}});
 
   a_valid_after_prelaunch :
   assert property (@(posedge clk) disable iff (!rst_n) xcfg_valid_o == $past(slot_xcfg_prelaunch));

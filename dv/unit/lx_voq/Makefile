@@ -18,6 +18,7 @@ SOURCES := $(RTL_DIR)/lx_pkg.sv \
            $(RTL_DIR)/lx_voq_bank.sv \
            $(RTL_DIR)/lx_voq.sv \
            $(RTL_DIR)/chk/lx_voq_chk.sv \
+           $(RTL_DIR)/chk/lx_chk_timebase.sv \
            $(RTL_DIR)/chk/lx_voq_bank_chk.sv \
            $(ROOT)/dv/unit/lx_voq/tb_lx_voq.sv
 

@@ -236,10 +236,6 @@ below.
   check are outside the proofs and are covered by simulation.
 - Mutants m03, m08 and m33 sit on lines whose text appears more than once in their files, so
   those rows are found by their line numbers alone, and an edit above them leaves them stale.
-- The checkers of units that no longer take the timebase (lx_mcib, lx_mcsel, lx_ucm, lx_xcfg,
-  lx_ctx) compare their strobes with a timebase rebuilt from the ahead view, and lx_slot_chk ties
-  that view to the timebase. The checkers of lx_cred and the VOQ banks reach the timebase by an
-  upward name instead.
 - `.ci/run` was timed once restricted to two cores (`taskset`, commit 8c8c10f, clean clone,
   empty HOME): 6,480 s (108 minutes), above the 100 minutes aimed at. The two cores were not
   its own, because 64-port synthesis ran on the machine at a load of 12 to 18 on eight cores.
