@@ -266,5 +266,6 @@ target is named.
      - a flattened synthesis of lx_slot with lx_csr with both kept (2,484 flops, none merged);
        ``make synth SYNTH_PORTS=16`` (flat, before the single copies of lx_cred, lx_crx,
        lx_mcsel and lx_merge were kept): 29,489 flops and no failing endpoint (worst +499.9 ps).
-       No CI check counts the copies (README, known issues)
+       ``make elab`` counts the kept flop bits of every unit after ``opt_merge`` at every set
+       of ELAB_BUILDS
 

@@ -43,3 +43,97 @@ if {[llength $x_drivers] > 0} {
   }
   error "signals tied to X, most likely variables without a driver"
 }
+
+# ---- Kept copies --------------------------------------------------------------
+# Equal flops are merged first, as synthesis would, so that a copy that lost its
+# keep attribute is gone. The flop bits that still carry the attribute are then
+# counted per unit instance and compared with the count of the build.
+set copy_start [clock milliseconds]
+opt_merge
+set kept_file [file rootname $rtlil_file]_kept.il
+select t:*dff* a:keep %i $::env(ELAB_TOP)/w:csr_all_cfg_ahead %u
+write_rtlil -selected $kept_file
+select -clear
+
+# A flat build names the unit instance in the cell, a hierarchical one in the
+# module (lx_stage_strobe$lx_top.u_cred.u_capture, for example).
+set channel [open $kept_file r]
+set module_name ""
+set kept_cell ""
+set cfg_bits 0
+set kept_bits [dict create]
+while {[gets $channel line] >= 0} {
+  if {[regexp {^module (\S+)} $line -> name]} {
+    set module_name $name
+  } elseif {[regexp {^  cell \S+ (\S+)} $line -> name]} {
+    if {$kept_cell ne ""} {
+      error "kept flop $kept_cell has no width"
+    }
+    set kept_cell "$module_name $name"
+  } elseif {$kept_cell ne "" && [regexp {^    parameter \\WIDTH (\d+)} $line -> width]} {
+    lassign $kept_cell module cell
+    if {![regexp "^\\\\?\\S*\\\$$::env(ELAB_TOP)\\.(\[^.\]+)" $module -> instance]
+        && ![regexp {^\\?(?:\$driver\$)?([^.$]+)\.} $cell -> instance]} {
+      error "kept flop $cell of $module names no unit instance"
+    }
+    dict incr kept_bits $instance $width
+    set kept_cell ""
+  } elseif {$module_name eq "\\$::env(ELAB_TOP)"
+            && [regexp {^  wire width (\d+) \\csr_all_cfg_ahead$} $line -> width]} {
+    set cfg_bits $width
+  }
+}
+close $channel
+if {$kept_cell ne ""} {
+  error "kept flop $kept_cell has no width"
+}
+if {$cfg_bits == 0} {
+  error "no csr_all_cfg_ahead in $::env(ELAB_TOP), so the configuration width is unknown"
+}
+
+# Kept flop bits of each unit instance at this build. Fixed field widths are
+# those of lx_pkg (QUIET_SLOTS_W, WEIGHT_COEF_W, MC_J_W, MC_SLOTS_W). A strobe
+# with a single copy counts one bit: three in lx_voq and lx_cred, two in
+# lx_merge and six in lx_mcsel. The pick strobe of lx_mcsel exists only in
+# slots of eleven cycles or more.
+set ports       $::env(ELAB_PORTS)
+set slot_cycles $::env(ELAB_SLOT_CYCLES)
+set copies      [expr {($ports + 7) / 8}]
+set banks       [expr {($ports + 1) / 2}]
+set pick_copies [expr {$slot_cycles > 10 ? $copies : 0}]
+set expected_bits [dict create \
+  u_slot  $cfg_bits \
+  u_crx   [expr {4 * $copies + 8}] \
+  u_voq   [expr {$copies + 3 + $banks}] \
+  u_cred  [expr {2 * $copies + 3 + 2 * $ports}] \
+  u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
+  u_mcsel [expr {6 + 2 * $copies + $pick_copies + 7}] \
+  u_ucm   $copies \
+  u_merge [expr {$copies + 2 + 5}] \
+  u_xcfg  $copies \
+  u_ctx   $copies \
+  u_csr   $cfg_bits]
+
+set copy_errors {}
+dict for {instance expected} $expected_bits {
+  set found [expr {[dict exists $kept_bits $instance] ? [dict get $kept_bits $instance] : 0}]
+  yosys log "kept flop bits of $instance: $found, expected $expected"
+  if {$found != $expected} {
+    lappend copy_errors "$instance holds $found kept flop bits, the build gives $expected"
+  }
+}
+dict for {instance found} $kept_bits {
+  if {![dict exists $expected_bits $instance]} {
+    lappend copy_errors "$instance holds $found kept flop bits and has no expected count"
+  }
+}
+if {[dict size $kept_bits] == 0} {
+  lappend copy_errors "no flop carries the keep attribute"
+}
+if {[llength $copy_errors] > 0} {
+  foreach message $copy_errors {
+    yosys log "kept copies: $message"
+  }
+  error "kept copies differ from the build: [join $copy_errors {; }]"
+}
+yosys log "kept copies checked in [expr {[clock milliseconds] - $copy_start}] ms"

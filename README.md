@@ -60,7 +60,9 @@ Every feature below is built in RTL and exercised by the tests named in `doc/des
 - Every unit decodes its stage strobes one cycle ahead into flops of its own and loads the
   configuration fields it uses into registers of its own, with one copy per eight ports where a
   strobe or field reaches thousands of flops, so no enable or configuration net is broadcast from
-  lx_slot or lx_csr.
+  lx_slot or lx_csr. The copies carry a `keep` attribute. `make elab` merges equal flops and then
+  counts the kept flop bits of every unit against the count that the build parameters give, and
+  fails on any difference.
 
 ## Measured results
 
@@ -226,8 +228,6 @@ below.
   configuration copies, both clean. lx_csr, lx_merge and lx_cred are clean on earlier RTL only,
   lx_voq_bank was stopped with one router DRC violation, and lx_xcfg, lx_ucm, lx_mcsel, lx_mcib,
   lx_ctx and lx_crx have never finished a layout.
-- No CI check counts the strobe and configuration copies after synthesis, so a lost `keep`
-  attribute would show only as a merged driver in `make synth` or `make synth-units`.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
