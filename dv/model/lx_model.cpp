@@ -147,9 +147,8 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
   sync_second = sync_first;
   sync_first  = in.sync_pin;
 
-  bool boundary = cycle_in_slot == 0;
-  bool last     = cycle_in_slot + 1 == length;
-  bool align    = false;
+  bool last  = cycle_in_slot + 1 == length;
+  bool align = false;
   if (!running) {
     if (active.enable() && seen) {
       align = true;
