@@ -441,8 +441,11 @@ give the reason for each.
 
 The last run gave the results below. ``.ci/run`` ran ``make formal`` on commit 8c8c10f, restricted
 to two cores and beside the other five targets, with FORMAL_JOBS at its default. The eight-port
-task of ``make formal-long`` was not run again on this RTL. Its last result, a pass in 1,739 s,
-is of the RTL before the stage strobes of section 19.4 of the specification.
+task of ``make formal-long`` was run once on commit 664f70b, whose lx_mcsel is that of this RTL,
+beside other builds on a machine at a load of 20 to 30 on eight cores. Its induction step passed
+after four and a half minutes, but its base case was still at step 11 of 14 when the limit of
+3,600 s stopped it, so the task failed undecided. Its last pass, in 1,739 s, is of the RTL before
+the stage strobes of section 19.4 of the specification.
 
 ===================  ======  ========  ======================
 Task                 Result  Time (s)  Target
@@ -512,7 +515,7 @@ every effective input, and the clamp at 64.
 The prove task runs at 4_1_10 in CI. The rule is the same logic at every size, and four inputs
 already meet j below, at and above the number of effective inputs, ties broken by the rotating
 pointer and outputs split between the two stages, so four ports is used although it lies below the
-shipped range. The prove8 task runs the same harness at 8_1_10. In its last run the induction step
+shipped range. The prove8 task runs the same harness at 8_1_10. In its last pass the induction step
 passed after six minutes and the base case after 29 minutes, with 1,543 s of CPU time in all, so it
 runs in ``make formal-long``. The cover task reaches a merge in which the first and the last output
 take different inputs.

@@ -79,7 +79,7 @@ four classes and twelve-cycle slots.
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
 | Multicast: j = 8 within 15% of pure WBA at that load | missed (known issue): the study gives 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid goes below 1.19; on the RTL at 64/4/12 against the model's pure WBA on the same arrivals, 1.21 over 3,000 slots (seed 39) and 1.17 over 20,000 slots (seed 105) | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`), `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 99.3% of branches, 31 of 31 cover points hit (commit 8c8c10f) | `make coverage` |
-| Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel at four ports (4/1/10, depth 14, 223 s on two shared cores), each with a cover task (lx_mcsel's at 8/1/10), 10 passed; the lx_mcsel rule at eight ports (8/1/10, depth 14) passed in 1,547 s on the RTL before the stage strobes and was not run again | `make formal`, `make formal-long` |
+| Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel at four ports (4/1/10, depth 14, 223 s on two shared cores), each with a cover task (lx_mcsel's at 8/1/10), 10 passed; the lx_mcsel rule at eight ports (8/1/10, depth 14) passed in 1,547 s on the RTL before the stage strobes; on the RTL with them (commit 664f70b) its induction step passed and its base case ran past the limit of 3,600 s on a machine at a load of 20 to 30 (failed, undecided) | `make formal`, `make formal-long` |
 | 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving (m02, m12, m22 and m27 left the table when their lines were removed or rewritten, and m33 to m36 were drawn in their place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it; one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle (2 passed, 0 failed) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
@@ -232,8 +232,9 @@ below.
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
   The lx_mcsel cover task runs at eight ports only. The eight-port lx_mcsel proof of
-  `make formal-long` has not been run on the RTL with the stage strobes. lx_voq_hist and the CRC
-  check are outside the proofs and are covered by simulation.
+  `make formal-long` is undecided on the RTL with the stage strobes, because its base case ran past
+  the limit of 3,600 s on a loaded machine (commit 664f70b). lx_voq_hist and the CRC check are
+  outside the proofs and are covered by simulation.
 - Mutants m03, m08 and m33 sit on lines whose text appears more than once in their files, so
   those rows are found by their line numbers alone, and an edit above them leaves them stale.
 - `.ci/run` was timed once restricted to two cores (`taskset`, commit 8c8c10f, clean clone,
