@@ -275,6 +275,9 @@ void LineCard::apply_faults(RequestMessage& message) {
 void LineCard::on_grant_word(uint32_t word) {
   GrantMessage message;
   if (!deframer_.push(word, context_.cycle, message)) return;
+
+  // A message lost to a bad CRC still shows that the link runs, so it keeps the timing.
+  last_grant_ = context_.cycle;
   if (!message.crc_good) return;
   if (context_.error_rng.bernoulli(errors.grant_crc_rate)) {
     ++context_.figures.grant_messages_lost;
