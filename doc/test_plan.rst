@@ -69,6 +69,9 @@ usually touches several features and is listed under its main one. Long runs are
      - ``crc_errors_lost_requests_healed``, ``crc_errors_lost_requests_healed_64``,
        ``crc_errors_lost_requests_long`` (long)
      - lx_crx and lx_voq testbenches
+   * - VOQ counter and request fields at their limits
+     - ``voq_counter_limit_16_4_14``
+     -
    * - Error events, counters and interrupt
      - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
        ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``
@@ -87,7 +90,8 @@ usually touches several features and is listed under its main one. Long runs are
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
        ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long),
        ``start_near_sync_8_1_10``, ``start_near_sync_13_2_11``, ``start_near_sync_16_4_14``,
-       ``start_near_sync_24_4_16``
+       ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``sync_ctrl_limits_13_2_11``,
+       ``resync_all_limits_16_4_14``
      -
    * - Lane cut-off and lane buffer
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
@@ -97,7 +101,8 @@ usually touches several features and is listed under its main one. Long runs are
        ``register_changes_under_traffic_24_4_16``, ``commit_every_cycle_8_1_10``,
        ``commit_every_cycle_13_2_11``, ``commit_every_cycle_16_4_14``, ``commit_every_cycle_24_4_16``,
        ``commit_every_cycle_slew_8_1_10``, ``commit_every_cycle_slew_13_2_11``,
-       ``commit_every_cycle_slew_16_4_14``, ``commit_every_cycle_slew_24_4_16``
+       ``commit_every_cycle_slew_16_4_14``, ``commit_every_cycle_slew_24_4_16``,
+       ``commit_pairs_slew_8_1_10``, ``commit_pairs_slew_11_3_15``
      -
    * - Register map and APB
      - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``,
@@ -161,6 +166,22 @@ phase step of three cycles and SYNC_LOSS from a timing card that stops, and the 
 ``error_events_counted_*``. After each event INT_ENABLE masks the bit and unmasks it again, and
 the bit is then cleared, and ``irq_o`` must follow each write in W + 2, W being the completion
 cycle of the write.
+
+``voq_counter_limit_16_4_14`` gives one class-3 VOQ more cells than its counter can hold while its
+output has no credit, with egress buffers of 255 cells. Every message of that line card then carries
+two increments of 15 to the same VOQ and a refresh of 4095, and the first credit reports show 255
+free cells. The counter must reach 4095 and go no higher, with VOQ_CLAMP counted. INT_STATUS is
+cleared in every slot, so ``irq_o`` checks the cycle of each clamp against the model. Once the
+output drains, every VOQ count and credit must equal the line cards again.
+
+``sync_ctrl_limits_*`` run SYNC_CTRL at its limits under traffic. With LOSS 255 the timing card
+stops for 855 slots, more than three wraps of an 8-bit count, and SYNC_LOSS must be counted exactly
+once. After the pulses return, TOLERANCE 3, CONFIRM 0 and LOSS 0 are committed. Phase steps of
+3 cycles must then raise no RESYNC, a step of (S − 1)/2 cycles late and one early must each raise
+exactly one, and pulses in every other slot must count a loss in each slot without one.
+``resync_all_limits_16_4_14`` is the re-sync test with LAUNCH_OFFSET 63 on every port, CFG_LEAD 15,
+CFG_DELAY 7, MC_J 127, MC_SLOTS 31 and both weights at 15, so that every value used in the slews
+acts at its limit.
 
 ``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
 links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one
@@ -236,6 +257,13 @@ start_near_sync_13_2_11                   the 27 starts of the next table at 13_
 start_near_sync_16_4_14                   the 27 starts of the next table at 16_4_14
 start_near_sync_24_4_16                   the 27 starts of the next table at 24_4_16
 ========================================  ====================================================================
+
+``commit_pairs_slew_*`` land a first commit in each cycle of the slot in turn, twice over, under
+the phase steps of the slew tests, and follow it at once with a second one. Either a staged write
+comes first and is held until the boundary at which the first commit takes effect, or the second
+COMMIT is itself held until that boundary and a staged write behind it until the next one. Every
+held transfer must complete in its boundary cycle, and the matching records must show the MC_J and
+CFG_DELAY of each commit from its own boundary on.
 
 ``start_near_sync_*`` reset the drained block 27 times and start the scheduler with a commit close
 to the first sync pulse, in both orders. T is the cycle in which the pulse is seen, and b(0) must

@@ -2163,6 +2163,286 @@ bool reset_events(Bench& bench, const Args& args) {
   return finish(bench, args, traffic ? kNeverEvents : kCleanEvents);
 }
 
+// ---- VOQ counter at its limit ------------------------------------------------------------------
+
+// One VOQ is given more cells than its 12-bit counter holds while its output has no credit. Every
+// message of that line card then carries two increments of 15 to the same VOQ, its refresh reports
+// 4095, and the egress buffer reports a free count of up to 255. INT_STATUS is cleared every slot,
+// so irq_o checks the cycle of every VOQ_CLAMP against the model.
+bool voq_limit(Bench& bench, const Args& args) {
+  const int ports    = bench.params.ports;
+  const int classes  = bench.params.classes;
+  const int input    = static_cast<int>(args.integer("limit-input", 1)) % ports;
+  const int output   = static_cast<int>(args.integer("limit-output", 2)) % ports;
+  const int cls      = classes - 1;
+  const int64_t hold = args.integer("hold-slots", 40);
+  Setup setup        = setup_from(args);
+  const int cells    = static_cast<int>(args.integer("cells", 4095 + setup.egress_capacity + 300));
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  bench.context.traffic.uc_dest_mask = ~(1ull << output);
+  bench.context.traffic.mc_dest_mask = ~(1ull << output);
+  if (!bench.write(kRegIntEnable, bit(lx::kVoqClamp)) || !bench.run_slots(hold)) return false;
+
+  // Fill while the output keeps every cell it gets
+  bench.fabric.egress[output].drain_rate = 0.0;
+  for (int cell = 0; cell < cells; ++cell) bench.cards[input].add_unicast(output, cls);
+  uint32_t largest = 0;
+  int64_t full_slots = 0;
+  const int64_t fill_slots = cells / 30 + 2 * int64_t(ports) * classes + hold;
+  for (int64_t slot = 0; slot < fill_slots && bench.ok(); ++slot) {
+    bench.write(kRegIntStatus, bit(lx::kVoqClamp));
+    bench.run_slots(1);
+    const uint32_t count = bench.model.voq_count(input, output, cls);
+    largest = std::max(largest, count);
+    if (count == 4095) ++full_slots;
+  }
+  const uint32_t clamps = bench.read_counter(lx::kVoqClamp);
+  if (!bench.ok()) return false;
+  printf("figure voq_count_largest      %u\n", largest);
+  printf("figure slots_at_4095          %lld\n", static_cast<long long>(full_slots));
+  printf("figure voq_clamps             %u\n", clamps);
+  printf("figure irq_rises              %llu\n", static_cast<unsigned long long>(bench.irq_rises));
+  if (largest != 4095 || clamps == 0 || bench.irq_rises == 0) {
+    bench.context.fail("the VOQ counter did not reach 4095 with VOQ_CLAMP counted and irq_o raised");
+    return false;
+  }
+
+  // Drain, then every count must equal the line cards again
+  bench.write(kRegIntEnable, 0);
+  bench.write(kRegIntStatus, 0xFFF);
+  bench.fabric.egress[output].drain_rate = 1.0;
+  if (!bench.drain(cells + drain_limit(bench, args))) return false;
+  if (!bench.run_until([&] { return bench.fabric.egress[output].occupancy == 0; },
+                       int64_t(setup.egress_capacity + 8) * (bench.params.slot_cycles + 1), "the egress buffer to empty")) {
+    return false;
+  }
+  bench.print_figures();
+  if (!bench.expect_zero_counters(kCleanEvents & ~bit(lx::kVoqClamp), "at the end of the test")) return false;
+  return check_healed(bench);
+}
+
+// ---- SYNC_CTRL at its limits --------------------------------------------------------------------
+
+// LOSS 255 with the timing card silent for longer than two wraps of an 8-bit count: SYNC_LOSS is
+// raised once. Then TOLERANCE 3, CONFIRM 0 and LOSS 0, which act as 3, 1 and 1: a step of 3 cycles
+// is in tolerance, a larger one slews after one pulse, and every slot without a pulse is a loss.
+bool sync_limits(Bench& bench, const Args& args) {
+  const int slot_cycles = bench.params.slot_cycles;
+  const int64_t hold    = args.integer("hold-slots", 60);
+  const int64_t silent  = args.integer("silent-slots", 600);
+  Setup setup           = setup_from(args);
+  setup.sync_loss       = 255;
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.write(kRegIntEnable, bit(lx::kResync) | bit(lx::kSyncLoss)) || !bench.run_slots(hold)) return false;
+
+  // Silent past 255 slots, then pulses again at another phase
+  bench.timing.stop();
+  const int64_t stopped = bench.slot();
+  if (!wait_status(bench, kStatusSyncLost, true, 300, "SYNC_LOST at LOSS 255")) return false;
+  printf("figure sync_lost_after        %lld slots\n", static_cast<long long>(bench.slot() - stopped));
+  if (!bench.run_slots(silent)) return false;
+  const uint32_t losses = bench.read_counter(lx::kSyncLoss);
+  printf("figure sync_loss_events_255   %u over %lld silent slots\n", losses,
+         static_cast<long long>(bench.slot() - stopped));
+  if (!bench.ok()) return false;
+  if (losses != 1) {
+    bench.context.fail(strf("SYNC_LOSS counted %u times in one silence at LOSS 255, expected once", losses));
+    return false;
+  }
+  bench.start_sync(1, slot_cycles / 2);
+  if (!wait_status(bench, kStatusSyncLost, false, 8, "SYNC_LOST to clear")) return false;
+
+  // TOLERANCE 0 first, so that the steps below start from a pulse on phase
+  bench.write(kRegSyncCtrl, sync_ctrl_value(0, 1, 255));
+  bench.commit();
+  if (!bench.run_slots(hold)) return false;
+  if (!wait_status(bench, kStatusSlewing, false, 2 * slot_cycles, "the slew after the silence")) return false;
+
+  // The fields at their limits
+  bench.write(kRegSyncCtrl, sync_ctrl_value(3, 0, 0));
+  bench.commit();
+  if (!bench.run_slots(hold)) return false;
+  const int largest = (slot_cycles - 1) / 2;
+  const uint32_t resyncs = bench.read_counter(lx::kResync);
+  for (int step : {3, -3}) {
+    bench.timing.step_phase(step);
+    if (!bench.run_slots(hold)) return false;
+  }
+  const uint32_t after_small = bench.read_counter(lx::kResync);
+  printf("figure resyncs_steps_of_3     %u\n", after_small - resyncs);
+  if (bench.ok() && after_small != resyncs) {
+    bench.context.fail("a phase step of 3 cycles slewed with TOLERANCE 3");
+    return false;
+  }
+  for (int step : {largest, -largest}) {
+    const uint32_t before = bench.read_counter(lx::kResync);
+    bench.timing.step_phase(step);
+    if (!bench.run_slots(hold)) return false;
+    const uint32_t count = bench.read_counter(lx::kResync) - before;
+    printf("figure resyncs_step_%-+3d      %u\n", step, count);
+    if (bench.ok() && count != 1) {
+      bench.context.fail(strf("a phase step of %d cycles gave %u slews with CONFIRM 0, expected one", step, count));
+      return false;
+    }
+  }
+
+  // Pulses every other slot: each slot without one is a loss at LOSS 0
+  const uint32_t losses_before = bench.read_counter(lx::kSyncLoss);
+  bench.timing.start(bench.timing.rises.back() + 2 * int64_t(slot_cycles), 2 * int64_t(slot_cycles));
+  if (!bench.run_slots(hold)) return false;
+  const uint32_t losses_every_other = bench.read_counter(lx::kSyncLoss) - losses_before;
+  printf("figure sync_loss_events_0     %u over %lld slots of pulses every other slot\n", losses_every_other,
+         static_cast<long long>(hold));
+  if (bench.ok() && losses_every_other + 2 < hold / 2) {
+    bench.context.fail("LOSS 0 did not act as 1 with a pulse every other slot");
+    return false;
+  }
+
+  // Defaults again, and traffic to the end
+  bench.write(kRegSyncCtrl, sync_ctrl_value(1, 3, 16));
+  bench.commit();
+  bench.start_sync(1, slot_cycles / 2);
+  if (!bench.run_slots(hold)) return false;
+  if (!wait_status(bench, kStatusSlewing, false, 2 * slot_cycles, "the last slew to end")) return false;
+  if (!bench.run_slots(hold)) return false;
+  bench.write(kRegIntEnable, 0);
+  bench.print_figures();
+  if (!check_latency(bench, false)) return false;
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Commits back to back ----------------------------------------------------------------------
+
+// A commit lands in each cycle of the slot in turn and a second one follows at once. Either a
+// staged write comes first, held until the boundary at which the first commit takes effect, or the
+// second COMMIT itself is held until that boundary, and a staged write behind it until the
+// boundary after. Held transfers must complete in the boundary cycle, and the records show the
+// MC_J and CFG_DELAY of each commit from its own boundary on.
+bool commit_pairs(Bench& bench, const Args& args) {
+  const int ports       = bench.params.ports;
+  const int slot_cycles = bench.params.slot_cycles;
+  const bool slew       = args.integer("slew", 0) != 0;
+  const int rounds      = static_cast<int>(args.integer("rounds", 2));
+  Setup setup           = setup_from(args);
+  if (slew) {
+    setup.sync_tolerance = 0;
+    setup.sync_confirm   = 1;
+    setup.sync_loss      = 32;
+  }
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(args.integer("hold-slots", 30))) return false;
+
+  // Phase steps late and early in turn, as in the commit tests
+  const int max_step = std::max(1, (slot_cycles - 1) / 2 - 1);
+  int64_t pulses     = 0;
+  int step_index     = 0;
+  if (slew) {
+    bench.on_sync_seen = [&](int64_t) {
+      if (++pulses % (12 + max_step) != 0) return;
+      const int magnitude = 1 + (step_index / 2) % max_step;
+      bench.timing.step_phase(step_index % 2 == 0 ? magnitude : -magnitude);
+      ++step_index;
+    };
+  }
+  std::deque<Expected> checks;
+  bench.on_record = [&](const lx::MatchRecord& record) { check_record(bench, checks, record); };
+
+  Rng& rng = bench.context.error_rng;
+  const std::vector<int> j_values     = {0, 1, 2, 3, ports / 2, ports, 64, 127};
+  const std::vector<int> delay_values = {0, 1, 2, 3, 4, 5, 6, 7};
+  StagedValues values = staged_from(bench, setup);
+  auto stage = [&](StagedValues& next) {
+    next.mc_j      = pick_other(rng, j_values, next.mc_j);
+    next.cfg_delay = pick_other(rng, delay_values, next.cfg_delay);
+    return bench.write(kRegMcCtrl, mc_ctrl_value(next.mc_j, next.weight_a, next.weight_f, next.mc_slots));
+  };
+  auto expect = [&](uint32_t slot, const StagedValues& from) {
+    Expected expected;
+    expected.slot  = slot & 0xFFFFu;
+    expected.mc_j  = effective_j(from.mc_j);
+    expected.delay = effective_delay(from.cfg_delay);
+    checks.push_back(expected);
+  };
+  // The transfer just completed was held to the boundary of 'slot', so the next cycle is its c1.
+  auto held_to = [&](uint32_t slot, const std::string& what) {
+    if (bench.model.slot() != (slot & 0xFFFFu) || bench.model.cycle_in_slot() != 1) {
+      bench.context.fail(strf("%s completed in cycle %u of slot %u, expected the boundary of slot %u", what.c_str(),
+                              (bench.model.cycle_in_slot() + bench.model.slot_length() - 1) % bench.model.slot_length(),
+                              bench.model.slot(), slot & 0xFFFFu));
+      return false;
+    }
+    return true;
+  };
+
+  int64_t pairs = 0;
+  for (int round = 0; round < rounds && bench.ok(); ++round) {
+    for (int cycle = 0; cycle <= slot_cycles && bench.ok(); ++cycle) {
+      for (int kind = 0; kind < 2 && bench.ok(); ++kind) {
+        if (!bench.run_until([&] { return !bench.model.commit_pending(); }, 3 * (slot_cycles + 1), "the commit before")) {
+          return false;
+        }
+        // First commit, landing in the chosen cycle of the slot
+        const StagedValues before = values;
+        StagedValues first        = values;
+        if (!stage(first) || !bench.write(kRegTiming, timing_value(first.cfg_delay, first.cfg_lead))) return false;
+        int64_t chosen = -1;
+        SlotPosition target;
+        for (int64_t ahead = 1; ahead <= 2 * slot_cycles + 2 && chosen < 0; ++ahead) {
+          SlotPosition position;
+          if (!position_ahead(bench.model, ahead, position)) break;
+          if (position.cycle == uint32_t(cycle % int(position.length))) {
+            chosen = ahead;
+            target = position;
+          }
+        }
+        if (chosen < 0) {
+          bench.context.fail("no landing cycle found for the first commit");
+          return false;
+        }
+        if (!commit_ahead(bench, chosen, target, before, first, checks)) return false;
+        const uint32_t first_slot = checks.back().slot;
+
+        // Second commit behind it
+        StagedValues second = first;
+        uint32_t held_slot  = first_slot;
+        if (kind == 1) {
+          if (!bench.commit() || !held_to(first_slot, "a COMMIT held by a pending commit")) return false;
+          held_slot = first_slot + 1;
+        }
+        if (!stage(second) || !held_to(held_slot, "a staged write held by a pending commit")) return false;
+        if (!bench.write(kRegTiming, timing_value(second.cfg_delay, second.cfg_lead)) || !bench.commit()) return false;
+        const uint32_t second_slot = bench.model.slot() + 1;
+        if (int16_t(second_slot - 1 - first_slot) > 0) expect(second_slot - 1, first);
+        expect(second_slot, second);
+        values = second;
+        ++pairs;
+        if (pairs % 5 == 0) bench.run_slots(1 + pairs % 3);
+      }
+    }
+  }
+  if (!bench.ok()) return false;
+  bench.on_sync_seen = nullptr;
+  if (!bench.run_until([&] { return !bench.model.commit_pending(); }, 3 * (slot_cycles + 1), "the last commit")) {
+    return false;
+  }
+  bench.write(kRegMcCtrl, mc_ctrl_value(setup.mc_j, setup.weight_a, setup.weight_f, setup.mc_slots));
+  bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead));
+  bench.write(kRegSyncCtrl, sync_ctrl_value(1, 3, 16));
+  bench.commit();
+  if (!bench.run_slots(20)) return false;
+  bench.on_record = nullptr;
+  if (!checks.empty()) {
+    bench.context.fail("a matching that a commit had to reach was never checked");
+    return false;
+  }
+  bench.print_figures();
+  printf("figure commit_pairs           %lld\n", static_cast<long long>(pairs));
+  return finish(bench, args, kCleanEvents);
+}
+
 }  // namespace
 
 const std::map<std::string, Scenario>& scenarios() {
@@ -2189,6 +2469,9 @@ const std::map<std::string, Scenario>& scenarios() {
       {"reset_access", reset_access},
       {"reset_events", reset_events},
       {"irq_each_event", irq_each_event},
+      {"voq_limit", voq_limit},
+      {"sync_limits", sync_limits},
+      {"commit_pairs", commit_pairs},
   };
   return table;
 }
