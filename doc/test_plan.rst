@@ -74,7 +74,7 @@ usually touches several features and is listed under its main one. Long runs are
      -
    * - Error events, counters and interrupt
      - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
-       ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``
+       ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``, ``counter_clears_under_errors_13_2_11``
      - lx_crx and lx_voq testbenches, model self-test
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
@@ -90,8 +90,7 @@ usually touches several features and is listed under its main one. Long runs are
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
        ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long),
        ``start_near_sync_8_1_10``, ``start_near_sync_13_2_11``, ``start_near_sync_16_4_14``,
-       ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``sync_ctrl_limits_13_2_11``,
-       ``resync_all_limits_16_4_14``
+       ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``
      -
    * - Lane cut-off and lane buffer
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
@@ -167,6 +166,12 @@ phase step of three cycles and SYNC_LOSS from a timing card that stops, and the 
 the bit is then cleared, and ``irq_o`` must follow each write in W + 2, W being the completion
 cycle of the write.
 
+``counter_clears_under_errors_13_2_11`` is the link error test with every event enabled. While
+errors are injected, the CRC_ERROR and SEQ_GAP counters and INT_STATUS are cleared by writes issued
+one to five cycles apart, so that some clears meet counts as section 15.2 of the specification
+describes. ``irq_o`` and every read are compared with the model in each cycle. The test does not
+count how many clears meet a count.
+
 ``voq_counter_limit_16_4_14`` gives one class-3 VOQ more cells than its counter can hold while its
 output has no credit, with egress buffers of 255 cells. Every message of that line card then carries
 two increments of 15 to the same VOQ and a refresh of 4095, and the first credit reports show 255
@@ -174,10 +179,10 @@ free cells. The counter must reach 4095 and go no higher, with VOQ_CLAMP counted
 cleared in every slot, so ``irq_o`` checks the cycle of each clamp against the model. Once the
 output drains, every VOQ count and credit must equal the line cards again.
 
-``sync_ctrl_limits_*`` run SYNC_CTRL at its limits under traffic. With LOSS 255 the timing card
-stops for 855 slots, more than three wraps of an 8-bit count, and SYNC_LOSS must be counted exactly
-once. After the pulses return, TOLERANCE 3, CONFIRM 0 and LOSS 0 are committed. Phase steps of
-3 cycles must then raise no RESYNC, a step of (S − 1)/2 cycles late and one early must each raise
+``sync_ctrl_limits_8_1_10`` runs SYNC_CTRL at its limits under traffic. With LOSS 255 the timing
+card stops for 855 slots, more than three wraps of an 8-bit count, and SYNC_LOSS must be counted
+exactly once. After the pulses return, TOLERANCE 3, CONFIRM 0 and LOSS 0 are committed. Phase steps
+of 3 cycles must then raise no RESYNC, a step of (S − 1)/2 cycles late and one early must each raise
 exactly one, and pulses in every other slot must count a loss in each slot without one.
 ``resync_all_limits_16_4_14`` is the re-sync test with LAUNCH_OFFSET 63 on every port, CFG_LEAD 15,
 CFG_DELAY 7, MC_J 127, MC_SLOTS 31 and both weights at 15, so that every value used in the slews

@@ -239,11 +239,29 @@ bool link_errors(Bench& bench, const Args& args) {
   errors.pcs.loss_rate  = args.real("loss-rate", 0.02);
   errors.seq_gap_rate   = args.real("seq-gap-rate", 0.005);
   const bool multicast  = args.real("mc-rate", 0.0) > 0.0;
+  const int64_t clear_period = args.integer("clear-period", 0);
   if (!bench.bring_up(setup_from(args))) return false;
   traffic_from(bench, args);
 
   for (auto& card : bench.cards) card.errors = errors;
-  if (!bench.run_slots(error_slots)) return false;
+  if (clear_period > 0) {
+    // Counters and INT_STATUS cleared at random cycles, so that clears meet counts
+    if (!bench.write(kRegIntEnable, 0xFFF)) return false;
+    Rng& rng = bench.context.error_rng;
+    const int64_t end = bench.slot() + error_slots;
+    while (bench.ok() && bench.slot() < end) {
+      bench.run_cycles(1 + rng.below(static_cast<int>(clear_period)));
+      const int event = rng.below(4) == 0 ? -1 : (rng.below(2) == 0 ? lx::kCrcError : lx::kSeqGap);
+      if (event < 0) {
+        bench.write(kRegIntStatus, 0xFFF);
+      } else {
+        bench.write(uint16_t(kRegCounterBase + 4 * event), 0);
+      }
+    }
+    if (!bench.ok()) return false;
+  } else if (!bench.run_slots(error_slots)) {
+    return false;
+  }
   for (auto& card : bench.cards) card.errors = LineCardErrors();
   if (!bench.run_slots(heal_slots)) return false;
   if (!bench.drain(drain_limit(bench, args))) return false;
@@ -274,7 +292,14 @@ bool link_errors(Bench& bench, const Args& args) {
   const uint32_t seq_gaps   = bench.read_counter(lx::kSeqGap);
   printf("figure crc_errors             %u\n", crc_errors);
   printf("figure seq_gaps               %u\n", seq_gaps);
-  if ((errors.pcs.crc_rate > 0 && crc_errors == 0) || (errors.pcs.loss_rate + errors.seq_gap_rate > 0 && seq_gaps == 0)) {
+  if (clear_period > 0) {
+    printf("figure irq_rises              %llu\n", static_cast<unsigned long long>(bench.irq_rises));
+    if (bench.irq_rises < 2) {
+      bench.context.fail("irq_o did not rise again after the clears");
+      return false;
+    }
+  } else if ((errors.pcs.crc_rate > 0 && crc_errors == 0) ||
+             (errors.pcs.loss_rate + errors.seq_gap_rate > 0 && seq_gaps == 0)) {
     bench.context.fail("the injected errors were not counted");
     return false;
   }
@@ -2224,7 +2249,7 @@ bool voq_limit(Bench& bench, const Args& args) {
 
 // ---- SYNC_CTRL at its limits --------------------------------------------------------------------
 
-// LOSS 255 with the timing card silent for longer than two wraps of an 8-bit count: SYNC_LOSS is
+// LOSS 255 with the timing card silent for more than three wraps of an 8-bit count: SYNC_LOSS is
 // raised once. Then TOLERANCE 3, CONFIRM 0 and LOSS 0, which act as 3, 1 and 1: a step of 3 cycles
 // is in tolerance, a larger one slews after one pulse, and every slot without a pulse is a loss.
 bool sync_limits(Bench& bench, const Args& args) {
