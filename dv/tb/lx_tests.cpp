@@ -58,7 +58,7 @@ void traffic_from(Bench& bench, const Args& args) {
   traffic.mc_fanout    = args.real("mc-fanout", 4.0);
   traffic.mc_broadcast = args.integer("broadcast", 0) != 0;
   traffic.hot_fraction = args.real("hot-fraction", 0.0);
-  traffic.hot_output   = static_cast<int>(args.integer("hot-output", 0));
+  traffic.hot_output   = static_cast<int>(args.integer("hot-output", 0)) % bench.params.ports;
   traffic.mc_class     = static_cast<int>(args.integer("mc-class", -1));
   traffic.active       = true;
 }
