@@ -174,10 +174,10 @@ count how many clears meet a count.
 
 ``voq_counter_limit_16_4_14`` gives one class-3 VOQ more cells than its counter can hold while its
 output has no credit, with egress buffers of 255 cells. Every message of that line card then carries
-two increments of 15 to the same VOQ and a refresh of 4095, and the first credit reports show 255
-free cells. The counter must reach 4095 and go no higher, with VOQ_CLAMP counted. INT_STATUS is
-cleared in every slot, so ``irq_o`` checks the cycle of each clamp against the model. Once the
-output drains, every VOQ count and credit must equal the line cards again.
+two increments of 15 to the same VOQ, its refresh of that VOQ reports 4095, and the first credit
+reports show 255 free cells. The counter must reach 4095 and go no higher, with VOQ_CLAMP counted.
+INT_STATUS is cleared in every slot, so ``irq_o`` checks the cycle of each clamp against the model.
+Once the output drains, every VOQ count and credit must equal the line cards again.
 
 ``sync_ctrl_limits_8_1_10`` runs SYNC_CTRL at its limits under traffic. With LOSS 255 the timing
 card stops for 855 slots, more than three wraps of an 8-bit count, and SYNC_LOSS must be counted

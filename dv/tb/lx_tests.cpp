@@ -2191,8 +2191,8 @@ bool reset_events(Bench& bench, const Args& args) {
 // ---- VOQ counter at its limit ------------------------------------------------------------------
 
 // One VOQ is given more cells than its 12-bit counter holds while its output has no credit. Every
-// message of that line card then carries two increments of 15 to the same VOQ, its refresh reports
-// 4095, and the egress buffer reports a free count of up to 255. INT_STATUS is cleared every slot,
+// message of that line card then carries two increments of 15 to the same VOQ, its refresh of that
+// VOQ reports 4095, and the egress buffer reports a free count of up to 255. INT_STATUS is cleared every slot,
 // so irq_o checks the cycle of every VOQ_CLAMP against the model.
 bool voq_limit(Bench& bench, const Args& args) {
   const int ports    = bench.params.ports;
