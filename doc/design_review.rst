@@ -43,7 +43,10 @@ target is named.
      - high
      - The timebase slews one cycle per slot in the shorter direction. The decision loop fits
        S − 1 cycles and CFG_LEAD is at most S − 2.
-     - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``, ``resync_every_fourth_slot_24_4_16`` (every launch cycle against the model); the nine-cycle loop in synthesis timing: see the README
+     - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10`` and
+       ``resync_every_fourth_slot_24_4_16`` check every launch cycle against the model. The
+       nine-cycle loop of S = 10 is timed by ``make synth-units-ten``, which has run at 16/4/10
+       only (Landler-XBS crossbar scheduler, section 3, Measured results).
    * - R3
      - A lane completes its messages at cycle 0. A lengthened slot takes two messages, the lane
        buffer applies one per slot and the lane stays one slot late for good; a second event
@@ -87,9 +90,12 @@ target is named.
    * - R8
      - The cell estimate was three times what routes in an hour at 16 ports.
      - medium
-     - ``make pnr`` runs at 16 ports unit by unit from one configuration and SDC; ``make synth``
-       plans for about 700,000 cells at 64 ports.
-     - ``make synth`` and ``make pnr``: see the README for what was run
+     - ``make pnr`` runs at 16 ports unit by unit from one configuration and SDC, and 64 ports is
+       synthesized unit by unit by ``make synth-units``. The estimate of about 700,000 cells at
+       64 ports was exceeded (1,954,596 cells with buffers in ``make synth-units`` on the RTL of
+       commit cfbabd9), which stays a known issue.
+     - ``make synth-units`` and ``make pnr`` (Landler-XBS crossbar scheduler, section 3, Measured
+       results)
    * - F1
      - A far port with two slots of fiber each way predicts the data-slot boundary four slots
        ahead. A slew shortens the slots under it, and its cells reach the crossbar about four
@@ -166,14 +172,16 @@ target is named.
        formed at c0. The compare, rank, roots, threshold and OPI take c2 to c7, and the
        round-robin pick and the merge share c8, with the unicast result used as a mask beside the
        pick.
-     - the lx_mcsel proof at 8_1_10 (``make formal-long``); the reference assertions of
-       lx_mcsel_chk in every top-level test, the resync tests at 8_1_10 and 64_4_10 (S = 10)
-       included, and in the lx_mcsel testbench. ``resync_steps_drift_loss_64_4_10``
-       (``make -C dv test-long``) passes with 1,537 matchings checked over 1,540 slots, 10 resync
-       events and one sync loss. ``make synth-units`` at 64/4/12 before the multicast grant
-       register of rows R12 to R15: the c8 path from lx_mcib through the lx_mcsel pick into
-       lx_merge, timed whole, misses by 310 ps. The register splits it at S ≥ 11, and with it the
-       linked top has no failing endpoint once high-fanout nets get estimated buffer trees
+     - The lx_mcsel proof at 4_1_10 (``make formal``). The 8_1_10 proof of ``make formal-long``
+       passed only on the RTL before the stage strobes and is undecided on the current RTL. The
+       reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
+       8_1_10 and 64_4_10 (S = 10) included, and in the lx_mcsel testbench.
+       ``resync_steps_drift_loss_64_4_10`` (``make -C dv test-long``) passed on the RTL of commit
+       07928e3 with 1,536 matchings checked over 1,539 slots, 10 resync events and one sync loss.
+       Before the multicast grant register of rows R12 to R15, ``make synth-units`` at 64/4/12
+       timed the c8 path from lx_mcib through the lx_mcsel pick into lx_merge whole, and it missed
+       by 310 ps. The register splits it at S ≥ 11, and ``make synth-units`` at 64/4/12 with every
+       unit buffered by ``repair_design`` has no failing endpoint (row R16).
    * - R10
      - The target metric read as time at HOL never reaches ten slots at any load, because the
        service rate at saturation holds it near five slots, so the target names no load.
@@ -189,8 +197,9 @@ target is named.
      - The study sweeps a and f for both runs together over enough slots and seeds to give the
        ratio to two digits. No pair reaches 1.15 (the lowest is 1.19), so the reset values
        (WEIGHT_A 15, WEIGHT_F 1) are those of the lowest ratio and the target is a known issue.
-     - the WBA study of the model (``make -C dv study-grid``) and ``mc_target_cell_delay_j8_long``
-       (same-arrival ratio 1.19 on the RTL)
+     - The WBA study of the model (``make -C dv study-grid``). ``mc_target_cell_delay_j8_long``
+       (``make -C dv test-long``) gave a same-arrival ratio of 1.17 over 20,000 slots on the RTL
+       of commit 07928e3.
    * - R12
      - The requirements give one clock at 585.9375 MHz. At S = 10 the pick and the merge share
        c8, no cycle of the nine-cycle loop is free, and the shared path is about 2.05 ns at
@@ -201,8 +210,9 @@ target is named.
        table and the slot schedule of the specification give both clocks. Timing sign-off is the
        default build.
      - ``syn/constraints.sdc`` sets the period from the build. ``make timing-unit-lx_mcsel`` and
-       ``make timing-unit-lx_merge`` with ``SYNTH_SLOT_CYCLES=10``: each meets alone at 64/4/10
-       and 2,048 ps (+44.8 ps and +553.9 ps)
+       ``make timing-unit-lx_merge`` with ``SYNTH_SLOT_CYCLES=10`` each met alone at 64/4/10 and
+       2,048 ps (+44.8 ps and +553.9 ps) on the RTL before the stage strobes. They have not been
+       run since.
    * - R13
      - No run times the S = 10 variant. ``make synth`` and ``make pnr`` take S = 12, so a
        claim that the shared c8 path meets 2,048 ps at 64 ports would stand unchecked.
@@ -211,8 +221,9 @@ target is named.
        them linked under lx_top at 2,048 ps, the shared path through the three included.
        Until it has run, the S = 10 timing is a known issue.
      - lx_mcsel and lx_merge timed alone at 64/4/10 (row R12), which puts the shared path near
-       1.76 ns; ``make synth-units-ten`` at 16/4/10 meets by +673.8 ps on that path. The linked
-       run at 64 ports has not been made (README, known issues)
+       1.76 ns. ``make synth-units-ten`` at 16/4/10 meets by +673.8 ps on that path. The linked
+       run at 64 ports has not been made (Landler-XBS crossbar scheduler, section 4, Known
+       issues).
    * - R14
      - Forming the unwindowed lowest-set search at c7 takes only a parallel leg out of c8. The
        windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
@@ -222,8 +233,9 @@ target is named.
        multicast-first slot are formed side by side from the multicast rows and columns, and
        both source encodes sit beside the conflict logic. The remaining margin is to be
        measured by the run of row R13.
-     - lx_mcsel alone at 64/4/10 meets by 44.8 ps from its request port to its grant port
-       through both port budgets (row R12)
+     - lx_mcsel alone at 64/4/10 met by 44.8 ps from its request port to its grant port through
+       both port budgets (row R12), on the RTL before the stage strobes. It has not been run
+       since.
    * - R15
      - With the multicast grant registered at the end of c8, masking the multicast grants of a
        unicast-first slot at the register input would use an unfinished unicast match at
@@ -249,11 +261,11 @@ target is named.
        flops, and loads every configuration field it uses into its own register from
        ``csr_all_cfg_ahead``. ``syn/constraints.sdc`` limits every net to 32 loads, and
        ``repair_design`` buffers each unit before the link. The assigned-delay estimate is gone.
-     - the bound checkers' assertions that every local strobe equals the decode it replaces and
-       every copy its source of the cycle before, in every top-level test at the seven sets; the
-       commit tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and
-       ``start_near_sync_*``; ``make synth-units`` at 64/4/12, units buffered and linked: no
-       failing endpoint, worst +54.6 ps inside lx_mcib
+     - The bound checkers assert that every local strobe equals the decode it replaces and every
+       copy its source of the cycle before, in every top-level test at the seven sets. The commit
+       tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and ``start_near_sync_*``
+       exercise them. ``make synth-units`` at 64/4/12, with the units
+       buffered and linked, has no failing endpoint (worst +54.6 ps inside lx_mcib).
    * - R17
      - A configuration copy loads ``commit_apply ? active_d : active_q`` and resets to the same
        value as lx_csr's active register, so after the enable becomes a multiplexer both have the
@@ -263,9 +275,9 @@ target is named.
      - medium
      - The active register, every configuration copy and every strobe copy are kept with a
        ``keep`` attribute on their always_ff. Unused bits of a copy are still removed.
-     - a flattened synthesis of lx_slot with lx_csr with both kept (2,484 flops, none merged);
-       ``make synth SYNTH_PORTS=16`` (flat, before the single copies of lx_cred, lx_crx,
-       lx_mcsel and lx_merge were kept): 29,489 flops and no failing endpoint (worst +499.9 ps).
-       ``make elab`` counts the kept flop bits of every unit after ``opt_merge`` at every set
-       of ELAB_BUILDS
+     - ``make elab`` merges equal flops with ``opt_merge`` and fails unless every unit keeps its
+       count of kept flop bits at every set of ELAB_BUILDS. Every unit matched its count at the six
+       sets on commit 7e7eb20. ``make synth SYNTH_PORTS=16`` on the RTL of commit 0d1e7d7 (flat,
+       before the single copies of lx_cred, lx_crx, lx_mcsel and lx_merge were kept) gave
+       29,489 flops and no failing endpoint (worst +499.9 ps).
 

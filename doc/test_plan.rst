@@ -5,7 +5,7 @@ Landler-XBS Crossbar Scheduler: Test Plan
 1 Verification Approach
 =======================
 
-The block is verified at the top level by a C++ Verilator harness. Its line-card models keep true
+The block is tested at the top level by a C++ Verilator harness. Its line-card models keep true
 VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words
 and the configuration bus are compared with the transaction-level reference model in every cycle.
 So are PREADY, PRDATA and PSLVERR, which must be 0 outside the completion cycle of a transfer, and
@@ -30,9 +30,10 @@ set fields out of range, age its ack or credit tags, report no free cell or a re
 refresh one VOQ in every message, or announce past the queue depth. The grant links can be given
 a fiber delay, so that a grant message of an old run is still on its way when the block restarts.
 
-The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel),
-and lx_mcsel and lx_merge are proved with SymbiYosys at eight ports. Expected values come from the
-reference model or from a model in the unit testbench, never from the design.
+The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel).
+SymbiYosys proves the VOQ bank, the lane buffer, the grant launch and lx_merge at eight ports or
+fewer, and lx_mcsel at four ports (section 5). Expected values come from the reference model or
+from a model in the unit testbench, never from the design.
 
 A test is one line of a test list: name, parameter set (ports_classes_slotcycles), seed, scenario
 and options. ``dv/tests/cases/top.list`` runs under ``make test``, and ``dv/tests/cases/long.list``
@@ -42,7 +43,8 @@ holds longer runs outside CI.
 ==================
 
 The top-level tests are grouped by the feature that they exercise in the table below. A test
-usually touches several features and is listed under its main one. Long runs are marked (long).
+usually touches several features and is listed under its main one. Every test of both lists is
+named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
 
 .. list-table::
    :header-rows: 1
@@ -53,21 +55,25 @@ usually touches several features and is listed under its main one. Long runs are
      - Also checked by
    * - Unicast matching and throughput
      - ``smoke_light_unicast``, ``unicast_bernoulli_64_4_12``, ``unicast_bernoulli_24_4_16``,
-       ``unicast_bernoulli_8_1_10``, ``unicast_bernoulli_64_4_10``,
-       ``unicast_hot_spot_64_4_12``, ``throughput_uniform_95_load_short``,
+       ``unicast_bernoulli_8_1_10``, ``unicast_bernoulli_11_3_15``, ``unicast_bernoulli_13_2_11``,
+       ``unicast_bernoulli_16_4_14``, ``unicast_bernoulli_37_3_13``,
+       ``unicast_bernoulli_64_4_10`` (long), ``unicast_hot_spot_64_4_12``,
+       ``throughput_uniform_95_load_short``,
        ``throughput_uniform_95_load`` (long), ``throughput_uniform_95_load_seed_101`` (long),
        ``unicast_bernoulli_90_64_4_10`` (long)
      - lx_ucm and lx_voq testbenches, SciPy match-size report of the dumps
    * - Request-to-grant latency
      - ``latency_fixed_three_slots_64_4_12``, ``latency_fixed_three_slots_8_1_10``,
-       ``latency_fixed_three_slots_24_4_16``
+       ``latency_fixed_three_slots_24_4_16``, ``latency_fixed_three_slots_11_3_15``,
+       ``latency_fixed_three_slots_13_2_11``, ``latency_fixed_three_slots_16_4_14``,
+       ``latency_fixed_three_slots_37_3_13``
      -
    * - Egress credits
      - ``credits_exhausted_slow_egress``, ``mc_credits_exhausted_mid_residue``
      -
    * - Control link errors and refresh
      - ``crc_errors_lost_requests_healed``, ``crc_errors_lost_requests_healed_64``,
-       ``crc_errors_lost_requests_long`` (long)
+       ``crc_errors_lost_requests_healed_8_1_10``, ``crc_errors_lost_requests_long`` (long)
      - lx_crx and lx_voq testbenches
    * - VOQ counter and request fields at their limits
      - ``voq_counter_limit_16_4_14``
@@ -88,6 +94,8 @@ usually touches several features and is listed under its main one. Long runs are
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
+       ``resync_steps_drift_loss_11_3_15``, ``resync_steps_drift_loss_13_2_11``,
+       ``resync_steps_drift_loss_16_4_14``, ``resync_steps_drift_loss_37_3_13``,
        ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long),
        ``start_near_sync_8_1_10``, ``start_near_sync_13_2_11``, ``start_near_sync_16_4_14``,
        ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``
@@ -97,7 +105,8 @@ usually touches several features and is listed under its main one. Long runs are
      - lx_crx testbench
    * - Register changes under traffic
      - ``register_changes_under_traffic_64_4_12``, ``register_changes_under_traffic_8_1_10``,
-       ``register_changes_under_traffic_24_4_16``, ``commit_every_cycle_8_1_10``,
+       ``register_changes_under_traffic_24_4_16``, ``register_changes_sync_loss_255_8_1_10``,
+       ``commit_every_cycle_8_1_10``,
        ``commit_every_cycle_13_2_11``, ``commit_every_cycle_16_4_14``, ``commit_every_cycle_24_4_16``,
        ``commit_every_cycle_slew_8_1_10``, ``commit_every_cycle_slew_13_2_11``,
        ``commit_every_cycle_slew_16_4_14``, ``commit_every_cycle_slew_24_4_16``,
@@ -118,6 +127,8 @@ usually touches several features and is listed under its main one. Long runs are
      - lx_merge proof
    * - Multicast selection
      - ``mc_bernoulli_fanout4_j8``, ``mc_bernoulli_fanout4_mixed_24_4_16``,
+       ``mc_bernoulli_fanout4_mixed_11_3_15``, ``mc_bernoulli_fanout4_mixed_13_2_11``,
+       ``mc_bernoulli_fanout4_mixed_16_4_14``, ``mc_bernoulli_fanout4_mixed_37_3_13``,
        ``mc_broadcast_all_outputs``, ``mc_all_equal_weights``, ``mc_j_changed_under_traffic``,
        ``mc_j_zero_8_1_10``, ``mc_collide_top_ranked_j2_24_4_16``,
        ``mc_collide_j_above_effective_24_4_16``, ``mc_collide_top_ranked_j3_8_1_10``
@@ -289,8 +300,12 @@ Rounds   Case and check
 
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
-ways at S = 10 with the bound checkers on. On the RTL of commit 07928e3 the whole long list passed
-(13 passed, with ``mc_target_cell_delay_j8_long`` failing as listed). The lx_voq testbench passed
+ways at S = 10 with the bound checkers on. Its last run was on the RTL of commit 07928e3, before
+the stage strobes and configuration copies of section 19.4 of the specification, and it has not
+been run on the current RTL. That run gave 13 passed and 0 failed, with
+``mc_target_cell_delay_j8_long`` failing as a listed known issue. The 13 are the other eight tests
+of the list, the four unit testbenches and the match-size report of
+``unicast_bernoulli_90_64_4_10``. The lx_voq testbench passed
 at 64_4_12 with 15,419 request checks, 32,796 refreshes used, 7,649 dropped and 23,327 merged
 operations. The re-sync run passed with 1,536 matchings checked over 1,539 running slots, 10
 resync events and one sync loss.
@@ -420,8 +435,10 @@ Excluded points     34
 Cover points hit    31           31
 ==================  ===========  ==========  ========
 
-The points left uncovered after exclusions are listed in the table below. Each can be reached,
-and none is excluded.
+The points left uncovered after exclusions in that run are listed in the table below. Each can
+be reached, and none is excluded. ``sync_ctrl_limits_8_1_10``, added after that run, reaches the
+first three. ``voq_counter_limit_16_4_14``, also added later, reaches the fourth, but at a set
+that ``make coverage`` does not run. Coverage has not been measured again.
 
 ========================  ===================================================================
 Point                     What no test does
@@ -439,7 +456,8 @@ c_announce_drop_full and c_irq, and ``mc_j_zero_8_1_10`` hits c_mc_j_zero below 
 5 Formal Proofs
 ===============
 
-``make formal`` runs every SymbiYosys file under ``formal/``. Each file has a prove task, a
+``make formal`` runs every SymbiYosys file in ``formal/`` itself, and the mutant miters of
+``formal/mutants/`` run under ``make mutants``. Each file of ``make formal`` has a prove task, a
 k-induction proof, and a cover task that reaches the cases named below, so that the proof is not
 vacuous. Tasks named in FORMAL_LONG, written as file.task, run in ``make formal-long`` instead,
 outside CI, with a limit of FORMAL_LONG_TIMEOUT (3,600 s). The unit is driven by a free slot
@@ -472,13 +490,9 @@ lx_mcsel cover       8_1_10    24     Bitwuzla  ``make formal``
 The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
 give the reason for each.
 
-The last run gave the results below. ``.ci/run`` ran ``make formal`` on commit 8c8c10f, restricted
-to two cores and beside the other five targets, with FORMAL_JOBS at its default. The eight-port
-task of ``make formal-long`` was run once on commit 664f70b, whose lx_mcsel is that of this RTL,
-beside other builds on a machine at a load of 20 to 30 on eight cores. Its induction step passed
-after four and a half minutes, but its base case was still at step 11 of 14 when the limit of
-3,600 s stopped it, so the task failed undecided. Its last pass, in 1,739 s, is of the RTL before
-the stage strobes of section 19.4 of the specification.
+The results of the last run of ``make formal`` are given in the table below. ``.ci/run`` ran it
+on commit 8c8c10f, restricted to two cores and beside the other five targets, with FORMAL_JOBS at
+its default. It has not been run on a later commit.
 
 ===================  ======  ========  ======================
 Task                 Result  Time (s)  Target
@@ -494,6 +508,13 @@ lx_merge cover       PASS    14        ``make formal``
 lx_mcsel prove       PASS    223       ``make formal``
 lx_mcsel cover       PASS    137       ``make formal``
 ===================  ======  ========  ======================
+
+The eight-port task of ``make formal-long`` was run once on commit 664f70b, whose lx_mcsel is that
+of the current RTL, beside other builds on a machine at a load of 20 to 30 on eight cores. Its
+induction step passed after four and a half minutes, but its base case was still at step 11 of 14
+when the limit of 3,600 s stopped it, so the task failed undecided. Its last pass was on commit 36435df, on the RTL
+before the stage strobes of section 19.4 of the specification, and took 1,739 s of wall time and
+1,543 s of CPU time.
 
 5.1 VOQ Bank, Lane Buffer and Grant Launch
 ------------------------------------------
@@ -548,10 +569,10 @@ every effective input, and the clamp at 64.
 The prove task runs at 4_1_10 in CI. The rule is the same logic at every size, and four inputs
 already meet j below, at and above the number of effective inputs, ties broken by the rotating
 pointer and outputs split between the two stages, so four ports is used although it lies below the
-shipped range. The prove8 task runs the same harness at 8_1_10. In its last pass the induction step
-passed after six minutes and the base case after 29 minutes, with 1,543 s of CPU time in all, so it
-runs in ``make formal-long``. The cover task reaches a merge in which the first and the last output
-take different inputs.
+shipped range. The prove8 task runs the same harness at 8_1_10. In its last pass, on the RTL
+before the stage strobes, the induction step passed after six minutes and the base case after
+29 minutes, so it runs in ``make formal-long``. On the current RTL it is undecided (section 5).
+The cover task reaches a merge in which the first and the last output take different inputs.
 
 The harness drives the ports of lx_mcsel and reads, inside it, the pointer and j registers, the
 pairwise beats of lx_mcsel_rank, the ranks, the roots that leave each lx_mcsel_pick, the
@@ -607,10 +628,11 @@ and options and runs at the netlist's set.
 
 The last runs of ``make netlist-sim`` are listed in the table below, each on a netlist that
 ``make synth`` made from the RTL of the commit given. The checks ran on a shared machine, and the
-harness was compiled with two jobs. In every netlist every output was known from the first rising
-edge after time 0. The first build of the harness, flattening included, took 1,001 s at 8_1_10 and
-about 1,740 s at 16_4_12. The times of commit 9b4259f are those of the runs alone, and the later
-test times include the harness build.
+harness was compiled with two jobs. The first build of the harness, flattening included, took
+1,001 s at 8_1_10 and about 1,740 s at 16_4_12. The times of commit 9b4259f are those of the runs
+alone, and the test times of 9a7500d and 3dd8591 include the harness build. The times of the
+runs of commit 0d1e7d7, the first with the stage strobes and configuration copies, were not
+recorded.
 
 =======  ========  ================  ========================================  ======  ========
 Commit   Set       Check             Test                                      Result  Time (s)
@@ -623,10 +645,14 @@ Commit   Set       Check             Test                                      R
 9a7500d  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    705
 3dd8591  16_4_12   reset from X                                                PASS    110
 3dd8591  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    823
+0d1e7d7  16_4_12   reset from X                                                PASS
+0d1e7d7  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS
 =======  ========  ================  ========================================  ======  ========
 
-The list has no test at 16_4_12, so the 16-port netlist ran the mixed fanout-four test of
-24_4_16 with its seed and options. The run of ``mc_j_zero_8_1_10`` on the netlist ends with the
+In the runs up to commit 3dd8591 every output was known from the first rising edge after time 0,
+one edge earlier than the check of section 6.1 requires. For commit 0d1e7d7 only the pass of the
+check was recorded, not the first edge. The list has no test at 16_4_12, so the 16-port netlist
+ran the mixed fanout-four test of 24_4_16 with its seed and options. The run of ``mc_j_zero_8_1_10`` on the netlist ends with the
 same output digest as its RTL run. The reset check fails as it should on a copy of the 8-port
 netlist in which the flop of ``irq_o`` has no reset and holds its own value, with ``irq_o``
 unknown from cycle 2 on.
