@@ -7,10 +7,11 @@ matching, and sends one grant message on every grant link and one configuration 
 crossbar. The default build has 64 ports, four classes and a slot of twelve cycles at
 585.9375 MHz (20.48 ns).
 
-The specification is `doc/interface.rst`. The design review and its coverage are in
-`doc/design_review.rst`.
+The block is specified in the Landler-XBS Crossbar Scheduler Interface Specification. Its tests
+and their results are given in the Landler-XBS Crossbar Scheduler Test Plan, and the review
+findings and the tests that cover them in the Landler-XBS Crossbar Scheduler Design Review.
 
-## Block diagram
+## 1 Block diagram
 
 ```
  slot_sync_i ──► lx_slot ──── timebase, offsets, launch strobes ───────────────┐
@@ -25,10 +26,10 @@ The specification is `doc/interface.rst`. The design review and its coverage are
  APB4 ◄──► lx_csr ── staged registers, counters ──► every unit, irq_o                  (PORTS x 32)
 ```
 
-## Features
+## 2 Features
 
-Every feature below is built in RTL and exercised by the tests named in `doc/design_review.rst`,
-`doc/test_plan.rst` and `dv/tests/cases/top.list`.
+Every feature below is built in RTL and exercised by the tests named in section 2 of the test plan
+and section 2 of the design review.
 
 - Any PORTS from 8 to 64, CLASSES from 1 to 4 and SLOT_CYCLES from 10 to 16, set by defines.
   CI builds and tests 8/1/10, 11/3/15, 13/2/11, 16/4/14, 24/4/16, 37/3/13 and 64/4/12.
@@ -64,7 +65,7 @@ Every feature below is built in RTL and exercised by the tests named in `doc/des
   counts the kept flop bits of every unit against the count that the build parameters give, and
   fails on any difference.
 
-## Measured results
+## 3 Measured results
 
 Each figure names the make target that measured it. Runs on the default build are at 64 ports,
 four classes and twelve-cycle slots.
@@ -73,18 +74,33 @@ four classes and twelve-cycle slots.
 |---|---|---|
 | Grant messages, configuration words and `irq_o` equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all seven sets | `make test` |
 | Request-to-earliest-grant latency, at most three slots and fixed | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12 and the four range sets | `make test` (`latency_fixed_three_slots_*`) |
-| Uniform Bernoulli unicast at 95% load, accepted over offered at least 94% | accepted over offered 0.9986 over 4,000 slots at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second; the 20,000-slot runs gave 0.9997 (seed 7) and 0.9996 (seed 101), with mean VOQ occupancy 25.1 and 24.5 cells per input in their first halves and 25.3 and 25.1 in their second (bounded) | `make test` (`throughput_uniform_95_load_short`), `make -C dv test-long` (`throughput_uniform_95_load`) |
-| Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,243 matchings; at 90% load and S = 10, 90.7% over 20,270 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report), `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) |
-| HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15, WEIGHT_F 1; longest HOL wait 14 matchings, and 19 over 20,000 slots | `make test` (`mc_hol_bound_64_ports`), `make -C dv test-long` (`mc_hol_bound_64_ports_long`) |
+| Uniform Bernoulli unicast at 95% load, accepted over offered at least 94%, 4,000 slots | 0.9986 at an offered load of 0.950, with mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second (first given at commit a8ff3e6 and not updated since) | `make test` (`throughput_uniform_95_load_short`) |
+| The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), with mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded (RTL of commit 07928e3) | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) |
+| Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,243 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report) |
+| The same at 90% load and S = 10 | 90.7% over 20,270 matchings (RTL of commit 07928e3) | `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) |
+| HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15 and WEIGHT_F 1, longest HOL wait 14 matchings | `make test` (`mc_hol_bound_64_ports`) |
+| The same over 20,000 slots | no cell past the bound, longest HOL wait 19 matchings (RTL of commit 07928e3) | `make -C dv test-long` (`mc_hol_bound_64_ports_long`) |
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
-| Multicast: j = 8 within 15% of pure WBA at that load | missed (known issue): the study gives 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid goes below 1.19; on the RTL at 64/4/12 against the model's pure WBA on the same arrivals, 1.21 over 3,000 slots (seed 39) and 1.17 over 20,000 slots (seed 105) | `make -C dv study`, `make test` (`mc_target_cell_delay_j8`), `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
+| Multicast: j = 8 within 15% of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, with no pair of the a, f grid below 1.19, so missed (known issue) | `make -C dv study`, `make -C dv study-grid` |
+| The same on the RTL at 64/4/12, against the model's pure WBA on the same arrivals, 3,000 slots | 1.21 (seed 39), missed (known issue) | `make test` (`mc_target_cell_delay_j8`) |
+| The same over 20,000 slots | 1.17 (seed 105, RTL of commit 07928e3), missed (known issue) | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 99.3% of branches, 31 of 31 cover points hit (commit 8c8c10f) | `make coverage` |
-| Formal proofs at small sizes | k-induction proofs of the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel at four ports (4/1/10, depth 14, 223 s on two shared cores), each with a cover task (lx_mcsel's at 8/1/10), 10 passed; the lx_mcsel rule at eight ports (8/1/10, depth 14) passed in 1,547 s on the RTL before the stage strobes; on the RTL with them (commit 664f70b) its induction step passed and its base case ran past the limit of 3,600 s on a machine at a load of 20 to 30 (failed, undecided) | `make formal`, `make formal-long` |
+| Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit 8c8c10f) | `make formal` |
+| Effective-iteration rule of lx_mcsel at eight ports (8/1/10, depth 14) | undecided, base case past the limit of 3,600 s (commit 664f70b) | `make formal-long` |
 | 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving (m02, m12, m22 and m27 left the table when their lines were removed or rewritten, and m33 to m36 were drawn in their place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
-| Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | from X in Icarus, every output known from the second clock edge through reset, the VOQ clear and eight slots after it; one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) equal to the model on every cycle (2 passed, 0 failed) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
+| Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
 | Layout at 16/4/12, unit by unit | lx_voq_hist and lx_slot on the current RTL, and lx_csr, lx_merge and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other seven layout units not finished (known issue) | `make pnr` (outside CI) |
+
+The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
+stage strobes and configuration copies, and have not been repeated on the current RTL. The
+eight-port lx_mcsel proof last passed on commit 36435df, on the RTL before the stage strobes, in
+1,739 s of wall time and 1,543 s of CPU time. On commit 664f70b, whose lx_mcsel is that of the
+current RTL, its induction step passed, but its base case was stopped by the limit on a machine at
+a load of 20 to 30. The reset check of the gate netlist requires every output to be known from the
+second clock edge through reset, the VOQ clear and eight slots after it, and the top-level test on
+the netlist must equal the model on every cycle.
 
 Synthesis and timing use ASAP7 with the project's `syn/config.mk` and `syn/constraints.sdc`, at
 the slow corner (WC) and 585.9375 MHz, or 488.28 MHz in a build with ten-cycle slots.
@@ -194,24 +210,27 @@ are of the RTL with the stage strobes and configuration copies, run by `make pnr
 `PNR_UNITS` naming them and four cores each, beside one other layout at the end of the 64-port
 synthesis. Every other row is of earlier RTL.
 
-## Known issues
+## 4 Known issues
 
 This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
 that is met only before placement, the ten-cycle link at 64 ports that has not been run, and the
 layout at 16 ports, finished on the current RTL for two of the twelve layout units, each listed
 below.
 
-- The multicast target is missed. The study puts the mean cell delay at j = 8 at 1.19 times pure
-  WBA's 9.76 slots (load 0.748, WEIGHT_A 15, WEIGHT_F 1), and its grid over a / f gives 1.19 to
-  1.41, lowest once a / f reaches four (specification, section 9.4). Refinements tried earlier in
-  a throwaway simulator within the algorithm (round-robin completion from rp instead of the OPI,
-  per-output pointers) gave 1.17 to 1.40. On the RTL at 64 ports the ratio against the model's
-  pure WBA on the same arrivals is 1.21 over 3,000 slots and 1.17 over 20,000 slots. Both moved
-  from 1.25 and 1.19 with this release's harness and model changes, which shift the stimulus of
-  the same seeds, and a single seed at 3,000 slots varies the ratio from 1.15 to 1.25 across
-  seeds. `mc_target_cell_delay_j8` and its long version stay in the lists as known issues.
-  `mc_target_hol_latency_j8` stays too: with HOL time alone (first HOL matching to retire) the
-  mean never reaches ten slots at any load, so that reading of the target names no load.
+Every known issue is one item of the list below, with its reason. The first three items are the
+failing tests, which `dv/tests/cases/known_issues.list` also names, so that `make test` and
+`make -C dv test-long` report them apart and do not fail on them.
+
+- `mc_target_cell_delay_j8` fails, because the multicast target is missed. On the RTL at
+  64/4/12 the mean cell delay at j = 8 is 1.21 times that of the model's pure WBA on the same
+  arrivals over 3,000 slots, against the limit of 1.15. The study (`make -C dv study`) puts the
+  ratio at 1.19 at pure WBA's 9.76 slots (load 0.748, WEIGHT_A 15, WEIGHT_F 1), and its grid over
+  a / f (`make -C dv study-grid`) gives 1.19 to 1.41, lowest once a / f reaches four
+  (specification, section 9.4).
+- `mc_target_cell_delay_j8_long` fails for the same reason, with a ratio of 1.17 over
+  20,000 slots on the RTL of commit 07928e3.
+- `mc_target_hol_latency_j8` fails, because with HOL time alone (first HOL matching to retire)
+  the mean never reaches ten slots at any load, so that reading of the target names no load.
 - Timing at 64/4/12 is met before placement only. The linked top with every unit buffered by
   `repair_design` has no failing endpoint, but its worst path in lx_mcib has +54.6 ps with cell
   delays only, no wire parasitics and an ideal clock and reset, and no unit has been placed at
@@ -220,10 +239,11 @@ below.
   link of lx_mcib, lx_mcsel and lx_merge meets 2,048 ps by +673.8 ps on the c8 path, and at
   64/4/10 lx_mcsel and lx_merge met alone on the RTL before the stage strobes (+44.8 ps and
   +553.9 ps).
-- The block is about 1.7 million cells at 64 ports by its units, against the plan's 700,000, and
-  about 222,000 cells at 16 ports against about 100,000. The largest structures (the minimum trees
-  and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message buffers of lx_ctx
-  and the 64 x 64 masks of lx_ucm) were not reduced.
+- The block is about 1.95 million cells at 64 ports by its units (`make synth-units`) and about
+  222,000 cells at 16 ports (`make synth SYNTH_PORTS=16`), buffers included, against the estimate
+  of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
+  minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message
+  buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
 - Only lx_voq_hist and lx_slot have been laid out on the RTL with the stage strobes and
   configuration copies, both clean. lx_csr, lx_merge and lx_cred are clean on earlier RTL only,
   lx_voq_bank was stopped with one router DRC violation, and lx_xcfg, lx_ucm, lx_mcsel, lx_mcib,
@@ -246,7 +266,9 @@ below.
   3887273 proves m36 equivalent by a miter (`scripts/mutants.py run` for m36 alone: 1 proved).
   The builds were not made cheaper, and the two-core time was not measured on an idle machine.
 
-## Layout
+## 5 Folders
+
+The folders of the repository are listed in the table below.
 
 | Folder | Contents |
 |---|---|
@@ -264,7 +286,7 @@ below.
 | `model/` | Murphi model of the link protocol (`make model`, outside CI) |
 | `formal/` | SymbiYosys proofs (`make formal`, `make formal-long`); `formal/mutants/` holds the mutant equivalence miters |
 
-## Running
+## 6 Running
 
 The test command is `make lint elab test coverage formal mutants`. `.ci/run` installs ccache
 (Debian) and numpy and SciPy (PyPI), fails when a tool is missing, prints the tool versions and
