@@ -87,7 +87,7 @@ four classes and twelve-cycle slots.
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 99.3% of branches, 31 of 31 cover points hit (commit 8c8c10f) | `make coverage` |
 | Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit 8c8c10f) | `make formal` |
 | Effective-iteration rule of lx_mcsel at eight ports (8/1/10, depth 14) | undecided, base case past the limit of 3,600 s (commit 664f70b) | `make formal-long` |
-| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving (m02, m12, m22 and m27 left the table when their lines were removed or rewritten, and m33 to m36 were drawn in their place) | `make mutants` |
+| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving (m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
