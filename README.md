@@ -91,7 +91,7 @@ four classes and twelve-cycle slots.
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
-| Layout at 16/4/12, unit by unit | lx_voq_hist and lx_slot on the current RTL, and lx_csr, lx_merge and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other seven layout units not finished (known issue) | `make pnr` (outside CI) |
+| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr and lx_xcfg on the current RTL, and lx_merge and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other six layout units not finished (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
 stage strobes and configuration copies, and have not been repeated on the current RTL. The
@@ -183,38 +183,63 @@ fails on a missing report, an unparsed line or any miss. Setup and hold are chec
 port. The fast library times the XOR, XNOR and half-adder cells with arcs that the slow library
 lacks (OpenSTA warning STA-1111), so at BC these cells keep a delay up to 26 ps longer than their
 own and hold slack reads high. The check therefore asks for 30 ps of hold at BC, and the flow
-repairs hold to 40 ps. The finished runs are listed in the table below.
+repairs hold to 40 ps.
+
+The finished runs are listed in the table below. Commits a4a5ce2 and 664f70b synthesize to the
+same logic, because they differ only in checkers and in one package constant that only the
+checkers read. Run time is the sum of the flow's step logs, synthesis included.
 
 | Unit at 16/4/12 | RTL commit | Cells, synthesis / final | Die (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| lx_voq_hist (one of 16) | 644c99f | 921 / 1,373 | 406 | +204.1 / +464.5 | +44.0 / +38.7 | 8 min | 0.9 GB |
-| lx_slot | 644c99f | 1,875 / 2,703 | 611 | +125.7 / +424.8 | +46.3 / +39.3 | 22 min | 1.2 GB |
-| lx_csr | 524aa41 | 6,132 / 9,155 | 1,923 | +673.9 / +923.8 | +48.0 / +38.2 | 70 min | 2.4 GB |
-| lx_merge (with the grant register) | 524aa41 | 5,666 / 8,195 | 1,568 | +188.4 / +758.0 | +45.5 / +38.9 | 82 min | 5.2 GB |
-| lx_cred | 644c99f | 10,540 / 14,228 | 3,008 | +262.4 / +784.6 | +59.0 / +38.1 | 54 min | 4.2 GB |
-| lx_voq_hist (one of 16), current RTL | a4a5ce2 | 948 / 1,399 | 407 | +235.1 / +475.9 | +43.7 / +39.9 | 5 min | 1.7 GB |
-| lx_slot, current RTL | a4a5ce2 | 2,002 / 3,301 | 711 | +335.0 / +796.1 | +40.3 / +37.8 | 7 min | 2.0 GB |
+| lx_voq_hist (one of 16) | a4a5ce2 | 948 / 1,399 | 407 | +235.1 / +475.9 | +43.7 / +39.9 | 5 min | 1.7 GB |
+| lx_slot | a4a5ce2 | 2,002 / 3,301 | 711 | +335.0 / +796.1 | +40.3 / +37.8 | 7 min | 2.0 GB |
+| lx_csr | 664f70b | 6,054 / 9,230 | 1,900 | +332.5 / +525.2 | +49.5 / +38.2 | 57 min | 3.0 GB |
+| lx_xcfg | 664f70b | 6,099 / 7,110 | 1,799 | +214.2 / +756.8 | +44.9 / +42.8 | 31 min | 4.1 GB |
+| lx_merge (with the grant register), earlier RTL | 524aa41 | 5,666 / 8,195 | 1,568 | +188.4 / +758.0 | +45.5 / +38.9 | 82 min | 5.2 GB |
+| lx_cred, earlier RTL | 644c99f | 10,540 / 14,228 | 3,008 | +262.4 / +784.6 | +59.0 / +38.1 | 54 min | 4.2 GB |
 
-Every finished run has every net routed and no router DRC or antenna violation. The runs shared
-the machine with 64-port synthesis and simulation at a load of 10 to 15 on eight cores, on one to
-three threads each. Most of the time goes to detailed routing (lx_cred: 35 of 54 minutes, about
-8 CPU-minutes per 1,000 cells), and pin access runs once in global and once in detailed routing.
-Timing repair and route iteration limits are not the cause (26 s of repair at CTS, routing clean
-after four of 64 passes). `syn/config.mk` now sets 55 % utilization, a placement density of 0.68,
-placement that is not timing driven and no last-gasp repair. On lx_cred this took the flow from
-about 10,200 to about 11,600 cells an hour, but it raised the placed wirelength by 25 % and made
-lx_merge congested, so timing-driven placement at 40 to 45 % utilization may route faster and is
-yet to be tried. `make pnr` now passes every core of the machine to one layout at a time
-(PNR_CORES), and the SDC's limit of 32 loads per net applies in layout as well. The last two rows
-are of the RTL with the stage strobes and configuration copies, run by `make pnr` with
-`PNR_UNITS` naming them and four cores each, beside one other layout at the end of the 64-port
-synthesis. Every other row is of earlier RTL.
+Every finished run has every net routed and no router DRC or antenna violation. The rows of
+664f70b were run by `make pnr` with `PNR_UNITS` naming the units and `PNR_CORES=3`, pinned to
+three cores of a machine shared with 64-port synthesis, a CI run and simulation builds.
+`syn/config.mk` sets 55 % utilization, a placement density of 0.68, placement that is not timing
+driven and no last-gasp repair. Timing-driven placement at 40 to 45 % utilization has not been
+tried.
+
+#### Flow speed
+
+The speed of the flow was measured on the step logs of the lx_csr and lx_xcfg runs of `make pnr`
+above. The table below gives wall and CPU minutes per 1,000 final cells for each step. Cores used
+is CPU over wall time, and the load is the mean one-minute load average of the machine (eight
+cores) over the step.
+
+| Step | lx_csr, wall / CPU (min per 1,000 cells) | lx_xcfg, wall / CPU (min per 1,000 cells) |
+|---|---|---|
+| Floorplan | 0.11 / 0.11 | 0.12 / 0.12 |
+| Placement | 0.29 / 0.30 | 0.32 / 0.38 |
+| CTS | 0.10 / 0.10 | 0.11 / 0.13 |
+| Global route | 0.75 / 0.90 | 0.59 / 0.97 |
+| Detailed route | 4.69 / 5.72 | 3.06 / 6.84 |
+| Finish (fill, merge, report) | 0.13 / 0.13 | 0.16 / 0.18 |
+| Whole run, synthesis included | 6.15 / 7.35 | 4.43 / 8.68 |
+| Cores used in detailed route, of 3 | 1.22 | 2.24 |
+| Machine load in detailed route | 20.1 | 11.5 |
+
+Detailed routing sets the speed. It takes 69 % (lx_xcfg) to 76 % (lx_csr) of the wall time, and
+global routing 12 to 13 %. The router needs about 6 to 7 CPU minutes per 1,000 cells in both
+runs, but its wall time follows the cores that it gets on the shared machine, 1.2 of its three
+threads at a load of 20 and 2.2 at a load of 11.5. Pin access is computed twice, before global
+routing (5.8 and 3.4 minutes) and again at the start of detailed routing (7.1 and 3.0 minutes).
+Timing repair and the iteration limit are not the cause, because repair takes under 30 s per run
+at CTS and after global routing, and the router is clean after five (lx_csr) and six (lx_xcfg) of
+its 64 iterations. Floorplan, placement and CTS together take under 0.6 wall minutes per 1,000
+cells. No run was made on an idle machine, so the speed with three free cores has not been
+measured.
 
 ## 4 Known issues
 
 This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
 that is met only before placement, the ten-cycle link at 64 ports that has not been run, and the
-layout at 16 ports, finished on the current RTL for two of the twelve layout units, each listed
+layout at 16 ports, finished on the current RTL for four of the twelve layout units, each listed
 below.
 
 Every known issue is one item of the list below, with its reason. The first three items are the
@@ -244,10 +269,10 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
   minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message
   buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
-- Only lx_voq_hist and lx_slot have been laid out on the RTL with the stage strobes and
-  configuration copies, both clean. lx_csr, lx_merge and lx_cred are clean on earlier RTL only,
-  lx_voq_bank was stopped with one router DRC violation, and lx_xcfg, lx_ucm, lx_mcsel, lx_mcib,
-  lx_ctx and lx_crx have never finished a layout.
+- Only lx_voq_hist, lx_slot, lx_csr and lx_xcfg have been laid out on the RTL with the stage
+  strobes and configuration copies, all clean. lx_merge and lx_cred are clean on earlier RTL only,
+  lx_voq_bank was stopped with one router DRC violation, and lx_ucm, lx_mcsel, lx_mcib, lx_ctx and
+  lx_crx have never finished a layout.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
