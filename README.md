@@ -185,9 +185,10 @@ lacks (OpenSTA warning STA-1111), so at BC these cells keep a delay up to 26 ps 
 own and hold slack reads high. The check therefore asks for 30 ps of hold at BC, and the flow
 repairs hold to 40 ps.
 
-The finished runs are listed in the table below. Commits a4a5ce2 and 664f70b synthesize to the
-same logic, because they differ only in checkers and in one package constant that only the
-checkers read. Run time is the sum of the flow's step logs, synthesis included.
+The finished runs are listed in the table below. The design RTL has not changed since commit
+a4a5ce2, because later commits change only checkers and one package constant that only the
+checkers read, so the rows of a4a5ce2 and 664f70b are of the current RTL. Run time is the sum of
+the flow's step logs, synthesis included.
 
 | Unit at 16/4/12 | RTL commit | Cells, synthesis / final | Die (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
