@@ -312,15 +312,20 @@ $(RESULTS)/top/%.result: $(RUN_ROOT)/sets/$$(call top_set,$$*).status FORCE
 	fi
 
 # ---- Implementation (outside CI) ---------------------------------------------
-# FLOW_HOME is the flow directory of the OpenROAD flow scripts.
+# FLOW_HOME is the flow directory of the OpenROAD flow scripts. Its make is
+# always run serially. The flow's rule for 1_2_yosys.v and 1_2_yosys.sdc lists
+# both targets without grouping them, so under the jobserver of make -j it
+# starts the whole Yosys run once for each target.
+FLOW_MAKE = $(MAKE) -j1 -C $(FLOW_HOME)
+
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "FLOW_HOME must name the OpenROAD flow directory"; exit 2; }
 
 # Synthesis of the full design, then timing of its netlist before placement
 synth: check-flow
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(SYNTH_VARS) synth-report < /dev/null
-	$(MAKE) -C $(FLOW_HOME) $(SYNTH_VARS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
+	TMPDIR=/tmp $(FLOW_MAKE) $(SYNTH_VARS) synth-report < /dev/null
+	$(FLOW_MAKE) $(SYNTH_VARS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
 	  RUN_LOG_NAME_STEM=1_3_timing < /dev/null
 
 # Where a flat run does not fit, every unit is synthesized alone at the build
@@ -336,7 +341,7 @@ synth-units: $(addprefix size-unit-,$(SYNTH_UNIT_LIST)) synth-glue
 	python3 syn/link_units.py $(UNITS_TOP)/1_2_yosys.v $(UNITS_GLUE)/1_2_yosys.v \
 	  $(foreach unit,$(SYNTH_UNIT_LIST),$(UNITS_RESULTS)/$(unit)_$(UNITS_SET)/base/1_3_sized.v)
 	cp syn/constraints.sdc $(UNITS_TOP)/1_synth.sdc
-	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) \
+	$(FLOW_MAKE) $(UNITS_VARS) DESIGN_NAME=$(TOP) \
 	  DESIGN_NICKNAME=$(SYNTH_LINK_NAME)_$(UNITS_SET) OPENROAD_EXE=sta run \
 	  RUN_SCRIPT=$(abspath syn/link_timing.tcl) RUN_LOG_NAME_STEM=1_4_link_timing < /dev/null
 	python3 syn/units_report.py $(UNITS_REPORTS) \
@@ -349,11 +354,11 @@ synth-units-ten:
 	  SYNTH_UNIT_LIST="$(SYNTH_PATH_UNITS)" SYNTH_LINK_NAME=$(TOP)_path
 
 synth-unit-%: check-flow
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* synth < /dev/null
+	TMPDIR=/tmp $(FLOW_MAKE) $(UNITS_VARS) DESIGN_NAME=$* synth < /dev/null
 
 # One unit alone, buffered, sized, and timed with the port budgets of the SDC
 timing-unit-%: synth-unit-%
-	$(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* run \
+	$(FLOW_MAKE) $(UNITS_VARS) DESIGN_NAME=$* run \
 	  RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_timing < /dev/null
 
 # A unit whose key matches the key stored with its sized netlist is reused.
@@ -364,9 +369,9 @@ size-unit-%: check-flow
 	if [ -f $$dir/1_3_sized.v ] && [ "$$(cat $$dir/1_3_sized.key 2>/dev/null)" = "$$key" ]; then \
 	  echo "size-unit-$*: reusing the netlists of key $$key"; \
 	else \
-	  $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* clean_synth < /dev/null; \
-	  TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* synth < /dev/null; \
-	  $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$* SYNTH_SIZE_ONLY=1 run \
+	  $(FLOW_MAKE) $(UNITS_VARS) DESIGN_NAME=$* clean_synth < /dev/null; \
+	  TMPDIR=/tmp $(FLOW_MAKE) $(UNITS_VARS) DESIGN_NAME=$* synth < /dev/null; \
+	  $(FLOW_MAKE) $(UNITS_VARS) DESIGN_NAME=$* SYNTH_SIZE_ONLY=1 run \
 	    RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_size < /dev/null; \
 	  echo $$key > $$dir/1_3_sized.key; \
 	fi
@@ -379,7 +384,7 @@ synth-glue: check-flow
 	  echo "synth-glue: reusing the netlist of key $$key"; \
 	else \
 	  rm -f $$dir/1_2_yosys.key; \
-	  TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(UNITS_VARS) DESIGN_NAME=$(TOP) SYNTH_HIERARCHICAL=0 \
+	  TMPDIR=/tmp $(FLOW_MAKE) $(UNITS_VARS) DESIGN_NAME=$(TOP) SYNTH_HIERARCHICAL=0 \
 	    DESIGN_NICKNAME=$(TOP)_glue_$(UNITS_SET) SYNTH_BLACKBOXES="$(LX_UNITS)" \
 	    do-yosys-canonicalize do-yosys < /dev/null; \
 	  echo $$key > $$dir/1_2_yosys.key; \
@@ -392,7 +397,7 @@ pnr: check-flow
 	for unit in $(PNR_UNITS); do \
 	  name=$${unit}_$(PNR_PORTS)_$(PNR_CLASSES)_$(PNR_SLOT_CYCLES); \
 	  echo "pnr $$name"; \
-	  if TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) $(ORFS_VARS) DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) \
+	  if TMPDIR=/tmp $(FLOW_MAKE) $(ORFS_VARS) DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) \
 	      LX_PORTS=$(PNR_PORTS) LX_CLASSES=$(PNR_CLASSES) LX_SLOT_CYCLES=$(PNR_SLOT_CYCLES) \
 	      WORK_HOME=$(abspath $(BUILD_ROOT)/pnr) finish < /dev/null \
 	    && python3 scripts/pnr_check.py $(BUILD_ROOT)/pnr/logs/asap7/$$name/base; then \
