@@ -130,8 +130,9 @@ to threshold, +128.7 ps). Reset recovery is +1,624.3 ps and removal +47.8 ps fro
 synchronizer with an ideal reset net, which is the only net left over the limit of 32 loads
 (143,477 loads). Only `rst_n` into the synchronizer is a false path. The run took 2 hours 16
 minutes of wall time with four units at a time on a shared machine, the link about 8 minutes and
-7.8 GB in OpenSTA. The units are listed in the table below, with the worst endpoint in each unit
-from any start.
+7.8 GB in OpenSTA. That time includes a second, identical Yosys run of every unit, which the
+flow's make started under `make -j` before the Makefile ran the flow serially. The units are
+listed in the table below, with the worst endpoint in each unit from any start.
 
 | Unit at 64/4/12 | Cells | Port buffers | `repair_design` buffers | Flops | Macros | Worst slack alone (ps) | Worst slack linked (ps) | Worst path linked |
 |---|---|---|---|---|---|---|---|---|
