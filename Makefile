@@ -437,9 +437,9 @@ COV_JOBS         ?= 4
 COV_MINIMUM      ?= 90
 COV_WAIVERS       = dv/coverage_waivers.txt
 COV_COVERS        = $(RTL_DIR)/chk/lx_cover.sv
-COV_FLAGS         = --cc --exe -O3 -fno-split --assert --x-assign unique --x-initial unique -Wno-fatal \
-                    -Wno-lint -Wno-style --top-module lx_top --coverage-line --coverage-user \
-                    +define+LX_COVERAGE
+COV_FLAGS         = --cc --exe -O3 -fno-split --assert --x-assign unique --x-initial unique \
+                    --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style --top-module lx_top \
+                    --coverage-line --coverage-user +define+LX_COVERAGE
 COV_TESTS         = $(foreach entry,$(TOP_ENTRIES),$(if $(filter $(COV_SETS),$(word 2,$(subst @, ,$(entry)))),$(entry)))
 COV_ABS           = $(abspath $(COV_DIR))
 

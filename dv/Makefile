@@ -41,8 +41,12 @@ CXX      ?= g++
 CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(DV_DIR)/tb -I$(DV_DIR)/model
 
 # ---- Verilator ----------------------------------------------------------------------
+# Generated functions are cut at 2,000 statements, because the compiler's time and memory grow
+# faster than the size of a function. Uncut, the 64-port build took three times the CPU time
+# and 5 GB per compile job.
 VERILATOR_FLAGS := --cc --exe -O3 --assert --x-assign unique --x-initial unique \
-                   -Wno-fatal -Wno-lint -Wno-style --top-module lx_top
+                   --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style --top-module lx_top
+
 
 # The 64-port model is large, so the C++ of the design is compiled with light optimization.
 OPT_FAST ?= -O1
