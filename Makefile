@@ -24,6 +24,16 @@ ELAB_FLAT   ?= 8_1_10
 # Wrapper shapes linted alone, each named depth x width
 WRAPPER_SHAPES ?= 128x48 100x13 300x70 1x8
 
+# Harness builds of make test, make coverage and make mutants share one
+# compiler cache. The runtime library and every harness file but the one that
+# takes the build set are then compiled once for all sets and targets.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE         ?= ccache
+export CCACHE_DIR       ?= $(abspath $(BUILD_ROOT))/ccache
+export CCACHE_MAXSIZE   ?= 5G
+export CCACHE_NOHASHDIR ?= 1
+endif
+
 # Implementation runs
 SYNTH_PORTS       ?= 64
 SYNTH_CLASSES     ?= 4

@@ -514,12 +514,12 @@ def run(arguments):
     work = arguments.work
     work.mkdir(parents=True, exist_ok=True)
 
-    # Compiler cache shared by the nearly identical models of the mutants
+    # Compiler cache shared by the nearly identical models of the mutants. make
+    # mutants passes the cache of the other harness builds.
     if shutil.which("ccache"):
         os.environ["OBJCACHE"] = "ccache"
-        os.environ["CCACHE_DIR"] = str(work / "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(work / "ccache"))
         os.environ.setdefault("CCACHE_MAXSIZE", "5G")
-        os.environ["CCACHE_BASEDIR"] = str(work)
         os.environ["CCACHE_NOHASHDIR"] = "1"
     else:
         print("mutants: ccache is not on PATH, so every model is compiled in full")
