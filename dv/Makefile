@@ -47,7 +47,6 @@ CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(DV_DIR)/tb -I$(DV_DIR)/model
 VERILATOR_FLAGS := --cc --exe -O3 --assert --x-assign unique --x-initial unique \
                    --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style --top-module lx_top
 
-
 # The 64-port model is large, so the C++ of the design is compiled with light optimization.
 OPT_FAST ?= -O1
 OPT_SLOW ?= -O0
@@ -83,10 +82,21 @@ $(HARNESS_LIST): FORCE
 	@mkdir -p $(BUILD_DIR)
 	@echo "$(TB_SOURCES) $(MODEL_SOURCES)" | cmp -s - $@ || echo "$(TB_SOURCES) $(MODEL_SOURCES)" > $@
 
+# Generated files are grouped into one file per compile job. Mutant builds keep them apart
+# (OUTPUT_GROUPS=0) and name the design files relative to the design folder (RELATIVE_RTL=1),
+# so that the assertion messages do not carry the folder of the copy and the compiler cache
+# holds every file that the one-line change leaves alone.
+OUTPUT_GROUPS ?= $(JOBS)
+RELATIVE_RTL  ?= 0
+RTL_ABS        = $(abspath $(RTL_DIR))
+RTL_ARG        = $(if $(filter 1,$(RELATIVE_RTL)),$(notdir $(RTL_ABS)),$(RTL_ABS))
+
 $(BUILD_DIR)/obj/Vlx_top.mk: $(RTL_SOURCES) $(RTL_DIR)/lx.f $(RTL_DIR)/lx_chk.f $(HARNESS_LIST)
-	verilator $(VERILATOR_FLAGS) --output-groups $(JOBS) \
+	cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) \
+	  $(if $(filter-out 0,$(OUTPUT_GROUPS)),--output-groups $(OUTPUT_GROUPS)) \
 	  +define+LX_PORTS=$(LX_PORTS) +define+LX_CLASSES=$(LX_CLASSES) +define+LX_SLOT_CYCLES=$(LX_SLOT_CYCLES) \
-	  -F $(RTL_DIR)/lx.f -F $(RTL_DIR)/lx_chk.f --Mdir $(BUILD_DIR)/obj -o $(BUILD_DIR)/lx_tb \
+	  -F $(RTL_ARG)/lx.f -F $(RTL_ARG)/lx_chk.f --Mdir $(abspath $(BUILD_DIR))/obj \
+	  -o $(abspath $(BUILD_DIR))/lx_tb \
 	  -CFLAGS "-std=c++17 -DLX_TB_VERILATED -DLX_TB_PORTS=$(LX_PORTS) -DLX_TB_CLASSES=$(LX_CLASSES) \
 	           -DLX_TB_SLOT_CYCLES=$(LX_SLOT_CYCLES) -I$(DV_DIR)/tb -I$(DV_DIR)/model" \
 	  $(TB_SOURCES) $(MODEL_SOURCES)

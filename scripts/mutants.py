@@ -301,6 +301,7 @@ def run_test(test, rtl_dir, build_root, log, timeout):
     command = [
         "make", "--no-print-directory", "-C", str(ROOT), "test-one", f"TEST={name}",
         f"RTL_DIR={rtl_dir}", f"ONE_ROOT={build_root}", "COMPILE_JOBS=1", "JOBS=1",
+        "OUTPUT_GROUPS=0", "RELATIVE_RTL=1",
     ]
     if sets:
         command.append(f"CONFIGS={sets}")
@@ -398,9 +399,16 @@ def run_proof(test, gold_rtl, mutant_rtl, stage, log, timeout):
 
 # The mutated file must be among the inputs of some Verilator build of the
 # copy, or a testbench that ignores RTL_DIR would let every mutant survive.
+# Builds may name their sources relative to where Verilator ran, so the file
+# is matched by its inode and size in the list of files that Verilator read.
 def compiled(build_root, source):
-    needle = str(source).encode()
-    return any(needle in path.read_bytes() for path in Path(build_root).rglob("*__ver.d"))
+    status = os.stat(source)
+    for path in Path(build_root).rglob("*__verFiles.dat"):
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) > 2 and fields[0] == "S" and fields[1:3] == [str(status.st_size), str(status.st_ino)]:
+                return True
+    return False
 
 
 # Compile check at the smallest shipped build, which elaborates in seconds
@@ -442,8 +450,10 @@ def run_mutant(row, source, work, timeout):
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 
+    # A top-level test builds the whole design itself and reports a failed
+    # build as BUILD-ERROR, so only the other rows take the compile check.
     start = time.monotonic()
-    if not builds(directory / "rtl", directory / "lint.log"):
+    if not row["test"].startswith("top/") and not builds(directory / "rtl", directory / "lint.log"):
         return "build-error", time.monotonic() - start
     if row["test"].startswith("proof/"):
         outcome = prove_mutant(row, source, directory, timeout)

@@ -19,6 +19,12 @@ RTL := $(RTL_DIR)/lx_pkg.sv \
 
 TB := $(CURDIR)/tb_lx_crx.sv
 
+# Verilator runs beside the design folder and names the design files relative
+# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
+# wherever its change leaves the design alone.
+RTL_ABS   = $(abspath $(RTL_DIR))
+rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+
 .PHONY: test clean
 .SECONDARY:
 
@@ -28,11 +34,11 @@ $(BUILD)/%/Vtb_lx_crx: $(RTL) $(TB)
 	$(eval P := $(word 1,$(subst _, ,$*)))
 	$(eval C := $(word 2,$(subst _, ,$*)))
 	$(eval S := $(word 3,$(subst _, ,$*)))
-	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	(cd $(dir $(RTL_ABS)) && verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -DLX_PORTS=$(P) -DLX_CLASSES=$(C) -DLX_SLOT_CYCLES=$(S) \
-	  --top-module tb_lx_crx --Mdir $(BUILD)/$* -o Vtb_lx_crx \
-	  $(RTL) $(TB) > $(BUILD)/$*/build.log 2>&1 || (tail -20 $(BUILD)/$*/build.log; exit 1)
+	  --top-module tb_lx_crx --Mdir $(abspath $(BUILD))/$* -o Vtb_lx_crx \
+	  $(call rtl_names,$(RTL)) $(TB)) > $(abspath $(BUILD))/$*/build.log 2>&1 || (tail -20 $(BUILD)/$*/build.log; exit 1)
 
 $(BUILD)/%/run.log: $(BUILD)/%/Vtb_lx_crx
 	-cd $(BUILD)/$* && ./Vtb_lx_crx +verilator+seed+1 > run.log 2>&1

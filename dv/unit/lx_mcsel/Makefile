@@ -28,6 +28,12 @@ DESIGN  := $(addprefix $(RTL_DIR)/,lx_pkg.sv lx_mc_popcount.sv lx_stage_strobe.s
 CHECKER := $(RTL_DIR)/chk/lx_chk_timebase.sv $(RTL_DIR)/chk/lx_mcsel_chk.sv
 BENCH   := $(ROOT)/dv/unit/lx_mcsel/tb_lx_mcsel.cpp
 
+# Verilator runs beside the design folder and names the design files relative
+# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
+# wherever its change leaves the design alone.
+RTL_ABS   = $(abspath $(RTL_DIR))
+rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+
 # At 64 ports the generated C++ is large, so it is split finely and
 # compiled at -O1.
 VERILATOR_FLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -58,9 +64,9 @@ test: $(foreach config,$(CONFIGS),$(BUILD_DIR)/$(config)/run.log)
 $(BUILD_DIR)/%/Vlx_mcsel: $(DESIGN) $(CHECKER) $(BENCH)
 	@mkdir -p $(BUILD_DIR)/$*
 	@start=$$SECONDS; \
-	if verilator $(VERILATOR_FLAGS) -Mdir $(BUILD_DIR)/$* $(call defines,$*) \
-	    -CFLAGS "-O1 $(call defines,$*)" $(call sources,$*) $(BENCH) \
-	    > $(BUILD_DIR)/$*/build.log 2>&1; then \
+	if (cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(BUILD_DIR))/$* $(call defines,$*) \
+	    -CFLAGS "-O1 $(call defines,$*)" $(call rtl_names,$(call sources,$*)) $(BENCH)) \
+	    > $(abspath $(BUILD_DIR))/$*/build.log 2>&1; then \
 	  echo "build $*: $$((SECONDS - start)) s$(if $(filter $*,$(NO_CHECKER)), without the checker)"; \
 	else \
 	  tail -n 30 $(BUILD_DIR)/$*/build.log; \

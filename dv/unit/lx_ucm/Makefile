@@ -21,6 +21,12 @@ SOURCES := $(RTL_DIR)/lx_pkg.sv \
 
 BENCH := $(ROOT)/dv/unit/lx_ucm/tb_lx_ucm.cpp
 
+# Verilator runs beside the design folder and names the design files relative
+# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
+# wherever its change leaves the design alone.
+RTL_ABS   = $(abspath $(RTL_DIR))
+rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+
 # Verilator's dataflow peephole pass and an optimizing C++ compile take
 # minutes on the 64-port arbiters and gain little run time, so both are reduced.
 VERILATOR_FLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -38,8 +44,8 @@ test: $(foreach config,$(CONFIGS),$(BUILD_DIR)/$(config)/result.txt)
 
 $(BUILD_DIR)/%/result.txt: $(SOURCES) $(BENCH)
 	@mkdir -p $(BUILD_DIR)/$*
-	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD_DIR)/$* $(call defines,$*) \
-	    -CFLAGS "$(call defines,$*)" $(SOURCES) $(BENCH) > $(BUILD_DIR)/$*/build.log 2>&1 \
+	(cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(BUILD_DIR))/$* $(call defines,$*) \
+	    -CFLAGS "$(call defines,$*)" $(call rtl_names,$(SOURCES)) $(BENCH)) > $(abspath $(BUILD_DIR))/$*/build.log 2>&1 \
 	    || (echo "0 passed, 1 failed (build $*)" > $@; tail -20 $(BUILD_DIR)/$*/build.log; exit 0)
 	@if [ -x $(BUILD_DIR)/$*/Vlx_ucm ]; then \
 	    $(BUILD_DIR)/$*/Vlx_ucm +seed=$(SEED) +slots=$(SLOTS) > $(BUILD_DIR)/$*/run.log 2>&1; \

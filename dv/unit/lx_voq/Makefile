@@ -21,6 +21,12 @@ SOURCES := $(RTL_DIR)/lx_pkg.sv \
            $(RTL_DIR)/chk/lx_voq_bank_chk.sv \
            $(ROOT)/dv/unit/lx_voq/tb_lx_voq.sv
 
+# Verilator runs beside the design folder and names the design files relative
+# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
+# wherever its change leaves the design alone.
+RTL_ABS   = $(abspath $(RTL_DIR))
+rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                    --top-module tb_lx_voq
 
@@ -33,9 +39,9 @@ test: $(foreach config,$(CONFIGS),$(BUILD_DIR)/$(config)/result.txt)
 
 $(BUILD_DIR)/%/result.txt: $(SOURCES)
 	@mkdir -p $(BUILD_DIR)/$*
-	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD_DIR)/$* \
+	(cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(BUILD_DIR))/$* \
 	    -DLX_PORTS=$(call word_at,$*,1) -DLX_CLASSES=$(call word_at,$*,2) \
-	    -DLX_SLOT_CYCLES=$(call word_at,$*,3) $(SOURCES) > $(BUILD_DIR)/$*/build.log 2>&1 \
+	    -DLX_SLOT_CYCLES=$(call word_at,$*,3) $(call rtl_names,$(SOURCES))) > $(abspath $(BUILD_DIR))/$*/build.log 2>&1 \
 	    || (echo "0 passed, 1 failed (build $*)" > $@; tail -20 $(BUILD_DIR)/$*/build.log; exit 0)
 	@if [ -x $(BUILD_DIR)/$*/Vtb_lx_voq ]; then \
 	    $(BUILD_DIR)/$*/Vtb_lx_voq +verilator+seed+$(SEED) +verilator+rand+reset+2 \
