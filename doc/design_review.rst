@@ -209,21 +209,19 @@ target is named.
        clocked and timed at 488.28 MHz and every build with S ≥ 11 at 585.9375 MHz. The port
        table and the slot schedule of the specification give both clocks. Timing sign-off is the
        default build.
-     - ``syn/constraints.sdc`` sets the period from the build. ``make timing-unit-lx_mcsel`` and
-       ``make timing-unit-lx_merge`` with ``SYNTH_SLOT_CYCLES=10`` each met alone at 64/4/10 and
-       2,048 ps (+44.8 ps and +553.9 ps) on the RTL before the stage strobes. They have not been
-       run since.
+     - ``syn/constraints.sdc`` sets the period from the build. ``make synth-units-ten`` at
+       64/4/10 (commit 664f70b) links lx_mcib, lx_mcsel and lx_merge, each buffered by
+       ``repair_design``, and meets 2,048 ps with no failing endpoint (worst +131.5 ps).
    * - R13
      - No run times the S = 10 variant. ``make synth`` and ``make pnr`` take S = 12, so a
        claim that the shared c8 path meets 2,048 ps at 64 ports would stand unchecked.
      - medium
      - ``make synth-units-ten`` synthesizes lx_mcib, lx_mcsel and lx_merge at 64/4/10 and times
        them linked under lx_top at 2,048 ps, the shared path through the three included.
-       Until it has run, the S = 10 timing is a known issue.
-     - lx_mcsel and lx_merge timed alone at 64/4/10 (row R12), which puts the shared path near
-       1.76 ns. ``make synth-units-ten`` at 16/4/10 meets by +673.8 ps on that path. The linked
-       run at 64 ports has not been made (Landler-XBS crossbar scheduler, section 4, Known
-       issues).
+     - ``make synth-units-ten SYNTH_PORTS=64`` (commit 664f70b): no failing endpoint at
+       2,048 ps. The ten worst paths, +131.5 ps to +136.7 ps, run from a request flop of lx_mcib
+       through the pick of lx_mcsel into the final matching of lx_merge. The other eight units
+       are black boxes in that link.
    * - R14
      - Forming the unwindowed lowest-set search at c7 takes only a parallel leg out of c8. The
        windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
@@ -231,11 +229,10 @@ target is named.
      - low
      - Accepted. At S = 10 the merge side is reduced instead: the input and output views of a
        multicast-first slot are formed side by side from the multicast rows and columns, and
-       both source encodes sit beside the conflict logic. The remaining margin is to be
-       measured by the run of row R13.
-     - lx_mcsel alone at 64/4/10 met by 44.8 ps from its request port to its grant port through
-       both port budgets (row R12), on the RTL before the stage strobes. It has not been run
-       since.
+       both source encodes sit beside the conflict logic. The run of row R13 measures the
+       remaining margin.
+     - The linked run of row R13 meets the shared path by +131.5 ps at 64/4/10, before
+       placement and with cell delays only.
    * - R15
      - With the multicast grant registered at the end of c8, masking the multicast grants of a
        unicast-first slot at the register input would use an unfinished unicast match at
