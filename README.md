@@ -247,7 +247,8 @@ below.
   31 of 31 cover points, 6,449 s), lint (6,250 s), elab (1,744 s) and formal (10 passed, 741 s)
   passed, and mutants failed on m36 alone (25 killed, 4 proved, 1 survived, 6,279 s). Commit
   3887273 proves m36 equivalent by a miter (`scripts/mutants.py run` for m36 alone: 1 proved).
-  The builds were not made cheaper, and the two-core time was not measured on an idle machine.
+  The builds were made cheaper afterwards (see CI cost under Running), and `.ci/run` has not
+  been timed on two cores since.
 
 ## Layout
 
@@ -283,3 +284,47 @@ lx_merge alone at ten-cycle slots), layout (`make pnr`) and the gate netlist che
 `make test-one` keep their builds in folders of their own under `build/`, so they can run side by
 side.
 Build products go to `build/`.
+
+### CI cost
+
+Most of the CPU time of CI goes to the C++ compiles of the Verilated harness, above all at 64
+ports. Four changes make CI cheaper without dropping a build set, test, proof, mutant or coverage
+set, and without changing what a check compares.
+
+- Verilator cuts every generated function at 2,000 statements (`--output-split-cfuncs`) in the
+  harness and coverage builds, because the compiler's time and memory grow faster than the size
+  of a function. The 64/4/12 harness then compiles in 895 CPU seconds instead of 3,072, with
+  1.8 GB per compile job instead of 5.2 GB (`make -C dv build` at 64/4/12, two jobs). Its 19
+  tests ran 470 s against 475 s and gave the same output digests (each run by
+  `dv/tb/run_test.sh`, as `make test` runs it).
+- The harness builds of `make test`, `make coverage` and `make mutants` share one ccache under
+  `build/ccache`. Only one harness file takes the build set, so the other twelve and the
+  Verilator runtime are compiled once for every set and target.
+- Mutant builds keep the generated files apart and name the design files relative to the design
+  folder, so that a one-line change recompiles only the files that it touches (one or two of 21
+  in 11 of the 15 top-level rows). The unit testbenches name their design files the same way.
+  Top-level rows skip the separate compile check, because their own build reports a failed
+  build.
+- `.ci/run` gives mutants, coverage and lint at least two jobs, because on two cores they are
+  the targets left at the end.
+
+The table below gives the CPU time (user and system) of each target before and after these
+changes. The figures before for test, mutants, lint, elab and formal were taken from the
+two-core `.ci/run` of commit 664f70b (5,271 s wall) as the CPU time of each target's process
+tree. Its test figure includes a 64-port compile job that was stopped for lack of memory on the
+shared machine and run again. Coverage before was measured on commit 664f70b with the same
+options as after. Every figure after was measured with the make target named, at most two jobs,
+from an empty cache, on the same shared machine.
+
+| Target | Before (CPU s) | After (CPU s) | Run after |
+|---|---|---|---|
+| `make test` (169 passed, 0 failed) | 5,640 | 2,970 | `make test JOBS=2 COMPILE_JOBS=1 TEST_JOBS=2` |
+| `make mutants` (25 killed, 5 proved) | 2,120 | 1,101 | `make mutants MUTANT_JOBS=2` |
+| `make coverage` (99.8 % lines, 99.3 % branches, 31 of 31) | 696 | 664 | `make coverage COV_JOBS=2 COV_COMPILE_JOBS=1` |
+| `make lint` | 501 | not changed | |
+| `make elab` and `make formal` | 755 | not changed | |
+| Sum | 9,712 | 5,991 | |
+
+On two cores the sum after comes to 50 minutes of CPU time per core, against 81 minutes before,
+so a two-core run is expected near 55 minutes with its tail. The two-core `.ci/run` has not been
+timed after these changes.
