@@ -91,6 +91,7 @@ four classes and twelve-cycle slots.
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
+| Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked, the other eight units as black boxes: no failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells; cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
 | Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr and lx_xcfg on the current RTL, and lx_merge and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other six layout units not finished (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
@@ -156,12 +157,36 @@ Before the stage strobes and copies the same link failed on 140,965 endpoints (w
 input), and met only when a removed estimate gave every net over 64 loads a fixed buffer-tree
 delay.
 
-The ten-cycle build was not linked at 64 ports. `make synth-units-ten` was started at 64/4/10 and
-stopped after about 30 minutes, to leave the machine to the 64/4/12 run. At 16/4/10 the same
-target links lx_mcib, lx_mcsel and lx_merge with the other eight units as black boxes and meets
-2,048 ps with +673.8 ps, all ten worst paths on the c8 path from a request flop of lx_mcib
-through the pick of lx_mcsel into the final matching of lx_merge. Before this release lx_mcsel and
-lx_merge met alone at 64/4/10 (+44.8 ps and +553.9 ps, RTL before the stage strobes).
+### Ten-cycle path at 64/4/10, by units
+
+In a build with ten-cycle slots the pick of lx_mcsel and the merge share one cycle of 2,048 ps.
+`make synth-units-ten SYNTH_PORTS=64` synthesizes and sizes lx_mcib, lx_mcsel and lx_merge alone
+at 64/4/10 and links them under lx_top. The other eight units (lx_voq, lx_ctx, lx_ucm, lx_crx,
+lx_cred, lx_xcfg, lx_csr and lx_slot) are left out as black boxes, so paths to and from them are
+not timed in this build. The run below was made by the target itself (`make -j3`, three units at
+a time, pinned to three cores of a shared machine) from a clean clone of commit 664f70b, whose
+design RTL is the current one. The figures are those of `syn/units_report.py`.
+
+The link has no failing endpoint at the slow corner. The ten worst paths, +131.5 ps to +136.7 ps,
+all start at one request flop of lx_mcib (input 49), run through the pick of lx_mcsel and end on
+the final matching flops of lx_merge. Reset recovery is +1,965.6 ps and removal +47.8 ps from the
+reset synchronizer with an ideal reset net, which is the only net over the limit of 32 loads
+(43,812 loads). The units are listed in the table below, with the worst endpoint in each unit
+from any start.
+
+| Unit at 64/4/10 | Cells | Port buffers | `repair_design` buffers | Flops | Worst slack alone (ps) | Worst slack linked (ps) | Worst path linked |
+|---|---|---|---|---|---|---|---|
+| lx_mcsel | 401,822 | 8,677 | 35,003 | 7,555 | +505.2 | +505.2 | effective rank to threshold |
+| lx_mcib | 251,206 | 18,959 | 12,639 | 30,768 | +395.9 | +395.9 | HOL cell to request row |
+| lx_merge | 86,363 | 10,235 | 6,620 | 5,481 | +849.9 | +131.5 | request row of lx_mcib through the pick of lx_mcsel to final matching |
+| lx_top glue, reset synchronizer | 5 | | | 2 | | +1,909.3 | synchronizer |
+| Linked | 739,396 | 92,133 (both kinds) | | 43,806 | | none fails | |
+
+The run took 7,976 s (2 hours 13 minutes) of wall time. The longest unit was lx_mcsel, with
+73 minutes of Yosys, 22 minutes of `repair_design` and 2.6 minutes for the link. The run was made
+before the Makefile ran the flow serially, so every unit was synthesized twice (lx_mcsel's second
+Yosys run took 33 minutes). Yosys peaked at 3.5 GB (lx_mcsel). The flow's logs give no peak memory
+for the sizing runs and the link, so none is stated for them.
 
 ### Whole top at 16/4/12
 
@@ -240,9 +265,8 @@ measured.
 ## 4 Known issues
 
 This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
-that is met only before placement, the ten-cycle link at 64 ports that has not been run, and the
-layout at 16 ports, finished on the current RTL for four of the twelve layout units, each listed
-below.
+that is met only before placement, and the layout at 16 ports, finished on the current RTL for
+four of the twelve layout units, each listed below.
 
 Every known issue is one item of the list below, with its reason. The first three items are the
 failing tests, which `dv/tests/cases/known_issues.list` also names, so that `make test` and
@@ -262,10 +286,11 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   `repair_design` has no failing endpoint, but its worst path in lx_mcib has +54.6 ps with cell
   delays only, no wire parasitics and an ideal clock and reset, and no unit has been placed at
   64 ports.
-- The ten-cycle build has not been linked at 64 ports (design review rows R12 to R14). The 16/4/10
-  link of lx_mcib, lx_mcsel and lx_merge meets 2,048 ps by +673.8 ps on the c8 path, and at
-  64/4/10 lx_mcsel and lx_merge met alone on the RTL before the stage strobes (+44.8 ps and
-  +553.9 ps).
+- The ten-cycle build is timed at 64 ports only on the path of the pick and the merge, before
+  placement (design review rows R12 to R14). `make synth-units-ten SYNTH_PORTS=64` links lx_mcib,
+  lx_mcsel and lx_merge with no failing endpoint (worst +131.5 ps at 2,048 ps, cell delays only),
+  but the other eight units are black boxes there, so paths between them and the path units are
+  not timed at ten-cycle slots.
 - The block is about 1.95 million cells at 64 ports by its units (`make synth-units`) and about
   222,000 cells at 16 ports (`make synth SYNTH_PORTS=16`), buffers included, against the estimate
   of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
