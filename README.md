@@ -92,7 +92,7 @@ four classes and twelve-cycle slots.
 | Gate netlist of the whole top at 16/4/12 (RTL of commit 0d1e7d7, with the stage strobes and copies) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
 | Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked, the other eight units as black boxes: no failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells; cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
-| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr and lx_xcfg on the current RTL, and lx_merge and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other six layout units not finished (known issue) | `make pnr` (outside CI) |
+| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_xcfg and lx_merge on the current RTL, and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other six layout units not finished, and nine pins of lx_merge over the maximum slew (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
 stage strobes and configuration copies, and have not been repeated on the current RTL. The
@@ -222,10 +222,12 @@ the flow's step logs, synthesis included.
 | lx_slot | a4a5ce2 | 2,002 / 3,301 | 711 | +335.0 / +796.1 | +40.3 / +37.8 | 7 min | 2.0 GB |
 | lx_csr | 664f70b | 6,054 / 9,230 | 1,900 | +332.5 / +525.2 | +49.5 / +38.2 | 57 min | 3.0 GB |
 | lx_xcfg | 664f70b | 6,099 / 7,110 | 1,799 | +214.2 / +756.8 | +44.9 / +42.8 | 31 min | 4.1 GB |
-| lx_merge (with the grant register), earlier RTL | 524aa41 | 5,666 / 8,195 | 1,568 | +188.4 / +758.0 | +45.5 / +38.9 | 82 min | 5.2 GB |
+| lx_merge (with the grant register) | 664f70b | 6,274 / 8,768 | 1,657 | +221.3 / +771.7 | +44.5 / +38.1 | 50 min | 5.5 GB |
 | lx_cred, earlier RTL | 644c99f | 10,540 / 14,228 | 3,008 | +262.4 / +784.6 | +59.0 / +38.1 | 54 min | 4.2 GB |
 
-Every finished run has every net routed and no router DRC or antenna violation. The rows of
+Every finished run has every net routed and no router DRC or antenna violation. lx_merge ends
+with nine pins over the library's maximum slew of 320 ps (up to 339.5 ps), which
+`scripts/pnr_check.py` reports but does not fail on. The rows of
 664f70b were run by `make pnr` with `PNR_UNITS` naming the units and `PNR_CORES=3`, pinned to
 three cores of a machine shared with 64-port synthesis, a CI run and simulation builds.
 `syn/config.mk` sets 55 % utilization, a placement density of 0.68, placement that is not timing
@@ -234,31 +236,33 @@ tried.
 
 #### Flow speed
 
-The speed of the flow was measured on the step logs of the lx_csr and lx_xcfg runs of `make pnr`
-above. The table below gives wall and CPU minutes per 1,000 final cells for each step. Cores used
-is CPU over wall time, and the load is the mean one-minute load average of the machine (eight
-cores) over the step.
+The speed of the flow was measured on the step logs of the lx_csr, lx_xcfg and lx_merge runs of
+`make pnr` above. The table below gives wall and CPU minutes per 1,000 final cells for each step.
+Cores used is CPU over wall time, and the load is the mean one-minute load average of the machine
+(eight cores) over the step.
 
-| Step | lx_csr, wall / CPU (min per 1,000 cells) | lx_xcfg, wall / CPU (min per 1,000 cells) |
-|---|---|---|
-| Floorplan | 0.11 / 0.11 | 0.12 / 0.12 |
-| Placement | 0.29 / 0.30 | 0.32 / 0.38 |
-| CTS | 0.10 / 0.10 | 0.11 / 0.13 |
-| Global route | 0.75 / 0.90 | 0.59 / 0.97 |
-| Detailed route | 4.69 / 5.72 | 3.06 / 6.84 |
-| Finish (fill, merge, report) | 0.13 / 0.13 | 0.16 / 0.18 |
-| Whole run, synthesis included | 6.15 / 7.35 | 4.43 / 8.68 |
-| Cores used in detailed route, of 3 | 1.22 | 2.24 |
-| Machine load in detailed route | 20.1 | 11.5 |
+| Step | lx_csr, wall / CPU (min per 1,000 cells) | lx_xcfg, wall / CPU (min per 1,000 cells) | lx_merge, wall / CPU (min per 1,000 cells) |
+|---|---|---|---|
+| Floorplan | 0.11 / 0.11 | 0.12 / 0.12 | 0.08 / 0.08 |
+| Placement | 0.29 / 0.30 | 0.32 / 0.38 | 0.35 / 0.50 |
+| CTS | 0.10 / 0.10 | 0.11 / 0.13 | 0.11 / 0.14 |
+| Global route | 0.75 / 0.90 | 0.59 / 0.97 | 0.39 / 0.69 |
+| Detailed route | 4.69 / 5.72 | 3.06 / 6.84 | 4.59 / 11.51 |
+| Finish (fill, merge, report) | 0.13 / 0.13 | 0.16 / 0.18 | 0.11 / 0.13 |
+| Whole run, synthesis included | 6.15 / 7.35 | 4.43 / 8.68 | 5.71 / 13.13 |
+| Cores used in detailed route, of 3 | 1.22 | 2.24 | 2.51 |
+| Machine load in detailed route | 20.1 | 11.5 | 11.3 |
 
-Detailed routing sets the speed. It takes 69 % (lx_xcfg) to 76 % (lx_csr) of the wall time, and
-global routing 12 to 13 %. The router needs about 6 to 7 CPU minutes per 1,000 cells in both
-runs, but its wall time follows the cores that it gets on the shared machine, 1.2 of its three
-threads at a load of 20 and 2.2 at a load of 11.5. Pin access is computed twice, before global
-routing (5.8 and 3.4 minutes) and again at the start of detailed routing (7.1 and 3.0 minutes).
-Timing repair and the iteration limit are not the cause, because repair takes under 30 s per run
-at CTS and after global routing, and the router is clean after five (lx_csr) and six (lx_xcfg) of
-its 64 iterations. Floorplan, placement and CTS together take under 0.6 wall minutes per 1,000
+Detailed routing sets the speed. It takes 69 % (lx_xcfg) to 81 % (lx_merge) of the wall time,
+and global routing 7 to 13 %. Its CPU time follows the routing demand. lx_csr and lx_xcfg need 6
+to 7 CPU minutes per 1,000 cells, while lx_merge, with twice the global-route usage of lx_csr
+(34 % of the tracks against 17 %) and 4,424 violations after the first pass against about 2,000,
+needs 11.5. Its wall time follows the cores that it gets on the shared machine, 1.2 of its three
+threads at a load of 20 and 2.2 to 2.5 at a load of 11. Pin access is computed twice, before
+global routing (5.8, 3.4 and 2.3 minutes) and again at the start of detailed routing (7.1, 3.0
+and 2.3 minutes). Timing repair and the iteration limit are not the cause, because repair takes
+under 30 s per run at CTS and after global routing, and the router is clean after five to seven
+of its 64 iterations. Floorplan, placement and CTS together take under 0.6 wall minutes per 1,000
 cells. No run was made on an idle machine, so the speed with three free cores has not been
 measured.
 
@@ -266,7 +270,7 @@ measured.
 
 This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
 that is met only before placement, and the layout at 16 ports, finished on the current RTL for
-four of the twelve layout units, each listed below.
+five of the twelve layout units, each listed below.
 
 Every known issue is one item of the list below, with its reason. The first three items are the
 failing tests, which `dv/tests/cases/known_issues.list` also names, so that `make test` and
@@ -296,10 +300,11 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
   minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message
   buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
-- Only lx_voq_hist, lx_slot, lx_csr and lx_xcfg have been laid out on the RTL with the stage
-  strobes and configuration copies, all clean. lx_merge and lx_cred are clean on earlier RTL only,
-  lx_voq_bank was stopped with one router DRC violation, and lx_ucm, lx_mcsel, lx_mcib, lx_ctx and
-  lx_crx have never finished a layout.
+- Only lx_voq_hist, lx_slot, lx_csr, lx_xcfg and lx_merge have been laid out on the RTL with the
+  stage strobes and configuration copies, all clean by `scripts/pnr_check.py`, but lx_merge ends
+  with nine pins over the library's maximum slew of 320 ps (up to 339.5 ps), which the check does
+  not count. lx_cred is clean on earlier RTL only, lx_voq_bank was stopped with one router DRC
+  violation, and lx_ucm, lx_mcsel, lx_mcib, lx_ctx and lx_crx have never finished a layout.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
