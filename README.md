@@ -190,13 +190,15 @@ for the sizing runs and the link, so none is stated for them.
 
 ### Whole top at 16/4/12
 
-The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`, RTL of commit 0d1e7d7) is 205,692 cells
-as synthesized and 221,768 after 1,211 port buffers and 14,865 buffers of `repair_design`, with
-29,489 flops and 8 register-file tiles. No endpoint fails. The worst path, +499.9 ps, runs from
-the running flop of lx_slot through the commit multiplexer of lx_csr back to lx_slot's
-configuration prelaunch flop, and the next ones (+520.1 ps) from the HOL cell to the request row
-of lx_mcib. Reset recovery is +1,637.4 ps and removal +38.0 ps, with the reset net ideal. The VOQ banks map
-to one 128 x 64 register-file tile each (arrays over 1,024 bits).
+The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`) gives the same figures on the RTL of
+commits 0d1e7d7 and 27e7cbf. It is 205,692 cells as synthesized and 221,768 after 1,211 port
+buffers and 14,865 buffers of `repair_design`, with 29,489 flops and 8 register-file tiles. No
+endpoint fails. The worst path, +499.9 ps, runs from the running flop of lx_slot through the
+commit multiplexer of lx_csr back to lx_slot's configuration prelaunch flop, and the next ones
+(+520.1 ps) from the HOL cell to the request row of lx_mcib. Reset recovery is +1,637.4 ps and
+removal +38.0 ps, with the reset net ideal. The VOQ banks map to one 128 x 64 register-file tile
+each (arrays over 1,024 bits). On 27e7cbf the synthesis took 21 minutes on three cores, with a
+peak of 1.6 GB.
 
 ### Layout at 16/4/12
 
