@@ -32,6 +32,9 @@ RULES = [
     ("5_2_route.json", "detailedroute__antenna__violating__nets", lambda value: value == 0, "no antenna violation"),
     ("6_report.json", "finish__timing__setup__ws", lambda value: value >= 0, "no negative setup slack, all corners"),
     ("6_report.json", "finish__timing__hold__ws", lambda value: value >= 0, "no negative hold slack, all corners"),
+    ("6_report.json", "finish__timing__drv__max_slew", lambda value: value == 0, "no pin over the maximum slew"),
+    ("6_report.json", "finish__timing__drv__max_cap", lambda value: value == 0, "no pin over the maximum capacitance"),
+    ("6_report.json", "finish__timing__drv__max_fanout", lambda value: value == 0, "no net over the maximum fanout"),
 ]
 
 # Figures printed for the results table only
@@ -40,8 +43,8 @@ FIGURES = [
     ("6_report.json", "finish__design__instance__count__macros"),
     ("6_report.json", "finish__design__instance__utilization"),
     ("6_report.json", "finish__design__die__area"),
-    ("6_report.json", "finish__timing__drv__max_slew"),
-    ("6_report.json", "finish__timing__drv__max_cap"),
+    ("6_report.json", "finish__timing__drv__max_slew_limit"),
+    ("6_report.json", "finish__timing__drv__max_cap_limit"),
 ]
 
 STA_SCRIPT = """\
