@@ -422,32 +422,24 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
-on the RTL and harness of commit 8c8c10f, restricted to two cores shared with the other five
-targets, and it took 6,449 s. Every test of the list at 8_1_10 and 24_4_16 passed and was
+on the RTL and harness of commit c14ae24, restricted to two cores shared with the other five
+targets, and it took 3,133 s. Every test of the list at 8_1_10 and 24_4_16 passed and was
 merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
 Lines               417          418         99.8%
-Branches            437          440         99.3%
+Branches            440          440         100.0%
 Excluded points     34
 Cover points hit    31           31
 ==================  ===========  ==========  ========
 
-The points left uncovered after exclusions in that run are listed in the table below. Each can
-be reached, and none is excluded. ``sync_ctrl_limits_8_1_10``, added after that run, reaches the
-first three. ``voq_counter_limit_16_4_14``, also added later, reaches the fourth, but at a set
-that ``make coverage`` does not run. Coverage has not been measured again.
-
-========================  ===================================================================
-Point                     What no test does
-========================  ===================================================================
-lx_csr.sv line 302        commit SYNC_CTRL with CONFIRM 0
-lx_csr.sv line 303        commit SYNC_CTRL with LOSS 0
-lx_slot.sv line 317       run 255 slots without a sync pulse, so that the loss count saturates
-lx_voq_bank.sv line 295   raise a VOQ counter above 4095
-========================  ===================================================================
+One point is left uncovered after exclusions, the line of lx_voq_bank.sv at line 295 that a
+VOQ counter above 4095 reaches. It is not excluded. ``voq_counter_limit_16_4_14`` reaches it,
+but at a set that ``make coverage`` does not run. ``sync_ctrl_limits_8_1_10`` reaches the three
+points of SYNC_CTRL (CONFIRM 0, LOSS 0 and a saturated loss count) that the run of commit 8c8c10f
+had left uncovered.
 
 Every cover point is hit. ``error_events_counted_8_1_10`` and ``error_events_counted_24_4_16`` hit
 c_lane_drop, c_field_error, c_refresh_drop, c_voq_clamp, c_credit_clip, c_credit_drop,
@@ -491,22 +483,22 @@ The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sec
 give the reason for each.
 
 The results of the last run of ``make formal`` are given in the table below. ``.ci/run`` ran it
-on commit 8c8c10f, restricted to two cores and beside the other five targets, with FORMAL_JOBS at
-its default. It has not been run on a later commit.
+on commit c14ae24, restricted to two cores and beside the other five targets, with FORMAL_JOBS at
+its default.
 
 ===================  ======  ========  ======================
 Task                 Result  Time (s)  Target
 ===================  ======  ========  ======================
-lx_voq_bank prove    PASS    240       ``make formal``
-lx_voq_bank cover    PASS    12        ``make formal``
+lx_voq_bank prove    PASS    218       ``make formal``
+lx_voq_bank cover    PASS    16        ``make formal``
 lx_crx_lane prove    PASS    25        ``make formal``
-lx_crx_lane cover    PASS    15        ``make formal``
-lx_ctx_port prove    PASS    18        ``make formal``
-lx_ctx_port cover    PASS    16        ``make formal``
-lx_merge prove       PASS    40        ``make formal``
-lx_merge cover       PASS    14        ``make formal``
-lx_mcsel prove       PASS    223       ``make formal``
-lx_mcsel cover       PASS    137       ``make formal``
+lx_crx_lane cover    PASS    14        ``make formal``
+lx_ctx_port prove    PASS    19        ``make formal``
+lx_ctx_port cover    PASS    20        ``make formal``
+lx_merge prove       PASS    42        ``make formal``
+lx_merge cover       PASS    13        ``make formal``
+lx_mcsel prove       PASS    204       ``make formal``
+lx_mcsel cover       PASS    154       ``make formal``
 ===================  ======  ========  ======================
 
 The eight-port task of ``make formal-long`` was run once on commit 664f70b, whose lx_mcsel is that
