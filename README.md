@@ -92,7 +92,7 @@ four classes and twelve-cycle slots.
 | Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf, the current design RTL) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
 | Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked, the other eight units as black boxes: no failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells; cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
-| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_xcfg and lx_merge on the current RTL, and lx_cred on earlier RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other six layout units not finished, and nine pins of lx_merge over the maximum slew, which fails the check (known issue) | `make pnr` (outside CI) |
+| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_xcfg, lx_merge and lx_cred on the current RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other six layout units not laid out on the current RTL, and nine pins of lx_merge over the maximum slew, which fails the check (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
 stage strobes and configuration copies, and have not been repeated on the current RTL. The
@@ -226,14 +226,13 @@ the flow's step logs, synthesis included.
 | lx_csr | 664f70b | 6,054 / 9,230 | 1,900 | +332.5 / +525.2 | +49.5 / +38.2 | 57 min | 3.0 GB |
 | lx_xcfg | 664f70b | 6,099 / 7,110 | 1,799 | +214.2 / +756.8 | +44.9 / +42.8 | 31 min | 4.1 GB |
 | lx_merge (with the grant register), nine pins over the maximum slew | 664f70b | 6,274 / 8,768 | 1,657 | +221.3 / +771.7 | +44.5 / +38.1 | 50 min | 5.5 GB |
-| lx_cred, earlier RTL | 644c99f | 10,540 / 14,228 | 3,008 | +262.4 / +784.6 | +59.0 / +38.1 | 54 min | 4.2 GB |
+| lx_cred | 664f70b | 10,598 / 14,730 | 3,052 | +477.8 / +877.0 | +66.7 / +37.8 | 48 min | 4.2 GB |
 
 Every finished run has every net routed and no router DRC or antenna violation. lx_merge ends
 with nine pins over the library's maximum slew of 320 ps (up to 339.5 ps), so it fails the
-check, whose rule on slew, capacitance and fanout was added after these runs. lx_csr and lx_xcfg
-pass it. The reports of the a4a5ce2 and 644c99f runs were not kept, so those rows were not checked
-against that rule. The rows of
-664f70b were run by `make pnr` with `PNR_UNITS` naming the units and `PNR_CORES=3`, pinned to
+check, whose rule on slew, capacitance and fanout was added after these runs. lx_csr, lx_xcfg
+and lx_cred pass it. The reports of the a4a5ce2 runs were not kept, so those rows were not
+checked against that rule. The rows of 664f70b were run by `make pnr` with `PNR_UNITS` naming the units and `PNR_CORES=3`, pinned to
 three cores of a machine shared with 64-port synthesis, a CI run and simulation builds.
 `syn/config.mk` sets 55 % utilization, a placement density of 0.68, placement that is not timing
 driven and no last-gasp repair. Timing-driven placement at 40 to 45 % utilization has not been
@@ -275,7 +274,7 @@ measured.
 
 This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
 that is met only before placement, and the layout at 16 ports, finished on the current RTL for
-five of the twelve layout units and clean for four of them, each listed below.
+six of the twelve layout units and clean for five of them, each listed below.
 
 Every known issue is one item of the list below, with its reason. The first three items are the
 failing tests, which `dv/tests/cases/known_issues.list` also names, so that `make test` and
@@ -305,13 +304,14 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
   minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message
   buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
-- Only lx_voq_hist, lx_slot, lx_csr, lx_xcfg and lx_merge have been laid out on the RTL with the
-  stage strobes and configuration copies. lx_csr and lx_xcfg are clean by `scripts/pnr_check.py`.
+- Only lx_voq_hist, lx_slot, lx_csr, lx_xcfg, lx_merge and lx_cred have been laid out on the RTL
+  with the stage strobes and configuration copies. lx_csr, lx_xcfg and lx_cred are clean by
+  `scripts/pnr_check.py`.
   lx_merge ends with nine pins over the library's maximum slew of 320 ps (up to 339.5 ps) and
   fails its rule on slew. A slew margin in `syn/config.mk` (SLEW_MARGIN) may clear it and has not
-  been run. lx_voq_hist and lx_slot were checked before that rule existed. lx_cred is clean on
-  earlier RTL only, lx_voq_bank was stopped with one router DRC violation, and lx_ucm, lx_mcsel,
-  lx_mcib, lx_ctx and lx_crx have never finished a layout.
+  been run. lx_voq_hist and lx_slot were checked before that rule existed. lx_voq_bank was
+  stopped on earlier RTL with one router DRC violation, and lx_ucm, lx_mcsel, lx_mcib, lx_ctx and
+  lx_crx have never finished a layout.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
