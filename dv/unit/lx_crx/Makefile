@@ -19,11 +19,7 @@ RTL := $(RTL_DIR)/lx_pkg.sv \
 
 TB := $(CURDIR)/tb_lx_crx.sv
 
-# Verilator runs beside the design folder and names the design files relative
-# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
-# wherever its change leaves the design alone.
-RTL_ABS   = $(abspath $(RTL_DIR))
-rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+include $(ROOT)/dv/unit/rtl_names.mk
 
 .PHONY: test clean
 .SECONDARY:

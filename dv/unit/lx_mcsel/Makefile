@@ -28,11 +28,7 @@ DESIGN  := $(addprefix $(RTL_DIR)/,lx_pkg.sv lx_mc_popcount.sv lx_stage_strobe.s
 CHECKER := $(RTL_DIR)/chk/lx_chk_timebase.sv $(RTL_DIR)/chk/lx_mcsel_chk.sv
 BENCH   := $(ROOT)/dv/unit/lx_mcsel/tb_lx_mcsel.cpp
 
-# Verilator runs beside the design folder and names the design files relative
-# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
-# wherever its change leaves the design alone.
-RTL_ABS   = $(abspath $(RTL_DIR))
-rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+include $(ROOT)/dv/unit/rtl_names.mk
 
 # At 64 ports the generated C++ is large, so it is split finely and
 # compiled at -O1.

@@ -21,11 +21,7 @@ SOURCES := $(RTL_DIR)/lx_pkg.sv \
 
 BENCH := $(ROOT)/dv/unit/lx_ucm/tb_lx_ucm.cpp
 
-# Verilator runs beside the design folder and names the design files relative
-# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
-# wherever its change leaves the design alone.
-RTL_ABS   = $(abspath $(RTL_DIR))
-rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+include $(ROOT)/dv/unit/rtl_names.mk
 
 # Verilator's dataflow peephole pass and an optimizing C++ compile take
 # minutes on the 64-port arbiters and gain little run time, so both are reduced.

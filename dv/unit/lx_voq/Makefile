@@ -22,11 +22,7 @@ SOURCES := $(RTL_DIR)/lx_pkg.sv \
            $(RTL_DIR)/chk/lx_voq_bank_chk.sv \
            $(ROOT)/dv/unit/lx_voq/tb_lx_voq.sv
 
-# Verilator runs beside the design folder and names the design files relative
-# to it, so that a copy of the folder elsewhere (a mutant) gives the same C++
-# wherever its change leaves the design alone.
-RTL_ABS   = $(abspath $(RTL_DIR))
-rtl_names = $(patsubst $(RTL_ABS)/%,$(notdir $(RTL_ABS))/%,$(abspath $(1)))
+include $(ROOT)/dv/unit/rtl_names.mk
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                    --top-module tb_lx_voq
