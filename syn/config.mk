@@ -78,4 +78,11 @@ endif
 # pnr_check.py asks for 30 ps (see the XOR note there) and routing moves short
 # paths by a few picoseconds.
 export HOLD_SLACK_MARGIN  = 40
+
+# repair_design buffers to 20 % under the maximum slew and capacitance. The
+# parasitics of the detailed routes run longer than those that global routing
+# estimates: lx_merge had no slew violation after global routing (9 % to
+# spare) and nine pins up to 6 % over the limit after detailed routing.
+export SLEW_MARGIN        = 20
+export CAP_MARGIN         = 20
 export SKIP_LAST_GASP     = 1
