@@ -5,8 +5,8 @@
 module lx_ctx_port
   import lx_pkg::*;
 #(
-    parameter int unsigned ENTRY_W = 2,
-    parameter int unsigned STAMP_W = 6
+    parameter int unsigned ENTRY_W = $clog2(GNT_BUFFER),
+    parameter int unsigned STAMP_W = $clog2(OFFSET_MAX + 2)
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
