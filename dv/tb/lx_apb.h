@@ -17,6 +17,7 @@ struct ApbTransfer {
   uint16_t addr   = 0;
   uint32_t wdata  = 0;
   uint8_t strb    = 0xF;
+  uint8_t prot    = 0;
   // results
   bool done       = false;
   uint32_t rdata  = 0;
@@ -30,8 +31,12 @@ class ApbMaster {
   // Queues a transfer; returns its handle, valid until the transfer completes and is taken.
   uint64_t issue(const ApbTransfer& transfer) {
     queue_.push_back(transfer);
+    if (rotate_prot) queue_.back().prot = static_cast<uint8_t>((issued_ * 3 + 1) & 7);
     return issued_++;
   }
+
+  // Every PPROT value in turn, which the block must ignore
+  bool rotate_prot = false;
   bool idle() const { return queue_.empty() && phase_ == Phase::kIdle; }
   bool in_access() const { return phase_ == Phase::kAccess; }
   const ApbTransfer* current() const { return queue_.empty() ? nullptr : &queue_.front(); }
@@ -54,7 +59,7 @@ class ApbMaster {
     inputs.paddr  = transfer.addr;
     inputs.pwdata = transfer.write ? transfer.wdata : 0;
     inputs.pstrb  = transfer.write ? transfer.strb : 0;
-    inputs.pprot  = 0;
+    inputs.pprot  = transfer.prot;
   }
 
   // Samples the outputs; true when the transfer completes in this cycle.

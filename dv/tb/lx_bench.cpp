@@ -301,6 +301,7 @@ bool Bench::bring_up(const Setup& setup) {
   commit();
   if (!ok()) return false;
 
+  timing.pulse_width = setup.sync_width;
   start_sync(setup.sync_period_slots, setup.sync_first);
   if (!run_until([&] { return model.running(); }, (setup.sync_period_slots + 4) * params.slot_cycles + 64,
                  "the scheduler to start")) {

@@ -86,6 +86,7 @@ struct Setup {
   uint64_t out_enable  = ~0ull;
   std::vector<int> launch_offset;  // per port, empty for all 0
   int sync_period_slots = 1;
+  int sync_width       = 2;        // cycles high of every regular pulse
   int64_t sync_first   = 7;        // cycles after programming of the first pulse
   int egress_capacity  = 32;
   double egress_drain  = 1.0;

@@ -28,6 +28,7 @@ struct Traffic {
   double mc_rate       = 0.0;    // multicast cells per input and slot
   double mc_fanout     = 4.0;    // mean fanout
   bool mc_broadcast    = false;  // every multicast cell goes to every output of mc_dest_mask
+  uint64_t broadcast_inputs = 0;  // inputs whose multicast cells all go to every output of mc_dest_mask
   uint64_t mc_dest_mask = ~0ull;
   int mc_class         = -1;     // -1 for a uniform class
 };

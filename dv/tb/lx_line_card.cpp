@@ -128,7 +128,7 @@ void LineCard::arrivals() {
   if (rng.bernoulli(traffic.mc_rate)) {
     const uint64_t allowed_mask = traffic.mc_dest_mask & port_mask(ports);
     uint64_t bitmap = 0;
-    if (traffic.mc_broadcast) {
+    if (traffic.mc_broadcast || ((traffic.broadcast_inputs >> port_) & 1)) {
       bitmap = allowed_mask;
     } else {
       // Fanout 1 + Binomial(n - 1, (mean - 1) / (n - 1)), destinations uniform without repeats
@@ -211,13 +211,29 @@ void LineCard::build_message(PcsLink& link, int64_t slot, bool with_arrivals) {
     announced_ = std::max(announced_, next_announce_);
   }
 
-  apply_faults(message);
+  apply_faults(message, slot);
   link.send(encode_request(message), context_.error_rng, errors.pcs);
 }
 
-void LineCard::apply_faults(RequestMessage& message) {
+void LineCard::apply_faults(RequestMessage& message, int64_t slot) {
   const int ports   = context_.params.ports;
   const int classes = context_.params.classes;
+
+  // Tags at a chosen distance. The message completes in slot 'slot' and is applied in slot + 1,
+  // whose matching owns data slot slot + 2 + D.
+  if (!faults.ack_distances.empty()) {
+    message.ack_tag = static_cast<uint8_t>(slot - faults.ack_distances.front());
+    faults.ack_distances.pop_front();
+  }
+  if (!faults.credit_distances.empty()) {
+    message.credit_tag = static_cast<uint8_t>(slot + 2 + last_delay_ - faults.credit_distances.front());
+    faults.credit_distances.pop_front();
+  }
+  if (faults.filler) apply_filler(message);
+  if (faults.bad_kinds > 0 && apply_bad_kind(message)) {
+    --faults.bad_kinds;
+    ++bad_fields_sent;
+  }
 
   if (faults.stale_acks > 0) {
     --faults.stale_acks;
@@ -270,6 +286,75 @@ void LineCard::apply_faults(RequestMessage& message) {
   }
 }
 
+// Reserved bits and the fields of absent parts set, and the request start code inside the
+// message, in bitmap bits at PORTS or above and in the bitmap of a message without an announce.
+void LineCard::apply_filler(RequestMessage& message) {
+  const uint64_t above       = ~port_mask(context_.params.ports);
+  const uint64_t start_codes = (uint64_t(kRequestStart) << 48) | (uint64_t(kRequestStart) << 16);
+  const int turn             = filler_rotation_++;
+  message.reserved_word2 = static_cast<uint8_t>(1 + turn % 3);
+  message.reserved_word5 = 0x15A;
+  for (auto& increment : message.inc) {
+    if (increment.count != 0) continue;
+    increment.port = 63;
+    increment.cls  = 3;
+  }
+  if (turn % 3 == 2) {
+    const bool in_range   = turn % 2 == 0;
+    message.refresh_valid = false;
+    message.refresh_port  = static_cast<uint8_t>(in_range ? (turn / 6) % context_.params.ports : 63);
+    message.refresh_class = static_cast<uint8_t>(in_range ? 0 : 3);
+    message.refresh_count = 0xFFF;
+  }
+  if (message.announce_valid) {
+    message.announce_bitmap |= start_codes & above;
+  } else {
+    message.announce_bitmap = start_codes | static_cast<uint64_t>(turn & 0xFFFF);
+    message.announce_seq    = static_cast<uint8_t>(turn & 15);
+    message.announce_class  = 3;
+  }
+}
+
+// One message with bad fields, of the kind next in turn that this build can carry: increment 0
+// with a bad port, increment 0 with a bad class, a refresh with a bad class, an announce with a
+// bad class, an announce with no bit below PORTS, or all of them. A real increment moves to
+// increment 1 and a real announce is never replaced, so no cell is lost.
+bool LineCard::apply_bad_kind(RequestMessage& message) {
+  const int ports    = context_.params.ports;
+  const int classes  = context_.params.classes;
+  const int kind     = kind_rotation_++ % 6;
+  const bool all     = kind == 5;
+  const uint64_t above = ~port_mask(ports);
+  bool bad = false;
+
+  const bool bad_port  = (all || kind == 0) && ports < 64;
+  const bool bad_class = (all || kind == 1) && classes < 4;
+  if ((bad_port || bad_class) && message.inc[1].count == 0) {
+    message.inc[1]       = message.inc[0];
+    message.inc[0].port  = static_cast<uint8_t>(bad_port ? ports : 0);
+    message.inc[0].cls   = static_cast<uint8_t>(bad_class ? classes : 0);
+    message.inc[0].count = 9;
+    bad                  = true;
+  }
+  if ((all || kind == 2) && classes < 4) {
+    message.refresh_valid = true;
+    message.refresh_port  = 0;
+    message.refresh_class = static_cast<uint8_t>(classes);
+    message.refresh_count = 1;
+    bad                   = true;
+  }
+  const bool announce_class  = (all || kind == 3) && classes < 4;
+  const bool announce_bitmap = (all || kind == 4) && ports < 64;
+  if ((announce_class || announce_bitmap) && !message.announce_valid) {
+    message.announce_valid  = true;
+    message.announce_seq    = 0;
+    message.announce_class  = static_cast<uint8_t>(announce_class ? classes : 0);
+    message.announce_bitmap = announce_bitmap ? ((uint64_t(kRequestStart) << 48) & above) | (1ull << 63) : 1;
+    bad                     = true;
+  }
+  return bad;
+}
+
 // ---- Grant messages --------------------------------------------------------------------
 
 void LineCard::on_grant_word(uint32_t word) {
@@ -310,6 +395,7 @@ void LineCard::apply_grant(const GrantMessage& message) {
   }
   last_grant_ = context_.cycle;
   last_slot_  = slot;
+  last_delay_ = delay;
 
   // Restart handshake
   if (message.restart) {

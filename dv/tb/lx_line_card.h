@@ -40,6 +40,10 @@ struct MessageFaults {
   int zero_refresh   = -1;  // VOQ whose next refresh reports no cell against a 4-slot-old ack tag
   int pinned_refresh = -1;  // VOQ refreshed in every message instead of the rotation
   uint64_t high_bits = 0;   // bits at PORTS or above added to every announce
+  std::deque<int> ack_distances;     // refresh ack tag this many slots before the slot it is applied in
+  std::deque<int> credit_distances;  // credit tag this many data slots below the highest owned one
+  bool filler        = false;  // reserved bits and absent fields set, start codes inside messages
+  int bad_kinds      = 0;      // messages with every kind of bad field in turn
 };
 
 // Line-card faults injected by a test.
@@ -87,7 +91,9 @@ class LineCard {
   int64_t unwrap_slot(uint8_t tag) const;
   void arrivals();
   void build_message(PcsLink& link, int64_t slot, bool with_arrivals);
-  void apply_faults(RequestMessage& message);
+  void apply_faults(RequestMessage& message, int64_t slot);
+  void apply_filler(RequestMessage& message);
+  bool apply_bad_kind(RequestMessage& message);
   void apply_grant(const GrantMessage& message);
   void apply_multicast(const GrantMessage& message, int64_t slot, int64_t data_slot);
   void enter_acking();
@@ -128,6 +134,9 @@ class LineCard {
   uint8_t request_seq_  = 0;
   uint8_t ack_tag_      = 0;
   int field_rotation_   = 0;
+  int kind_rotation_    = 0;
+  int filler_rotation_  = 0;
+  int last_delay_       = 2;  // D of the latest applied grant message
 };
 
 }  // namespace lxtb

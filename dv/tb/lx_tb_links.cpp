@@ -21,12 +21,13 @@ std::array<uint32_t, kRequestWords> encode_request(const RequestMessage& message
 
   words[2] = (uint32_t(message.refresh_valid) << 31) | (uint32_t(message.refresh_port & 0x3F) << 25) |
              (uint32_t(message.refresh_class & 3) << 23) | (uint32_t(message.refresh_count & 0xFFF) << 11) |
-             (uint32_t(message.credit_tag) << 3) | (uint32_t(message.restart_ack) << 2);
+             (uint32_t(message.credit_tag) << 3) | (uint32_t(message.restart_ack) << 2) |
+             (message.reserved_word2 & 3u);
 
   words[3] = static_cast<uint32_t>(message.announce_bitmap >> 32);
   words[4] = static_cast<uint32_t>(message.announce_bitmap);
   words[5] = (uint32_t(message.announce_valid) << 31) | (uint32_t(message.announce_seq & 0xF) << 27) |
-             (uint32_t(message.announce_class & 3) << 25);
+             (uint32_t(message.announce_class & 3) << 25) | (uint32_t(message.reserved_word5 & 0x1FF) << 16);
 
   uint16_t crc = 0xFFFF;
   for (int index = 0; index < kRequestWords - 1; ++index) crc = lx::crc16_word(crc, words[index]);
@@ -104,7 +105,16 @@ void PcsLink::send(const std::array<uint32_t, kRequestWords>& words, Rng& rng, c
 }
 
 uint32_t PcsLink::next_word() {
-  if (words_.empty()) return kIdleWord;
+  if (words_.empty()) {
+    if (idle_rng == nullptr) return kIdleWord;
+
+    // Any word without the start code in bits 31:16 is idle, the start code in bits 15:0 included
+    static const uint32_t kOddIdle[] = {0x00000000u, 0xFFFFFFFFu, 0xFB5B5A5Au, 0x7B5AFB5Au, 0xFB5CFB5Au, 0xFA5AFB5Au};
+    const int pick = idle_rng->below(8);
+    uint32_t word  = pick < 6 ? kOddIdle[pick] : static_cast<uint32_t>(idle_rng->next());
+    if ((word >> 16) == kRequestStart) word ^= 0x00010000u;
+    return word;
+  }
   const uint32_t word = words_.front();
   words_.pop_front();
   return word;

@@ -46,6 +46,8 @@ struct RequestMessage {
   bool announce_valid      = false;
   uint8_t announce_seq     = 0;
   uint8_t announce_class   = 0;
+  uint8_t reserved_word2   = 0;  // bits 1:0 of word 2
+  uint16_t reserved_word5  = 0;  // bits 24:16 of word 5
 };
 
 std::array<uint32_t, kRequestWords> encode_request(const RequestMessage& message);
@@ -112,6 +114,7 @@ class PcsLink {
   uint64_t lost = 0;
   bool force_crc_error  = false;  // next message only
   bool force_loss       = false;  // next message only
+  Rng* idle_rng         = nullptr;  // idle words other than 0x07070707 when set
 
  private:
   std::deque<uint32_t> words_;

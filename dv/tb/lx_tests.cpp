@@ -47,6 +47,7 @@ Setup setup_from(const Args& args) {
   setup.sync_tolerance    = static_cast<int>(args.integer("sync-tolerance", setup.sync_tolerance));
   setup.sync_confirm      = static_cast<int>(args.integer("sync-confirm", setup.sync_confirm));
   setup.sync_loss         = static_cast<int>(args.integer("sync-loss", setup.sync_loss));
+  setup.sync_width        = static_cast<int>(args.integer("sync-width", setup.sync_width));
   if (args.has("offset")) setup.launch_offset.assign(lx::kMaxPorts, static_cast<int>(args.integer("offset", 0)));
   return setup;
 }
@@ -60,6 +61,7 @@ void traffic_from(Bench& bench, const Args& args) {
   traffic.hot_fraction = args.real("hot-fraction", 0.0);
   traffic.hot_output   = static_cast<int>(args.integer("hot-output", 0)) % bench.params.ports;
   traffic.mc_class     = static_cast<int>(args.integer("mc-class", -1));
+  traffic.broadcast_inputs = (1ull << std::min<int64_t>(63, args.integer("broadcast-inputs", 0))) - 1;
   traffic.active       = true;
 }
 
@@ -571,6 +573,7 @@ bool enables(Bench& bench, const Args& args) {
 bool register_map(Bench& bench, const Args& args) {
   const int passes = static_cast<int>(args.integer("passes", 2));
   Setup setup      = setup_from(args);
+  bench.apb.rotate_prot = args.integer("prot", 0) != 0;
   bench.rst_n = false;
   bench.run_cycles(setup.reset_cycles);
   bench.rst_n = true;
@@ -2470,6 +2473,305 @@ bool commit_pairs(Bench& bench, const Args& args) {
 
 }  // namespace
 
+// ---- Slot number wrap ---------------------------------------------------------------------------
+
+// The slot number wraps at 65536, every 1.3 ms at S = 12. CFG_DELAY falls across the wrap, so the
+// matchings that own no data slot straddle it, and SLOT is read around it.
+bool slot_wrap(Bench& bench, const Args& args) {
+  const int64_t wrap   = 65536;
+  const int fall       = static_cast<int>(args.integer("delay-fall", 4));
+  const int64_t after  = args.integer("after-slots", 400);
+  Setup setup          = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+
+  int64_t unowned = 0;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    if (!record.owns_slot) ++unowned;
+  };
+
+  // SLOT must hold a slot number of the read's own cycles
+  uint32_t highest_read = 0;
+  uint32_t wrapped_read = 0xFFFF;
+  auto read_slot = [&] {
+    const int64_t first = bench.slot();
+    const uint32_t value = bench.read(kRegSlot);
+    const int64_t last  = bench.slot();
+    if (!bench.ok()) return false;
+    if (((value - static_cast<uint32_t>(first)) & 0xFFFFu) > static_cast<uint32_t>(last - first)) {
+      bench.context.fail(strf("SLOT reads %u while slots %lld to %lld run", value, static_cast<long long>(first),
+                              static_cast<long long>(last)));
+      return false;
+    }
+    if (last < wrap) highest_read = std::max(highest_read, value);
+    if (first >= wrap) wrapped_read = std::min(wrapped_read, value);
+    return true;
+  };
+
+  // Run up to the wrap, reading SLOT every 4,096 slots
+  while (bench.ok() && bench.slot() + 4096 < wrap - 40) {
+    if (!bench.run_slots(4096) || !read_slot()) return false;
+  }
+  if (!bench.run_slots(wrap - 40 - bench.slot())) return false;
+
+  // CFG_DELAY up by 'fall' well before the wrap, down again two slots before it
+  const int delay = std::max(setup.cfg_delay, 1);
+  bench.write(kRegTiming, timing_value(delay + fall, setup.cfg_lead));
+  bench.commit();
+  if (!bench.run_slots(wrap - 3 - bench.slot())) return false;
+  bench.write(kRegTiming, timing_value(delay, setup.cfg_lead));
+  bench.commit();
+  while (bench.ok() && bench.slot() < wrap + 8) {
+    if (!read_slot()) return false;
+  }
+  if (!bench.run_slots(after)) return false;
+  bench.on_record = nullptr;
+  if (!read_slot()) return false;
+
+  bench.print_figures();
+  printf("figure slot_read_before_wrap  %u\n", highest_read);
+  printf("figure slot_read_after_wrap   %u\n", wrapped_read);
+  printf("figure matchings_unowned      %lld\n", static_cast<long long>(unowned));
+  if (highest_read < wrap - 8 || wrapped_read > 8) {
+    bench.context.fail("SLOT was not read on both sides of the wrap");
+    return false;
+  }
+  if (unowned != fall) {
+    bench.context.fail(strf("%lld matchings owned no data slot, expected %d after the CFG_DELAY fall",
+                            static_cast<long long>(unowned), fall));
+    return false;
+  }
+  if (!check_latency(bench, false)) return false;
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Refresh and credit history at their edges ---------------------------------------------------
+
+// A refresh is used up to d = 16 slots after its ack tag and a credit report up to d = 15 data
+// slots after its tag. The line cards send tags on both sides of each edge while the VOQ and the
+// output are granted in every slot, so the oldest entry of each history counts.
+bool history_edges(Bench& bench, const Args& args) {
+  const int ports   = bench.params.ports;
+  const int classes = bench.params.classes;
+  Setup setup       = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(40)) return false;
+
+  auto expect_drops = [&](int event, uint32_t before, int expected) {
+    const uint32_t count = bench.read_counter(event) - before;
+    if (!bench.ok()) return false;
+    printf("figure %-22s %u\n", event_name(event), count);
+    if (count != static_cast<uint32_t>(expected)) {
+      bench.context.fail(strf("%s counted %u, expected %d", event_name(event), count, expected));
+      return false;
+    }
+    return true;
+  };
+
+  // One arrival per slot keeps a VOQ and an output granted in every slot on a small backlog, so
+  // that the oldest entry of each history holds a grant and R - G or F - G lands near 0.
+  auto feed = [&](int slots, const std::function<void(int)>& arrival, const std::function<bool()>& done) {
+    for (int slot = 0; bench.ok() && (slot < slots || (done && !done())); ++slot) {
+      if (slot > 256) {
+        bench.context.fail("the line card did not send its tags");
+        return false;
+      }
+      arrival(slot);
+      bench.run_slots(1);
+    }
+    return bench.ok();
+  };
+
+  // Refresh of one VOQ in every message of its input
+  LineCard& refresh_card   = bench.cards[1 % ports];
+  const int refresh_output = 2 % ports;
+  auto refresh_arrival     = [&](int) { refresh_card.add_unicast(refresh_output, classes - 1); };
+  const int refresh_backlog = static_cast<int>(args.integer("refresh-backlog", 8));
+  for (int cell = 0; cell < refresh_backlog; ++cell) refresh_arrival(0);
+  refresh_card.faults.pinned_refresh = refresh_output * classes + classes - 1;
+  if (!feed(24, refresh_arrival, nullptr)) return false;
+  const uint32_t refresh_before = bench.read_counter(lx::kRefreshDrop);
+  int refresh_expected          = 0;
+  for (int distance : list_argument(args, "ack-distances", "14,15,16,17,18,16,17,15,16,16,15")) {
+    refresh_card.faults.ack_distances.push_back(distance);
+    if (distance > kHistorySlots) ++refresh_expected;
+  }
+  if (!feed(0, refresh_arrival, [&] { return refresh_card.faults.ack_distances.empty(); }) || !bench.run_slots(8)) {
+    return false;
+  }
+  refresh_card.faults.pinned_refresh = -1;
+  if (!expect_drops(lx::kRefreshDrop, refresh_before, refresh_expected)) return false;
+
+  // Credit reports of one output fed from four inputs
+  const int credit_output = 3 % ports;
+  LineCard& credit_card   = bench.cards[credit_output];
+  auto credit_arrival     = [&](int slot) { bench.cards[4 + slot % 4].add_unicast(credit_output, slot % classes); };
+  const int credit_backlog = static_cast<int>(args.integer("credit-backlog", 8));
+  for (int cell = 0; cell < credit_backlog; ++cell) credit_arrival(cell);
+  if (!feed(24, credit_arrival, nullptr)) return false;
+  const uint32_t credit_before = bench.read_counter(lx::kCreditDrop);
+  int credit_expected          = 0;
+  for (int distance : list_argument(args, "credit-distances", "13,14,15,16,17,15,16,14,15,15,14")) {
+    credit_card.faults.credit_distances.push_back(distance);
+    if (distance > kHistorySlots - 1) ++credit_expected;
+  }
+  if (!feed(0, credit_arrival, [&] { return credit_card.faults.credit_distances.empty(); }) || !bench.run_slots(8)) {
+    return false;
+  }
+  if (!expect_drops(lx::kCreditDrop, credit_before, credit_expected)) return false;
+  printf("figure CREDIT_CLIP            %u\n", bench.read_counter(lx::kCreditClip));
+  printf("figure VOQ_CLAMP              %u\n", bench.read_counter(lx::kVoqClamp));
+
+  bench.print_figures();
+  const uint32_t allowed = bit(lx::kRefreshDrop) | bit(lx::kCreditDrop) | bit(lx::kCreditClip) | bit(lx::kVoqClamp);
+  if (!finish(bench, args, kCleanEvents & ~allowed)) return false;
+  return check_healed(bench);
+}
+
+// ---- Multicast weights at the top of their range -------------------------------------------------
+
+// Cells to two outputs without credit reach HOL one after another and age, up to saturation. When
+// the outputs drain again the inputs compete with weights on both sides of 2^13 at WEIGHT_A 15,
+// so every bit of the weight decides some rank.
+bool mc_aged_release(Bench& bench, const Args& args) {
+  const int ports         = bench.params.ports;
+  const int64_t spacing   = args.integer("spacing", 60);
+  const int64_t age_slots = args.integer("age-slots", 1100);
+  Setup setup             = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+
+  const int first_output  = 1 % ports;
+  const int second_output = 2 % ports;
+  const uint64_t blocked  = (1ull << first_output) | (1ull << second_output);
+  bench.context.traffic.uc_dest_mask &= ~blocked;
+  bench.context.traffic.mc_rate = 0.0;
+
+  // Both egress buffers fill and stop draining, so both credits stay at 0
+  for (int output : {first_output, second_output}) {
+    bench.fabric.egress[output].drain_rate = 0.0;
+    for (int cell = 0; cell < setup.egress_capacity; ++cell) bench.cards[0].add_unicast(output, 0);
+  }
+  if (!bench.run_slots(40)) return false;
+  if (bench.model.credit(first_output) != 0 || bench.model.credit(second_output) != 0) {
+    bench.context.fail("the blocked outputs still have credit");
+    return false;
+  }
+
+  // One cell per input, each a spacing after the one before
+  const int aged = std::min(ports - 2, 14);
+  for (int index = 0; index < aged && bench.ok(); ++index) {
+    const uint64_t bitmap = index % 2 == 0 ? (1ull << first_output) : blocked;
+    bench.cards[2 + index].add_multicast(bitmap, index % bench.params.classes);
+    bench.run_slots(spacing);
+  }
+  if (!bench.ok() || !bench.run_slots(std::max<int64_t>(0, age_slots - aged * spacing))) return false;
+
+  // Release: the heaviest valid requester of each output takes it
+  const uint32_t top_bit = 1u << 13;
+  int64_t crossing = 0;
+  uint32_t heaviest = 0;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    int above = 0;
+    int below = 0;
+    for (int input = 0; input < ports; ++input) {
+      if (record.mc_request[input] == 0) continue;
+      heaviest = std::max(heaviest, record.mc_weight[input]);
+      ++(record.mc_weight[input] >= top_bit ? above : below);
+    }
+    if (above > 0 && above + below >= 2 && (below > 0 || above >= 2)) ++crossing;
+    for (int output : {first_output, second_output}) {
+      if (!record.out_mc[output]) continue;
+      const int source = record.out_source[output];
+      for (int input = 0; input < ports; ++input) {
+        if (((record.mc_request[input] >> output) & 1) && record.mc_weight[input] > record.mc_weight[source]) {
+          bench.context.fail(strf("M(%u): output %d goes to input %d of weight %u, input %d weighs %u", record.slot,
+                                  output, source, record.mc_weight[source], input, record.mc_weight[input]));
+          return;
+        }
+      }
+    }
+  };
+  for (int output : {first_output, second_output}) bench.fabric.egress[output].drain_rate = 1.0;
+  if (!bench.run_slots(4 * aged + 60)) return false;
+  bench.on_record = nullptr;
+
+  bench.print_figures();
+  printf("figure max_age                %lld\n", static_cast<long long>(bench.scoreboard.max_age));
+  printf("figure heaviest_valid_weight  %u\n", heaviest);
+  printf("figure matchings_top_bit      %lld\n", static_cast<long long>(crossing));
+  if (bench.scoreboard.age_saturated_records == 0 || heaviest < 15000 || crossing < aged / 2) {
+    bench.context.fail("the aged inputs did not compete with weights across the top of the range");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Request message fields ----------------------------------------------------------------------
+
+// Line cards set reserved bits, fill the fields of absent increments, refreshes and announces, put
+// the request start code inside their messages and send idle words other than 0x07070707. None of
+// it may change a decision or raise an event. With --bad-kinds, three line cards then send that
+// many messages with every kind of bad field, each counted once as FIELD_ERROR.
+bool request_fields(Bench& bench, const Args& args) {
+  const int ports        = bench.params.ports;
+  const bool filler      = args.integer("filler", 0) != 0;
+  const bool odd_idle    = args.integer("odd-idle", 0) != 0;
+  const int bad_kinds    = static_cast<int>(args.integer("bad-kinds", 0));
+  const int64_t slots    = args.integer("slots", 600);
+  Setup setup            = setup_from(args);
+  if (bad_kinds > 0 && ports == 64 && bench.params.classes == 4) {
+    bench.context.fail("a 64-port, four-class build has no out-of-range port or class to send");
+    return false;
+  }
+  for (int port = 0; port < ports; ++port) {
+    bench.cards[port].faults.filler = filler;
+    if (odd_idle) bench.links[port].idle_rng = &bench.context.error_rng;
+  }
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(slots / 2)) return false;
+
+  uint64_t bad_sent = 0;
+  if (bad_kinds > 0) {
+    const uint32_t before = bench.read_counter(lx::kFieldError);
+    uint64_t sent_before  = 0;
+    for (int index = 0; index < 3; ++index) {
+      LineCard& card = bench.cards[(1 + 2 * index) % ports];
+      sent_before += card.bad_fields_sent;
+      card.faults.bad_kinds += bad_kinds;
+    }
+    if (!bench.run_until(
+            [&] {
+              for (int index = 0; index < 3; ++index) {
+                if (bench.cards[(1 + 2 * index) % ports].faults.bad_kinds > 0) return false;
+              }
+              return true;
+            },
+            (4 * bad_kinds + 64) * (bench.params.slot_cycles + 1), "the bad fields to be sent") ||
+        !bench.run_slots(8)) {
+      return false;
+    }
+    for (int index = 0; index < 3; ++index) bad_sent += bench.cards[(1 + 2 * index) % ports].bad_fields_sent;
+    bad_sent -= sent_before;
+    const uint32_t counted = bench.read_counter(lx::kFieldError) - before;
+    printf("figure bad_messages_sent      %llu\n", static_cast<unsigned long long>(bad_sent));
+    printf("figure FIELD_ERROR            %u\n", counted);
+    if (!bench.ok()) return false;
+    if (counted != bad_sent) {
+      bench.context.fail(strf("FIELD_ERROR counted %u for %llu messages with bad fields", counted,
+                              static_cast<unsigned long long>(bad_sent)));
+      return false;
+    }
+  }
+  if (!bench.run_slots(slots - slots / 2)) return false;
+  bench.print_figures();
+  const uint32_t zero = bad_kinds > 0 ? kCleanEvents & ~bit(lx::kFieldError) : kCleanEvents;
+  if (!finish(bench, args, zero)) return false;
+  return check_healed(bench);
+}
+
 const std::map<std::string, Scenario>& scenarios() {
   static const std::map<std::string, Scenario> table = {
       {"unicast", unicast},
@@ -2497,6 +2799,10 @@ const std::map<std::string, Scenario>& scenarios() {
       {"voq_limit", voq_limit},
       {"sync_limits", sync_limits},
       {"commit_pairs", commit_pairs},
+      {"slot_wrap", slot_wrap},
+      {"history_edges", history_edges},
+      {"mc_aged_release", mc_aged_release},
+      {"request_fields", request_fields},
   };
   return table;
 }

@@ -13,12 +13,12 @@ namespace lxtb {
 
 class TimingCard {
  public:
-  // Pulses every 'period' cycles from 'first', each 'width' cycles high.
-  void start(int64_t first, int64_t period, int width = 2) {
+  // Pulses every 'period' cycles from 'first', each 'width' cycles high (pulse_width when not given).
+  void start(int64_t first, int64_t period, int width = 0) {
     running_    = true;
     next_rise_  = first;
     period_     = period;
-    width_      = width;
+    width_      = width > 0 ? width : pulse_width;
     last_rise_  = -1000;
   }
   void stop() { running_ = false; }
@@ -47,6 +47,7 @@ class TimingCard {
 
   int64_t period() const { return period_ + drift_; }
   std::vector<int64_t> rises;  // rising edges of regular pulses
+  int pulse_width = 2;
 
  private:
   bool running_     = false;
