@@ -73,10 +73,12 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
      -
    * - Control link errors and refresh
      - ``crc_errors_lost_requests_healed``, ``crc_errors_lost_requests_healed_64``,
-       ``crc_errors_lost_requests_healed_8_1_10``, ``crc_errors_lost_requests_long`` (long)
+       ``crc_errors_lost_requests_healed_8_1_10``, ``crc_errors_lost_requests_long`` (long),
+       ``history_edges_13_2_11``
      - lx_crx and lx_voq testbenches
    * - VOQ counter and request fields at their limits
-     - ``voq_counter_limit_16_4_14``
+     - ``voq_counter_limit_16_4_14``, ``request_fields_filler_13_2_11``,
+       ``field_errors_every_kind_8_1_10``
      -
    * - Error events, counters and interrupt
      - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
@@ -98,7 +100,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``resync_steps_drift_loss_16_4_14``, ``resync_steps_drift_loss_37_3_13``,
        ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long),
        ``start_near_sync_8_1_10``, ``start_near_sync_13_2_11``, ``start_near_sync_16_4_14``,
-       ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``
+       ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``,
+       ``resync_wide_pulse_16_4_12``
      -
    * - Lane cut-off and lane buffer
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
@@ -112,8 +115,12 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``commit_every_cycle_slew_16_4_14``, ``commit_every_cycle_slew_24_4_16``,
        ``commit_pairs_slew_8_1_10``, ``commit_pairs_slew_11_3_15``
      -
+   * - Slot numbers and the SLOT register
+     - ``slot_number_wrap_8_1_10``
+     -
    * - Register map and APB
      - ``register_map_sweep_64_4_12``, ``register_map_sweep_8_1_10``,
+       ``register_map_sweep_pprot_8_1_10``,
        ``reset_first_write_8_1_10``, ``reset_first_write_traffic_8_1_10``,
        ``reset_first_read_8_1_10``, ``reset_first_read_traffic_8_1_10``,
        ``reset_first_write_24_4_16``, ``reset_first_write_traffic_24_4_16``,
@@ -135,7 +142,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
      - lx_mcsel testbench and proof
    * - Multicast queue, age and HOL bound
      - ``mc_age_saturation``, ``mc_hol_bound_classes_r1_24_4_16``, ``mc_hol_bound_64_ports``,
-       ``mc_hol_bound_64_ports_long`` (long)
+       ``mc_hol_bound_64_ports_long`` (long), ``mc_weight_top_range_16_4_12``,
+       ``mc_hol_bound_broadcast_a1_f4_13_2_11``
      -
    * - Multicast and unicast merge
      - ``mc_slots_0_mixed_traffic``, ``mc_slots_8_mixed_traffic``, ``mc_slots_16_mixed_traffic``
@@ -198,6 +206,44 @@ exactly one, and pulses in every other slot must count a loss in each slot witho
 ``resync_all_limits_16_4_14`` is the re-sync test with LAUNCH_OFFSET 63 on every port, CFG_LEAD 15,
 CFG_DELAY 7, MC_J 127, MC_SLOTS 31 and both weights at 15, so that every value used in the slews
 acts at its limit.
+
+``slot_number_wrap_8_1_10`` runs past slot 65535, where the slot number wraps (every 1.34 ms at
+S = 12). It reads SLOT every 4,096 slots and in every cycle from 40 slots before the wrap to eight
+slots after it, and each read must return a slot number of its own cycles. CFG_DELAY rises by four
+well before the wrap and falls by four in its last slots, so the matchings that own no data slot
+straddle the wrap. Exactly four matchings of the run may own none.
+
+``history_edges_13_2_11`` sends refresh ack tags and credit tags on both sides of the history
+limits of sections 6.2 and 7.1 of the specification, 14 to 18 slots back for refreshes and 13 to
+17 data slots back for credit reports. One arrival per slot keeps the refreshed VOQ and the
+reported output granted in every slot, so the oldest entry of each history holds a grant, and
+their backlog is small, so that R − G and F − G land near 0. REFRESH_DROP must count exactly the
+refreshes with d above 16 and CREDIT_DROP the reports with d above 15. Every VOQ count and credit
+must then equal the line cards again. A copy of the reference model that leaves out the oldest
+entry of either history, run against the unchanged model, fails this test.
+
+``request_fields_filler_13_2_11`` runs traffic from line cards that set the reserved bits of words
+2 and 5, fill the port, class and count of absent increments and refreshes and the bitmap of
+absent announces, put the start code 0xFB5A inside their messages in bitmap bits at PORTS or above,
+and send idle words other than 0x07070707 between messages, some with 0xFB5A in bits 15:0. No
+event may be raised. ``field_errors_every_kind_8_1_10`` has three line cards send 12 messages each
+with the bad fields of section 5.6 in turn: increment 0 with a bad port or class beside a good
+increment 1, a refresh with a bad class, an announce with a bad class or with no bit below PORTS,
+and all of them at once. FIELD_ERROR must count each message once, and the good increment must
+still be applied.
+
+``resync_wide_pulse_16_4_12`` is the re-sync test with sync pulses 15 cycles wide, longer than a
+slot, every second slot. Only the rising edge may count. ``register_map_sweep_pprot_8_1_10`` is the
+register sweep with every PPROT value in turn, which the block must ignore.
+
+``mc_weight_top_range_16_4_12`` blocks two outputs without credit while 14 inputs receive one
+multicast cell each, 60 slots apart, so their HOL cells age up to saturation. When the outputs
+drain, the inputs compete at WEIGHT_A 15 and WEIGHT_F 15 with weights from about 5,000 to 15,570,
+on both sides of bit 13 of the 14-bit weight. Each released output must go to its heaviest valid
+requester. ``mc_hol_bound_broadcast_a1_f4_13_2_11`` checks the HOL bound at WEIGHT_A 1 and
+WEIGHT_F 4 (64 matchings at 13 ports) with broadcast cells from three inputs against
+single-output cells from the others. The offered load is above what the outputs can carry, so the
+line cards' queues grow during the run and drain after it.
 
 ``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
 links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one
