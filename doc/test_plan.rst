@@ -208,10 +208,10 @@ CFG_DELAY 7, MC_J 127, MC_SLOTS 31 and both weights at 15, so that every value u
 acts at its limit.
 
 ``slot_number_wrap_8_1_10`` runs past slot 65535, where the slot number wraps (every 1.34 ms at
-S = 12). It reads SLOT every 4,096 slots and in every cycle from 40 slots before the wrap to eight
-slots after it, and each read must return a slot number of its own cycles. CFG_DELAY rises by four
-well before the wrap and falls by four in its last slots, so the matchings that own no data slot
-straddle the wrap. Exactly four matchings of the run may own none.
+S = 12). It reads SLOT every 4,096 slots and back to back from three slots before the wrap to
+eight slots after it, and each read must return a slot number of its own cycles. CFG_DELAY rises
+by four 40 slots before the wrap and falls by four three slots before it, so the matchings that
+own no data slot straddle the wrap. Exactly four matchings of the run must own none.
 
 ``history_edges_13_2_11`` sends refresh ack tags and credit tags on both sides of the history
 limits of sections 6.2 and 7.1 of the specification, 14 to 18 slots back for refreshes and 13 to
