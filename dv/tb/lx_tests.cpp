@@ -2473,7 +2473,7 @@ bool commit_pairs(Bench& bench, const Args& args) {
 
 }  // namespace
 
-// ---- Slot number wrap ---------------------------------------------------------------------------
+// ---- Slot number wrap --------------------------------------------------------------------------
 
 // The slot number wraps at 65536, every 1.3 ms at S = 12. CFG_DELAY falls across the wrap, so the
 // matchings that own no data slot straddle it, and SLOT is read around it.
@@ -2514,7 +2514,7 @@ bool slot_wrap(Bench& bench, const Args& args) {
   }
   if (!bench.run_slots(wrap - 40 - bench.slot())) return false;
 
-  // CFG_DELAY up by 'fall' well before the wrap, down again two slots before it
+  // CFG_DELAY up by 'fall' 40 slots before the wrap, down again three slots before it
   const int delay = std::max(setup.cfg_delay, 1);
   bench.write(kRegTiming, timing_value(delay + fall, setup.cfg_lead));
   bench.commit();
@@ -2545,7 +2545,7 @@ bool slot_wrap(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
-// ---- Refresh and credit history at their edges ---------------------------------------------------
+// ---- Refresh and credit history at their edges -------------------------------------------------
 
 // A refresh is used up to d = 16 slots after its ack tag and a credit report up to d = 15 data
 // slots after its tag. The line cards send tags on both sides of each edge while the VOQ and the
@@ -2629,7 +2629,7 @@ bool history_edges(Bench& bench, const Args& args) {
   return check_healed(bench);
 }
 
-// ---- Multicast weights at the top of their range -------------------------------------------------
+// ---- Multicast weights at the top of their range -----------------------------------------------
 
 // Cells to two outputs without credit reach HOL one after another and age, up to saturation. When
 // the outputs drain again the inputs compete with weights on both sides of 2^13 at WEIGHT_A 15,
@@ -2708,7 +2708,7 @@ bool mc_aged_release(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
-// ---- Request message fields ----------------------------------------------------------------------
+// ---- Request message fields --------------------------------------------------------------------
 
 // Line cards set reserved bits, fill the fields of absent increments, refreshes and announces, put
 // the request start code inside their messages and send idle words other than 0x07070707. None of
