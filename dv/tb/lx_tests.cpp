@@ -346,8 +346,18 @@ bool reset_mid_traffic(Bench& bench, const Args& args) {
   const int64_t slots = args.integer("slots", 400);
   const int full_output = static_cast<int>(args.integer("full-output", 7)) % bench.params.ports;
   Setup setup = setup_from(args);
+  LineCardErrors errors;
+  errors.pcs.crc_rate   = args.real("crc-rate", 0.0);
+  errors.pcs.loss_rate  = args.real("loss-rate", 0.0);
+  errors.seq_gap_rate   = args.real("seq-gap-rate", 0.0);
+  errors.grant_crc_rate = args.real("grant-error-rate", 0.0);
+  const bool with_errors =
+      errors.pcs.crc_rate + errors.pcs.loss_rate + errors.seq_gap_rate + errors.grant_crc_rate > 0.0;
   if (!bench.bring_up(setup)) return false;
   traffic_from(bench, args);
+
+  // Link and grant errors, if given, run through both resets and their restarts
+  for (auto& card : bench.cards) card.errors = errors;
   if (!bench.run_slots(slots)) return false;
 
   // Reset 1: egress buffer of one output full, and a staged write held across the reset
@@ -434,7 +444,16 @@ bool reset_mid_traffic(Bench& bench, const Args& args) {
   if (!bench.wait_live(40)) return false;
   if (!bench.run_slots(slots)) return false;
 
+  // Errors off, and the refresh rotation heals what they lost
+  if (with_errors) {
+    for (auto& card : bench.cards) card.errors = LineCardErrors();
+    if (!bench.run_slots(args.integer("heal-slots", 300))) return false;
+  }
   bench.print_figures();
+  if (errors.grant_crc_rate > 0.0 && bench.context.figures.grant_messages_lost == 0) {
+    bench.context.fail("no grant message was lost");
+    return false;
+  }
   return finish(bench, args, kNeverEvents);
 }
 
