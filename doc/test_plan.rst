@@ -84,13 +84,14 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
      - lx_crx and lx_voq testbenches, model self-test
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
-       ``lost_grant_messages_long`` (long)
+       ``lost_grant_messages_few_credits_11_3_15``, ``lost_grant_messages_long`` (long)
      -
    * - Reset and restart handshake
      - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``,
        ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``,
        ``reset_first_events_8_1_10``, ``reset_first_events_traffic_8_1_10``,
-       ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``
+       ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``,
+       ``reset_mid_traffic_link_errors_16_4_12``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -98,7 +99,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``resync_steps_drift_loss_16_4_14``, ``resync_steps_drift_loss_37_3_13``,
        ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long),
        ``start_near_sync_8_1_10``, ``start_near_sync_13_2_11``, ``start_near_sync_16_4_14``,
-       ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``
+       ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``,
+       ``resync_hot_spot_16_4_12``
      -
    * - Lane cut-off and lane buffer
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
@@ -106,6 +108,7 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
    * - Register changes under traffic
      - ``register_changes_under_traffic_64_4_12``, ``register_changes_under_traffic_8_1_10``,
        ``register_changes_under_traffic_24_4_16``, ``register_changes_sync_loss_255_8_1_10``,
+       ``register_changes_high_fanout_16_4_12``,
        ``commit_every_cycle_8_1_10``,
        ``commit_every_cycle_13_2_11``, ``commit_every_cycle_16_4_14``, ``commit_every_cycle_24_4_16``,
        ``commit_every_cycle_slew_8_1_10``, ``commit_every_cycle_slew_13_2_11``,
@@ -198,6 +201,28 @@ exactly one, and pulses in every other slot must count a loss in each slot witho
 ``resync_all_limits_16_4_14`` is the re-sync test with LAUNCH_OFFSET 63 on every port, CFG_LEAD 15,
 CFG_DELAY 7, MC_J 127, MC_SLOTS 31 and both weights at 15, so that every value used in the slews
 acts at its limit.
+
+Four tests combine conditions that the other tests create only one at a time. The reset test
+takes the error options of the link error and lost grant tests, which then run from the start of
+traffic through both resets, their quiet slots and the restart handshakes, and stop 300 slots
+before the drain. The tests are listed in the table below.
+
+=========================================  ===================================================================
+Test                                       Case and check
+=========================================  ===================================================================
+reset_mid_traffic_link_errors_16_4_12      the reset test with 2 % CRC errors, 2 % lost request messages,
+                                           0.5 % skipped sequence numbers and 3 % lost grant messages; every
+                                           port must restart and every cell must be delivered or lost in a reset
+register_changes_high_fanout_16_4_12       the register test under multicast with a mean fanout of 12 of the 16
+                                           outputs, so that offset, CFG_LEAD and CFG_DELAY changes and the
+                                           commit in a slew meet cells served over several matchings
+resync_hot_spot_16_4_12                    the re-sync test with a pulse every fourth slot and a fifth of the
+                                           unicast cells sent to output 5, which is offered about 2.4 cells per
+                                           slot, so that its backlog grows through every slew and drains after
+lost_grant_messages_few_credits_11_3_15    the lost grant test with egress buffers of four cells, each drained
+                                           with a probability of 0.7 per data slot, so that most grants wait on
+                                           credit while grant messages are lost
+=========================================  ===================================================================
 
 ``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
 links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one
