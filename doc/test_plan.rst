@@ -27,7 +27,8 @@ announced again, and a multicast test fails if it checks no copy.
 
 Directed tests can make a line card send messages back to back, leave slots without a message,
 set fields out of range, age its ack or credit tags, report no free cell or a refresh of zero,
-refresh one VOQ in every message, or announce past the queue depth. The grant links can be given
+refresh one VOQ in every message, announce past the queue depth, put a bad field in the last
+message of a burst, or announce to output 40 alone. The grant links can be given
 a fiber delay, so that a grant message of an old run is still on its way when the block restarts.
 
 The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel).
@@ -77,12 +78,14 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``history_edges_13_2_11``
      - lx_crx and lx_voq testbenches
    * - VOQ counter and request fields at their limits
-     - ``voq_counter_limit_16_4_14``, ``request_fields_filler_13_2_11``,
-       ``field_errors_every_kind_8_1_10``
+     - ``voq_counter_limit_16_4_14``, ``voq_counter_exact_limit_8_1_10``,
+       ``request_fields_filler_13_2_11``, ``field_errors_every_kind_8_1_10``,
+       ``announce_above_ports_8_1_10``, ``lane_drop_bad_field_8_1_10``
      -
    * - Error events, counters and interrupt
      - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
-       ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``, ``counter_clears_under_errors_13_2_11``
+       ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``, ``counter_clears_under_errors_13_2_11``,
+       ``counter_clear_meets_count_8_1_10``
      - lx_crx and lx_voq testbenches, model self-test
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
@@ -92,7 +95,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
      - ``reset_mid_traffic_restart_24_4_16``, ``reset_mid_traffic_restart_8_1_10``,
        ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``,
        ``reset_first_events_8_1_10``, ``reset_first_events_traffic_8_1_10``,
-       ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``
+       ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``,
+       ``lane_phase_quiet_slots_8_1_10``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -113,7 +117,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``commit_every_cycle_13_2_11``, ``commit_every_cycle_16_4_14``, ``commit_every_cycle_24_4_16``,
        ``commit_every_cycle_slew_8_1_10``, ``commit_every_cycle_slew_13_2_11``,
        ``commit_every_cycle_slew_16_4_14``, ``commit_every_cycle_slew_24_4_16``,
-       ``commit_pairs_slew_8_1_10``, ``commit_pairs_slew_11_3_15``
+       ``commit_pairs_slew_8_1_10``, ``commit_pairs_slew_11_3_15``, ``commit_zero_written_8_1_10``,
+       ``delay_alternate_stale_word_8_1_10``
      -
    * - Slot numbers and the SLOT register
      - ``slot_number_wrap_8_1_10``
@@ -197,6 +202,16 @@ two increments of 15 to the same VOQ, its refresh of that VOQ reports 4095, and 
 reports show 255 free cells. The counter must reach 4095 and go no higher, with VOQ_CLAMP counted.
 INT_STATUS is cleared in every slot, so ``irq_o`` checks the cycle of each clamp against the model.
 Once the output drains, every VOQ count and credit must equal the line cards again.
+``voq_counter_exact_limit_8_1_10`` gives the VOQ exactly 4095 cells more than the egress buffer of
+32 cells takes, so that its counter ends at 4095 without a clamp. VOQ_CLAMP must stay 0 and
+``irq_o`` low. One more cell must then count VOQ_CLAMP exactly once.
+
+``counter_clear_meets_count_8_1_10`` corrupts one request message in each of 18 rounds and clears
+CRC_ERROR with a write issued 0 to 17 cycles after the message is queued, one cycle later in each
+round. The clears so run from writes that the count follows, through the write that the count
+meets and is lost to (W = E + 2 in section 15.2 of the specification), to writes that find the
+count already in the counter. The counter read after each round is compared with the model, and
+both a kept and a cleared count must occur.
 
 ``sync_ctrl_limits_8_1_10`` runs SYNC_CTRL at its limits under traffic. With LOSS 255 the timing
 card stops for 855 slots, more than three wraps of an 8-bit count, and SYNC_LOSS must be counted
@@ -230,7 +245,26 @@ event may be raised. ``field_errors_every_kind_8_1_10`` has three line cards sen
 with the bad fields of section 5.6 in turn: increment 0 with a bad port or class beside a good
 increment 1, a refresh with a bad class, an announce with a bad class or with no bit below PORTS,
 and all of them at once. FIELD_ERROR must count each message once, and the good increment must
-still be applied.
+still be applied. ``announce_above_ports_8_1_10`` is the same test with three line cards that each
+send six announces with only bitmap bit 40 set, numbered as the next expected cell and sent while
+their multicast queue is empty. Each must count FIELD_ERROR once and be discarded, so that the
+expected announce number stays and the next real announce raises no ANNOUNCE_DROP.
+
+``lane_drop_bad_field_8_1_10`` has one line card send three bursts of five messages back to back.
+The last message of each burst is discarded with LANE_DROP and carries a refresh of port 63.
+FIELD_ERROR must stay 0 with its interrupt enabled, because the field checks apply only to a
+message placed in the lane buffer.
+
+``commit_zero_written_8_1_10`` stages OUT_ENABLE with output 3 disabled under traffic and writes
+COMMIT without bit 0 twice, as 0 and as 0xFFFFFFFE, with every strobe set. COMMIT_PENDING must
+stay 0 and output 3 must still be granted in the 40 slots after each write. A write of 1 then
+commits the change, after which output 3 must get no grant.
+
+``delay_alternate_stale_word_8_1_10`` runs traffic at load 0.8 and CFG_DELAY 4, so that every data
+slot is owned and most carry grants, then commits CFG_DELAY 1 and 7 in turn at 300 consecutive
+boundaries. The data slots of one parity are then never owned, and each must launch the empty
+configuration word, also when its number modulo 256 comes round again. At least half the
+matchings of the commits, less two, must own no data slot.
 
 ``resync_wide_pulse_16_4_12`` is the re-sync test with sync pulses 15 cycles wide, longer than a
 slot, every second slot. Only the rising edge may count. ``register_map_sweep_pprot_8_1_10`` is the
@@ -256,6 +290,12 @@ count and credit must heal. The same test run once on the model with QUIET_SLOTS
 a grant to the empty VOQ. Both resets of the test also make an APB access whose access phase
 starts in the first cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write
 and a read in the first cycle after ``rst_n`` rises.
+
+``lane_phase_quiet_slots_8_1_10`` resets the block after a drained run and starts it again with
+QUIET_SLOTS at its reset value of 16. The restart acknowledgements of the line cards fall in the
+quiet slots and are ignored (section 5.7 of the specification), and LANE_PHASE of every port is
+read in turn until the first port is live. Every port must show VALID before then, with the phase
+that it shows again once traffic runs.
 
 The block has one clock domain and one reset, so each reset test resets the whole block. The
 ``reset_first_*`` tests put an access or an event into the first cycles after a reset, once with

@@ -59,7 +59,11 @@ void LineCard::step(PcsLink& link) {
     return;
   }
   build_message(link, slot, true);
-  for (; faults.burst > 0; --faults.burst) build_message(link, slot, false);
+  for (; faults.burst > 0; --faults.burst) {
+    const bool bad_refresh = faults.burst == 1 && faults.dropped_field > 0 && context_.params.ports < 64;
+    if (bad_refresh) --faults.dropped_field;
+    build_message(link, slot, false, bad_refresh);
+  }
 }
 
 // ---- Arrivals ------------------------------------------------------------------------
@@ -153,7 +157,7 @@ void LineCard::arrivals() {
 
 // ---- Request messages ----------------------------------------------------------------
 
-void LineCard::build_message(PcsLink& link, int64_t slot, bool with_arrivals) {
+void LineCard::build_message(PcsLink& link, int64_t slot, bool with_arrivals, bool bad_refresh) {
   const int classes = context_.params.classes;
   const int queues  = context_.params.ports * classes;
   if (with_arrivals) arrivals();
@@ -212,6 +216,11 @@ void LineCard::build_message(PcsLink& link, int64_t slot, bool with_arrivals) {
   }
 
   apply_faults(message, slot);
+  if (bad_refresh) {
+    message.refresh_valid = true;
+    message.refresh_port  = 63;
+    ++bad_fields_sent;
+  }
   link.send(encode_request(message), context_.error_rng, errors.pcs);
 }
 
@@ -255,6 +264,17 @@ void LineCard::apply_faults(RequestMessage& message, int64_t slot) {
     faults.zero_refresh   = -1;
   }
   if (message.announce_valid) message.announce_bitmap |= faults.high_bits;
+
+  // An announce with no bit below PORTS, numbered as the next cell so that only the field check
+  // can discard it
+  if (faults.high_announce > 0 && ports <= 40 && multicast_.empty() && !message.announce_valid) {
+    message.announce_valid  = true;
+    message.announce_seq    = base_seq_;
+    message.announce_class  = 0;
+    message.announce_bitmap = 1ull << 40;
+    --faults.high_announce;
+    ++bad_fields_sent;
+  }
 
   // Bad fields in rotation, and in a third of the messages every one this build can carry. A
   // field is made bad only where the message does not use it, so no increment or announce is lost.

@@ -44,6 +44,8 @@ struct MessageFaults {
   std::deque<int> credit_distances;  // credit tag this many data slots below the highest owned one
   bool filler        = false;  // reserved bits and absent fields set, start codes inside messages
   int bad_kinds      = 0;      // messages with every kind of bad field in turn
+  int dropped_field  = 0;      // bursts whose last message carries a refresh of port 63
+  int high_announce  = 0;      // announces of the next sequence number with only bitmap bit 40 set
 };
 
 // Line-card faults injected by a test.
@@ -90,7 +92,7 @@ class LineCard {
   int64_t boundary(int64_t slot) const;
   int64_t unwrap_slot(uint8_t tag) const;
   void arrivals();
-  void build_message(PcsLink& link, int64_t slot, bool with_arrivals);
+  void build_message(PcsLink& link, int64_t slot, bool with_arrivals, bool bad_refresh = false);
   void apply_faults(RequestMessage& message, int64_t slot);
   void apply_filler(RequestMessage& message);
   bool apply_bad_kind(RequestMessage& message);

@@ -2205,7 +2205,8 @@ bool voq_limit(Bench& bench, const Args& args) {
   const int cls      = classes - 1;
   const int64_t hold = args.integer("hold-slots", 40);
   Setup setup        = setup_from(args);
-  const int cells    = static_cast<int>(args.integer("cells", 4095 + setup.egress_capacity + 300));
+  const bool exact   = args.integer("exact", 0) != 0;
+  const int cells    = static_cast<int>(args.integer("cells", 4095 + setup.egress_capacity + (exact ? 0 : 300)));
   if (!bench.bring_up(setup)) return false;
   traffic_from(bench, args);
   bench.context.traffic.uc_dest_mask = ~(1ull << output);
@@ -2231,7 +2232,27 @@ bool voq_limit(Bench& bench, const Args& args) {
   printf("figure slots_at_4095          %lld\n", static_cast<long long>(full_slots));
   printf("figure voq_clamps             %u\n", clamps);
   printf("figure irq_rises              %llu\n", static_cast<unsigned long long>(bench.irq_rises));
-  if (largest != 4095 || clamps == 0 || bench.irq_rises == 0) {
+  if (exact) {
+    if (bench.model.voq_count(input, output, cls) != 4095 || clamps != 0 || bench.irq_rises != 0) {
+      bench.context.fail(strf("the VOQ counter ends at %u with VOQ_CLAMP counted %u, expected exactly 4095 and 0",
+                              bench.model.voq_count(input, output, cls), clamps));
+      return false;
+    }
+
+    // One cell more is clamped once
+    bench.cards[input].add_unicast(output, cls);
+    for (int64_t slot = 0; slot < hold && bench.ok(); ++slot) {
+      bench.write(kRegIntStatus, bit(lx::kVoqClamp));
+      bench.run_slots(1);
+    }
+    const uint32_t above = bench.read_counter(lx::kVoqClamp) - clamps;
+    if (!bench.ok()) return false;
+    printf("figure voq_clamps_one_above   %u\n", above);
+    if (above != 1 || bench.irq_rises == 0) {
+      bench.context.fail(strf("one cell above 4095 counted VOQ_CLAMP %u times, expected once with irq_o raised", above));
+      return false;
+    }
+  } else if (largest != 4095 || clamps == 0 || bench.irq_rises == 0) {
     bench.context.fail("the VOQ counter did not reach 4095 with VOQ_CLAMP counted and irq_o raised");
     return false;
   }
@@ -2715,14 +2736,19 @@ bool mc_aged_release(Bench& bench, const Args& args) {
 // it may change a decision or raise an event. With --bad-kinds, three line cards then send that
 // many messages with every kind of bad field, each counted once as FIELD_ERROR.
 bool request_fields(Bench& bench, const Args& args) {
-  const int ports        = bench.params.ports;
-  const bool filler      = args.integer("filler", 0) != 0;
-  const bool odd_idle    = args.integer("odd-idle", 0) != 0;
-  const int bad_kinds    = static_cast<int>(args.integer("bad-kinds", 0));
-  const int64_t slots    = args.integer("slots", 600);
-  Setup setup            = setup_from(args);
+  const int ports         = bench.params.ports;
+  const bool filler       = args.integer("filler", 0) != 0;
+  const bool odd_idle     = args.integer("odd-idle", 0) != 0;
+  const int bad_kinds     = static_cast<int>(args.integer("bad-kinds", 0));
+  const int high_announce = static_cast<int>(args.integer("high-announce", 0));
+  const int64_t slots     = args.integer("slots", 600);
+  Setup setup             = setup_from(args);
   if (bad_kinds > 0 && ports == 64 && bench.params.classes == 4) {
     bench.context.fail("a 64-port, four-class build has no out-of-range port or class to send");
+    return false;
+  }
+  if (high_announce > 0 && ports > 40) {
+    bench.context.fail("announces to output 40 alone need a build of 40 ports or fewer");
     return false;
   }
   for (int port = 0; port < ports; ++port) {
@@ -2734,22 +2760,24 @@ bool request_fields(Bench& bench, const Args& args) {
   if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(slots / 2)) return false;
 
   uint64_t bad_sent = 0;
-  if (bad_kinds > 0) {
+  if (bad_kinds > 0 || high_announce > 0) {
     const uint32_t before = bench.read_counter(lx::kFieldError);
     uint64_t sent_before  = 0;
     for (int index = 0; index < 3; ++index) {
       LineCard& card = bench.cards[(1 + 2 * index) % ports];
       sent_before += card.bad_fields_sent;
       card.faults.bad_kinds += bad_kinds;
+      card.faults.high_announce += high_announce;
     }
     if (!bench.run_until(
             [&] {
               for (int index = 0; index < 3; ++index) {
-                if (bench.cards[(1 + 2 * index) % ports].faults.bad_kinds > 0) return false;
+                const MessageFaults& faults = bench.cards[(1 + 2 * index) % ports].faults;
+                if (faults.bad_kinds > 0 || faults.high_announce > 0) return false;
               }
               return true;
             },
-            (4 * bad_kinds + 64) * (bench.params.slot_cycles + 1), "the bad fields to be sent") ||
+            (4 * (bad_kinds + high_announce) + 64) * (bench.params.slot_cycles + 1), "the bad fields to be sent") ||
         !bench.run_slots(8)) {
       return false;
     }
@@ -2767,9 +2795,261 @@ bool request_fields(Bench& bench, const Args& args) {
   }
   if (!bench.run_slots(slots - slots / 2)) return false;
   bench.print_figures();
-  const uint32_t zero = bad_kinds > 0 ? kCleanEvents & ~bit(lx::kFieldError) : kCleanEvents;
+  const uint32_t zero = bad_kinds + high_announce > 0 ? kCleanEvents & ~bit(lx::kFieldError) : kCleanEvents;
   if (!finish(bench, args, zero)) return false;
   return check_healed(bench);
+}
+
+// ---- COMMIT written 0 ------------------------------------------------------------------
+
+// An output is disabled in the staging copy and COMMIT is written 0, once with every strobe and
+// once with every bit but bit 0 set. Neither write may start a commit, so the output keeps its
+// grants until a write of 1 commits the change.
+bool commit_zero(Bench& bench, const Args& args) {
+  const int ports    = bench.params.ports;
+  const int output   = static_cast<int>(args.integer("disable-output", 3)) % ports;
+  const int64_t hold = args.integer("hold-slots", 40);
+  Setup setup        = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  int64_t granted = 0;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    if (record.out_source[output] >= 0) ++granted;
+  };
+  const uint64_t all     = bench.context.all_ports();
+  const uint64_t reduced = all & ~(1ull << output);
+  if (!bench.write_enables(kRegOutEnableLo, reduced)) return false;
+  for (uint32_t value : {0x00000000u, 0xFFFFFFFEu}) {
+    const int64_t granted_before = granted;
+    if (!bench.write(kRegCommit, value)) return false;
+    const uint32_t status = bench.read(kRegStatus);
+    if (!bench.ok()) return false;
+    if (status & kStatusCommitPending) {
+      bench.context.fail(strf("STATUS reads %08x after COMMIT was written %08x", status, value));
+      return false;
+    }
+    if (!bench.run_slots(hold)) return false;
+    printf("figure grants_after_commit_%08x  %lld\n", value, static_cast<long long>(granted - granted_before));
+    if (granted == granted_before) {
+      bench.context.fail(strf("output %d got no grant after COMMIT was written %08x", output, value));
+      return false;
+    }
+  }
+
+  // A write of 1 commits the staged change
+  if (!bench.commit() || !wait_status(bench, kStatusCommitPending, false, 4, "the commit")) return false;
+  bench.context.out_enable = reduced;
+  if (!bench.run_slots(8)) return false;
+  const int64_t granted_before = granted;
+  if (!bench.run_slots(hold)) return false;
+  bench.on_record = nullptr;
+  printf("figure grants_after_commit_1  %lld\n", static_cast<long long>(granted - granted_before));
+  if (granted != granted_before) {
+    bench.context.fail(strf("disabled output %d was granted after the commit", output));
+    return false;
+  }
+
+  if (!bench.write_enables(kRegOutEnableLo, all) || !bench.commit() ||
+      !wait_status(bench, kStatusCommitPending, false, 4, "the commit")) {
+    return false;
+  }
+  bench.context.out_enable = all;
+  bench.print_figures();
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Counter clear against a count ---------------------------------------------------------
+
+// One message with a bad CRC, then a clear of CRC_ERROR written one cycle later in every round.
+// The sweep runs from clears that the count follows, through the clear that the count meets and
+// is lost to, to clears that find the count already in the counter.
+bool counter_clear_edge(Bench& bench, const Args& args) {
+  const int ports    = bench.params.ports;
+  const int port     = static_cast<int>(args.integer("error-port", 1)) % ports;
+  const int rounds   = static_cast<int>(args.integer("rounds", kRequestWords + 12));
+  const int64_t hold = args.integer("hold-slots", 40);
+  LineCard& card     = bench.cards[port];
+  PcsLink& link      = bench.links[port];
+  Setup setup        = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  int followed = 0;
+  int cleared  = 0;
+  for (int delay = 0; delay < rounds && bench.ok(); ++delay) {
+    const uint64_t before = link.corrupted;
+    card.errors.pcs.crc_rate = 1.0;
+    if (!bench.run_until([&] { return link.corrupted != before; }, 4 * (bench.params.slot_cycles + 1),
+                         "a message with a bad CRC")) {
+      return false;
+    }
+    card.errors.pcs.crc_rate = 0.0;
+    if (!bench.run_cycles(delay) || !bench.write(uint16_t(kRegCounterBase + 4 * lx::kCrcError), 0) ||
+        !bench.run_slots(2)) {
+      return false;
+    }
+    const uint32_t count = bench.read_counter(lx::kCrcError);
+    if (!bench.ok()) return false;
+    printf("figure crc_error_after_clear_%02d  %u\n", delay, count);
+    if (count > 1) {
+      bench.context.fail(strf("CRC_ERROR reads %u after one bad message and a clear", count));
+      return false;
+    }
+    ++(count == 1 ? followed : cleared);
+    if (!bench.write(uint16_t(kRegCounterBase + 4 * lx::kCrcError), 0) || !bench.run_slots(4)) return false;
+  }
+  if (followed == 0 || cleared == 0) {
+    bench.context.fail("the clears did not cross the count of the bad message");
+    return false;
+  }
+  bench.print_figures();
+  if (!finish(bench, args, kNeverEvents)) return false;
+  return check_healed(bench);
+}
+
+// ---- Bad field in a dropped message --------------------------------------------------------
+
+// A line card sends a burst of messages that overflows its lane buffer. The last one, which
+// is discarded with LANE_DROP, also carries a refresh of a port above PORTS. It is never placed
+// in the lane buffer, so it must not raise FIELD_ERROR.
+bool dropped_field(Bench& bench, const Args& args) {
+  const int ports    = bench.params.ports;
+  const int rounds   = static_cast<int>(args.integer("rounds", 3));
+  const int64_t hold = args.integer("hold-slots", 40);
+  LineCard& card     = bench.cards[2 % ports];
+  if (ports == 64) {
+    bench.context.fail("a 64-port build has no port above PORTS to send");
+    return false;
+  }
+  if (!bench.bring_up(setup_from(args))) return false;
+  traffic_from(bench, args);
+  if (!bench.write(kRegIntEnable, bit(lx::kFieldError)) || !bench.run_slots(hold)) return false;
+
+  const uint32_t drops_before  = bench.read_counter(lx::kLaneDrop);
+  const uint32_t fields_before = bench.read_counter(lx::kFieldError);
+  const uint64_t sent_before   = card.bad_fields_sent;
+  for (int round = 0; round < rounds && bench.ok(); ++round) {
+    card.faults.dropped_field = 1;
+    card.faults.burst         = 4;
+    card.faults.skip          = 3;
+    if (!bench.run_until([&] { return card.faults.burst == 0 && card.faults.skip == 0; },
+                         16 * (bench.params.slot_cycles + 1), "the burst") ||
+        !bench.run_slots(hold)) {
+      return false;
+    }
+  }
+  const uint32_t drops  = bench.read_counter(lx::kLaneDrop) - drops_before;
+  const uint32_t fields = bench.read_counter(lx::kFieldError) - fields_before;
+  const uint64_t sent   = card.bad_fields_sent - sent_before;
+  if (!bench.ok()) return false;
+  printf("figure bad_fields_sent        %llu\n", static_cast<unsigned long long>(sent));
+  printf("figure LANE_DROP              %u\n", drops);
+  printf("figure FIELD_ERROR            %u\n", fields);
+  if (sent != static_cast<uint64_t>(rounds) || drops < static_cast<uint32_t>(rounds) || fields != 0 || bench.irq) {
+    bench.context.fail(strf("%llu dropped messages with a bad field raised LANE_DROP %u times and FIELD_ERROR %u "
+                            "times, expected at least %d and 0",
+                            static_cast<unsigned long long>(sent), drops, fields, rounds));
+    return false;
+  }
+  bench.print_figures();
+  const uint32_t allowed = bit(lx::kLaneDrop) | bit(lx::kLaneSlip) | bit(lx::kSeqGap);
+  if (!finish(bench, args, kCleanEvents & ~allowed)) return false;
+  return check_healed(bench);
+}
+
+// ---- Lane phase of ignored messages ------------------------------------------------------------
+
+// After a reset the restart acknowledgements of the line cards fall in the quiet slots and are
+// ignored. LANE_PHASE must still show their phase while no port is live.
+bool quiet_lane_phase(Bench& bench, const Args& args) {
+  const int ports = bench.params.ports;
+  Setup setup     = setup_from(args);
+  if (!bench.bring_up(setup) || !before_reset(bench, args, false)) return false;
+
+  bench.timing.stop();
+  bench.assert_reset(setup.reset_cycles);
+  if (bench.read(kRegId) != kIdValue || !configure(bench, setup)) return false;
+  bench.start_sync(setup.sync_period_slots, 3);
+  if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) {
+    return false;
+  }
+
+  uint64_t valid_before_live = 0;
+  std::vector<uint32_t> quiet_phase(ports, 0);
+  while (bench.ok() && bench.model.live_mask() == 0) {
+    for (int port = 0; port < ports && bench.model.live_mask() == 0; ++port) {
+      const uint32_t phase = bench.read(uint16_t(kRegPhaseBase + 4 * port));
+      if (!bench.ok()) return false;
+      if (!(phase & 0x100)) continue;
+      quiet_phase[port] = phase;
+      valid_before_live |= 1ull << port;
+    }
+  }
+  printf("figure lanes_valid_before_live  %d\n", __builtin_popcountll(valid_before_live));
+  if (valid_before_live != bench.context.all_ports()) {
+    bench.context.fail("LANE_PHASE did not show the messages of the quiet slots before any port was live");
+    return false;
+  }
+  // The line cards keep their timing, so the accepted messages show the same phase
+  if (!bench.wait_live(40)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(args.integer("slots", 150))) return false;
+  for (int port = 0; port < ports; ++port) {
+    const uint32_t phase = bench.read(uint16_t(kRegPhaseBase + 4 * port));
+    if (bench.ok() && phase != quiet_phase[port]) {
+      bench.context.fail(strf("LANE_PHASE[%d] reads %03x while live and read %03x in the quiet slots", port, phase,
+                              quiet_phase[port]));
+      return false;
+    }
+  }
+  bench.print_figures();
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- CFG_DELAY alternating ---------------------------------------------------------------------
+
+// Traffic first owns every data slot at a fixed CFG_DELAY. Then CFG_DELAY is committed 1 and 7
+// in turn at every boundary, so the data slots of one parity are never owned again. Each of
+// them must launch the empty configuration word, also once its number modulo 256 comes round.
+bool delay_alternate(Bench& bench, const Args& args) {
+  const int64_t commits         = args.integer("commits", 300);
+  const int64_t hold            = args.integer("hold-slots", 300);
+  const std::vector<int> delays = list_argument(args, "delays", "1,7");
+  Setup setup                   = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  int64_t unowned = 0;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    if (!record.owns_slot) ++unowned;
+  };
+  const int64_t first = bench.slot();
+  for (int64_t index = 0; index < commits && bench.ok(); ++index) {
+    const int delay = delays[static_cast<size_t>(index) % delays.size()];
+    bench.write(kRegTiming, timing_value(delay, setup.cfg_lead));
+    bench.commit();
+  }
+  const int64_t spent = bench.slot() - first;
+  if (!bench.ok()) return false;
+  bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead));
+  bench.commit();
+  if (!bench.run_slots(40)) return false;
+  bench.on_record = nullptr;
+
+  bench.print_figures();
+  printf("figure commit_slots           %lld\n", static_cast<long long>(spent));
+  printf("figure matchings_unowned      %lld\n", static_cast<long long>(unowned));
+  if (spent > commits + 2 || unowned < commits / 2 - 2) {
+    bench.context.fail(strf("%lld commits took %lld slots and left %lld matchings without a data slot",
+                            static_cast<long long>(commits), static_cast<long long>(spent),
+                            static_cast<long long>(unowned)));
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
 }
 
 const std::map<std::string, Scenario>& scenarios() {
@@ -2803,6 +3083,11 @@ const std::map<std::string, Scenario>& scenarios() {
       {"history_edges", history_edges},
       {"mc_aged_release", mc_aged_release},
       {"request_fields", request_fields},
+      {"commit_zero", commit_zero},
+      {"counter_clear_edge", counter_clear_edge},
+      {"dropped_field", dropped_field},
+      {"quiet_lane_phase", quiet_lane_phase},
+      {"delay_alternate", delay_alternate},
   };
   return table;
 }
