@@ -294,8 +294,10 @@ and a read in the first cycle after ``rst_n`` rises.
 ``lane_phase_quiet_slots_8_1_10`` resets the block after a drained run and starts it again with
 QUIET_SLOTS at its reset value of 16. The restart acknowledgements of the line cards fall in the
 quiet slots and are ignored (section 5.7 of the specification), and LANE_PHASE of every port is
-read in turn until the first port is live. Every port must show VALID before then, with the phase
-that it shows again once traffic runs.
+read in turn until the first port is live. Every port must show VALID before then. The line card
+of port 1 then leaves restart_ack out until every other port is live and moves its phase by two
+cycles, and LANE_PHASE[1] must follow the move while the port still awaits restart. Once traffic
+runs, every port must show the phase read last before its restart.
 
 The block has one clock domain and one reset, so each reset test resets the whole block. The
 ``reset_first_*`` tests put an access or an event into the first cycles after a reset, once with

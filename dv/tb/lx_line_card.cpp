@@ -200,7 +200,7 @@ void LineCard::build_message(PcsLink& link, int64_t slot, bool with_arrivals, bo
   // Credit report of the egress buffer
   message.credit_free = static_cast<uint8_t>(fabric_.credit_free(port_));
   message.credit_tag  = fabric_.credit_tag();
-  message.restart_ack = state_ == State::kAcking;
+  message.restart_ack = state_ == State::kAcking && !faults.withhold_ack;
 
   // Multicast announce
   const int window = std::min<int>(announce_window, static_cast<int>(multicast_.size()));

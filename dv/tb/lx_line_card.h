@@ -46,6 +46,7 @@ struct MessageFaults {
   int bad_kinds      = 0;      // messages with every kind of bad field in turn
   int dropped_field  = 0;      // bursts whose last message carries a refresh of port 63
   int high_announce  = 0;      // announces of the next sequence number with only bitmap bit 40 set
+  bool withhold_ack  = false;  // restart_ack left 0 while acknowledging a restart
 };
 
 // Line-card faults injected by a test.

@@ -2963,14 +2963,19 @@ bool dropped_field(Bench& bench, const Args& args) {
 // ---- Lane phase of ignored messages ------------------------------------------------------------
 
 // After a reset the restart acknowledgements of the line cards fall in the quiet slots and are
-// ignored. LANE_PHASE must still show their phase while no port is live.
+// ignored. LANE_PHASE must still show their phase while no port is live. With --late-ack, one
+// line card then leaves restart_ack out past the quiet slots and moves its phase, and LANE_PHASE
+// must follow it while the port still awaits restart.
 bool quiet_lane_phase(Bench& bench, const Args& args) {
-  const int ports = bench.params.ports;
-  Setup setup     = setup_from(args);
+  const int ports       = bench.params.ports;
+  const int slot_cycles = bench.params.slot_cycles;
+  const int late        = args.integer("late-ack", 0) != 0 ? 1 % ports : -1;
+  Setup setup           = setup_from(args);
   if (!bench.bring_up(setup) || !before_reset(bench, args, false)) return false;
 
   bench.timing.stop();
   bench.assert_reset(setup.reset_cycles);
+  if (late >= 0) bench.cards[late].faults.withhold_ack = true;
   if (bench.read(kRegId) != kIdValue || !configure(bench, setup)) return false;
   bench.start_sync(setup.sync_period_slots, 3);
   if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) {
@@ -2993,6 +2998,32 @@ bool quiet_lane_phase(Bench& bench, const Args& args) {
     bench.context.fail("LANE_PHASE did not show the messages of the quiet slots before any port was live");
     return false;
   }
+  // Messages without restart_ack at a new phase after the quiet slots
+  if (late >= 0) {
+    LineCard& card     = bench.cards[late];
+    const uint64_t bit = 1ull << late;
+    const uint64_t others = bench.context.all_ports() & ~bit;
+    if (!bench.run_until([&] { return (bench.model.live_mask() & others) == others; },
+                         40 * (slot_cycles + 1), "the other ports to restart")) {
+      return false;
+    }
+    const int step = card.phase >= (slot_cycles - 4) / 2 ? -2 : 2;
+    card.phase += step;
+    if (!bench.run_slots(4)) return false;
+    const uint32_t phase    = bench.read(uint16_t(kRegPhaseBase + 4 * late));
+    const uint32_t expected = 0x100 | static_cast<uint32_t>(static_cast<int>(quiet_phase[late] & 0x1F) + step);
+    if (!bench.ok()) return false;
+    printf("figure late_lane_phase        %03x\n", phase);
+    if ((bench.model.live_mask() & bit) || phase != expected) {
+      bench.context.fail(strf("LANE_PHASE[%d] reads %03x after its line card moved by %d cycles without restart_ack, "
+                              "expected %03x with the port awaiting restart",
+                              late, phase, step, expected));
+      return false;
+    }
+    quiet_phase[late] = phase;
+    card.faults.withhold_ack = false;
+  }
+
   // The line cards keep their timing, so the accepted messages show the same phase
   if (!bench.wait_live(40)) return false;
   traffic_from(bench, args);
