@@ -93,7 +93,7 @@ four classes and twelve-cycle slots.
 | Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf, the current design RTL) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
 | Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked, the other eight units as black boxes: no failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells; cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
-| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_csr, lx_xcfg, lx_merge and lx_cred on the current RTL: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); the other six layout units not laid out on the current RTL, and nine pins of lx_merge over the maximum slew, which fails the check (known issue) | `make pnr` (outside CI) |
+| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_voq_bank, lx_csr, lx_xcfg, lx_merge, lx_cred, lx_ucm, lx_mcsel and lx_mcib whole, lx_ctx and lx_crx by their sub-modules: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); lx_ctx and lx_crx not laid out whole (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
 stage strobes and configuration copies, and have not been repeated on the current RTL. The
@@ -203,79 +203,108 @@ peak of 1.6 GB.
 
 ### Layout at 16/4/12
 
-`make pnr` takes each unit at 16/4/12 through the flow from the one config and SDC. lx_voq
-(41,028 cells) is above 40,000, so it is laid out by its bank (lx_voq_bank, with its register-file
-tile) and its input history (lx_voq_hist). The glue left out is lx_voq's own level, 57 cells
-(6.9 um2) in a synthesis of lx_voq alone. Every run is checked by `scripts/pnr_check.py`, which
-fails on a missing report, an unparsed line or any miss, a pin over the maximum slew or
-capacitance and a net over the maximum fanout included. Setup and hold are checked at the slow
-(WC) and the fast (BC) corner at 585.9375 MHz, with separate minimum and maximum delays on every
-port. The fast library times the XOR, XNOR and half-adder cells with arcs that the slow library
-lacks (OpenSTA warning STA-1111), so at BC these cells keep a delay up to 26 ps longer than their
-own and hold slack reads high. The check therefore asks for 30 ps of hold at BC, and the flow
-repairs hold to 40 ps.
+`make pnr` takes each unit at 16/4/12 through the flow from the one config and SDC. A unit of at
+most 40,000 cells after synthesis is laid out whole. lx_voq (41,028 cells) is above that, so it
+is laid out by its bank (lx_voq_bank, with its register-file tile) and its input history
+(lx_voq_hist). The glue left out is lx_voq's own level, 57 cells (6.9 um2) in a synthesis of
+lx_voq alone. Every run is checked by `scripts/pnr_check.py`, which fails on a missing report,
+an unparsed line or any miss, a pin over the maximum slew or capacitance and a net over the
+maximum fanout included. Setup and hold are checked at the slow (WC) and the fast (BC) corner at
+585.9375 MHz, with separate minimum and maximum delays on every port. The fast library times the
+XOR, XNOR and half-adder cells with arcs that the slow library lacks (OpenSTA warning STA-1111),
+so at BC these cells keep a delay up to 26 ps longer than their own and hold slack reads high.
+The check therefore asks for 30 ps of hold at BC, and the flow repairs hold to 40 ps.
 
-The finished runs are listed in the table below. The design RTL has not changed since commit
-a4a5ce2, because later commits change only checkers and one package constant that only the
-checkers read, so the rows of a4a5ce2 and 664f70b are of the current RTL. Run time is the sum of
-the flow's step logs, synthesis included.
+The finished runs are listed in the table below. Later commits than those named change no
+design logic (the last design-file change, in 90b881d, sets the parameter defaults of
+lx_ctx_port to the widths that lx_ctx passes). Run time is the sum of the flow's step logs,
+synthesis included.
 
 | Unit at 16/4/12 | RTL commit | Cells, synthesis / final | Die (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
 | lx_voq_hist (one of 16) | a4a5ce2 | 948 / 1,399 | 407 | +235.1 / +475.9 | +43.7 / +39.9 | 5 min | 1.7 GB |
 | lx_slot | a4a5ce2 | 2,002 / 3,301 | 711 | +335.0 / +796.1 | +40.3 / +37.8 | 7 min | 2.0 GB |
+| lx_voq_bank (one of 8), with one register-file tile | 90b881d | 3,319 / 5,133 | 2,236 | +588.9 / +925.9 | +44.4 / +36.0 | 19 min | 4.0 GB |
 | lx_csr | 664f70b | 6,054 / 9,230 | 1,900 | +332.5 / +525.2 | +49.5 / +38.2 | 57 min | 3.0 GB |
 | lx_xcfg | 664f70b | 6,099 / 7,110 | 1,799 | +214.2 / +756.8 | +44.9 / +42.8 | 31 min | 4.1 GB |
-| lx_merge (with the grant register), nine pins over the maximum slew | 664f70b | 6,274 / 8,768 | 1,657 | +221.3 / +771.7 | +44.5 / +38.1 | 50 min | 5.5 GB |
+| lx_merge (with the grant register) | a40c266 | 6,274 / 8,812 | 1,657 | +217.7 / +773.1 | +44.6 / +38.4 | 57 min | 7.4 GB |
 | lx_cred | 664f70b | 10,598 / 14,730 | 3,052 | +477.8 / +877.0 | +66.7 / +37.8 | 48 min | 4.2 GB |
+| lx_ucm | 90b881d | 13,234 / 16,385 | 3,175 | +133.2 / +735.1 | +50.6 / +39.2 | 113 min | 5.8 GB |
+| lx_mcsel | a40c266 | 22,415 / 26,875 | 5,509 | +421.5 / +848.8 | +84.3 / +38.3 | 91 min | 7.5 GB |
+| lx_mcib | 90b881d | 27,458 / 37,978 | 7,164 | +7.9 / +369.2 | +85.9 / +38.0 | 123 min | 9.2 GB |
+| lx_ctx_port (one of 16) | 90b881d | 2,044 / 2,612 | 724 | +752.7 / +998.9 | +43.1 / +43.6 | 16 min | 2.0 GB |
+| lx_crx_lane (one of 16) | 90b881d | 2,199 / 2,859 | 852 | +651.1 / +953.5 | +40.7 / +42.3 | 13 min | 2.1 GB |
 
-Every finished run has every net routed and no router DRC or antenna violation. lx_merge ends
-with nine pins over the library's maximum slew of 320 ps (up to 339.5 ps), so it fails the
-check, whose rule on slew, capacitance and fanout was added after these runs. lx_csr, lx_xcfg
-and lx_cred pass it. The reports of the a4a5ce2 runs were not kept, so those rows were not
-checked against that rule. The rows of 664f70b were run by `make pnr` with `PNR_UNITS` naming the units and `PNR_CORES=3`, pinned to
-three cores of a machine shared with 64-port synthesis, a CI run and simulation builds.
-`syn/config.mk` sets 55 % utilization, a placement density of 0.68, placement that is not timing
-driven and no last-gasp repair. Timing-driven placement at 40 to 45 % utilization has not been
-tried.
+Every run in the table has every net routed, no router DRC or antenna violation and no negative
+setup or hold slack at either corner. lx_voq_bank, lx_merge, lx_ucm, lx_mcsel, lx_mcib and the two sub-modules
+were run with `syn/config.mk` of commit a40c266, whose `repair_design` keeps a margin of 20 %
+under the maximum slew and capacitance (SLEW_MARGIN and CAP_MARGIN). Without it lx_merge had
+nine pins up to 6 % over the maximum slew of 320 ps after detailed routing, though none after
+global routing, because the detailed routes load the nets more than the global-route estimate.
+The rows of 664f70b ran before that margin and pass the slew, capacitance and fanout rule. The
+reports of the a4a5ce2 runs were not kept, so those two rows were not checked against that
+rule. `syn/config.mk` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
+square core at 55 %), a placement density of 0.68, placement that is not timing driven and no
+last-gasp repair.
+
+lx_ctx (33,260 cells in a synthesis of lx_ctx alone, `make synth-unit-lx_ctx SYNTH_PORTS=16`)
+and lx_crx (36,229 cells) are under 40,000 cells and are meant to be laid out whole. At the speed
+given below each would take about two and a half hours on four cores, which did not fit beside
+the other runs, so they were laid out by their repeated sub-modules (lx_ctx_port and
+lx_crx_lane) instead. The glue left out is lx_ctx's own level, 1,000 cells (147.6 um2) with the
+shared grant ring, the timer and the start strobes, and lx_crx's own level, 109 cells
+(19.9 um2). lx_mcib meets setup at the slow corner with +7.9 ps only.
 
 #### Flow speed
 
-The speed of the flow was measured on the step logs of the lx_csr, lx_xcfg and lx_merge runs of
-`make pnr` above. The table below gives wall and CPU minutes per 1,000 final cells for each step.
-Cores used is CPU over wall time, and the load is the mean one-minute load average of the machine
-(eight cores) over the step.
+The runs of lx_merge, lx_ucm, lx_mcsel and lx_mcib above were made two at a time, each pinned to
+four of the eight cores with `PNR_CORES=4`, with niced simulations on the same cores. The table
+below gives wall and CPU minutes per 1,000 final cells for each step, read from the flow's step
+logs.
 
-| Step | lx_csr, wall / CPU (min per 1,000 cells) | lx_xcfg, wall / CPU (min per 1,000 cells) | lx_merge, wall / CPU (min per 1,000 cells) |
-|---|---|---|---|
-| Floorplan | 0.11 / 0.11 | 0.12 / 0.12 | 0.08 / 0.08 |
-| Placement | 0.29 / 0.30 | 0.32 / 0.38 | 0.35 / 0.50 |
-| CTS | 0.10 / 0.10 | 0.11 / 0.13 | 0.11 / 0.14 |
-| Global route | 0.75 / 0.90 | 0.59 / 0.97 | 0.39 / 0.69 |
-| Detailed route | 4.69 / 5.72 | 3.06 / 6.84 | 4.59 / 11.51 |
-| Finish (fill, merge, report) | 0.13 / 0.13 | 0.16 / 0.18 | 0.11 / 0.13 |
-| Whole run, synthesis included | 6.15 / 7.35 | 4.43 / 8.68 | 5.71 / 13.13 |
-| Cores used in detailed route, of 3 | 1.22 | 2.24 | 2.51 |
-| Machine load in detailed route | 20.1 | 11.5 | 11.3 |
+| Step | lx_merge (8,812 cells), wall / CPU | lx_ucm (16,385), wall / CPU | lx_mcsel (26,875), wall / CPU | lx_mcib (37,978), wall / CPU |
+|---|---|---|---|---|
+| Synthesis | 0.09 / 0.09 | 0.09 / 0.09 | 0.07 / 0.07 | 0.06 / 0.06 |
+| Floorplan | 0.11 / 0.12 | 0.07 / 0.08 | 0.07 / 0.07 | 0.05 / 0.06 |
+| Placement | 0.41 / 0.63 | 0.28 / 0.41 | 0.24 / 0.31 | 0.31 / 0.41 |
+| CTS | 0.12 / 0.16 | 0.11 / 0.15 | 0.10 / 0.12 | 0.11 / 0.16 |
+| Global route | 0.30 / 0.85 | 0.31 / 0.80 | 0.30 / 0.61 | 0.34 / 0.84 |
+| Detailed route | 5.22 / 14.31 | 5.83 / 14.67 | 2.45 / 7.63 | 2.20 / 6.64 |
+| Finish (fill, merge, report) | 0.16 / 0.17 | 0.20 / 0.23 | 0.15 / 0.17 | 0.17 / 0.19 |
+| Whole run | 6.41 / 16.33 | 6.89 / 16.43 | 3.38 / 9.00 | 3.24 / 8.35 |
 
-Detailed routing sets the speed. It takes 69 % (lx_xcfg) to 81 % (lx_merge) of the wall time,
-and global routing 7 to 13 %. Its CPU time follows the routing demand. lx_csr and lx_xcfg need 6
-to 7 CPU minutes per 1,000 cells, while lx_merge, with twice the global-route usage of lx_csr
-(34 % of the tracks against 17 %) and 4,424 violations after the first pass against about 2,000,
-needs 11.5. Its wall time follows the cores that it gets on the shared machine, 1.2 of its three
-threads at a load of 20 and 2.2 to 2.5 at a load of 11. Pin access is computed twice, before
-global routing (5.8, 3.4 and 2.3 minutes) and again at the start of detailed routing (7.1, 3.0
-and 2.3 minutes). Timing repair and the iteration limit are not the cause, because repair takes
-under 30 s per run at CTS and after global routing, and the router is clean after five to seven
-of its 64 iterations. Floorplan, placement and CTS together take under 0.6 wall minutes per 1,000
-cells. No run was made on an idle machine, so the speed with three free cores has not been
-measured.
+The routing demand of each unit and the speed that follows from it are given in the next table.
+
+| Unit | Track usage after global routing | Violations after the first detailed-route pass | Router threads busy, of 4 | Cells an hour, whole run |
+|---|---|---|---|---|
+| lx_merge | 34.4 % | 5,027 | 2.74 | 9,360 |
+| lx_ucm | 42.9 % | 9,148 | 2.52 | 8,710 |
+| lx_mcsel | 27.3 % | 9,002 | 3.12 | 17,760 |
+| lx_mcib | 23.7 % | 8,958 | 3.01 | 18,550 |
+
+Detailed routing sets the speed, with 68 % (lx_mcib) to 85 % (lx_ucm) of the wall time. Its CPU
+time per cell follows the track usage of the unit. lx_mcsel and lx_mcib need 6.6 to 7.6 CPU
+minutes per 1,000 cells, while the denser lx_merge and lx_ucm need about 14.5. The router keeps
+2.5 to 3.1 of its four threads busy. Floorplan, placement, CTS and global routing together take
+under 0.9 wall minutes per 1,000 cells, timing repair included.
+
+The earlier runs of lx_csr, lx_xcfg and lx_merge, at 4.4 to 6.2 wall minutes per 1,000 cells,
+had three threads on a machine at a load of 11 to 20 and got 1.2 to 2.5 cores in detailed
+routing. The slowness came from those shared cores and from the routing demand of the dense
+units, not from the repair settings or the iteration limit (the router is clean after five to
+seven of its 64 iterations). With four cores of their own, the sparser units route at about
+18,000 cells an hour and the dense ones at about 9,000, so a 30,000-cell unit takes about 1.7
+hours on four cores. The goal of about one hour for 30,000 cells is missed with four cores. No
+run had all eight cores, because two layouts ran side by side. `syn/config.mk` was not changed
+for speed, and lower utilization and density (for example 45 % and 0.60), which would lower the
+track usage of the dense units, were not run.
 
 ## 4 Known issues
 
 This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
-that is met only before placement, and the layout at 16 ports, finished on the current RTL for
-six of the twelve layout units and clean for five of them, each listed below.
+that is met only before placement, the hazard of a CFG_LEAD rise under traffic, which can corrupt
+cells, and the layout at 16 ports of lx_ctx and lx_crx, which were laid out only by their
+sub-modules, each listed below.
 
 Every known issue is one item of the list below, with its reason. The first three items are the
 failing tests, which `dv/tests/cases/known_issues.list` also names, so that `make test` and
@@ -305,14 +334,23 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
   minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message
   buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
-- Only lx_voq_hist, lx_slot, lx_csr, lx_xcfg, lx_merge and lx_cred have been laid out on the RTL
-  with the stage strobes and configuration copies. lx_csr, lx_xcfg and lx_cred are clean by
-  `scripts/pnr_check.py`.
-  lx_merge ends with nine pins over the library's maximum slew of 320 ps (up to 339.5 ps) and
-  fails its rule on slew. A slew margin in `syn/config.mk` (SLEW_MARGIN) may clear it and has not
-  been run. lx_voq_hist and lx_slot were checked before that rule existed. lx_voq_bank was
-  stopped on earlier RTL with one router DRC violation, and lx_ucm, lx_mcsel, lx_mcib, lx_ctx and
-  lx_crx have never finished a layout.
+- lx_ctx (33,260 cells) and lx_crx (36,229 cells) are under the 40,000 cells up to which a unit
+  is laid out whole, but were laid out only by their sub-modules lx_ctx_port and lx_crx_lane,
+  because a whole run takes about two and a half hours on four cores. Their own levels, 1,000
+  and 109 cells, have not been placed. lx_voq_hist and lx_slot were laid out on commit a4a5ce2,
+  before the slew rule of `scripts/pnr_check.py` and the slew margin of `syn/config.mk`, and were
+  not run again.
+- Layout runs at about 18,000 cells an hour on four cores for units of average density and about
+  9,000 for the dense lx_merge and lx_ucm (best 18,550, lx_mcib), against the goal of about
+  30,000 cells an hour (one hour for a 30,000-cell unit). No run had all eight cores, and lower
+  utilization and density were not run.
+- A rise of CFG_LEAD by r cycles under traffic shortens the configuration word before it by r
+  cycles, down to one (specification, section 12.1), so the crossbar can begin to switch in the
+  last cycles of a data slot that carries cells. This goes against the requirement that the
+  configuration be held through the guard time, and it can corrupt the cells sent at the end of
+  that data slot. The block has no hardware guard, and the specification asks software to raise
+  CFG_LEAD only while the crossbar is idle or in steps that leave the settling time it needs.
+  Found by reading the RTL against the specification, with no test written for it.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
