@@ -222,8 +222,8 @@ synthesis included.
 
 | Unit at 16/4/12 | RTL commit | Cells, synthesis / final | Die (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| lx_voq_hist (one of 16) | a4a5ce2 | 948 / 1,399 | 407 | +235.1 / +475.9 | +43.7 / +39.9 | 5 min | 1.7 GB |
-| lx_slot | a4a5ce2 | 2,002 / 3,301 | 711 | +335.0 / +796.1 | +40.3 / +37.8 | 7 min | 2.0 GB |
+| lx_voq_hist (one of 16) | 90b881d | 948 / 1,410 | 407 | +236.8 / +476.5 | +45.0 / +40.0 | 9 min | 1.7 GB |
+| lx_slot | 90b881d | 2,002 / 3,336 | 711 | +331.0 / +795.8 | +42.5 / +38.3 | 10 min | 2.0 GB |
 | lx_voq_bank (one of 8), with one register-file tile | 90b881d | 3,319 / 5,133 | 2,236 | +588.9 / +925.9 | +44.4 / +36.0 | 19 min | 4.0 GB |
 | lx_csr | 664f70b | 6,054 / 9,230 | 1,900 | +332.5 / +525.2 | +49.5 / +38.2 | 57 min | 3.0 GB |
 | lx_xcfg | 664f70b | 6,099 / 7,110 | 1,799 | +214.2 / +756.8 | +44.9 / +42.8 | 31 min | 4.1 GB |
@@ -235,15 +235,14 @@ synthesis included.
 | lx_ctx_port (one of 16) | 90b881d | 2,044 / 2,612 | 724 | +752.7 / +998.9 | +43.1 / +43.6 | 16 min | 2.0 GB |
 | lx_crx_lane (one of 16) | 90b881d | 2,199 / 2,859 | 852 | +651.1 / +953.5 | +40.7 / +42.3 | 13 min | 2.1 GB |
 
-Every run in the table has every net routed, no router DRC or antenna violation and no negative
-setup or hold slack at either corner. lx_voq_bank, lx_merge, lx_ucm, lx_mcsel, lx_mcib and the two sub-modules
-were run with `syn/config.mk` of commit a40c266, whose `repair_design` keeps a margin of 20 %
-under the maximum slew and capacitance (SLEW_MARGIN and CAP_MARGIN). Without it lx_merge had
+Every run in the table passes `scripts/pnr_check.py`, with every net routed, no router DRC or
+antenna violation and no negative setup or hold slack at either corner. Every row except those
+of 664f70b was run with `syn/config.mk` of commit a40c266, whose `repair_design` keeps a margin
+of 20 % under the maximum slew and capacitance (SLEW_MARGIN and CAP_MARGIN). Without it lx_merge had
 nine pins up to 6 % over the maximum slew of 320 ps after detailed routing, though none after
 global routing, because the detailed routes load the nets more than the global-route estimate.
-The rows of 664f70b ran before that margin and pass the slew, capacitance and fanout rule. The
-reports of the a4a5ce2 runs were not kept, so those two rows were not checked against that
-rule. `syn/config.mk` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
+The rows of 664f70b ran before that margin and pass the slew, capacitance and fanout rule.
+`syn/config.mk` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
 square core at 55 %), a placement density of 0.68, placement that is not timing driven and no
 last-gasp repair.
 
@@ -337,9 +336,7 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
 - lx_ctx (33,260 cells) and lx_crx (36,229 cells) are under the 40,000 cells up to which a unit
   is laid out whole, but were laid out only by their sub-modules lx_ctx_port and lx_crx_lane,
   because a whole run takes about two and a half hours on four cores. Their own levels, 1,000
-  and 109 cells, have not been placed. lx_voq_hist and lx_slot were laid out on commit a4a5ce2,
-  before the slew rule of `scripts/pnr_check.py` and the slew margin of `syn/config.mk`, and were
-  not run again.
+  and 109 cells, have not been placed.
 - Layout runs at about 18,000 cells an hour on four cores for units of average density and about
   9,000 for the dense lx_merge and lx_ucm (best 18,550, lx_mcib), against the goal of about
   30,000 cells an hour (one hour for a 30,000-cell unit). No run had all eight cores, and lower
