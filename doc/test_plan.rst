@@ -533,22 +533,23 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
-on the RTL and harness of commit c14ae24, restricted to two cores shared with the other five
-targets, and it took 3,133 s. Every test of the list at 8_1_10 and 24_4_16 passed and was
+on the RTL and harness of commit 5b8bffe, restricted to two cores shared with the other five
+targets and with two layouts, and it took 4,692 s. Every test of the list at 8_1_10 and 24_4_16 passed and was
 merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               417          418         99.8%
+Lines               418          418         100.0%
 Branches            440          440         100.0%
 Excluded points     34
 Cover points hit    31           31
 ==================  ===========  ==========  ========
 
-One point is left uncovered after exclusions, the line of lx_voq_bank.sv at line 295 that a
-VOQ counter above 4095 reaches. It is not excluded. ``voq_counter_limit_16_4_14`` reaches it,
-but at a set that ``make coverage`` does not run. ``sync_ctrl_limits_8_1_10`` reaches the three
+Every line and branch is covered after exclusions. The line of lx_voq_bank.sv that a VOQ
+counter above 4095 reaches, which the run of commit c14ae24 had left uncovered, is now covered.
+At 8_1_10, ``voq_counter_exact_limit_8_1_10`` takes a VOQ counter past 4095, and it is the only
+test of the two coverage sets that is meant to. ``sync_ctrl_limits_8_1_10`` reaches the three
 points of SYNC_CTRL (CONFIRM 0, LOSS 0 and a saturated loss count) that the run of commit 8c8c10f
 had left uncovered.
 

@@ -73,7 +73,7 @@ four classes and twelve-cycle slots.
 
 | Target | Figure | Run |
 |---|---|---|
-| Grant messages, configuration words and `irq_o` equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all seven sets, and the four unit testbenches (175 passed, 0 failed, commit c14ae24) | `make test` |
+| Grant messages, configuration words and `irq_o` equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all eight sets, and the four unit testbenches (194 passed, 0 failed, commit 5b8bffe) | `make test` |
 | Request-to-earliest-grant latency, at most three slots and fixed | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12 and the four range sets | `make test` (`latency_fixed_three_slots_*`) |
 | Uniform Bernoulli unicast at 95% load, accepted over offered at least 94%, 4,000 slots | 0.9986 at an offered load of 0.950, with mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second (first given at commit a8ff3e6 and not updated since) | `make test` (`throughput_uniform_95_load_short`) |
 | The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), with mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded (RTL of commit 07928e3) | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) |
@@ -85,10 +85,10 @@ four classes and twelve-cycle slots.
 | Multicast: j = 8 within 15% of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, with no pair of the a, f grid below 1.19, so missed (known issue) | `make -C dv study`, `make -C dv study-grid` |
 | The same on the RTL at 64/4/12, against the model's pure WBA on the same arrivals, 3,000 slots | 1.21 (seed 39), missed (known issue) | `make test` (`mc_target_cell_delay_j8`) |
 | The same over 20,000 slots | 1.17 (seed 105, RTL of commit 07928e3), missed (known issue) | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
-| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 99.8% of lines, 100.0% of branches, 31 of 31 cover points hit (commit c14ae24) | `make coverage` |
-| Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit c14ae24) | `make formal` |
+| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0% of lines, 100.0% of branches, 31 of 31 cover points hit (commit 5b8bffe) | `make coverage` |
+| Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit 5b8bffe) | `make formal` |
 | Effective-iteration rule of lx_mcsel at eight ports (8/1/10, depth 14) | undecided, base case past the limit of 3,600 s (commit 664f70b) | `make formal-long` |
-| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving, commit c14ae24 (m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place) | `make mutants` |
+| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving, commit 5b8bffe (m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf, the current design RTL) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
@@ -447,6 +447,10 @@ shows. Every target passed in both runs.
 |---|---|---|---|---|---|---|---|
 | 664f70b, before | 5,271 s | 4,906 s, 169 passed | 5,264 s | 5,104 s | 4,962 s, 25 killed, 5 proved | 1,837 s | 676 s, 10 passed |
 | c14ae24, after | 3,138 s | 2,912 s, 175 passed | 3,133 s | 3,065 s | 2,150 s, 25 killed, 5 proved | 1,735 s | 726 s, 10 passed |
+| 5b8bffe | 4,700 s | 4,500 s, 194 passed | 4,692 s | 4,618 s | 3,372 s, 25 killed, 5 proved | 2,886 s | 988 s, 10 passed |
 
-The targets run side by side, so each time is that target's own span within the run. The run of
+The targets run side by side, so each time is that target's own span within the run. The run
+of commit 5b8bffe, which adds the 16/4/12 build set and 19 tests, shared its two cores with two
+layouts on all eight cores and was paused for nine minutes while memory was short, so its times
+are not comparable with the two rows above it. The run of
 commit 8c8c10f on a more heavily loaded machine had taken 6,480 s.
