@@ -548,8 +548,8 @@ Cover points hit    31           31
 
 Every line and branch is covered after exclusions. The line of lx_voq_bank.sv that a VOQ
 counter above 4095 reaches, which the run of commit c14ae24 had left uncovered, is now covered.
-At 8_1_10, ``voq_counter_exact_limit_8_1_10`` takes a VOQ counter past 4095, and it is the only
-test of the two coverage sets that is meant to. ``sync_ctrl_limits_8_1_10`` reaches the three
+``voq_counter_exact_limit_8_1_10``, new at 8_1_10, takes a VOQ counter past 4095.
+``sync_ctrl_limits_8_1_10`` reaches the three
 points of SYNC_CTRL (CONFIRM 0, LOSS 0 and a saturated loss count) that the run of commit 8c8c10f
 had left uncovered.
 
