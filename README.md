@@ -333,11 +333,12 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
   minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message
   buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
-- lx_ctx (33,260 cells) and lx_crx (36,229 cells) are under the 40,000 cells up to which a unit
+- lx_ctx (33,260 cells) and lx_crx (36,229 cells, `make synth-unit-lx_ctx` and
+  `make synth-unit-lx_crx` at `SYNTH_PORTS=16`) are under the 40,000 cells up to which a unit
   is laid out whole, but were laid out only by their sub-modules lx_ctx_port and lx_crx_lane,
   because a whole run takes about two and a half hours on four cores. Their own levels, 1,000
   and 109 cells, have not been placed.
-- Layout runs at about 18,000 cells an hour on four cores for units of average density and about
+- Layout (`make pnr`) runs at about 18,000 cells an hour on four cores for units of average density and about
   9,000 for the dense lx_merge and lx_ucm (best 18,550, lx_mcib), against the goal of about
   30,000 cells an hour (one hour for a 30,000-cell unit). No run had all eight cores, and lower
   utilization and density were not run.
