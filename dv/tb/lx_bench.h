@@ -110,6 +110,7 @@ class Bench {
   bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
   bool commit();
   uint32_t read_counter(int event) { return read(uint16_t(kRegCounterBase + 4 * event)); }
+  bool clear_counter(int event) { return write(uint16_t(kRegCounterBase + 4 * event), 0); }
   bool write_enables(uint16_t low, uint64_t mask);
   const ApbTransfer& last_transfer() const { return last_transfer_; }
 

@@ -257,7 +257,7 @@ bool link_errors(Bench& bench, const Args& args) {
       if (event < 0) {
         bench.write(kRegIntStatus, 0xFFF);
       } else {
-        bench.write(uint16_t(kRegCounterBase + 4 * event), 0);
+        bench.clear_counter(event);
       }
     }
     if (!bench.ok()) return false;
@@ -2060,11 +2060,14 @@ bool reset_stale_restart_ack(Bench& bench, const Args& args) {
 // ---- First cycle after reset -------------------------------------------------------------------
 
 // Restarts the scheduler after a reset and waits until every port is live again.
-bool restart(Bench& bench, const Setup& setup) {
+bool start_after_reset(Bench& bench, const Setup& setup) {
   if (!configure(bench, setup)) return false;
   bench.start_sync(setup.sync_period_slots, 3);
-  if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) return false;
-  return bench.wait_live(40);
+  return bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart");
+}
+
+bool restart(Bench& bench, const Setup& setup) {
+  return start_after_reset(bench, setup) && bench.wait_live(40);
 }
 
 // Brings the block to a reset, either idle after a drain or with traffic and grants in flight.
@@ -2906,7 +2909,7 @@ bool counter_clear_edge(Bench& bench, const Args& args) {
       return false;
     }
     card.errors.pcs.crc_rate = 0.0;
-    if (!bench.run_cycles(delay) || !bench.write(uint16_t(kRegCounterBase + 4 * lx::kCrcError), 0) ||
+    if (!bench.run_cycles(delay) || !bench.clear_counter(lx::kCrcError) ||
         !bench.run_slots(2)) {
       return false;
     }
@@ -2918,7 +2921,7 @@ bool counter_clear_edge(Bench& bench, const Args& args) {
       return false;
     }
     ++(count == 1 ? followed : cleared);
-    if (!bench.write(uint16_t(kRegCounterBase + 4 * lx::kCrcError), 0) || !bench.run_slots(4)) return false;
+    if (!bench.clear_counter(lx::kCrcError) || !bench.run_slots(4)) return false;
   }
   if (followed == 0 || cleared == 0) {
     bench.context.fail("the clears did not cross the count of the bad message");
@@ -2995,11 +2998,7 @@ bool quiet_lane_phase(Bench& bench, const Args& args) {
   bench.timing.stop();
   bench.assert_reset(setup.reset_cycles);
   if (late >= 0) bench.cards[late].faults.withhold_ack = true;
-  if (bench.read(kRegId) != kIdValue || !configure(bench, setup)) return false;
-  bench.start_sync(setup.sync_period_slots, 3);
-  if (!bench.run_until([&] { return bench.model.running(); }, 20 * bench.params.slot_cycles, "the restart")) {
-    return false;
-  }
+  if (bench.read(kRegId) != kIdValue || !start_after_reset(bench, setup)) return false;
 
   uint64_t valid_before_live = 0;
   std::vector<uint32_t> quiet_phase(ports, 0);
