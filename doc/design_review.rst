@@ -9,10 +9,12 @@ The plan was read by reviewers who had no part in it, with only the requirements
 hand. They worked concrete cases through it, recomputed its budgets and reported only faults that
 they could show with a failing case. The plan was then fixed, and the specification records the
 result. Each finding has one row below with the test or run that covers it. A second reading of
-the plan added the cases F1 to F4. The change that registers the multicast grant at the end of c8
-was read the same way and added the rows R12 to R15. The change that gives every unit registered
-stage strobes and configuration copies (section 19.4 of the specification) added the rows R16 and
-R17.
+the plan added the cases F1 to F4, and the link protocol model (``make model``) found the cases
+M1 to M3. The change of the multicast selection to effective iterations was read against the
+requirements and added the rows R9 to R11. The change that registers the multicast grant at the
+end of c8 was read the same way and added the rows R12 to R15. The change that gives every unit
+registered stage strobes and configuration copies (section 19.4 of the specification) added the
+rows R16 and R17.
 
 2 Findings
 ==========
@@ -36,7 +38,11 @@ target is named.
      - high
      - Inputs are ranked by weight alone, ties by the rotating pointer. The class is carried and
        returned in the grant message only.
-     - ``mc_hol_bound_classes_r1_24_4_16`` and ``mc_hol_bound_64_ports`` (HOL bound assertion in lx_mcib_chk at j = PORTS, multicast only, mixed classes with a class-3 stream)
+     - ``mc_hol_bound_classes_r1_24_4_16`` (a class-3 stream from input 1 against a class-0 cell
+       of input 0, both to output 1) and ``mc_hol_bound_64_ports``, both multicast only at
+       j = PORTS with mixed classes. The harness scoreboard fails a test in which any HOL cell
+       waits past the bound. The ``hol_wait_within_bound`` assertion of lx_mcib_chk is enabled
+       only by the plusarg ``+lx_hol_bound``, which no list line passes, so it has not run.
    * - R2
      - S = 12 and the sync arrives one cycle early. Stretching one slot to 22 or 23 cycles spans
        two timing-card slots with one matching, so a fabric slot goes unscheduled.
@@ -44,12 +50,13 @@ target is named.
      - The timebase slews one cycle per slot in the shorter direction. The decision loop fits
        S − 1 cycles and CFG_LEAD is at most S − 2.
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10`` and
-       ``resync_every_fourth_slot_24_4_16`` check every launch cycle against the model. The
-       nine-cycle loop of S = 10 is timed by ``make synth-units-ten``, which has run at 16/4/10
-       only (Landler-XBS crossbar scheduler, section 3, Measured results).
+       ``resync_every_fourth_slot_24_4_16`` compare the slot count with the sync count and every
+       launch cycle with the model. The nine-cycle loop of S = 10 is timed at 64/4/10 by
+       ``make synth-units-ten`` for lx_mcib, lx_mcsel and lx_merge only, before placement
+       (rows R12 and R13).
    * - R3
      - A lane completes its messages at cycle 0. A lengthened slot takes two messages, the lane
-       buffer applies one per slot and the lane stays one slot late for good; a second event
+       buffer applies one per slot and the lane stays one slot late for good. A second event
        drops a message.
      - high
      - Line cards time their requests from the grant links and complete them near mid-window,
@@ -57,36 +64,46 @@ target is named.
        with no message drains the buffer.
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
    * - R4
-     - Reset with a full egress buffer grants cells into it; a lost grant message leaks a credit
-       for good; a lost multicast grant clears residue bits whose copies were never sent; after a
-       reset the multicast sequence no longer matches the line card's window.
+     - A reset with a full egress buffer grants cells into it. A lost grant message leaks a
+       credit for good, and a lost multicast grant clears residue bits whose copies were never
+       sent. After a reset the multicast sequence no longer matches the line card's window.
      - high
      - Credits come from an absolute free-count report less the grants in data slots after its
        tag. Grant messages carry the residue left. A restart handshake after reset keeps a port
        out of matching until it is acknowledged, and restarts its sequence numbering.
-     - ``reset_mid_traffic_restart_8_1_10``, ``reset_mid_traffic_restart_24_4_16``, ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``, ``credits_exhausted_slow_egress``; ``make model`` (link protocol model)
+     - ``reset_mid_traffic_restart_8_1_10`` and ``reset_mid_traffic_restart_24_4_16`` (one
+       egress buffer full at the first reset), ``lost_grant_messages_healed``,
+       ``lost_grant_messages_healed_8_1_10`` and ``credits_exhausted_slow_egress``, and the link
+       protocol model of ``make model``
    * - R5
      - An unmatched output keeps its previous select and copies a cell of an input that is now
        sending to another output.
      - high
-     - An unmatched output selects an idle input: its previous select if idle, otherwise the
-       lowest-numbered idle input.
+     - An unmatched output selects an idle input. It keeps its previous select if that input is
+       idle and otherwise takes the lowest-numbered idle input.
      - the select scoreboard of every top-level test, and the ``a_unmatched_idle`` and ``a_no_shared_input`` assertions of lx_xcfg_chk
    * - R6
-     - A launch offset falls from 14 to 10 at a commit and a message due before the boundary
-       never leaves; a rise sends one twice; CFG_LEAD and CFG_DELAY changes skip or double words.
+     - A launch offset falls from 14 to 10 at a commit, and a message due before the boundary
+       never leaves. A rise sends one twice, and CFG_LEAD and CFG_DELAY changes skip or double
+       words.
      - medium
      - Offsets are latched at the message's base boundary and fall by at most S − 1 − 8 per slot.
        CFG_LEAD is latched one boundary before its word. A CFG_DELAY fall by d leaves d matchings
-       without a data slot; a rise leaves d empty words.
-     - ``register_changes_under_traffic_8_1_10``, ``register_changes_under_traffic_24_4_16``, ``register_changes_under_traffic_64_4_12``
+       without a data slot, and a rise leaves d empty words. A CFG_LEAD rise of r cycles still
+       shortens the word before it by r cycles, down to one, which is a known issue
+       (Landler-XBS crossbar scheduler, section 4, Known issues).
+     - ``register_changes_under_traffic_8_1_10``, ``register_changes_under_traffic_24_4_16`` and
+       ``register_changes_under_traffic_64_4_12``. No test checks the guard time across a
+       CFG_LEAD rise.
    * - R7
      - At the largest offset in shortened slots a four-entry message history is overwritten
        while its oldest message is still being sent.
      - medium
-     - Each port holds every message from its build to its last word: at most
-       2 + 2S + 8 cycles, with a new message every S − 1 cycles, which four entries cover.
-     - ``resync_steps_drift_loss_8_1_10`` (offset 20 at S = 10) and ``resync_every_fourth_slot_24_4_16`` (offset 32 at S = 16) during slews, with the no-overwrite assertion of lx_ctx_port_chk
+     - Each port holds every message from its build to its last word. That is at most
+       2 + 2S + 8 cycles, with a new message every S − 1 cycles, so four entries cover it.
+     - ``resync_steps_drift_loss_8_1_10`` (offset 20 at S = 10) and
+       ``resync_every_fourth_slot_24_4_16`` (offset 32 at S = 16) during slews, with the
+       no-overwrite assertion of lx_ctx_port_chk
    * - R8
      - The cell estimate was three times what routes in an hour at 16 ports.
      - medium
@@ -95,7 +112,8 @@ target is named.
        64 ports was exceeded (1,954,596 cells with buffers in ``make synth-units`` on the RTL of
        commit cfbabd9), which stays a known issue.
      - ``make synth-units`` and ``make pnr`` (Landler-XBS crossbar scheduler, section 3, Measured
-       results)
+       results). ``make pnr`` has laid out lx_ctx and lx_crx only by their sub-modules, which
+       stays a known issue.
    * - F1
      - A far port with two slots of fiber each way predicts the data-slot boundary four slots
        ahead. A slew shortens the slots under it, and its cells reach the crossbar about four
@@ -119,14 +137,19 @@ target is named.
      - high
      - Only the first acknowledgement received while the port awaits restart restarts it. Later
        acknowledgements are ignored, so their repeated announce of number 0 is out of order.
-     - ``reset_mid_traffic_restart_8_1_10`` and ``reset_mid_traffic_restart_24_4_16`` (the line cards repeat the acknowledgement); ``make model``
+     - ``reset_mid_traffic_restart_8_1_10`` and ``reset_mid_traffic_restart_24_4_16``, in which
+       the line cards repeat the acknowledgement, and ``make model``
    * - F4
      - A commit is written in cycle 1 of a slot, and writes of the next register group reach the
        staging copy before the boundary, so part of an uncommitted group takes effect.
      - medium
      - While a commit is pending, writes to staged registers and to COMMIT are held with PREADY
        low until the boundary at which it takes effect.
-     - ``register_changes_under_traffic_*`` and ``register_map_sweep_*`` (writes during a pending commit), and the hold assertion of lx_csr_chk
+     - ``commit_pairs_slew_8_1_10`` and ``commit_pairs_slew_11_3_15`` (a staged write or a
+       second COMMIT behind a pending commit, each completing in its boundary cycle),
+       ``reset_mid_traffic_restart_*`` (a staged write held behind a commit across the reset),
+       and the ``held_write_waits`` and ``no_staged_write_while_pending`` assertions of
+       lx_csr_chk
    * - M1
      - Found by ``make model``. A port restarts and M(2) grants its one unicast cell. The block is
        reset again before that grant message arrives, and the line card, still acknowledging the
@@ -140,7 +163,7 @@ target is named.
        run arrives in a quiet slot. ``QUIET_START`` in the model follows this rule.
      - ``reset_stale_restart_ack`` and ``reset_stale_restart_ack_24_4_16`` (the trace on the RTL,
        with a grant message of the old run on the fiber, checked against the model and the line
-       cards); ``make model`` (``QUIET_START false`` still shows the trace)
+       cards), and ``make model``, in which ``QUIET_START false`` still shows the trace
    * - M2
      - Found by ``make model``. Cells A and B of one input both go to output 1. The grant message
        that serves and retires A is lost, B is served next, and A is announced again behind it, so
@@ -150,8 +173,8 @@ target is named.
        input is lost and no copy is pruned.
      - the per-output order check of the harness in every top-level test, kept for an input
        until one of its grant messages is lost or a copy is pruned or announced again, and run in
-       the multicast tests at 8_1_10 and 24_4_16; ``make model`` (strict order check off by
-       default, on with ``STRICT_ORDER true``)
+       the multicast tests at 8_1_10 and 24_4_16. ``make model`` runs with the strict order
+       check off, and ``STRICT_ORDER true`` turns it on.
    * - M3
      - Found by ``make model``. An announce taken into an empty queue at b(m + 1) is counted in
        mc.expected_seq of M(m)'s grant message while mc.hol is 0. A line card that reads this as
@@ -159,13 +182,14 @@ target is named.
      - high
      - The line-card rule for mc.hol = 0 is specified: the cell below mc.expected_seq counts as
        retired only after an earlier grant message showed the same expected number.
-     - ``make model``; the line-card model of the harness
+     - ``make model``, and the line-card model of the harness, which follows the rule in every
+       top-level test
    * - R9
      - S = 10 and a slot shortened to nine cycles by a slew. With the effective-iteration rule the
        threshold step (an OR per rank, a prefix count, the compare with j and the rank-to-input
        lookup) takes two stages, so M(m) would register after M(m + 1) has read its state at c0.
-       Input 4, granted output 1 in M(m), is granted output 1 again: a duplicate copy and a second
-       credit taken.
+       Input 4, granted output 1 in M(m), is granted output 1 again, which sends a duplicate copy
+       and takes a second credit.
      - high
      - Two cycles are found before the rule. The weight is one carry-save sum of a·age and f times
        the count of outputs missing from the residue, formed at c1, with a·age a true product
@@ -177,11 +201,13 @@ target is named.
        reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
        8_1_10 and 64_4_10 (S = 10) included, and in the lx_mcsel testbench.
        ``resync_steps_drift_loss_64_4_10`` (``make -C dv test-long``) passed on the RTL of commit
-       07928e3 with 1,536 matchings checked over 1,539 slots, 10 resync events and one sync loss.
+       07928e3 with 1,536 matchings checked over 1,539 slots, 10 resync events and one sync loss,
+       and has not been run on the current RTL.
        Before the multicast grant register of rows R12 to R15, ``make synth-units`` at 64/4/12
        timed the c8 path from lx_mcib through the lx_mcsel pick into lx_merge whole, and it missed
        by 310 ps. The register splits it at S ≥ 11, and ``make synth-units`` at 64/4/12 with every
-       unit buffered by ``repair_design`` has no failing endpoint (row R16).
+       unit buffered by ``repair_design`` has no failing endpoint (row R16). At S = 10 the path is
+       timed by ``make synth-units-ten`` (rows R12 and R13).
    * - R10
      - The target metric read as time at HOL never reaches ten slots at any load, because the
        service rate at saturation holds it near five slots, so the target names no load.
@@ -218,7 +244,7 @@ target is named.
      - medium
      - ``make synth-units-ten`` synthesizes lx_mcib, lx_mcsel and lx_merge at 64/4/10 and times
        them linked under lx_top at 2,048 ps, the shared path through the three included.
-     - ``make synth-units-ten SYNTH_PORTS=64`` (commit 664f70b): no failing endpoint at
+     - ``make synth-units-ten SYNTH_PORTS=64`` on commit 664f70b has no failing endpoint at
        2,048 ps. The ten worst paths, +131.5 ps to +136.7 ps, run from a request flop of lx_mcib
        through the pick of lx_mcsel into the final matching of lx_merge. The other eight units
        are black boxes in that link.
@@ -242,9 +268,9 @@ target is named.
      - The grant register holds the unmasked pick. lx_merge applies both maskings at c(S − 2)
        from the registered pick and the final unicast match. The slot schedule of the
        specification gives the unicast iterations up to c(2·U) for every S.
-     - every top-level test at 11_3_15, 13_2_11, 16_4_14, 37_3_13 and 64_4_12 (final matching
-       against the model on every slot), the reference merge assertion of lx_merge_chk, and the
-       grant-register assertion of lx_mcsel_chk
+     - every top-level test at a set with S ≥ 11, which is every set of the list but 8_1_10
+       (final matching against the model on every slot), the reference merge assertion of
+       lx_merge_chk, and the grant-register assertion of lx_mcsel_chk
    * - R16
      - At 64/4/12 each stage enable is a compare of the broadcast cycle count and each
        configuration field comes straight from the active register of lx_csr, so single drivers
@@ -259,9 +285,9 @@ target is named.
        ``csr_all_cfg_ahead``. ``syn/constraints.sdc`` limits every net to 32 loads, and
        ``repair_design`` buffers each unit before the link. The assigned-delay estimate is gone.
      - The bound checkers assert that every local strobe equals the decode it replaces and every
-       copy its source of the cycle before, in every top-level test at the seven sets. The commit
-       tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and ``start_near_sync_*``
-       exercise them. ``make synth-units`` at 64/4/12, with the units
+       copy its source of the cycle before, in every top-level test at the eight sets of the list.
+       The commit tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and
+       ``start_near_sync_*`` exercise them. ``make synth-units`` at 64/4/12, with the units
        buffered and linked, has no failing endpoint (worst +54.6 ps inside lx_mcib).
    * - R17
      - A configuration copy loads ``commit_apply ? active_d : active_q`` and resets to the same
@@ -276,5 +302,6 @@ target is named.
        count of kept flop bits at every set of ELAB_BUILDS. Every unit matched its count at the six
        sets on commit 7e7eb20. ``make synth SYNTH_PORTS=16`` on the RTL of commit 0d1e7d7 (flat,
        before the single copies of lx_cred, lx_crx, lx_mcsel and lx_merge were kept) gave
-       29,489 flops and no failing endpoint (worst +499.9 ps).
+       29,489 flops and no failing endpoint (worst +499.9 ps), and gave the same figures on
+       commit 27e7cbf, on which those copies are kept.
 
