@@ -17,8 +17,8 @@ LOG_TAIL     ?= 30
 
 # Shipped builds, each named ports_classes_slotcycles and listed largest
 # first, so that make -j starts the longest runs first
-BUILDS      ?= 64_4_12 64_4_10 37_3_13 24_4_16 16_4_14 13_2_11 11_3_15 8_1_10
-ELAB_BUILDS ?= 64_4_12 37_3_13 16_4_14 13_2_11 11_3_15 8_1_10
+BUILDS      ?= 64_4_12 64_4_10 37_3_13 24_4_16 16_4_14 16_4_12 13_2_11 11_3_15 8_1_10
+ELAB_BUILDS ?= 64_4_12 37_3_13 24_4_16 16_4_14 16_4_12 13_2_11 11_3_15 8_1_10
 ELAB_FLAT   ?= 8_1_10
 
 # Wrapper shapes linted alone, each named depth x width

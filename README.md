@@ -32,8 +32,8 @@ Every feature below is built in RTL and exercised by the tests named in section 
 and section 2 of the design review.
 
 - Any PORTS from 8 to 64, CLASSES from 1 to 4 and SLOT_CYCLES from 10 to 16, set by defines.
-  CI builds and tests 8/1/10, 11/3/15, 13/2/11, 16/4/12, 16/4/14, 24/4/16, 37/3/13 and
-  64/4/12.
+  CI lints, elaborates and tests 8/1/10, 11/3/15, 13/2/11, 16/4/12, 16/4/14, 24/4/16,
+  37/3/13 and 64/4/12, and lints 64/4/10.
 - Control receive with deframing, CRC-16, sequence-gap counting, field checks, a two-message lane
   buffer with a fixed cut-off, lane phase reports, and the restart handshake after reset behind a
   programmable number of quiet slots, so that a stale acknowledgement of a previous run never
