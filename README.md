@@ -91,8 +91,8 @@ four classes and twelve-cycle slots.
 | 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving, commit 5b8bffe (m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf; the only later design-file change, the parameter defaults of lx_ctx_port, is overridden by lx_ctx, so the netlist of the current RTL has the same logic but was not made again) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
-| Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
-| Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked, the other eight units as black boxes: no failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells; cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
+| Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | No failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells, with the units buffered by `repair_design` and linked under lx_top. Cell delays only (known issue) | `make synth-units` (outside CI) |
+| Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | No failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells, with lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked and the other eight units as black boxes. Cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
 | Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_voq_bank, lx_csr, lx_xcfg, lx_merge, lx_cred, lx_ucm, lx_mcsel and lx_mcib whole, lx_ctx and lx_crx by their sub-modules: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); lx_ctx and lx_crx not laid out whole (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
@@ -113,7 +113,7 @@ slew. The units are not placed first, because a floorplan and global placement o
 took 13 minutes at 16 ports and the OpenSTA link reads netlists without parasitics. The reset
 nets are left unbuffered and ideal, because their tree is built at placement.
 
-### Whole top at 64/4/12, by units
+### 3.1 Whole top at 64/4/12, by units
 
 `make synth-units` synthesizes every unit alone from the same config and SDC, buffers and sizes
 it alone, synthesizes lx_top's own logic with the units as black boxes, links the netlists under
@@ -158,7 +158,7 @@ Before the stage strobes and copies the same link failed on 140,965 endpoints (w
 input), and met only when a removed estimate gave every net over 64 loads a fixed buffer-tree
 delay.
 
-### Ten-cycle path at 64/4/10, by units
+### 3.2 Ten-cycle path at 64/4/10, by units
 
 In a build with ten-cycle slots the pick of lx_mcsel and the merge share one cycle of 2,048 ps.
 `make synth-units-ten SYNTH_PORTS=64` synthesizes and sizes lx_mcib, lx_mcsel and lx_merge alone
@@ -189,7 +189,7 @@ before the Makefile ran the flow serially, so every unit was synthesized twice (
 Yosys run took 33 minutes). Yosys peaked at 3.5 GB (lx_mcsel). The flow's logs give no peak memory
 for the sizing runs and the link, so none is stated for them.
 
-### Whole top at 16/4/12
+### 3.3 Whole top at 16/4/12
 
 The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`) gives the same figures on the RTL of
 commits 0d1e7d7 and 27e7cbf. It is 205,692 cells as synthesized and 221,768 after 1,211 port
@@ -201,7 +201,7 @@ removal +38.0 ps, with the reset net ideal. The VOQ banks map to one 128 x 64 re
 each (arrays over 1,024 bits). On 27e7cbf the synthesis took 21 minutes on three cores, with a
 peak of 1.6 GB.
 
-### Layout at 16/4/12
+### 3.4 Layout at 16/4/12
 
 `make pnr` takes each unit at 16/4/12 through the flow from the one config and SDC. A unit of at
 most 40,000 cells after synthesis is laid out whole. lx_voq (41,028 cells) is above that, so it
@@ -254,7 +254,7 @@ lx_crx_lane) instead. The glue left out is lx_ctx's own level, 1,000 cells (147.
 shared grant ring, the timer and the start strobes, and lx_crx's own level, 109 cells
 (19.9 um2). lx_mcib meets setup at the slow corner with +7.9 ps only.
 
-#### Flow speed
+#### 3.4.1 Flow speed
 
 The runs of lx_merge, lx_ucm, lx_mcsel and lx_mcib above were made two at a time, each pinned to
 four of the eight cores with `PNR_CORES=4`, with niced simulations on the same cores. The table
@@ -348,14 +348,17 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   configuration be held through the guard time, and it can corrupt the cells sent at the end of
   that data slot. The block has no hardware guard, and the specification asks software to raise
   CFG_LEAD only while the crossbar is idle or in steps that leave the settling time it needs.
-  Found by reading the RTL against the specification, with no test written for it.
+  `commit_every_cycle_slew_*` make such rises and check the shortened word against the model,
+  but no test checks the guard time across a rise, because the requirements give no figure for
+  it.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
   The lx_mcsel cover task runs at eight ports only. The eight-port lx_mcsel proof of
   `make formal-long` is undecided on the RTL with the stage strobes, because its base case ran past
   the limit of 3,600 s on a loaded machine (commit 664f70b). lx_voq_hist and the CRC check are
-  outside the proofs and are covered by simulation.
+  outside the proofs. They are checked in simulation by the lx_voq and lx_crx testbenches and by
+  the top-level tests (`make test`).
 - Mutants m03, m08 and m33 sit on lines whose text appears more than once in their files, so
   those rows are found by their line numbers alone, and an edit above them leaves them stale.
 - The time of `.ci/run` on eight cores, which the requirements aim at half an hour, was not
@@ -376,11 +379,14 @@ The folders of the repository are listed in the table below.
 | `dv/gate/` | gate netlist checks: reset from X in Icarus, flattening for the harness |
 | `dv/tests/cases/` | top-level test lists and known issues |
 | `dv/mutants.tsv` | mutant table |
-| `doc/` | specification and design review |
+| `doc/` | specification, test plan and design review |
 | `sw/lx_regs.h` | register header |
 | `syn/` | ASAP7 flow configuration, constraints and the timing scripts of `make synth` and `make synth-units` |
 | `model/` | Murphi model of the link protocol (`make model`, outside CI) |
-| `formal/` | SymbiYosys proofs (`make formal`, `make formal-long`); `formal/mutants/` holds the mutant equivalence miters |
+| `formal/` | SymbiYosys proofs (`make formal`, `make formal-long`) and, under `formal/mutants/`, the mutant equivalence proofs |
+| `scripts/` | lint waivers, the elaboration script and the mutant, coverage and layout-check scripts |
+| `dv/scripts/` | SciPy match-size report |
+| `.ci/` | `run`, the CI entry point |
 
 ## 6 Running
 
@@ -399,7 +405,7 @@ lx_merge alone at ten-cycle slots), layout (`make pnr`) and the gate netlist che
 side.
 Build products go to `build/`.
 
-### CI cost
+### 6.1 CI cost
 
 Most of the CPU time of CI goes to the C++ compiles of the Verilated harness, above all at 64
 ports. Four changes make CI cheaper without dropping a build set, test, proof, mutant or coverage
@@ -442,7 +448,7 @@ from an empty cache, on the same shared machine.
 On two cores the sum after comes to 50 minutes of CPU time per core, against 81 minutes before.
 `.ci/run` was then timed restricted to two cores (`taskset -c 0,1`, clean clone, empty HOME), with
 the other six cores of the machine running synthesis, layout and simulation, as the table below
-shows. Every target passed in both runs.
+shows. Every target passed in each of the three runs.
 
 | Commit | Wall time | test | coverage | lint | mutants | elab | formal |
 |---|---|---|---|---|---|---|---|
