@@ -20,8 +20,8 @@ replaces, and every configuration copy equal to the next-cycle value of the cycl
 (section 19.4 of the specification).
 
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
-duplicated or misrouted cell fails the test. It also checks the per-output multicast order of the
-line-card protocol: the copies of one input must reach every output in announce order. The check
+duplicated or misrouted cell fails the test. It also checks that the copies of one input reach every output
+in announce order, as the line-card protocol requires. The check
 holds for an input until one of its grant messages is lost or one of its copies is pruned or
 announced again, and a multicast test fails if it checks no copy.
 
@@ -130,8 +130,9 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``reset_first_write_8_1_10``, ``reset_first_write_traffic_8_1_10``,
        ``reset_first_read_8_1_10``, ``reset_first_read_traffic_8_1_10``,
        ``reset_first_write_24_4_16``, ``reset_first_write_traffic_24_4_16``,
-       ``reset_first_read_24_4_16``, ``reset_first_read_traffic_24_4_16``; the accesses right
-       after reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
+       ``reset_first_read_24_4_16`` and ``reset_first_read_traffic_24_4_16``. The accesses
+       right after reset of ``reset_mid_traffic_restart_*`` and ``reset_stale_restart_ack*``
+       belong here too.
      -
    * - Port enables and pause
      - ``port_enables_and_pause_24_4_16``, ``port_enables_and_pause_64_4_12``,
@@ -164,9 +165,10 @@ rank on top and all but one of them win nothing. The tests count the matchings i
 input is passed over before the j-th effective input and those with fewer effective inputs than j,
 and fail below the counts given in the list.
 
-``mc_target_cell_delay_j8`` and ``mc_target_cell_delay_j8_long`` take the reference load and the
-weights from the output of ``make -C dv study`` and run the block at j = 8 under Bernoulli
-multicast arrivals with mean fanout four. The same binary then runs the reference model at
+``mc_target_cell_delay_j8`` and ``mc_target_cell_delay_j8_long`` take the reference load from the
+output of ``make -C dv study``, fail unless the study ran at the WEIGHT_A and WEIGHT_F of their list
+line (15 and 1), and run the block at j = 8 under Bernoulli multicast arrivals with mean fanout
+four. The same binary then runs the reference model at
 j = PORTS on the same seed, load and weights. Its line cards draw the same cells, and a digest of
 the arrivals of every slot must match that of the first run. The test fails when the mean cell
 delay at j = 8 is more than 1.15 times that of pure WBA. Because both runs see the same arrivals,
@@ -289,7 +291,7 @@ before the drain. The tests are listed in the table below.
 Test                                       Case and check
 =========================================  ===================================================================
 reset_mid_traffic_link_errors_16_4_12      the reset test with 2 % CRC errors, 2 % lost request messages,
-                                           0.5 % skipped sequence numbers and 3 % lost grant messages; every
+                                           0.5 % skipped sequence numbers and 3 % lost grant messages. Every
                                            port must restart and every cell must be delivered or lost in a reset
 register_changes_high_fanout_16_4_12       the register test under multicast with a mean fanout of 12 of the 16
                                            outputs, so that offset, CFG_LEAD and CFG_DELAY changes and the
@@ -594,9 +596,10 @@ lx_mcsel cover       8_1_10    24     Bitwuzla  ``make formal``
 The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
 give the reason for each.
 
-The results of the last run of ``make formal`` are given in the table below. ``.ci/run`` ran it
-on commit c14ae24, restricted to two cores and beside the other five targets, with FORMAL_JOBS at
-its default.
+The task times of the run of ``make formal`` on commit c14ae24 are given in the table below.
+``.ci/run`` ran it restricted to two cores and beside the other five targets, with FORMAL_JOBS at
+its default. The run on commit 5b8bffe also passed all ten tasks, in 988 s for the target, and its
+task times are not given here.
 
 ===================  ======  ========  ======================
 Task                 Result  Time (s)  Target
