@@ -38,7 +38,17 @@ from a model in the unit testbench, never from the design.
 
 A test is one line of a test list: name, parameter set (ports_classes_slotcycles), seed, scenario
 and options. ``dv/tests/cases/top.list`` runs under ``make test``, and ``dv/tests/cases/long.list``
-holds longer runs outside CI.
+holds longer runs outside CI. Each scenario names the options that it reads, and the harness
+fails a test with an option outside them before the run starts. An option that the scenario names
+but does not read fails an otherwise passing test at its end.
+
+A drain that runs out of time prints the model's nonzero event counters and a line for each output
+without credit or with cells in its egress buffer, for the data slots still in flight, for each port
+that awaits restart, for each VOQ that still holds cells, with the count at the line card, the count
+reported and the block's counter, for each queued multicast cell and for each multicast cell not yet
+delivered. Every test prints the largest load that its random arrivals offered to one output, in
+cells per data slot, and a line that starts with ``overload`` for each output offered more than one.
+Such a test is not failed, because some tests overload an output on purpose.
 
 2 Tests by Feature
 ==================
@@ -96,7 +106,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``reset_stale_restart_ack``, ``reset_stale_restart_ack_24_4_16``,
        ``reset_first_events_8_1_10``, ``reset_first_events_traffic_8_1_10``,
        ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``,
-       ``reset_mid_traffic_link_errors_16_4_12``, ``lane_phase_quiet_slots_8_1_10``
+       ``reset_mid_traffic_link_errors_16_4_12``, ``lane_phase_quiet_slots_8_1_10``,
+       ``restart_message_burst_8_1_10``, ``restart_message_burst_13_2_11``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -149,7 +160,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
    * - Multicast queue, age and HOL bound
      - ``mc_age_saturation``, ``mc_hol_bound_classes_r1_24_4_16``, ``mc_hol_bound_64_ports``,
        ``mc_hol_bound_64_ports_long`` (long), ``mc_weight_top_range_16_4_12``,
-       ``mc_hol_bound_broadcast_a1_f4_13_2_11``
+       ``mc_hol_bound_broadcast_a1_f4_13_2_11``, ``announce_full_queue_at_retire_8_1_10``,
+       ``announce_full_queue_at_retire_13_2_11``
      -
    * - Multicast and unicast merge
      - ``mc_slots_0_mixed_traffic``, ``mc_slots_8_mixed_traffic``, ``mc_slots_16_mixed_traffic``
@@ -280,6 +292,17 @@ WEIGHT_F 4 (64 matchings at 13 ports) with broadcast cells from three inputs aga
 single-output cells from the others. The offered load is above what the outputs can carry, so the
 line cards' queues grow during the run and drain after it.
 
+``announce_full_queue_at_retire_*`` meet an announce into a full multicast queue with the retire of
+its HOL cell, in twelve rounds under traffic. One input queues five single-output cells for one
+output, and neither carries other traffic. The line card of that output reports no free cell, so
+four cells are taken and the HOL cell waits. The line card of the input then announces the fifth
+cell in its message of a chosen slot X, and that of the output reports its free cells again in the
+message of slot X − 1. The output is eligible again in M(X + 1), the HOL cell retires with it, and
+the announce applied in slot X + 1 finds the queue full. The retire is made first, so the grant
+message of M(X + 1) must show the retire and an expected sequence number five past the HOL cell.
+Each round must reach its corner, and ANNOUNCE_DROP must stay 0. The test prints the rounds that
+reached it and every retire of the run, at any input, that such an announce met.
+
 Four tests combine conditions that the other tests create only one at a time. The reset test
 takes the error options of the link error and lost grant tests, which then run from the start of
 traffic through both resets, their quiet slots and the restart handshakes, and stop 300 slots
@@ -303,16 +326,37 @@ lost_grant_messages_few_credits_11_3_15    the lost grant test with egress buffe
 =========================================  ===================================================================
 
 ``reset_stale_restart_ack`` is counterexample 3 of the link protocol model as a test. The grant
-links have a fiber delay of six slots (seven at 24_4_16). A port restarts late in a run with one
+links have the longest fiber delay, in whole slots, that two limits of the specification allow. The
+quiet slots at their reset value must cover R of section 5.7, and the tag of a credit report must
+stay within the 16 data slots of the credit history of section 7.1, although it lags by the fiber
+and by the time that the crossbar model takes to count a cell into its egress buffer. The test
+derives both from the parameter set and its setup and prints them. In ``make test`` the credit
+history is the tighter limit at both sets, with six slots at 8_1_10 (eleven under the quiet slots)
+and seven at 24_4_16 (thirteen). A longer fiber leaves every credit report outside the history, so
+credits only fall and the run stops with every output at 0. A port restarts late in a run with one
 unicast cell to its own output, and its line card refreshes that VOQ in every message. The first
-matching with the port live grants the cell, and the block is reset while that grant message is
-on the fiber and the line card is still acknowledging. The next run starts at once, so
-acknowledgements that report the sent cell reach its quiet slots. The port must restart with a VOQ
-count of 0, the cell must be lost once with its data slot and never granted again, and every VOQ
-count and credit must heal. The same test run once on the model with QUIET_SLOTS at 0 failed with
-a grant to the empty VOQ. Both resets of the test also make an APB access whose access phase
-starts in the first cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write
-and a read in the first cycle after ``rst_n`` rises.
+matching with the port live grants the cell, and the block is reset while that grant message is on
+the fiber and the line card is still acknowledging. The next run starts at once, so acknowledgements
+that report the sent cell reach its quiet slots. The port must restart with a VOQ count of 0, the
+cell must be lost once with its data slot and never granted again, and every VOQ count and credit
+must heal. The same test run once on the model with QUIET_SLOTS at 0 failed with a grant to the
+empty VOQ. Both resets of the test also make an APB access whose access phase starts in the first
+cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write and a read in the first
+cycle after ``rst_n`` rises.
+
+``restart_message_burst_*`` start the block three times under traffic, once from bring-up with
+QUIET_SLOTS at 16 and after two resets with QUIET_SLOTS at 0 and 2. In each start the line cards of
+half the ports, every other port and then the other half in turn, send their first acknowledgement
+from slot QUIET_SLOTS on as two messages back to back and leave the next slot without a message. The
+restart message and a later message of the same lane then end in one slot, which section 17 of the
+specification covers. The grant message of the matching before the port turns live must echo the
+restart message, that of the first live matching the second message, and the port must turn live two
+slots after the burst. In the first and third start the line cards complete their messages early in
+the slot, so that the second message ends by the cut-off and waits behind the restart message with
+LANE_SLIP. In the second they keep the usual phase, at which the second message ends after the
+cut-off at 8_1_10 and 13_2_11 and enters the emptied buffer without one. LANE_SLIP must count
+exactly the bursts that end by the cut-off, and SEQ_GAP must stay 0. The test prints the number of
+restarts that had both messages in one slot and fails unless every burst port had one.
 
 ``lane_phase_quiet_slots_8_1_10`` resets the block after a drained run and starts it again with
 QUIET_SLOTS at its reset value of 16. The restart acknowledgements of the line cards fall in the

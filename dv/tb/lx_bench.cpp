@@ -185,6 +185,7 @@ void Bench::account_slot() {
   }
   figures.occupancy_sum += static_cast<double>(total) / params.ports;
   ++figures.occupancy_samples;
+  if (context.traffic.active) ++figures.traffic_slots;
 }
 
 bool Bench::run_cycles(int64_t cycles) {
@@ -336,6 +337,8 @@ bool Bench::drain(int64_t max_slots) {
       }
     }
     context.failure += ": cells stuck at" + detail + strf(" %zu multicast cells undelivered", context.mc_origins.size());
+    report_outstanding();
+    context.failure += " (outstanding state in the drain lines of the log)";
     return false;
   }
   const Figures& figures = context.figures;
@@ -362,6 +365,69 @@ bool Bench::expect_zero_counters(uint32_t events, const std::string& when) {
   return true;
 }
 
+// What a drain that timed out still waits for, one line each, so that the log names the VOQs,
+// HOL cells, credits, messages and data slots behind the time-out.
+void Bench::report_outstanding() {
+  const int ports   = params.ports;
+  const int classes = params.classes;
+  const int limit   = 80;
+  int lines         = 0;
+  auto line = [&](const std::string& text) {
+    if (lines++ < limit) printf("drain: %s\n", text.c_str());
+  };
+
+  // Block state first, then what each line card still holds
+  line(strf("slot %lld, scheduler %s, ports live %016llx of %016llx", static_cast<long long>(full_slot_),
+            model.running() ? "running" : "stopped", static_cast<unsigned long long>(model.live_mask()),
+            static_cast<unsigned long long>(context.all_ports())));
+  for (int event = 0; event < lx::kEvents; ++event) {
+    if (model.counter(event) != 0) line(strf("counter %s %u", event_name(event), model.counter(event)));
+  }
+  for (int output = 0; output < ports; ++output) {
+    const EgressBuffer& buffer = fabric.egress[output];
+    if (buffer.occupancy == 0 && buffer.drain_rate > 0.0 && model.credit(output) > 0) continue;
+    line(strf("output %d: credit %u, egress buffer %d of %d, drain rate %.2f", output, model.credit(output),
+              buffer.occupancy, buffer.capacity, buffer.drain_rate));
+  }
+  if (!fabric.idle()) {
+    line(strf("crossbar: cells sent for %zu data slots not yet resolved, oldest data slot %lld",
+              fabric.pending_data_slots(), static_cast<long long>(fabric.oldest_pending())));
+  }
+  for (int port = 0; port < ports; ++port) {
+    const LineCard& card = cards[port];
+    if (card.acking() || !card.timed() || !card.send_requests) {
+      line(strf("line card %d: %s%s%s", port, card.acking() ? "acknowledging a restart " : "",
+                card.timed() ? "" : "without grant-link timing ", card.send_requests ? "" : "sending no requests"));
+    }
+    for (int output = 0; output < ports; ++output) {
+      for (int cls = 0; cls < classes; ++cls) {
+        const uint64_t cells = card.voq_cells(output, cls);
+        const uint32_t count = model.voq_count(port, output, cls);
+        if (cells == 0 && count == 0) continue;
+        line(strf("VOQ %d->%d class %d: %llu cells at the line card, %llu reported, block counter %u", port, output,
+                  cls, static_cast<unsigned long long>(cells),
+                  static_cast<unsigned long long>(card.reported_cells(output, cls)), count));
+      }
+    }
+    const auto& queue = card.multicast();
+    for (size_t index = 0; index < queue.size(); ++index) {
+      const MulticastCell& cell = queue[index];
+      line(strf("multicast %d cell %zu (%s): waits for %016llx, class %d, announced in slot %lld, block queue %u, "
+                "announced %d", port, index, index == 0 ? "front" : "queued",
+                static_cast<unsigned long long>(cell.pending), cell.cls, static_cast<long long>(cell.sent_slot),
+                model.mc_queue_size(port), card.next_announce()));
+    }
+  }
+  for (const auto& entry : context.mc_origins) {
+    const McOrigin& origin = entry.second;
+    line(strf("multicast cell %llu: wants %016llx, delivered %016llx, pruned %016llx, lost %016llx",
+              static_cast<unsigned long long>(entry.first), static_cast<unsigned long long>(origin.want),
+              static_cast<unsigned long long>(origin.delivered), static_cast<unsigned long long>(origin.pruned),
+              static_cast<unsigned long long>(origin.lost)));
+  }
+  if (lines > limit) printf("drain: %d more lines left out\n", lines - limit);
+}
+
 // ---- Figures ---------------------------------------------------------------------------
 
 void Bench::open_window() {
@@ -381,6 +447,23 @@ double Bench::window_offered() const {
 
 double Bench::window_accepted() const {
   return static_cast<double>(context.figures.uc_delivered - window_delivered_) / (window_slots() * params.ports);
+}
+
+// Random arrivals per output against the one cell that an output takes per data slot
+void Bench::print_output_load() {
+  const Figures& figures = context.figures;
+  if (figures.traffic_slots == 0) return;
+  const double slots = static_cast<double>(figures.traffic_slots);
+  int busiest        = 0;
+  for (int output = 0; output < params.ports; ++output) {
+    const double load = figures.output_offered[output] / slots;
+    if (load > 1.0) {
+      printf("overload output %d offered %.3f cells per data slot, more than it can take\n", output, load);
+    }
+    if (figures.output_offered[output] > figures.output_offered[busiest]) busiest = output;
+  }
+  printf("figure output_load_max        %.3f cells per data slot (output %d, %llu slots of traffic)\n",
+         figures.output_offered[busiest] / slots, busiest, static_cast<unsigned long long>(figures.traffic_slots));
 }
 
 void Bench::print_figures() {

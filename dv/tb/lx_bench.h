@@ -129,6 +129,7 @@ class Bench {
   double window_accepted() const;
   int64_t slot() const { return full_slot_; }
   void print_figures();
+  void print_output_load();
 
   lx::Params params;
   Context context;
@@ -157,6 +158,7 @@ class Bench {
 
  private:
   void account_slot();
+  void report_outstanding();
 
   int64_t full_slot_          = 0;   // slot number without wrap while running
   uint32_t last_slot16_       = 0;

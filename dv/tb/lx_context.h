@@ -5,6 +5,7 @@
 #ifndef LX_CONTEXT_H
 #define LX_CONTEXT_H
 
+#include <array>
 #include <cstdint>
 #include <string>
 #include <unordered_map>
@@ -70,6 +71,10 @@ struct Figures {
   uint64_t input_max          = 0;    // largest input total
 
   uint64_t egress_max = 0;
+
+  // random arrivals per output while traffic is on
+  std::array<uint64_t, lx::kMaxPorts> output_offered{};
+  uint64_t traffic_slots = 0;
 };
 
 // ---- Context --------------------------------------------------------------------

@@ -51,7 +51,10 @@ class Fabric {
   uint8_t credit_tag() const { return static_cast<uint8_t>(last_resolved_); }
   int64_t data_slot_estimate() const { return config_count_; }
   int64_t last_resolved() const { return last_resolved_; }
+  int64_t resolve_delay() const { return resolve_delay_; }
   bool idle() const { return sends_.empty(); }
+  size_t pending_data_slots() const { return sends_.size(); }
+  int64_t oldest_pending() const { return sends_.empty() ? -1 : sends_.begin()->first; }
 
   std::vector<EgressBuffer> egress;
   int64_t link_delay = 0;  // added to the resolve delay for fiber on the grant links

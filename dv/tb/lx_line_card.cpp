@@ -58,7 +58,17 @@ void LineCard::step(PcsLink& link) {
     --faults.skip;
     return;
   }
+  const bool restart_burst = state_ == State::kAcking && faults.restart_burst_from >= 0 &&
+                             slot >= faults.restart_burst_from && faults.burst == 0;
   build_message(link, slot, true);
+  // The slot after the burst stays empty, so that the lane buffer drains the second message
+  if (restart_burst) {
+    faults.burst              = 1;
+    faults.skip               = 1;
+    faults.restart_burst_from = -1;
+    restart_burst_slot        = slot;
+    restart_burst_seq         = static_cast<uint8_t>(request_seq_ - 1);
+  }
   for (; faults.burst > 0; --faults.burst) {
     const bool bad_refresh = faults.burst == 1 && faults.dropped_field > 0 && context_.params.ports < 64;
     if (bad_refresh) --faults.dropped_field;
@@ -126,6 +136,7 @@ void LineCard::arrivals() {
       }
     }
     add_unicast(output, cls);
+    ++context_.figures.output_offered[output];
   }
 
   // Multicast
@@ -152,6 +163,7 @@ void LineCard::arrivals() {
     }
     const int cls = traffic.mc_class >= 0 ? traffic.mc_class : rng.below(classes);
     if (bitmap != 0) add_multicast(bitmap, cls);
+    for (int output = 0; output < ports; ++output) context_.figures.output_offered[output] += (bitmap >> output) & 1;
   }
 }
 
@@ -203,7 +215,8 @@ void LineCard::build_message(PcsLink& link, int64_t slot, bool with_arrivals, bo
   message.restart_ack = state_ == State::kAcking && !faults.withhold_ack;
 
   // Multicast announce
-  const int window = std::min<int>(announce_window, static_cast<int>(multicast_.size()));
+  const int ahead  = announce_window + (slot == faults.extra_announce_slot ? 1 : 0);
+  const int window = std::min<int>(ahead, static_cast<int>(multicast_.size()));
   if (next_announce_ < window) {
     MulticastCell& cell     = multicast_[next_announce_];
     message.announce_valid  = true;
@@ -256,6 +269,7 @@ void LineCard::apply_faults(RequestMessage& message, int64_t slot) {
     --faults.zero_credits;
     message.credit_free = 0;
   }
+  if (slot < faults.zero_credit_until) message.credit_free = 0;
   if (faults.zero_refresh >= 0) {
     message.refresh_port  = static_cast<uint8_t>(faults.zero_refresh / classes);
     message.refresh_class = static_cast<uint8_t>(faults.zero_refresh % classes);

@@ -47,6 +47,9 @@ struct MessageFaults {
   int dropped_field  = 0;      // bursts whose last message carries a refresh of port 63
   int high_announce  = 0;      // announces of the next sequence number with only bitmap bit 40 set
   bool withhold_ack  = false;  // restart_ack left 0 while acknowledging a restart
+  int64_t restart_burst_from  = -1;  // first acknowledging message from this slot on gets a second one and a gap
+  int64_t zero_credit_until   = 0;   // messages of earlier slots report no free cell
+  int64_t extra_announce_slot = -1;  // the message of this slot announces one cell past the window
 };
 
 // Line-card faults injected by a test.
@@ -76,11 +79,16 @@ class LineCard {
   size_t multicast_cells() const { return multicast_.size(); }
   uint64_t largest_voq() const;
   bool acking() const { return state_ == State::kAcking; }
+  int next_announce() const { return next_announce_; }
+  uint64_t reported_cells(int output, int cls) const { return reported_[voq_index(output, cls)]; }
+  const std::deque<MulticastCell>& multicast() const { return multicast_; }
   bool timed() const { return anchored_; }
 
   LineCardErrors errors;
   MessageFaults faults;
   uint64_t bad_fields_sent = 0;
+  int64_t restart_burst_slot = -1;  // slot of the burst that restart_burst_from asked for
+  uint8_t restart_burst_seq  = 0;   // seq of the first message of that burst
   int phase = 0;  // cycle in slot at which request messages complete
   int announce_window = 4;  // cells announced ahead of the oldest one not known retired
   bool send_requests = true;

@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <cstdio>
+#include <set>
 #include <string>
 
 #include "lx_bench.h"
@@ -12,6 +13,8 @@
 using namespace lxtb;
 
 namespace {
+
+const std::set<std::string> kMainOptions = {"name", "scenario", "seed", "params", "model-only", "dump", "verbose"};
 
 bool parse_params(const std::string& text, lx::Params& params) {
   int ports = 0, classes = 0, slot_cycles = 0;
@@ -55,6 +58,13 @@ int main(int argc, char** argv) {
     return verdict(name, false, "unknown scenario '" + scenario + "'; known:" + known);
   }
 
+  // Options checked before anything runs
+  for (const std::string& key : args.given()) {
+    if (!kMainOptions.count(key) && !found->second.options.count(key)) {
+      return verdict(name, false, "unknown option --" + key + " for scenario " + scenario);
+    }
+  }
+
   // Parameter set: the Verilator build fixes it, the model takes any
   lx::Params params = verilated_dut_available() && !model_only ? verilated_params() : lx::Params();
   const std::string requested = args.text("params", "");
@@ -85,9 +95,10 @@ int main(int argc, char** argv) {
   bench.context.verbose = args.has("verbose");
   if (!dump.empty() && !bench.scoreboard.open_dump(dump)) return verdict(name, false, "cannot write " + dump);
 
-  const bool passed = found->second(bench, args) && bench.ok();
+  const bool passed = found->second.run(bench, args) && bench.ok();
+  bench.print_output_load();
   const std::vector<std::string> unused = args.unused();
-  if (passed && !unused.empty()) return verdict(name, false, "unknown option --" + unused.front());
+  if (passed && !unused.empty()) return verdict(name, false, "option --" + unused.front() + " was never read");
   if (!passed && !bench.context.failed) bench.context.fail("scenario returned failure without a reason");
   printf("cycles %lld digest %016llx\n", static_cast<long long>(bench.context.cycle),
          static_cast<unsigned long long>(bench.digest));

@@ -70,8 +70,9 @@ class Rng {
 
 // ---- Command-line arguments --------------------------------------------------
 
-// Options are --key value or --key=value; a bare --key is "1". Every option given must be read
-// by the test, so a misspelt option fails the run instead of being ignored.
+// Options are --key value or --key=value; a bare --key is "1". Every option given must be known
+// to the scenario before it runs and read by it by the end, so a misspelt option fails the run
+// instead of being ignored.
 class Args {
  public:
   bool parse(int argc, char** argv, std::string& error) {
@@ -117,6 +118,12 @@ class Args {
     used_.insert(key);
     auto found = values_.find(key);
     return found == values_.end() ? fallback : std::stod(found->second);
+  }
+
+  std::vector<std::string> given() const {
+    std::vector<std::string> result;
+    for (const auto& entry : values_) result.push_back(entry.first);
+    return result;
   }
 
   std::vector<std::string> unused() const {

@@ -11,6 +11,8 @@
 #include <cstdlib>
 #include <deque>
 #include <fstream>
+#include <initializer_list>
+#include <set>
 #include <sstream>
 
 namespace lxtb {
@@ -68,6 +70,27 @@ void traffic_from(Bench& bench, const Args& args) {
 int64_t drain_limit(const Bench& bench, const Args& args) {
   const int64_t rotation = int64_t(bench.params.ports) * bench.params.classes;
   return args.integer("drain-slots", 2000 + 2 * rotation);
+}
+
+// ---- Option groups ----------------------------------------------------------------------
+
+constexpr unsigned kSetup   = 1u << 0;  // setup_from
+constexpr unsigned kTraffic = 1u << 1;  // traffic_from
+constexpr unsigned kDrain   = 1u << 2;  // drain_limit
+
+std::set<std::string> options(unsigned groups, std::initializer_list<const char*> own) {
+  std::set<std::string> result(own.begin(), own.end());
+  if (groups & kSetup) {
+    result.insert({"delay", "lead", "mc-j", "weight-a", "weight-f", "mc-slots", "egress-capacity", "egress-drain",
+                   "sync-period", "reset-cycles", "sync-tolerance", "sync-confirm", "sync-loss", "sync-width",
+                   "offset"});
+  }
+  if (groups & kTraffic) {
+    result.insert({"uc-load", "mc-rate", "mc-fanout", "broadcast", "hot-fraction", "hot-output", "mc-class",
+                   "broadcast-inputs"});
+  }
+  if (groups & kDrain) result.insert("drain-slots");
+  return result;
 }
 
 bool check_latency(Bench& bench, bool exact) {
@@ -1945,6 +1968,10 @@ bool reset_with_access(Bench& bench, const ApbTransfer& transfer, int reset_cycl
   return true;
 }
 
+// RESTART_CTRL.QUIET_SLOTS after reset, and the data slots of the credit history
+constexpr int64_t kQuietSlotsReset = 16;
+constexpr int64_t kCreditHistory   = 16;
+
 bool reset_with_access_at_clear_end(Bench& bench, const ApbTransfer& transfer, int reset_cycles) {
   return reset_with_access(bench, transfer, reset_cycles, 2 + 2 * bench.params.ports);
 }
@@ -1956,10 +1983,36 @@ bool reset_stale_restart_ack(Bench& bench, const Args& args) {
   const int output       = static_cast<int>(args.integer("stale-output", port)) % ports;
   const int voq          = output * bench.params.classes;
   const int reset_cycles = static_cast<int>(args.integer("reset-cycles", 2));
-  const int64_t fiber    = args.integer("fiber-slots", 6);
-  const int64_t silent   = args.integer("silent-slots", 245 + fiber);
   Setup setup            = setup_from(args);
-  bench.set_grant_delay(fiber * slot_cycles);
+
+  // The longest grant fiber within two limits of the specification, in whole slots, because the
+  // line cards time their requests from the grant words as they arrive. QUIET_SLOTS at its reset
+  // value must cover R, which runs from b(m + 1) through the launch latency and offset, the grant
+  // message, the fiber, up to one slot of waiting and the request message. The credit tag of a
+  // report applied in slot m must stay within 15 data slots of m + 1 + D, and it lags by the fiber
+  // and the crossbar's resolve time from the configuration launch to the request message.
+  int64_t offset = 0;
+  for (int port_offset : setup.launch_offset) offset = std::max<int64_t>(offset, port_offset);
+  offset                     = std::min<int64_t>(offset, 2 * slot_cycles);
+  const int64_t delay        = std::max(setup.cfg_delay, 1);
+  const int64_t lead         = std::min(setup.cfg_lead, slot_cycles - 2);
+  const int64_t quiet        = kQuietSlotsReset * (slot_cycles - 1);
+  const int64_t overhead     = kLaunchLatency + offset + kGrantWords + slot_cycles + kRequestWords;
+  const int64_t tag_cycles   = bench.fabric.resolve_delay() + kRequestWords - 1 - bench.cards[port].phase - lead;
+  const int64_t tag_lag      = delay + 2 + (tag_cycles + slot_cycles - 1) / slot_cycles;
+  const int64_t quiet_slots  = (quiet - overhead) / slot_cycles;
+  const int64_t credit_slots = kCreditHistory - 1 - tag_lag;
+  const int64_t fiber_slots  = std::min(quiet_slots, credit_slots);
+  const int64_t fiber        = fiber_slots * slot_cycles;
+  const int64_t silent       = args.integer("silent-slots", 245 + fiber_slots);
+  printf("figure grant_fiber            %lld slots, of %lld under QUIET_SLOTS x (S - 1) = %lld cycles and %lld "
+         "under the credit history\n", static_cast<long long>(fiber_slots), static_cast<long long>(quiet_slots),
+         static_cast<long long>(quiet), static_cast<long long>(credit_slots));
+  if (fiber_slots <= 0) {
+    bench.context.fail("no grant fiber fits the quiet slots and the credit history at this build and setup");
+    return false;
+  }
+  bench.set_grant_delay(fiber);
   if (!bench.bring_up(setup)) return false;
   traffic_from(bench, args);
   if (!bench.run_slots(100)) return false;
@@ -3101,42 +3154,265 @@ bool delay_alternate(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
-const std::map<std::string, Scenario>& scenarios() {
-  static const std::map<std::string, Scenario> table = {
-      {"unicast", unicast},
-      {"latency", latency},
-      {"credits", credits},
-      {"link_errors", link_errors},
-      {"grant_loss", grant_loss},
-      {"reset", reset_mid_traffic},
-      {"resync", resync},
-      {"registers", registers},
-      {"commit_positions", commit_positions},
-      {"start_near_sync", start_near_sync},
-      {"lane_phase", lane_phase},
-      {"register_map", register_map},
-      {"enables", enables},
-      {"multicast", multicast},
-      {"mc_age_saturation", mc_age_saturation},
-      {"mc_credit_residue", mc_credit_residue},
-      {"mc_target", mc_target},
-      {"error_events", error_events},
-      {"reset_stale_restart_ack", reset_stale_restart_ack},
-      {"reset_access", reset_access},
-      {"reset_events", reset_events},
-      {"irq_each_event", irq_each_event},
-      {"voq_limit", voq_limit},
-      {"sync_limits", sync_limits},
-      {"commit_pairs", commit_pairs},
-      {"slot_wrap", slot_wrap},
-      {"history_edges", history_edges},
-      {"mc_aged_release", mc_aged_release},
-      {"request_fields", request_fields},
-      {"commit_zero", commit_zero},
-      {"counter_clear_edge", counter_clear_edge},
-      {"dropped_field", dropped_field},
-      {"quiet_lane_phase", quiet_lane_phase},
-      {"delay_alternate", delay_alternate},
+// ---- Restart message and a second message in one slot -----------------------------------------
+
+// The line cards of every other port send their first acknowledgement from slot Q on as two
+// messages back to back, so that the restart message and a later message of the same lane end in
+// one slot, and leave the next slot empty. Both enter the lane buffer in order: the port turns live
+// in the matching after the restart message, which that matching's predecessor echoes, and the
+// second message is applied one slot later without SEQ_GAP. The first start runs at the reset value
+// of Q and each reset of the quiet list with the other half of the ports, all under traffic.
+bool restart_burst(Bench& bench, const Args& args) {
+  const int ports       = bench.params.ports;
+  const uint64_t all    = bench.context.all_ports();
+  const uint64_t chosen = mask_argument(args, "burst-ports", 0x5555555555555555ull) & all;
+  const int64_t slots   = args.integer("slots", 150);
+  std::vector<int64_t> quiet_of_run = {kQuietSlotsReset};
+  for (int quiet : list_argument(args, "quiet", "0,2")) quiet_of_run.push_back(quiet);
+  Setup setup = setup_from(args);
+
+  // A burst port that turns live in M(x) must echo the first message of its burst in M(x - 1) and
+  // the second in M(x), its burst having ended in slot x - 2
+  uint64_t armed         = 0;
+  uint64_t previous_live = 0;
+  std::vector<uint8_t> previous_echo(ports, 0);
+  int64_t corners = 0;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    if (record.slot == 0) previous_live = 0;
+    for (int port = 0; port < ports && port < int(record.echo_seq.size()); ++port) {
+      const bool turned_live = ((record.live_mask & ~previous_live) >> port) & 1;
+      if (turned_live && ((armed >> port) & 1)) {
+        const LineCard& card = bench.cards[port];
+        const uint8_t first  = card.restart_burst_seq;
+        if (card.restart_burst_slot + 2 == int64_t(record.slot) && previous_echo[port] == first &&
+            record.echo_seq[port] == uint8_t(first + 1)) {
+          ++corners;
+        } else {
+          bench.context.fail(strf("port %d is live from M(%u) after a burst in slot %lld of seq %u and %u, but "
+                                  "M(%u) echoes %u and M(%u) echoes %u", port, record.slot,
+                                  static_cast<long long>(card.restart_burst_slot), first, uint8_t(first + 1),
+                                  record.slot - 1, previous_echo[port], record.slot, record.echo_seq[port]));
+        }
+        armed &= ~(1ull << port);
+      }
+      previous_echo[port] = record.echo_seq[port];
+    }
+    previous_live = record.live_mask;
+  };
+
+  // The second message ends after the cut-off at the usual phase, so that it enters the emptied
+  // buffer, and by the cut-off at the early phase, so that it waits behind the restart message
+  const int slot_cycles   = bench.params.slot_cycles;
+  const int usual_phase   = (slot_cycles - 4) / 2;
+  const int early_phase   = slot_cycles - 3 - kRequestWords;
+  int64_t bursts = 0;
+  for (size_t run = 0; run < quiet_of_run.size() && bench.ok(); ++run) {
+    const uint64_t burst_ports = run % 2 == 0 ? chosen : all & ~chosen;
+    const int64_t quiet        = quiet_of_run[run];
+    const int phase            = run % 2 == 0 ? early_phase : usual_phase;
+    const bool slip            = phase + kRequestWords <= slot_cycles - 3;
+    for (int port = 0; port < ports; ++port) {
+      const bool burst = (burst_ports >> port) & 1;
+      bench.cards[port].faults.restart_burst_from = burst ? quiet : -1;
+      bench.cards[port].restart_burst_slot        = -1;
+      bench.cards[port].phase                     = burst ? phase : usual_phase;
+    }
+    armed = burst_ports;
+
+    // First start from bring-up with arrivals from the first acknowledgement on, then resets in
+    // mid-traffic
+    if (run == 0) {
+      traffic_from(bench, args);
+      if (!bench.bring_up(setup)) return false;
+    } else {
+      bench.assert_reset(setup.reset_cycles);
+      if (!bench.write(kRegRestartCtrl, static_cast<uint32_t>(quiet))) return false;
+      if (!start_after_reset(bench, setup) || !bench.wait_live(40)) return false;
+    }
+    if (!bench.run_slots(4)) return false;
+    if (armed != 0) {
+      bench.context.fail(strf("burst ports %016llx never turned live", static_cast<unsigned long long>(armed)));
+      return false;
+    }
+
+    // The second message of every burst slips exactly when it ends by the cut-off
+    const uint32_t slips    = bench.read_counter(lx::kLaneSlip);
+    const uint32_t expected = slip ? uint32_t(popcount64(burst_ports)) : 0;
+    if (!bench.ok()) return false;
+    printf("figure restart_burst          start %zu, QUIET_SLOTS %lld, ports %016llx, phase %d, LANE_SLIP %u\n",
+           run, static_cast<long long>(quiet), static_cast<unsigned long long>(burst_ports), phase, slips);
+    if (slips != expected) {
+      bench.context.fail(strf("LANE_SLIP counts %u after %d restart bursts at phase %d, expected %u", slips,
+                              popcount64(burst_ports), phase, expected));
+      return false;
+    }
+    bursts += popcount64(burst_ports);
+    if (!bench.clear_counter(lx::kLaneSlip)) return false;
+    if (!bench.expect_zero_counters(bit(lx::kCrcError) | bit(lx::kSeqGap) | bit(lx::kLaneDrop) | bit(lx::kFieldError),
+                                    strf("after start %zu", run))) {
+      return false;
+    }
+    if (!bench.run_slots(slots)) return false;
+  }
+  bench.on_record = nullptr;
+  if (!bench.ok()) return false;
+  bench.print_figures();
+  printf("figure restart_burst_slots    %lld of %lld restarts had the restart message and a second message "
+         "in one slot\n", static_cast<long long>(corners), static_cast<long long>(bursts));
+  if (corners == 0 || corners != bursts) {
+    bench.context.fail("a restart message never shared its slot with a second message of its lane");
+    return false;
+  }
+  return finish(bench, args, kNeverEvents | bit(lx::kCrcError) | bit(lx::kSeqGap));
+}
+
+// ---- Announce into a full queue as its HOL cell retires ---------------------------------------
+
+// Multicast queue depth of an input (MC_QUEUE_DEPTH)
+constexpr int kQueueDepth = 4;
+
+// One input queues five single-output cells for one output whose line card reports no free cell,
+// so four are taken and the HOL cell waits. The line card then announces the fifth cell in its
+// message of slot X and reports its free cells again in the message of slot X - 1, so that the
+// output is eligible in M(X + 1) and the HOL cell retires with it. The announce is applied in that
+// same slot X + 1 against the full queue, and because the retire is made first it must be taken:
+// the grant message of M(X + 1) shows the retire and E five past the HOL cell. Every round checks
+// its own matching, and the figure also counts the corners that the other inputs meet by chance.
+bool announce_at_retire(Bench& bench, const Args& args) {
+  const int ports       = bench.params.ports;
+  const int slot_cycles = bench.params.slot_cycles;
+  const int input       = static_cast<int>(args.integer("corner-input", 1)) % ports;
+  const int output      = static_cast<int>(args.integer("corner-output", ports - 2)) % ports;
+  const int rounds      = static_cast<int>(args.integer("rounds", 12));
+  Setup setup           = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+
+  // The corner pair carries only the directed cells
+  traffic_from(bench, args);
+  Traffic& traffic = bench.context.traffic;
+  traffic.input_mask &= ~(1ull << input);
+  traffic.uc_dest_mask &= ~(1ull << output);
+  traffic.mc_dest_mask &= ~(1ull << output);
+  LineCard& card   = bench.cards[input];
+  LineCard& egress = bench.cards[output];
+
+  int64_t corners     = 0;
+  int64_t directed    = 0;
+  int64_t last_record = -1;
+  int64_t target      = -1;
+  lx::McStatus at_target;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    last_record = record.slot;
+    for (int port = 0; port < ports && port < int(record.mc.size()); ++port) {
+      const lx::McStatus& status = record.mc[port];
+      if (!status.hol || !status.retire || ((status.expected_seq - status.hol_seq) & 15) != kQueueDepth + 1) continue;
+      ++corners;
+      if (port == input && int64_t(record.slot) == target) ++directed;
+    }
+    if (int64_t(record.slot) == target && record.mc.size() > size_t(input)) at_target = record.mc[input];
+  };
+
+  for (int round = 0; round < rounds && bench.ok(); ++round) {
+    // Previous cells gone and their grants past the credit reports
+    if (!bench.run_until([&] { return card.multicast_cells() == 0 && bench.model.mc_queue_size(input) == 0; },
+                         400 * (slot_cycles + 1), "the corner input's queue to empty") ||
+        !bench.run_slots(12)) {
+      return false;
+    }
+
+    // Queue full behind a HOL cell that waits on the output's credit
+    egress.faults.zero_credit_until = INT64_MAX;
+    if (!bench.run_slots(4)) return false;
+    for (int cell = 0; cell <= kQueueDepth; ++cell) card.add_multicast(1ull << output, cell % bench.params.classes);
+    if (!bench.run_until(
+            [&] {
+              return bench.model.mc_queue_size(input) == uint32_t(kQueueDepth) &&
+                     card.next_announce() == kQueueDepth && bench.model.credit(output) == 0;
+            },
+            40 * (slot_cycles + 1), "a full queue at the corner input") ||
+        !bench.run_slots(round % 5)) {
+      return false;
+    }
+
+    // Credit back for M(X + 1), fifth announce applied in slot X + 1
+    const int64_t slot              = card.current_slot() + 4;
+    card.faults.extra_announce_slot = slot;
+    egress.faults.zero_credit_until = slot - 1;
+    target                          = slot + 1;
+    if (!bench.run_until([&] { return last_record >= target; }, 10 * (slot_cycles + 1), "the matching of the retire")) {
+      return false;
+    }
+    if (directed != round + 1) {
+      bench.context.fail(strf("round %d: M(%lld) shows input %d with hol %d, retire %d, HOL cell %u and E %u; the "
+                              "announce of its fifth cell did not meet the retire", round,
+                              static_cast<long long>(target), input, at_target.hol, at_target.retire,
+                              at_target.hol_seq, at_target.expected_seq));
+      return false;
+    }
+  }
+  bench.on_record = nullptr;
+  if (!bench.ok()) return false;
+  bench.print_figures();
+  printf("figure announce_at_retire     %lld directed of %d rounds, %lld retires met by such an announce at any input\n",
+         static_cast<long long>(directed), rounds, static_cast<long long>(corners));
+  if (directed == 0) {
+    bench.context.fail("no announce into a full queue met the retire of its HOL cell");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+const std::map<std::string, ScenarioEntry>& scenarios() {
+  static const std::map<std::string, ScenarioEntry> table = {
+      {"unicast", {unicast, options(kSetup | kTraffic | kDrain, {"backlog-bound", "min-accept", "slots", "warmup"})}},
+      {"latency", {latency, options(kSetup | kDrain, {"cells", "slots", "uc-load"})}},
+      {"credits", {credits, options(kSetup | kTraffic | kDrain, {"slots", "slow-drain", "slow-outputs"})}},
+      {"link_errors", {link_errors, options(kSetup | kTraffic | kDrain, {
+                "clear-period", "crc-rate", "error-slots", "heal-slots", "loss-rate", "seq-gap-rate"})}},
+      {"grant_loss", {grant_loss, options(kSetup | kTraffic | kDrain, {"error-slots", "grant-error-rate"})}},
+      {"reset", {reset_mid_traffic, options(kSetup | kTraffic | kDrain, {
+                "crc-rate", "full-output", "grant-error-rate", "heal-slots", "loss-rate", "seq-gap-rate", "slots"})}},
+      {"resync", {resync, options(kSetup | kTraffic | kDrain, {
+                "drift-period", "drift-pulses", "hold-slots", "steps"})}},
+      {"registers", {registers, options(kSetup | kTraffic | kDrain, {"hold-slots"})}},
+      {"commit_positions", {commit_positions, options(kSetup | kTraffic | kDrain, {
+                "changes", "hold-slots", "max-commits", "rounds", "slew", "step-pulses"})}},
+      {"start_near_sync", {start_near_sync, options(kSetup | kTraffic | kDrain, {
+                "commit-offsets", "enable-offsets", "pulse-cycles", "slots"})}},
+      {"lane_phase", {lane_phase, options(kSetup | kTraffic | kDrain, {
+                "hold-slots", "lane-phase", "lane-port", "steps"})}},
+      {"register_map", {register_map, options(kSetup, {"passes", "prot"})}},
+      {"enables", {enables, options(kSetup | kTraffic | kDrain, {"hold-slots", "inputs-off", "outputs-off"})}},
+      {"multicast", {multicast, options(kSetup | kTraffic | kDrain, {
+                "collide-inputs", "hol-bound", "j-steps", "min-above", "min-skip", "pattern", "r1", "slots"})}},
+      {"mc_age_saturation", {mc_age_saturation, options(kSetup | kTraffic | kDrain, {"blocked-output", "slots"})}},
+      {"mc_credit_residue", {mc_credit_residue, options(kSetup | kTraffic | kDrain, {"blocked-outputs", "slots"})}},
+      {"mc_target", {mc_target, options(kSetup | kDrain, {"margin", "metric", "seed", "slots", "study", "warmup"})}},
+      {"error_events", {error_events, options(kSetup | kTraffic | kDrain, {"faults", "hold-slots"})}},
+      {"reset_stale_restart_ack", {reset_stale_restart_ack, options(kSetup | kTraffic | kDrain, {
+                "silent-slots", "slots", "stale-output", "stale-port"})}},
+      {"reset_access", {reset_access, options(kSetup | kTraffic | kDrain, {"access", "slots", "traffic"})}},
+      {"reset_events", {reset_events, options(kSetup | kTraffic | kDrain, {"slots", "traffic"})}},
+      {"irq_each_event", {irq_each_event, options(kSetup | kTraffic | kDrain, {"hold-slots"})}},
+      {"voq_limit", {voq_limit, options(kSetup | kTraffic | kDrain, {
+                "cells", "exact", "hold-slots", "limit-input", "limit-output"})}},
+      {"sync_limits", {sync_limits, options(kSetup | kTraffic | kDrain, {"hold-slots", "silent-slots"})}},
+      {"commit_pairs", {commit_pairs, options(kSetup | kTraffic | kDrain, {"hold-slots", "rounds", "slew"})}},
+      {"slot_wrap", {slot_wrap, options(kSetup | kTraffic | kDrain, {"after-slots", "delay-fall"})}},
+      {"history_edges", {history_edges, options(kSetup | kTraffic | kDrain, {
+                "ack-distances", "credit-backlog", "credit-distances", "refresh-backlog"})}},
+      {"mc_aged_release", {mc_aged_release, options(kSetup | kTraffic | kDrain, {"age-slots", "spacing"})}},
+      {"request_fields", {request_fields, options(kSetup | kTraffic | kDrain, {
+                "bad-kinds", "filler", "high-announce", "odd-idle", "slots"})}},
+      {"commit_zero", {commit_zero, options(kSetup | kTraffic | kDrain, {"disable-output", "hold-slots"})}},
+      {"counter_clear_edge", {counter_clear_edge, options(kSetup | kTraffic | kDrain, {
+                "error-port", "hold-slots", "rounds"})}},
+      {"dropped_field", {dropped_field, options(kSetup | kTraffic | kDrain, {"hold-slots", "rounds"})}},
+      {"quiet_lane_phase", {quiet_lane_phase, options(kSetup | kTraffic | kDrain, {"late-ack", "slots"})}},
+      {"delay_alternate", {delay_alternate, options(kSetup | kTraffic | kDrain, {"commits", "delays", "hold-slots"})}},
+      {"restart_burst", {restart_burst, options(kSetup | kTraffic | kDrain, {"burst-ports", "quiet", "slots"})}},
+      {"announce_at_retire", {announce_at_retire, options(kSetup | kTraffic | kDrain, {
+                "corner-input", "corner-output", "rounds"})}},
   };
   return table;
 }

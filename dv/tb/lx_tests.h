@@ -7,6 +7,7 @@
 
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 
 #include "lx_bench.h"
@@ -16,7 +17,14 @@ namespace lxtb {
 
 using Scenario = std::function<bool(Bench&, const Args&)>;
 
-const std::map<std::string, Scenario>& scenarios();
+// A scenario and every option that it reads. Options outside this set are rejected before the
+// run starts.
+struct ScenarioEntry {
+  Scenario run;
+  std::set<std::string> options;
+};
+
+const std::map<std::string, ScenarioEntry>& scenarios();
 
 }  // namespace lxtb
 
