@@ -41,8 +41,8 @@ target is named.
      - ``mc_hol_bound_classes_r1_24_4_16`` (a class-3 stream from input 1 against a class-0 cell
        of input 0, both to output 1) and ``mc_hol_bound_64_ports``, both multicast only at
        j = PORTS with mixed classes. The harness scoreboard fails a test in which any HOL cell
-       waits past the bound. The ``hol_wait_within_bound`` assertion of lx_mcib_chk is enabled
-       only by the plusarg ``+lx_hol_bound``, which no list line passes, so it has not run.
+       waits past the bound, and the ``hol_wait_within_bound`` assertion of lx_mcib_chk, which
+       the harness turns on in these tests, fails the first matching that would.
    * - R2
      - S = 12 and the sync arrives one cycle early. Stretching one slot to 22 or 23 cycles spans
        two timing-card slots with one matching, so a fabric slot goes unscheduled.

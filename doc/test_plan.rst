@@ -14,7 +14,10 @@ with the model in every cycle as well. The model raises each event in the cycle 
 specification gives for it (section 15 of the specification), adds it to its counter and
 INT_STATUS three cycles later and drives ``irq_o`` from INT_STATUS and INT_ENABLE of the cycle
 before, so a read of a counter or of INT_STATUS is exact in every cycle. The scoreboard also
-checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every run.
+checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every RTL run. The HOL bound
+assertion of lx_mcib_chk holds only for multicast-only traffic at j = PORTS with credits to spare,
+so the harness turns it on (plusarg ``+lx_hol_bound``) only in the tests that check the bound
+(option ``--hol-bound``).
 Among them, every stage strobe of a unit is asserted equal to the decode of the timebase that it
 replaces, and every configuration copy equal to the next-cycle value of the cycle before
 (section 19.4 of the specification).

@@ -4,6 +4,7 @@
 
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "lx_bench.h"
 #include "lx_dut.h"
@@ -74,7 +75,11 @@ int main(int argc, char** argv) {
   if (model_only) {
     dut = make_model_dut(params);
   } else if (verilated_dut_available()) {
-    dut = make_verilated_dut(params, argc, argv);
+    // The HOL bound assertion of lx_mcib_chk holds only where the test checks the bound
+    std::vector<char*> dut_argv(argv, argv + argc);
+    static char hol_bound_plusarg[] = "+lx_hol_bound";
+    if (args.integer("hol-bound", 0) != 0) dut_argv.push_back(hol_bound_plusarg);
+    dut = make_verilated_dut(params, static_cast<int>(dut_argv.size()), dut_argv.data());
   } else {
     return verdict(name, false, "this binary has no RTL; run it with --model-only");
   }
