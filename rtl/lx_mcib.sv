@@ -107,8 +107,12 @@ module lx_mcib
         announce_q[port] <= '0;
       end else if (boundary_stage_q[port/STROBE_GROUP]) begin
         restart_q[port] <= crx_all_update[port].valid && crx_all_update[port].restart;
-        announce_q[port] <= crx_all_update[port].announce;
-        announce_q[port].valid <= crx_all_update[port].valid && crx_all_update[port].announce.valid;
+        announce_q[port] <= '{
+            valid: crx_all_update[port].valid && crx_all_update[port].announce.valid,
+            seq: crx_all_update[port].announce.seq,
+            cls: crx_all_update[port].announce.cls,
+            bitmap: crx_all_update[port].announce.bitmap
+        };
       end
     end
   end
