@@ -244,7 +244,8 @@ module lx_ucm
       logic update;
 
       assign update = pointer_enable[output_port/STROBE_GROUP] && out_grant.valid
-                      && !out_grant.mc && source_valid && source_first && (source_class == CLASS_W'(cls));
+                      && !out_grant.mc && source_valid && source_first
+                      && (source_class == CLASS_W'(cls));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
