@@ -84,19 +84,12 @@ module lx_merge
   // ---------------------------------------------------------------------------
   logic [    ACC_W-1:0] accumulator_q;
   logic                 mc_first_q;
-  logic [ACC_SUM_W-1:0] mc_slots_limited;
   logic [ACC_SUM_W-1:0] accumulator_sum;
   logic                 mc_first_d;
 
-  always_comb begin
-    if (mc_slots_q > MC_SLOTS_W'(MC_SLOTS_PERIOD)) begin
-      mc_slots_limited = ACC_SUM_W'(MC_SLOTS_PERIOD);
-    end else begin
-      mc_slots_limited = ACC_SUM_W'(mc_slots_q);
-    end
-    accumulator_sum = ACC_SUM_W'(accumulator_q) + mc_slots_limited;
-    mc_first_d      = accumulator_sum[ACC_W];
-  end
+  // lx_csr limits MC_SLOTS to the specification's 16, and the sum has no room for more.
+  assign accumulator_sum = ACC_SUM_W'(accumulator_q) + ACC_SUM_W'(mc_slots_q);
+  assign mc_first_d      = accumulator_sum[ACC_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
