@@ -10,14 +10,14 @@ module lx_voq
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the slot number of the timebase is read, by the grant histories.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                          slot_all_timebase,
     input  lx_timebase_t                          slot_all_ahead,
     input  lx_update_t     [PORTS-1:0]            crx_all_update,
+    // Only the valid flag of the matching is read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lx_match_info_t                        merge_all_info,
-    input  lx_in_grant_t   [PORTS-1:0]            merge_all_in_grant,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  lx_in_grant_t   [PORTS-1:0]            merge_all_in_grant,
     output voq_row_t       [PORTS-1:0]            voq_ucm_request,
     output logic                                  voq_csr_init_busy,
     output logic           [      1:0][PORTS-1:0] voq_csr_event

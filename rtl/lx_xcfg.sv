@@ -7,11 +7,14 @@ module lx_xcfg
 (
     input  logic                            clk,
     input  logic                            rst_n,
-    // Only start is used from the ahead view, and only ownership from the info
+    // Only start is read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                    slot_all_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            slot_xcfg_prelaunch,
     input  slot_t                           slot_xcfg_data_slot,
+    // Only the valid flag, ownership and data slot of the matching are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lx_match_info_t                  merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_out_grant_t  [PORTS-1:0]      merge_all_out_grant,
