@@ -82,7 +82,7 @@ module lx_mcib_input
     step_wait_count   = wait_count_q;
     step_expected_seq = expected_seq_q;
 
-    // Restart empties the queue ahead of the announce check
+    // Restart, retire or aging
     if (update_restart) begin
       step_hol          = '0;
       step_wait_count   = '0;
@@ -117,6 +117,7 @@ module lx_mcib_input
     wait_count_d   = step_wait_count;
     expected_seq_d = step_expected_seq;
 
+    // New cell to HOL or queue
     if (accept) begin
       expected_seq_d = step_expected_seq + 1'b1;
       if (!step_hol.valid) begin
@@ -168,12 +169,9 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // Age term (c0)
   // ---------------------------------------------------------------------------
-  // The product is formed again at every boundary from the age just written,
-  // never accumulated, because a commit can change a while a cell is at HOL.
-  // Products of the kept and the stepped age are both formed, and the commit
-  // stage, retire and restart only select among them, to keep the stage
-  // decode and the served outputs off the multiplier. A cleared HOL gets 0,
-  // which relies on an empty HOL holding age 0.
+  // Form the product anew at every boundary, because a commit can change
+  // WEIGHT_A while a cell waits at HOL. Both products are formed ahead, so the
+  // stage decode and the served outputs only select and stay off the multiplier.
   logic                age_kept;
   logic [WEIGHT_W-1:0] age_product;
   logic [WEIGHT_W-1:0] age_product_stepped;
@@ -183,6 +181,7 @@ module lx_mcib_input
   assign age_product = WEIGHT_W'(weight_a) * WEIGHT_W'(hol_q.age);
   assign age_product_stepped = WEIGHT_W'(weight_a) * WEIGHT_W'(age_stepped);
 
+  // An empty HOL holds age 0, so its product is 0 without a select.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_term_q <= '0;
@@ -219,9 +218,11 @@ module lx_mcib_input
     end
   end
 
+  // Weight of the HOL cell
   assign fanout_term = FANOUT_TERM_W'(weight_f) * FANOUT_TERM_W'(missing_count);
   assign weight      = age_term_q + WEIGHT_W'(fanout_term);
 
+  // Request to lx_mcsel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request <= '0;

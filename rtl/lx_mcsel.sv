@@ -170,7 +170,7 @@ module lx_mcsel
     end
   end
 
-  // Thermometers of the pointer: rp above input i, and input i after rp
+  // Thermometers of the pointer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rotate_above_q <= '0;

@@ -28,10 +28,10 @@ module lx_mcsel_threshold
   // ---------------------------------------------------------------------------
   // Effective ranks (c5)
   // ---------------------------------------------------------------------------
-  // Rank r is effective when it is the least rank requesting some output
   port_vec_t effective;
   port_vec_t effective_q;
 
+  // Ranks at the root of an output
   always_comb begin
     effective = '0;
     for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
@@ -53,8 +53,6 @@ module lx_mcsel_threshold
   // ---------------------------------------------------------------------------
   // Effective ranks ahead of each rank (c6)
   // ---------------------------------------------------------------------------
-  // Counts are formed in blocks of eight and offset by the blocks below, to
-  // keep the stage two small adds deep instead of a 64-bit prefix chain.
   logic      [BLOCKS*BLOCK-1:0]                           effective_padded;
   logic      [      BLOCKS-1:0][LOCAL_W-1:0]              block_total;
   logic      [      BLOCKS-1:0][ MC_J_W-1:0]              block_before;
@@ -67,6 +65,8 @@ module lx_mcsel_threshold
 
   assign effective_padded = (BLOCKS * BLOCK)'(effective_q);
 
+  // Counts are formed in blocks of eight and offset by the blocks below, which
+  // keeps the stage two small adds deep instead of a 64-bit prefix chain.
   always_comb begin
     for (int block = 0; block < BLOCKS; block++) begin
       logic [LOCAL_W-1:0] count;
@@ -94,7 +94,7 @@ module lx_mcsel_threshold
     end
   end
 
-  // Rank T is the last rank still within the j effective inputs
+  // Last weighted rank T
   always_comb begin
     for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
       if (rank_value == PORTS - 1) begin
@@ -118,8 +118,6 @@ module lx_mcsel_threshold
   // ---------------------------------------------------------------------------
   // Output pointer index and its window (c7)
   // ---------------------------------------------------------------------------
-  // The OPI is kept one-hot and turned into the mask of inputs after it, which
-  // is the priority window of every round-robin pick.
   logic      [PORTS-1:0][PORT_W-1:0] window_rank_q;
   logic      [RANKS-1:0]             threshold_padded;
   port_vec_t                         opi_onehot;
@@ -137,6 +135,7 @@ module lx_mcsel_threshold
 
   assign threshold_padded = RANKS'(threshold_q);
 
+  // One-hot OPI
   always_comb begin
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       opi_onehot[input_port] = request_valid[input_port] &&
@@ -144,6 +143,7 @@ module lx_mcsel_threshold
     end
   end
 
+  // Window after the OPI or rp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_after <= '0;

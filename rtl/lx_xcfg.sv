@@ -88,10 +88,10 @@ module lx_xcfg
     end
   end
 
-  // A launched entry is cleared. Toggling CFG_DELAY between 1 and 7 at every
-  // boundary leaves half the data slots without an owner, and an uncleared
-  // entry would then match its tag again 256 slots later. The clear wins over
-  // a capture of the same entry, which is then launched in the same cycle.
+  // Clear an entry as it launches, or a data slot left without an owner (by
+  // CFG_DELAY toggled at every boundary) would match its old tag 256 slots
+  // later. A capture of the launching entry goes out live in the same cycle,
+  // so the clear wins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_valid_q <= '0;
