@@ -7,11 +7,14 @@ module lx_xcfg
 (
     input  logic                            clk,
     input  logic                            rst_n,
-    // Only start is used from the ahead view, and only ownership from the info
+    // Only start is read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t                    slot_all_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            slot_xcfg_prelaunch,
     input  slot_t                           slot_xcfg_data_slot,
+    // Only the valid flag, ownership and data slot of the matching are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lx_match_info_t                  merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_out_grant_t  [PORTS-1:0]      merge_all_out_grant,
@@ -85,10 +88,10 @@ module lx_xcfg
     end
   end
 
-  // A launched entry is cleared. Toggling CFG_DELAY between 1 and 7 at every
-  // boundary leaves half the data slots without an owner, and an uncleared
-  // entry would then match its tag again 256 slots later. The clear wins over
-  // a capture of the same entry, which is then launched in the same cycle.
+  // Clear an entry as it launches, or a data slot left without an owner (by
+  // CFG_DELAY toggled at every boundary) would match its old tag 256 slots
+  // later. A capture of the launching entry goes out live in the same cycle,
+  // so the clear wins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_valid_q <= '0;
