@@ -11,15 +11,17 @@ module lx_cred
     input  logic                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  lx_timebase_t                          slot_all_ahead,
-    // Only the enables of the configuration, the credit reports and the data
-    // slot ownership are used.
+    // Only the enables of the configuration are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_cfg_t                               csr_all_cfg_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  lx_update_t     [PORTS-1:0]            crx_all_update,
     input  port_vec_t                             crx_all_live,
+    // Only the validity and the data slot ownership of the matching are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lx_match_info_t                        merge_all_info,
-    input  lx_out_grant_t  [PORTS-1:0]            merge_all_out_grant,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  lx_out_grant_t  [PORTS-1:0]            merge_all_out_grant,
     output port_vec_t                             cred_all_in_mask,
     output port_vec_t                             cred_all_out_mask,
     output logic           [      1:0][PORTS-1:0] cred_csr_event
