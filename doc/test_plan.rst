@@ -560,8 +560,8 @@ c_announce_drop_full and c_irq, and ``mc_j_zero_8_1_10`` hits c_mc_j_zero below 
 5 Formal Proofs
 ===============
 
-``make formal`` runs every SymbiYosys file in ``formal/`` itself, and the mutant miters of
-``formal/mutants/`` run under ``make mutants``. Each file of ``make formal`` has a prove task, a
+``make formal`` runs every SymbiYosys file in ``formal/`` itself, and the mutant equivalence
+proofs of ``formal/mutants/`` run under ``make mutants`` (section 5.3). Each file of ``make formal`` has a prove task, a
 k-induction proof, and a cover task that reaches the cases named below, so that the proof is not
 vacuous. Tasks named in FORMAL_LONG, written as file.task, run in ``make formal-long`` instead,
 outside CI, with a limit of FORMAL_LONG_TIMEOUT (3,600 s). The unit is driven by a free slot
@@ -688,6 +688,51 @@ comparator and in every top-level test.
 
 The lx_merge proof runs at 8_4_10 and shows that an output takes at most one source and that an
 input is granted one kind of cell per matching, at every slot ratio and enable setting.
+
+5.3 Mutant Equivalence
+----------------------
+
+A mutant that survives its tests is proved equivalent to the unmutated unit. The proof is run by
+``scripts/mutants.py``, which first proves the unmutated unit against itself. A proof that fails,
+is undecided, runs past the limit of 1,200 s or cannot start leaves the mutant a survivor.
+
+Four of the five proofs are eqy files, ``formal/mutants/NAME.eqy``. Each reads the unit twice with
+read_slang, as gold from the design and as gate with the mutated copy in its place, inside an
+environment module that is the same for both. The environment holds reset in the first cycle only
+and keeps the inputs legal, so the outputs are compared from reset. Both designs are flattened.
+The environment outputs and the unit registers whose names end in _q are matched, except the
+mutated register and the registers that decide whether it can be seen. Those stay unmatched, so
+that each output partition that reads them carries both copies from reset. Every partition is
+proved by the sby strategy with the PDR engine of ABC, which finds its own invariant. The depth of
+the former miter is kept in each file, but it does not bound a PDR proof.
+
+The k-induction engine of the sby strategy was tried first, with the mutated lx_ucm at depth 12.
+The partition that reads the unmatched grant registers was still undecided after four minutes,
+because the induction starts from unreachable states in which the two copies differ.
+
+The m06 proof stays a SymbiYosys miter, ``lx_cred_report_valid.sby``, with invariants written by
+hand. Its eqy form needs the report, balance, credit and timebase registers of all eight outputs
+unmatched. PDR proved 61 of its 68 partitions in 7 minutes for one design pair and was stopped
+there, so the pair of proofs would have added about half an hour to ``make mutants``.
+
+The proofs are listed in the table below. The build is given as ports_classes_slotcycles.
+
+=======  ========  ========  ===================================================  ==========
+Mutant   Unit      Build     Also unmatched                                       Proof
+=======  ========  ========  ===================================================  ==========
+m06      lx_cred   8_1_10    none, miter at depth 12                              smtbmc
+m16      lx_ucm    8_2_10    grant_valid_q                                        eqy, PDR
+m25      lx_xcfg   8_1_10    history_valid_q, history_idle_q, history_link_q      eqy, PDR
+m28      lx_mcsel  8_1_10    rank, the stage strobes, the timebase                eqy, PDR
+m36      lx_slot   8_1_10    loaded_q of the environment                          eqy, PDR
+=======  ========  ========  ===================================================  ==========
+
+The environments of lx_cred and lx_mcsel run the free slot timebase of section 5. The lx_xcfg
+environment replaces an empty idle vector by input 0 while an output is unmatched, which is the
+rule of section 12.2 of the interface specification. The lx_cred miter assumes the rule of section
+19.3, an invalid matching until the first capture. lx_slot shows its data slot distance only from
+the edge that ends the first running slot, the first that lx_ctx can read, so the lx_slot
+environment compares that output as 0 until then.
 
 6 Gate-Level Checks
 ===================

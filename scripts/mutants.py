@@ -23,7 +23,7 @@ HEADER = (
     "# Mutant table. Every row is a deliberate test bug, applied by scripts/mutants.py\n"
     "# to a copy of rtl/ under the build folder and never present in the product.\n"
     "# test is unit/NAME:SET,SET, top/NAME or proof/NAME, the equivalence proof\n"
-    "# formal/mutants/NAME.sby. A row with a waiver may survive.\n"
+    "# formal/mutants/NAME.eqy, or NAME.sby for a miter. A row with a waiver may survive.\n"
     + "\t".join(COLUMNS)
     + "\n"
 )
@@ -346,18 +346,54 @@ def sby_files(sby):
     return files
 
 
-# A file named UNIT_mutant.sv is the mutated copy's UNIT.sv with every module
-# of those files renamed, declarations and instances alike, so that both copies
-# can be instantiated side by side in the miter.
+# Sources named on the read_slang lines of the gold and gate scripts. The gate
+# names the mutated copy of a unit as mutant/UNIT.sv.
+def eqy_files(eqy):
+    files = []
+    section = None
+    for line in eqy.read_text().splitlines():
+        text = line.strip()
+        if text.startswith("["):
+            section = text
+        elif section in ("[gold]", "[gate]") and text.startswith("read_slang "):
+            for word in text.split()[1:]:
+                if word.endswith(".sv") and word not in files:
+                    files.append(word)
+    return files
+
+
+def proof_file(name):
+    for suffix in (".eqy", ".sby"):
+        if (PROOFS / f"{name}{suffix}").exists():
+            return PROOFS / f"{name}{suffix}"
+    return None
+
+
+# A miter proof reads UNIT_mutant.sv, the mutated copy's UNIT.sv with every
+# module of those files renamed, declarations and instances alike, so that both
+# copies can be instantiated side by side. An eqy proof reads the gold and gate
+# designs apart and takes the mutated copy unchanged as mutant/UNIT.sv.
 def stage_proof(name, gold_rtl, mutant_rtl, stage):
-    sby = PROOFS / f"{name}.sby"
-    if not sby.exists():
+    proof = proof_file(name)
+    if proof is None:
         return None
     shutil.rmtree(stage, ignore_errors=True)
     stage.mkdir(parents=True)
-    shutil.copy(sby, stage / sby.name)
-    units = [file[: -len("_mutant.sv")] for file in sby_files(sby) if file.endswith("_mutant.sv")]
-    for file in sby_files(sby):
+    shutil.copy(proof, stage / proof.name)
+    if proof.suffix == ".eqy":
+        files = eqy_files(proof)
+        (stage / "mutant").mkdir()
+        units = [Path(file).stem for file in files if file.startswith("mutant/")]
+    else:
+        files = sby_files(proof)
+        units = [file[: -len("_mutant.sv")] for file in files if file.endswith("_mutant.sv")]
+    for file in files:
+        if file.startswith("mutant/"):
+            source = Path(mutant_rtl, Path(file).name)
+            if not source.is_file():
+                return None
+            shutil.copy(source, stage / file)
+            continue
         if file.endswith("_mutant.sv"):
             unit = file[: -len("_mutant.sv")]
             text = Path(mutant_rtl, f"{unit}.sv").read_text()
@@ -380,7 +416,17 @@ def run_proof(test, gold_rtl, mutant_rtl, stage, log, timeout):
     name = test.partition("/")[2]
     if stage_proof(name, gold_rtl, mutant_rtl, stage) is None:
         return "build-error"
-    command = ["sby", "-f", f"{name}.sby", "prove"]
+
+    # eqy leaves an empty file named after its status in its work folder
+    if proof_file(name).suffix == ".eqy":
+        command = ["eqy", "-f", f"{name}.eqy"]
+        verdict = stage / name / "PASS"
+    else:
+        command = ["sby", "-f", f"{name}.sby", "prove"]
+        verdict = stage / f"{name}_prove" / "PASS"
+    if shutil.which(command[0]) is None:
+        Path(log).write_text(f"mutants: {command[0]} is not on PATH\n")
+        return "missing-tool"
     with open(log, "w") as stream:
         process = subprocess.Popen(
             command, cwd=stage, stdout=stream, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
@@ -392,7 +438,7 @@ def run_proof(test, gold_rtl, mutant_rtl, stage, log, timeout):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "timeout"
-    if process.returncode == 0 and (stage / f"{name}_prove" / "PASS").exists():
+    if process.returncode == 0 and verdict.exists():
         return "pass"
     return "fail"
 
@@ -472,10 +518,15 @@ def run_mutant(row, source, work, timeout):
 
 
 # A proof that passes shows the mutant equivalent, and anything else leaves it
-# a survivor. The miter must read the mutated file, as a test must compile it.
+# a survivor. The proof must read the mutated file, as a test must compile it.
 def prove_mutant(row, source, directory, timeout):
-    sby = PROOFS / f"{row['test'].partition('/')[2]}.sby"
-    if not sby.exists() or f"{Path(row['file']).stem}_mutant.sv" not in sby_files(sby):
+    proof = proof_file(row["test"].partition("/")[2])
+    stem = Path(row["file"]).stem
+    if proof is None:
+        return "copy-unused"
+    if proof.suffix == ".eqy" and f"mutant/{stem}.sv" not in eqy_files(proof):
+        return "copy-unused"
+    if proof.suffix == ".sby" and f"{stem}_mutant.sv" not in sby_files(proof):
         return "copy-unused"
     stage = directory / "proof"
     outcome = run_proof(row["test"], source, directory / "rtl", stage, directory / "proof.log", timeout)

@@ -88,7 +88,7 @@ four classes and twelve-cycle slots.
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0% of lines, 100.0% of branches, 31 of 31 cover points hit (commit 5b8bffe) | `make coverage` |
 | Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit 5b8bffe) | `make formal` |
 | Effective-iteration rule of lx_mcsel at eight ports (8/1/10, depth 14) | undecided, base case past the limit of 3,600 s (commit 664f70b) | `make formal-long` |
-| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent by a SymbiYosys miter (m06, m16, m25, m28, m36), none waived, none surviving, commit 5b8bffe (m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place) | `make mutants` |
+| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent, none waived, none surviving, commit 5b8bffe (m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place). m16, m25, m28 and m36 are now proved by eqy and m06 by a SymbiYosys miter, and those five rows were run again alone and proved (Test Plan, section 5.3) | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf; the only later design-file change, the parameter defaults of lx_ctx_port, is overridden by lx_ctx, so the netlist of the current RTL has the same logic but was not made again) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | units buffered by `repair_design` and linked under lx_top: no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells; cell delays only (known issue) | `make synth-units` (outside CI) |
@@ -380,7 +380,7 @@ The folders of the repository are listed in the table below.
 | `sw/lx_regs.h` | register header |
 | `syn/` | ASAP7 flow configuration, constraints and the timing scripts of `make synth` and `make synth-units` |
 | `model/` | Murphi model of the link protocol (`make model`, outside CI) |
-| `formal/` | SymbiYosys proofs (`make formal`, `make formal-long`); `formal/mutants/` holds the mutant equivalence miters |
+| `formal/` | SymbiYosys proofs (`make formal`, `make formal-long`); `formal/mutants/` holds the mutant equivalence proofs, eqy files with their environments and one miter |
 
 ## 6 Running
 
