@@ -734,6 +734,21 @@ rule of section 12.2 of the interface specification. The lx_cred miter assumes t
 the edge that ends the first running slot, the first that lx_ctx can read, so the lx_slot
 environment compares that output as 0 until then.
 
+The results of the last run of the five rows are given in the table below. It was
+``scripts/mutants.py run --id m06 m16 m25 m28 m36 --jobs 1`` on commit f62dd7f, at low priority
+beside two layout runs, and took 802 s. The times are wall times of the unmutated proof and of
+the mutant row, which includes its lint check.
+
+=======  ==========  ==============  ==========
+Mutant   Result      Unmutated (s)   Mutant (s)
+=======  ==========  ==============  ==========
+m06      proved      33              38
+m16      proved      19              26
+m25      proved      27              36
+m28      proved      291             243
+m36      proved      39              46
+=======  ==========  ==============  ==========
+
 6 Gate-Level Checks
 ===================
 
