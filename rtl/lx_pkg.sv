@@ -61,6 +61,8 @@ package lx_pkg;
   localparam int unsigned OFFSET_MAX      = 2 * SLOT_CYCLES;
   localparam int unsigned LENGTH_PLAN     = 8;
   localparam int unsigned GNT_BUFFER      = 4;
+  localparam int unsigned GNT_ENTRY_W     = $clog2(GNT_BUFFER);
+  localparam int unsigned DS_W            = 8;
   localparam int unsigned STROBE_GROUP    = 8;
   localparam int unsigned STROBE_COPIES   = (PORTS + STROBE_GROUP - 1) / STROBE_GROUP;
 
@@ -82,6 +84,10 @@ package lx_pkg;
   localparam int unsigned GNT_LAUNCH_LATENCY = 2;
   localparam int unsigned SYNC_LATENCY       = 2;
   localparam int unsigned OFFSET_STEP        = SLOT_CYCLES - 1 - GNT_WORDS;
+
+  // A launch stamp must not wrap between the build and word 0, which is at
+  // most 1 + OFFSET_MAX cycles later.
+  localparam int unsigned GNT_STAMP_W        = $clog2(OFFSET_MAX + 2);
 
   // Request word 1
   localparam int unsigned RQ1_INC0_LSB   = 20;
@@ -142,16 +148,50 @@ package lx_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4C58_0100;
 
-  localparam logic [DELAY_W-1:0]       RESET_CFG_DELAY      = 3'd2;
-  localparam logic [LEAD_W-1:0]        RESET_CFG_LEAD       = 4'd0;
-  localparam logic [1:0]               RESET_SYNC_TOLERANCE = 2'd1;
-  localparam logic [3:0]               RESET_SYNC_CONFIRM   = 4'd3;
-  localparam logic [7:0]               RESET_SYNC_LOSS      = 8'd16;
-  localparam logic [MC_J_W-1:0]        RESET_MC_J           = 7'd8;
-  localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_A       = 4'd15;
-  localparam logic [WEIGHT_COEF_W-1:0] RESET_WEIGHT_F       = 4'd1;
-  localparam logic [MC_SLOTS_W-1:0]    RESET_MC_SLOTS       = 5'd8;
-  localparam logic [QUIET_SLOTS_W-1:0] RESET_QUIET_SLOTS    = 8'd16;
+  // Field positions
+  localparam int unsigned BUILD_PORTS_LSB           = 0;
+  localparam int unsigned BUILD_PORTS_W             = 7;
+  localparam int unsigned BUILD_CLASSES_LSB         = 8;
+  localparam int unsigned BUILD_CLASSES_W           = 3;
+  localparam int unsigned BUILD_SLOT_CYCLES_LSB     = 16;
+  localparam int unsigned BUILD_SLOT_CYCLES_W       = 5;
+  localparam int unsigned CTRL_ENABLE_BIT           = 0;
+  localparam int unsigned COMMIT_COMMIT_BIT         = 0;
+  localparam int unsigned STATUS_COMMIT_PENDING_BIT = 0;
+  localparam int unsigned STATUS_RUNNING_BIT        = 1;
+  localparam int unsigned STATUS_WAIT_SYNC_BIT      = 2;
+  localparam int unsigned STATUS_SYNC_LOST_BIT      = 3;
+  localparam int unsigned STATUS_SLEWING_BIT        = 4;
+  localparam int unsigned STATUS_INIT_BUSY_BIT      = 5;
+  localparam int unsigned SYNC_CTRL_TOLERANCE_LSB   = 0;
+  localparam int unsigned SYNC_CTRL_CONFIRM_LSB     = 8;
+  localparam int unsigned SYNC_CTRL_LOSS_LSB        = 16;
+  localparam int unsigned TIMING_CFG_DELAY_LSB      = 0;
+  localparam int unsigned TIMING_CFG_LEAD_LSB       = 8;
+  localparam int unsigned MC_CTRL_MC_J_LSB          = 0;
+  localparam int unsigned MC_CTRL_WEIGHT_A_LSB      = 8;
+  localparam int unsigned MC_CTRL_WEIGHT_F_LSB      = 12;
+  localparam int unsigned MC_CTRL_MC_SLOTS_LSB      = 16;
+  localparam int unsigned RESTART_CTRL_QUIET_LSB    = 0;
+  localparam int unsigned LAUNCH_OFFSET_LSB         = 0;
+  localparam int unsigned LANE_PHASE_PHASE_LSB      = 0;
+  localparam int unsigned LANE_PHASE_VALID_BIT      = 8;
+
+  // Sync field widths
+  localparam int unsigned SYNC_TOLERANCE_W = 2;
+  localparam int unsigned SYNC_CONFIRM_W   = 4;
+  localparam int unsigned SYNC_LOSS_W      = 8;
+
+  localparam logic [DELAY_W-1:0]          RESET_CFG_DELAY      = 3'd2;
+  localparam logic [LEAD_W-1:0]           RESET_CFG_LEAD       = 4'd0;
+  localparam logic [SYNC_TOLERANCE_W-1:0] RESET_SYNC_TOLERANCE = 2'd1;
+  localparam logic [SYNC_CONFIRM_W-1:0]   RESET_SYNC_CONFIRM   = 4'd3;
+  localparam logic [SYNC_LOSS_W-1:0]      RESET_SYNC_LOSS      = 8'd16;
+  localparam logic [MC_J_W-1:0]           RESET_MC_J           = 7'd8;
+  localparam logic [WEIGHT_COEF_W-1:0]    RESET_WEIGHT_A       = 4'd15;
+  localparam logic [WEIGHT_COEF_W-1:0]    RESET_WEIGHT_F       = 4'd1;
+  localparam logic [MC_SLOTS_W-1:0]       RESET_MC_SLOTS       = 5'd8;
+  localparam logic [QUIET_SLOTS_W-1:0]    RESET_QUIET_SLOTS    = 8'd16;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -173,6 +213,9 @@ package lx_pkg;
   } lx_event_e;
 
   localparam int unsigned EVENTS = 12;
+
+  // Lane events of lx_crx, CRC_ERROR to FIELD_ERROR
+  localparam int unsigned LANE_EVENTS = int'(EVT_FIELD_ERROR) + 1;
 
   // ---------------------------------------------------------------------------
   // Common vector types
@@ -209,20 +252,20 @@ package lx_pkg;
   // Active configuration from lx_csr
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                     enable;
-    logic [1:0]               sync_tolerance;
-    logic [3:0]               sync_confirm;
-    logic [7:0]               sync_loss;
-    logic [DELAY_W-1:0]       cfg_delay;
-    logic [LEAD_W-1:0]        cfg_lead;
-    logic [MC_J_W-1:0]        mc_j;
-    logic [WEIGHT_COEF_W-1:0] weight_a;
-    logic [WEIGHT_COEF_W-1:0] weight_f;
-    logic [MC_SLOTS_W-1:0]    mc_slots;
-    logic [QUIET_SLOTS_W-1:0] quiet_slots;
-    port_vec_t                in_enable;
-    port_vec_t                out_enable;
-    offset_t [PORTS-1:0]      launch_offset;
+    logic                        enable;
+    logic [SYNC_TOLERANCE_W-1:0] sync_tolerance;
+    logic [SYNC_CONFIRM_W-1:0]   sync_confirm;
+    logic [SYNC_LOSS_W-1:0]      sync_loss;
+    logic [DELAY_W-1:0]          cfg_delay;
+    logic [LEAD_W-1:0]           cfg_lead;
+    logic [MC_J_W-1:0]           mc_j;
+    logic [WEIGHT_COEF_W-1:0]    weight_a;
+    logic [WEIGHT_COEF_W-1:0]    weight_f;
+    logic [MC_SLOTS_W-1:0]       mc_slots;
+    logic [QUIET_SLOTS_W-1:0]    quiet_slots;
+    port_vec_t                   in_enable;
+    port_vec_t                   out_enable;
+    offset_t [PORTS-1:0]         launch_offset;
   } lx_cfg_t;
 
   // Field order of lx_cfg_t. Icarus reads no named assignment pattern here.
@@ -361,21 +404,8 @@ package lx_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // CRC-16 over one 32-bit word, most significant bit first
+  // CRC-16, most significant bit first
   // ---------------------------------------------------------------------------
-  function automatic logic [15:0] crc16_word(input logic [15:0] crc_in, input word_t word);
-    logic [15:0] crc;
-    crc = crc_in;
-    for (int bit_index = WORD_W - 1; bit_index >= 0; bit_index--) begin
-      if (crc[15] ^ word[bit_index]) begin
-        crc = {crc[14:0], 1'b0} ^ CRC_POLY;
-      end else begin
-        crc = {crc[14:0], 1'b0};
-      end
-    end
-    return crc;
-  endfunction
-
   function automatic logic [15:0] crc16_half(input logic [15:0] crc_in, input logic [15:0] half);
     logic [15:0] crc;
     crc = crc_in;
@@ -387,6 +417,10 @@ package lx_pkg;
       end
     end
     return crc;
+  endfunction
+
+  function automatic logic [15:0] crc16_word(input logic [15:0] crc_in, input word_t word);
+    return crc16_half(crc16_half(crc_in, word[WORD_W-1:WORD_W/2]), word[WORD_W/2-1:0]);
   endfunction
 
 endpackage
