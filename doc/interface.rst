@@ -1001,26 +1001,26 @@ lx_merge   merge_all_in_grant          lx_in_grant_t [PORTS]          final gran
 lx_merge   merge_all_out_grant         lx_out_grant_t [PORTS]         final grant per output, same timing
 lx_merge   merge_all_idle              port_vec_t                     inputs granted nothing, same timing
 lx_merge   merge_all_live              port_vec_t                     ports live in this matching, same timing
-lx_csr     csr_all_cfg                 lx_cfg_t                       active registers, change at boundaries
 lx_csr     csr_all_cfg_ahead           lx_cfg_t                       active registers of the next cycle
 =========  ==========================  =============================  ==========================================
 
 The final matching registers hold an empty matching with ``valid`` 0 until M(0) is merged.
 Consumers that need a value latched at b(m) while they work on M(m) in slot m + 1 keep their own
-copy, because ``csr_all_cfg`` may change at b(m + 1). The event vectors of ``lx_csr`` count one per
-set bit per cycle.
+copy, because the active registers may change at b(m + 1). The event vectors of ``lx_csr`` count
+one per set bit per cycle.
 
 19.4 Stage strobes and configuration copies
 -------------------------------------------
 
 At 64 ports the timebase and the active configuration reach tens of thousands of flops, so no
-unit forms a flop enable from ``slot_all_timebase`` or reads ``csr_all_cfg`` directly. Each unit
-decodes its stage strobes from ``slot_all_ahead`` into flops of its own (``lx_stage_strobe``), and
-loads every configuration field it uses into a register of its own from ``csr_all_cfg_ahead`` in
-every cycle. A local strobe therefore equals, in every cycle, the decode of ``slot_all_timebase``
-that it replaces, and a local copy equals the field of ``csr_all_cfg``, so no cycle at the ports
-moves and every value is still the one latched at the boundary that section 4.5 gives. The slot
-number may still be read from ``slot_all_timebase`` as data.
+unit forms a flop enable from ``slot_all_timebase``, and ``lx_csr`` gives the active registers
+only as ``csr_all_cfg_ahead``. Each unit decodes its stage strobes from ``slot_all_ahead`` into
+flops of its own (``lx_stage_strobe``), and loads every configuration field it uses into a
+register of its own from ``csr_all_cfg_ahead`` in every cycle. A local strobe therefore equals, in
+every cycle, the decode of ``slot_all_timebase`` that it replaces, and a local copy equals the
+field of the active register, so no cycle at the ports moves and every value is still the one
+latched at the boundary that section 4.5 gives. The slot number may still be read from
+``slot_all_timebase`` as data.
 
 Where one strobe or field enables or feeds more than a few thousand flops at 64 ports, the unit
 keeps one copy per group of STROBE_GROUP (8) ports. Synthesis is kept from merging the copies.

@@ -5,40 +5,39 @@
 module lx_csr
   import lx_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // Only last, running and slot are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                             slot_all_timebase,
+    input  lx_timebase_t                              slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                     slot_csr_wait_sync,
-    input  logic                                     slot_csr_sync_lost,
-    input  logic                                     slot_csr_slewing,
-    input  logic                                     voq_csr_init_busy,
-    input  logic                                     apb_psel_i,
-    input  logic                                     apb_penable_i,
-    input  logic                                     apb_pwrite_i,
-    // Word-aligned accesses; PADDR[1:0] is ignored
+    input  logic                                      slot_csr_wait_sync,
+    input  logic                                      slot_csr_sync_lost,
+    input  logic                                      slot_csr_slewing,
+    input  logic                                      voq_csr_init_busy,
+    input  logic                                      apb_psel_i,
+    input  logic                                      apb_penable_i,
+    input  logic                                      apb_pwrite_i,
+    // PADDR 1:0 is ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [APB_ADDR_W-1:0]            apb_paddr_i,
+    input  logic         [ APB_ADDR_W-1:0]            apb_paddr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [          31:0]            apb_pwdata_i,
-    input  logic         [           3:0]            apb_pstrb_i,
-    input  logic         [           2:0]            apb_pprot_i,
-    input  logic         [           4:0][PORTS-1:0] crx_csr_event,
-    input  logic         [           1:0][PORTS-1:0] voq_csr_event,
-    input  logic         [           1:0][PORTS-1:0] cred_csr_event,
-    input  port_vec_t                                mcib_csr_event,
-    input  logic                                     slot_csr_resync_event,
-    input  logic                                     slot_csr_sync_loss_event,
-    input  cycle_t       [     PORTS-1:0]            crx_csr_phase,
-    input  port_vec_t                                crx_csr_phase_valid,
-    output lx_cfg_t                                  csr_all_cfg,
-    output lx_cfg_t                                  csr_all_cfg_ahead,
-    output logic         [          31:0]            apb_prdata_o,
-    output logic                                     apb_pready_o,
-    output logic                                     apb_pslverr_o,
-    output logic                                     irq_o
+    input  logic         [           31:0]            apb_pwdata_i,
+    input  logic         [            3:0]            apb_pstrb_i,
+    input  logic         [            2:0]            apb_pprot_i,
+    input  logic         [LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event,
+    input  logic         [            1:0][PORTS-1:0] voq_csr_event,
+    input  logic         [            1:0][PORTS-1:0] cred_csr_event,
+    input  port_vec_t                                 mcib_csr_event,
+    input  logic                                      slot_csr_resync_event,
+    input  logic                                      slot_csr_sync_loss_event,
+    input  cycle_t       [      PORTS-1:0]            crx_csr_phase,
+    input  port_vec_t                                 crx_csr_phase_valid,
+    output lx_cfg_t                                   csr_all_cfg_ahead,
+    output logic         [           31:0]            apb_prdata_o,
+    output logic                                      apb_pready_o,
+    output logic                                      apb_pslverr_o,
+    output logic                                      irq_o
 );
 
   localparam int unsigned WORD_INDEX_W = APB_ADDR_W - 2;
@@ -118,9 +117,8 @@ module lx_csr
   assign complete   = apb_psel_i && apb_penable_i && ready_q;
   assign write_done = complete && apb_pwrite_i;
 
-  // PREADY is decided one cycle ahead, from the setup phase or a wait state. A write that would
-  // join the commit still pending in the next cycle waits for the boundary. A read always takes
-  // one wait state, in which its data is sampled.
+  // PREADY is decided one cycle ahead. A write that would join a commit still pending in the
+  // next cycle is held until the boundary, and a read takes one wait state to sample its data.
   logic hold;
 
   assign hold = commit_pending_d && apb_pwrite_i && (is_staged || is_commit);
@@ -161,21 +159,21 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Staged registers
   // ---------------------------------------------------------------------------
-  logic                        stage_enable_q;
-  logic    [              1:0] stage_tolerance_q;
-  logic    [              3:0] stage_confirm_q;
-  logic    [              7:0] stage_loss_q;
-  logic    [      DELAY_W-1:0] stage_delay_q;
-  logic    [       LEAD_W-1:0] stage_lead_q;
-  logic    [       MC_J_W-1:0] stage_mc_j_q;
-  logic    [WEIGHT_COEF_W-1:0] stage_weight_a_q;
-  logic    [WEIGHT_COEF_W-1:0] stage_weight_f_q;
-  logic    [   MC_SLOTS_W-1:0] stage_mc_slots_q;
-  logic    [QUIET_SLOTS_W-1:0] stage_quiet_slots_q;
-  logic    [             63:0] stage_in_enable_q;
-  logic    [             63:0] stage_out_enable_q;
-  offset_t [        PORTS-1:0] stage_offset_q;
-  logic    [             63:0] port_exists;
+  logic                           stage_enable_q;
+  logic    [SYNC_TOLERANCE_W-1:0] stage_tolerance_q;
+  logic    [  SYNC_CONFIRM_W-1:0] stage_confirm_q;
+  logic    [     SYNC_LOSS_W-1:0] stage_loss_q;
+  logic    [         DELAY_W-1:0] stage_delay_q;
+  logic    [          LEAD_W-1:0] stage_lead_q;
+  logic    [          MC_J_W-1:0] stage_mc_j_q;
+  logic    [   WEIGHT_COEF_W-1:0] stage_weight_a_q;
+  logic    [   WEIGHT_COEF_W-1:0] stage_weight_f_q;
+  logic    [      MC_SLOTS_W-1:0] stage_mc_slots_q;
+  logic    [   QUIET_SLOTS_W-1:0] stage_quiet_slots_q;
+  logic    [                63:0] stage_in_enable_q;
+  logic    [                63:0] stage_out_enable_q;
+  offset_t [           PORTS-1:0] stage_offset_q;
+  logic    [                63:0] port_exists;
 
   // Enable bits of existing ports
   always_comb begin
@@ -187,13 +185,25 @@ module lx_csr
   logic [31:0] timing_value;
   logic [31:0] mc_ctrl_value;
 
-  assign sync_ctrl_value = {8'd0, stage_loss_q, 4'd0, stage_confirm_q, 6'd0, stage_tolerance_q};
-  assign timing_value = {20'd0, stage_lead_q, 5'd0, stage_delay_q};
-  assign mc_ctrl_value = {
-    11'd0, stage_mc_slots_q, stage_weight_f_q, stage_weight_a_q, 1'b0, stage_mc_j_q
-  };
+  // Register words
+  always_comb begin
+    sync_ctrl_value                                            = '0;
+    sync_ctrl_value[SYNC_CTRL_TOLERANCE_LSB+:SYNC_TOLERANCE_W] = stage_tolerance_q;
+    sync_ctrl_value[SYNC_CTRL_CONFIRM_LSB+:SYNC_CONFIRM_W]     = stage_confirm_q;
+    sync_ctrl_value[SYNC_CTRL_LOSS_LSB+:SYNC_LOSS_W]           = stage_loss_q;
 
-  // Merged write words; only their field bits are stored
+    timing_value                                               = '0;
+    timing_value[TIMING_CFG_DELAY_LSB+:DELAY_W]                = stage_delay_q;
+    timing_value[TIMING_CFG_LEAD_LSB+:LEAD_W]                  = stage_lead_q;
+
+    mc_ctrl_value                                              = '0;
+    mc_ctrl_value[MC_CTRL_MC_J_LSB+:MC_J_W]                    = stage_mc_j_q;
+    mc_ctrl_value[MC_CTRL_WEIGHT_A_LSB+:WEIGHT_COEF_W]         = stage_weight_a_q;
+    mc_ctrl_value[MC_CTRL_WEIGHT_F_LSB+:WEIGHT_COEF_W]         = stage_weight_f_q;
+    mc_ctrl_value[MC_CTRL_MC_SLOTS_LSB+:MC_SLOTS_W]            = stage_mc_slots_q;
+  end
+
+  // Only the field bits of the merged words are stored
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] sync_ctrl_next;
   logic [31:0] timing_next;
@@ -220,26 +230,26 @@ module lx_csr
       stage_in_enable_q   <= port_exists;
       stage_out_enable_q  <= port_exists;
     end else if (write_done) begin
-      if (is_ctrl && apb_pstrb_i[0]) begin
-        stage_enable_q <= apb_pwdata_i[0];
+      if (is_ctrl && apb_pstrb_i[CTRL_ENABLE_BIT/8]) begin
+        stage_enable_q <= apb_pwdata_i[CTRL_ENABLE_BIT];
       end
       if (is_sync_ctrl) begin
-        stage_tolerance_q <= sync_ctrl_next[1:0];
-        stage_confirm_q   <= sync_ctrl_next[11:8];
-        stage_loss_q      <= sync_ctrl_next[23:16];
+        stage_tolerance_q <= sync_ctrl_next[SYNC_CTRL_TOLERANCE_LSB+:SYNC_TOLERANCE_W];
+        stage_confirm_q   <= sync_ctrl_next[SYNC_CTRL_CONFIRM_LSB+:SYNC_CONFIRM_W];
+        stage_loss_q      <= sync_ctrl_next[SYNC_CTRL_LOSS_LSB+:SYNC_LOSS_W];
       end
       if (is_timing) begin
-        stage_delay_q <= timing_next[DELAY_W-1:0];
-        stage_lead_q  <= timing_next[8+:LEAD_W];
+        stage_delay_q <= timing_next[TIMING_CFG_DELAY_LSB+:DELAY_W];
+        stage_lead_q  <= timing_next[TIMING_CFG_LEAD_LSB+:LEAD_W];
       end
       if (is_mc_ctrl) begin
-        stage_mc_j_q     <= mc_ctrl_next[MC_J_W-1:0];
-        stage_weight_a_q <= mc_ctrl_next[8+:WEIGHT_COEF_W];
-        stage_weight_f_q <= mc_ctrl_next[12+:WEIGHT_COEF_W];
-        stage_mc_slots_q <= mc_ctrl_next[16+:MC_SLOTS_W];
+        stage_mc_j_q     <= mc_ctrl_next[MC_CTRL_MC_J_LSB+:MC_J_W];
+        stage_weight_a_q <= mc_ctrl_next[MC_CTRL_WEIGHT_A_LSB+:WEIGHT_COEF_W];
+        stage_weight_f_q <= mc_ctrl_next[MC_CTRL_WEIGHT_F_LSB+:WEIGHT_COEF_W];
+        stage_mc_slots_q <= mc_ctrl_next[MC_CTRL_MC_SLOTS_LSB+:MC_SLOTS_W];
       end
-      if (is_restart_ctrl && apb_pstrb_i[0]) begin
-        stage_quiet_slots_q <= apb_pwdata_i[QUIET_SLOTS_W-1:0];
+      if (is_restart_ctrl && apb_pstrb_i[RESTART_CTRL_QUIET_LSB/8]) begin
+        stage_quiet_slots_q <= apb_pwdata_i[RESTART_CTRL_QUIET_LSB+:QUIET_SLOTS_W];
       end
       if (is_in_enable_lo) begin
         stage_in_enable_q[31:0] <= merge_write(stage_in_enable_q[31:0]) & port_exists[31:0];
@@ -261,7 +271,7 @@ module lx_csr
       if (!rst_n) begin
         stage_offset_q[port] <= '0;
       end else if (write_done && is_offset && (port_index == 8'(port)) && apb_pstrb_i[0]) begin
-        stage_offset_q[port] <= apb_pwdata_i[OFFSET_W-1:0];
+        stage_offset_q[port] <= apb_pwdata_i[LAUNCH_OFFSET_LSB+:OFFSET_W];
       end
     end
   end
@@ -274,7 +284,8 @@ module lx_csr
   lx_cfg_t active_d;
   lx_cfg_t active_q;
 
-  assign commit_write = write_done && is_commit && apb_pstrb_i[0] && apb_pwdata_i[0];
+  assign commit_write = write_done && is_commit && apb_pstrb_i[COMMIT_COMMIT_BIT/8]
+                      && apb_pwdata_i[COMMIT_COMMIT_BIT];
   assign commit_apply = commit_pending_q && slot_all_timebase.last;
 
   always_comb begin
@@ -299,8 +310,8 @@ module lx_csr
     active_d = active_q;
     active_d.enable = stage_enable_q;
     active_d.sync_tolerance = stage_tolerance_q;
-    active_d.sync_confirm = (stage_confirm_q == '0) ? 4'd1 : stage_confirm_q;
-    active_d.sync_loss = (stage_loss_q == '0) ? 8'd1 : stage_loss_q;
+    active_d.sync_confirm = (stage_confirm_q == '0) ? SYNC_CONFIRM_W'(1) : stage_confirm_q;
+    active_d.sync_loss = (stage_loss_q == '0) ? SYNC_LOSS_W'(1) : stage_loss_q;
     active_d.cfg_delay = (stage_delay_q == '0) ? DELAY_W'(DELAY_MIN) : stage_delay_q;
     active_d.cfg_lead = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
     active_d.mc_j = (stage_mc_j_q > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : stage_mc_j_q;
@@ -328,9 +339,7 @@ module lx_csr
     end
   end
 
-  // Units keep their own copies of the fields they use, loaded from the
-  // value that the active configuration takes in the next cycle.
-  assign csr_all_cfg = active_q;
+  // Units load their own copies from the value of the next cycle
   assign csr_all_cfg_ahead = commit_apply ? active_d : active_q;
 
   // ---------------------------------------------------------------------------
@@ -345,11 +354,11 @@ module lx_csr
 
   always_comb begin
     event_vec                    = '0;
-    event_vec[EVT_CRC_ERROR]     = crx_csr_event[0];
-    event_vec[EVT_SEQ_GAP]       = crx_csr_event[1];
-    event_vec[EVT_LANE_DROP]     = crx_csr_event[2];
-    event_vec[EVT_LANE_SLIP]     = crx_csr_event[3];
-    event_vec[EVT_FIELD_ERROR]   = crx_csr_event[4];
+    event_vec[EVT_CRC_ERROR]     = crx_csr_event[EVT_CRC_ERROR];
+    event_vec[EVT_SEQ_GAP]       = crx_csr_event[EVT_SEQ_GAP];
+    event_vec[EVT_LANE_DROP]     = crx_csr_event[EVT_LANE_DROP];
+    event_vec[EVT_LANE_SLIP]     = crx_csr_event[EVT_LANE_SLIP];
+    event_vec[EVT_FIELD_ERROR]   = crx_csr_event[EVT_FIELD_ERROR];
     event_vec[EVT_REFRESH_DROP]  = voq_csr_event[0];
     event_vec[EVT_VOQ_CLAMP]     = voq_csr_event[1];
     event_vec[EVT_CREDIT_DROP]   = cred_csr_event[0];
@@ -403,19 +412,36 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  logic [31:0] status_value;
-  logic [31:0] build_value;
+  logic  [31:0] ctrl_value;
+  logic  [31:0] status_value;
+  logic  [31:0] build_value;
+  logic  [31:0] phase_value;
+  port_t        indexed_port;
 
-  assign status_value = {
-    26'd0,
-    voq_csr_init_busy,
-    slot_csr_slewing,
-    slot_csr_sync_lost,
-    slot_csr_wait_sync,
-    slot_all_timebase.running,
-    commit_pending_q
-  };
-  assign build_value = {11'd0, 5'(SLOT_CYCLES), 5'd0, 3'(CLASSES), 1'b0, 7'(PORTS)};
+  assign indexed_port = port_index[PORT_W-1:0];
+
+  // Register words
+  always_comb begin
+    ctrl_value                                              = '0;
+    ctrl_value[CTRL_ENABLE_BIT]                             = stage_enable_q;
+
+    status_value                                            = '0;
+    status_value[STATUS_COMMIT_PENDING_BIT]                 = commit_pending_q;
+    status_value[STATUS_RUNNING_BIT]                        = slot_all_timebase.running;
+    status_value[STATUS_WAIT_SYNC_BIT]                      = slot_csr_wait_sync;
+    status_value[STATUS_SYNC_LOST_BIT]                      = slot_csr_sync_lost;
+    status_value[STATUS_SLEWING_BIT]                        = slot_csr_slewing;
+    status_value[STATUS_INIT_BUSY_BIT]                      = voq_csr_init_busy;
+
+    build_value                                             = '0;
+    build_value[BUILD_PORTS_LSB+:BUILD_PORTS_W]             = BUILD_PORTS_W'(PORTS);
+    build_value[BUILD_CLASSES_LSB+:BUILD_CLASSES_W]         = BUILD_CLASSES_W'(CLASSES);
+    build_value[BUILD_SLOT_CYCLES_LSB+:BUILD_SLOT_CYCLES_W] = BUILD_SLOT_CYCLES_W'(SLOT_CYCLES);
+
+    phase_value                                             = '0;
+    phase_value[LANE_PHASE_PHASE_LSB+:CYCLE_W]              = crx_csr_phase[indexed_port];
+    phase_value[LANE_PHASE_VALID_BIT]                       = crx_csr_phase_valid[indexed_port];
+  end
 
   always_comb begin
     read_value = '0;
@@ -424,11 +450,11 @@ module lx_csr
       (word_index == REG_BUILD[APB_ADDR_W-1:2]): read_value = build_value;
       (word_index == REG_STATUS[APB_ADDR_W-1:2]): read_value = status_value;
       (word_index == REG_SLOT[APB_ADDR_W-1:2]): read_value = {16'd0, slot_all_timebase.slot};
-      is_ctrl: read_value = {31'd0, stage_enable_q};
+      is_ctrl: read_value = ctrl_value;
       is_sync_ctrl: read_value = sync_ctrl_value;
       is_timing: read_value = timing_value;
       is_mc_ctrl: read_value = mc_ctrl_value;
-      is_restart_ctrl: read_value = 32'(stage_quiet_slots_q);
+      is_restart_ctrl: read_value = 32'(stage_quiet_slots_q) << RESTART_CTRL_QUIET_LSB;
       is_in_enable_lo: read_value = stage_in_enable_q[31:0];
       is_in_enable_hi: read_value = stage_in_enable_q[63:32];
       is_out_enable_lo: read_value = stage_out_enable_q[31:0];
@@ -436,20 +462,13 @@ module lx_csr
       is_int_status: read_value = 32'(int_status_q);
       is_int_enable: read_value = 32'(int_enable_q);
       is_counter: read_value = counter_value[counter_index];
-      is_offset: read_value = 32'(stage_offset_q[port_index[PORT_W-1:0]]);
-      is_phase: begin
-        read_value = {
-          23'd0,
-          crx_csr_phase_valid[port_index[PORT_W-1:0]],
-          3'd0,
-          crx_csr_phase[port_index[PORT_W-1:0]]
-        };
-      end
+      is_offset: read_value = 32'(stage_offset_q[indexed_port]) << LAUNCH_OFFSET_LSB;
+      is_phase: read_value = phase_value;
       default: read_value = '0;
     endcase
   end
 
-  // PPROT carries no meaning for this block
+  // PPROT is ignored
   logic unused_pprot;
   assign unused_pprot = ^apb_pprot_i;
 

@@ -280,7 +280,7 @@ bind lx_top lx_cover u_lx_cover (
     .clk               (clk),
     .rst_n             (core_rst_n),
     .slot_all_timebase (slot_all_timebase),
-    .csr_all_cfg       (csr_all_cfg),
+    .csr_all_cfg       (u_csr.active_q),
     .crx_all_update    (crx_all_update),
     .merge_all_info    (merge_all_info),
     .slot_csr_sync_lost(slot_csr_sync_lost),

@@ -240,7 +240,7 @@ bind lx_csr lx_csr_chk u_lx_csr_chk (
     .apb_pready_o     (apb_pready_o),
     .apb_pslverr_o    (apb_pslverr_o),
     .irq_o            (irq_o),
-    .csr_all_cfg      (csr_all_cfg),
+    .csr_all_cfg      (active_q),
     .csr_all_cfg_ahead(csr_all_cfg_ahead),
     .read_value       (read_value),
     .is_staged        (is_staged),
