@@ -16,7 +16,7 @@ module lx_slot
     output lx_timebase_t               slot_all_ahead,
     output logic         [DELAY_W-1:0] slot_all_delay,
     output offset_t      [  PORTS-1:0] slot_ctx_offset,
-    output logic         [        7:0] slot_ctx_ds_cycles,
+    output logic         [   DS_W-1:0] slot_ctx_ds_cycles,
     output logic                       slot_xcfg_prelaunch,
     output slot_t                      slot_xcfg_data_slot,
     output logic                       slot_csr_wait_sync,
@@ -31,16 +31,11 @@ module lx_slot
   // ---------------------------------------------------------------------------
   localparam int unsigned PLAN_DEPTH = LENGTH_PLAN + 1;
   localparam int unsigned ERROR_W = 4;
-  localparam int unsigned CONFIRM_W = 4;
-  localparam int unsigned LOSS_W = 8;
-  localparam int unsigned DS_W = 8;
   localparam int unsigned COUNT_W = 3;
 
   localparam cycle_t LENGTH_SHORT = cycle_t'(SLOT_CYCLES - 1);
   localparam cycle_t LENGTH_NOMINAL = cycle_t'(SLOT_CYCLES);
   localparam cycle_t LENGTH_LONG = cycle_t'(SLOT_CYCLES + 1);
-  localparam logic [LEAD_W-1:0] LEAD_LIMIT = LEAD_W'(LEAD_MAX);
-  localparam offset_t OFFSET_LIMIT = OFFSET_W'(OFFSET_MAX);
   localparam offset_t OFFSET_FALL = OFFSET_W'(OFFSET_STEP);
 
   // ---------------------------------------------------------------------------
@@ -217,18 +212,16 @@ module lx_slot
   // ---------------------------------------------------------------------------
   // Tolerance and confirmation
   // ---------------------------------------------------------------------------
-  logic                 measure;
-  logic                 in_tolerance;
-  logic                 slew_confirm;
-  logic [CONFIRM_W-1:0] confirm_target;
-  logic [CONFIRM_W-1:0] out_count_q;
-  logic [CONFIRM_W-1:0] out_count_next;
+  logic                      measure;
+  logic                      in_tolerance;
+  logic                      slew_confirm;
+  logic [SYNC_CONFIRM_W-1:0] out_count_q;
+  logic [SYNC_CONFIRM_W-1:0] out_count_next;
 
   assign measure = sync_seen & running_q & ~slot_csr_slewing;
   assign in_tolerance = (error_magnitude_q <= ERROR_W'(cfg_q.sync_tolerance));
-  assign confirm_target = (cfg_q.sync_confirm == '0) ? CONFIRM_W'(1) : cfg_q.sync_confirm;
   assign out_count_next = out_count_q + 1'b1;
-  assign slew_confirm = measure & ~in_tolerance & (out_count_next >= confirm_target);
+  assign slew_confirm = measure & ~in_tolerance & (out_count_next >= cfg_q.sync_confirm);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,19 +289,17 @@ module lx_slot
   // ---------------------------------------------------------------------------
   // Sync loss
   // ---------------------------------------------------------------------------
-  logic              pulse_in_slot_q;
-  logic              pulse_in_slot;
-  logic              loss_step;
-  logic [LOSS_W-1:0] loss_count_q;
-  logic [LOSS_W-1:0] loss_count_next;
-  logic [LOSS_W-1:0] loss_target;
-  logic              loss_detect;
-  logic              sync_lost_q;
+  logic                   pulse_in_slot_q;
+  logic                   pulse_in_slot;
+  logic                   loss_step;
+  logic [SYNC_LOSS_W-1:0] loss_count_q;
+  logic [SYNC_LOSS_W-1:0] loss_count_next;
+  logic                   loss_detect;
+  logic                   sync_lost_q;
 
   // Counted in the last cycle of each running slot, so the result shows at the boundary
   assign pulse_in_slot = pulse_in_slot_q | sync_seen;
   assign loss_step = last & running_q;
-  assign loss_target = (cfg_q.sync_loss == '0) ? LOSS_W'(1) : cfg_q.sync_loss;
 
   always_comb begin
     loss_count_next = loss_count_q;
@@ -319,7 +310,8 @@ module lx_slot
     end
   end
 
-  assign loss_detect = loss_step & ~pulse_in_slot & ~sync_lost_q & (loss_count_next >= loss_target);
+  assign loss_detect = loss_step & ~pulse_in_slot & ~sync_lost_q
+                     & (loss_count_next >= cfg_q.sync_loss);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,20 +358,17 @@ module lx_slot
   // ---------------------------------------------------------------------------
   // Configuration delay
   // ---------------------------------------------------------------------------
-  logic [DELAY_W-1:0] delay_active;
   logic [DELAY_W-1:0] delay_q;
-
-  assign delay_active = (cfg_q.cfg_delay == '0) ? DELAY_W'(DELAY_MIN) : cfg_q.cfg_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delay_q <= RESET_CFG_DELAY;
     end else if (start_q) begin
-      delay_q <= delay_active;
+      delay_q <= cfg_q.cfg_delay;
     end
   end
 
-  assign slot_all_delay = start_q ? delay_active : delay_q;
+  assign slot_all_delay = start_q ? cfg_q.cfg_delay : delay_q;
 
   // ---------------------------------------------------------------------------
   // Cycles to the data slot of the ending matching
@@ -416,7 +405,6 @@ module lx_slot
   // Active launch offsets
   // ---------------------------------------------------------------------------
   offset_t [PORTS-1:0] offset_previous_q;
-  offset_t [PORTS-1:0] offset_target;
   offset_t [PORTS-1:0] offset_floor;
   logic                offset_update;
 
@@ -425,12 +413,10 @@ module lx_slot
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      offset_target[port] = (cfg_q.launch_offset[port] > OFFSET_LIMIT) ?
-          OFFSET_LIMIT : cfg_q.launch_offset[port];
       offset_floor[port] = (offset_previous_q[port] > OFFSET_FALL) ?
           offset_previous_q[port] - OFFSET_FALL : '0;
-      slot_ctx_offset[port] = (offset_target[port] > offset_floor[port]) ?
-          offset_target[port] : offset_floor[port];
+      slot_ctx_offset[port] = (cfg_q.launch_offset[port] > offset_floor[port]) ?
+          cfg_q.launch_offset[port] : offset_floor[port];
     end
   end
 
@@ -445,18 +431,13 @@ module lx_slot
   // ---------------------------------------------------------------------------
   // Configuration prelaunch
   // ---------------------------------------------------------------------------
-  logic   [LEAD_W-1:0] lead_active;
-  logic   [LEAD_W-1:0] lead_following;
-  cycle_t              length_following;
-  cycle_t              prelaunch_cycle;
-  cycle_t              prelaunch_target;
-  cycle_t              prelaunch_cycle_q;
-  logic                prelaunch_q;
+  cycle_t length_following;
+  cycle_t prelaunch_cycle;
+  cycle_t prelaunch_target;
+  cycle_t prelaunch_cycle_q;
+  logic   prelaunch_q;
 
-  assign lead_active = (cfg_q.cfg_lead > LEAD_LIMIT) ? LEAD_LIMIT : cfg_q.cfg_lead;
-  assign prelaunch_cycle = length_current - cycle_t'(1) - cycle_t'(lead_active);
-  assign lead_following  = (csr_all_cfg_ahead.cfg_lead > LEAD_LIMIT) ? LEAD_LIMIT
-                                                                     : csr_all_cfg_ahead.cfg_lead;
+  assign prelaunch_cycle = length_current - cycle_t'(1) - cycle_t'(cfg_q.cfg_lead);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,7 +463,7 @@ module lx_slot
   // following slot's length and lead.
   always_comb begin
     if (last) begin
-      prelaunch_target = length_following - cycle_t'(1) - cycle_t'(lead_following);
+      prelaunch_target = length_following - cycle_t'(1) - cycle_t'(csr_all_cfg_ahead.cfg_lead);
     end else if (start_q) begin
       prelaunch_target = prelaunch_cycle;
     end else begin
