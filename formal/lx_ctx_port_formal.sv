@@ -30,8 +30,8 @@ module lx_ctx_port_formal
     input logic          [GNT_BUFFER-1:0][7:0] ring_ds_base
 );
 
-  localparam int unsigned ENTRY_W = $clog2(GNT_BUFFER);
-  localparam int unsigned STAMP_W = $clog2(OFFSET_MAX + 2);
+  localparam int unsigned ENTRY_W = GNT_ENTRY_W;
+  localparam int unsigned STAMP_W = GNT_STAMP_W;
   localparam int unsigned COUNTDOWN_W = STAMP_W + 1;
   localparam offset_t OFFSET_LIMIT = OFFSET_W'(OFFSET_MAX);
   localparam offset_t OFFSET_FALL = OFFSET_W'(OFFSET_STEP);

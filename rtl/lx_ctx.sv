@@ -12,7 +12,7 @@ module lx_ctx
     input  lx_timebase_t               slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  offset_t        [PORTS-1:0] slot_ctx_offset,
-    input  logic           [      7:0] slot_ctx_ds_cycles,
+    input  logic           [ DS_W-1:0] slot_ctx_ds_cycles,
     // Only valid and the low bits of the slot numbers are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_match_info_t             merge_all_info,
@@ -27,18 +27,10 @@ module lx_ctx
     output word_t          [PORTS-1:0] gnt_word_o
 );
 
-  localparam int unsigned ENTRY_W = $clog2(GNT_BUFFER);
-  localparam int unsigned DS_W = 8;
-
-  // A stamp must not wrap between the build and word 0, which is at most
-  // 1 + OFFSET_MAX cycles later.
-  localparam int unsigned STAMP_W = $clog2(OFFSET_MAX + 2);
-
   // ---------------------------------------------------------------------------
   // Start strobes
   // ---------------------------------------------------------------------------
-  // Start of a running slot, one copy for the shared ring and one per group of
-  // STROBE_GROUP links, each decoded from the ahead view.
+  // One copy for the shared ring and one per group of links
   logic                     start_q;
   logic [STROBE_COPIES-1:0] group_start_q;
   logic                     start_next;
@@ -69,8 +61,8 @@ module lx_ctx
   // ---------------------------------------------------------------------------
   logic                     build;
   logic [STROBE_COPIES-1:0] group_build;
-  logic [      ENTRY_W-1:0] build_entry_q;
-  logic [      STAMP_W-1:0] timer_q;
+  logic [  GNT_ENTRY_W-1:0] build_entry_q;
+  logic [  GNT_STAMP_W-1:0] timer_q;
 
   assign build       = start_q && merge_all_info.valid;
   assign group_build = group_start_q & {STROBE_COPIES{merge_all_info.valid}};
@@ -131,10 +123,7 @@ module lx_ctx
   // Links
   // ---------------------------------------------------------------------------
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    lx_ctx_port #(
-        .ENTRY_W(ENTRY_W),
-        .STAMP_W(STAMP_W)
-    ) u_port (
+    lx_ctx_port u_port (
         .clk               (clk),
         .rst_n             (rst_n),
         .build             (group_build[port/STROBE_GROUP]),

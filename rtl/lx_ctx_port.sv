@@ -5,27 +5,34 @@
 module lx_ctx_port
   import lx_pkg::*;
 #(
-    parameter int unsigned ENTRY_W = $clog2(GNT_BUFFER),
-    parameter int unsigned STAMP_W = $clog2(OFFSET_MAX + 2)
+    parameter int unsigned ENTRY_W = GNT_ENTRY_W,
+    parameter int unsigned STAMP_W = GNT_STAMP_W
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                build,
-    input  logic          [   ENTRY_W-1:0]      build_entry,
-    input  logic          [   STAMP_W-1:0]      timer,
-    input  offset_t                             slot_ctx_offset,
-    input  logic                                merge_all_live,
-    input  logic          [ REQ_SEQ_W-1:0]      echo_seq,
-    input  lx_in_grant_t                        merge_all_in_grant,
-    input  lx_mc_status_t                       mcib_ctx_status,
-    input  tag_t          [GNT_BUFFER-1:0]      ring_slot_tag,
-    input  tag_t          [GNT_BUFFER-1:0]      ring_data_tag,
-    input  logic          [GNT_BUFFER-1:0][7:0] ring_ds_base,
-    output word_t                               gnt_word_o
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     build,
+    input  logic          [   ENTRY_W-1:0]           build_entry,
+    input  logic          [   STAMP_W-1:0]           timer,
+    input  offset_t                                  slot_ctx_offset,
+    input  logic                                     merge_all_live,
+    input  logic          [ REQ_SEQ_W-1:0]           echo_seq,
+    input  lx_in_grant_t                             merge_all_in_grant,
+    input  lx_mc_status_t                            mcib_ctx_status,
+    input  tag_t          [GNT_BUFFER-1:0]           ring_slot_tag,
+    input  tag_t          [GNT_BUFFER-1:0]           ring_data_tag,
+    input  logic          [GNT_BUFFER-1:0][DS_W-1:0] ring_ds_base,
+    output word_t                                    gnt_word_o
 );
 
-  localparam int unsigned INDEX_W = 3;
-  localparam int unsigned DS_W = 8;
+  // Grant message words
+  localparam int unsigned INDEX_W = $clog2(GNT_WORDS);
+  localparam logic [INDEX_W-1:0] HEADER_INDEX = INDEX_W'(0);
+  localparam logic [INDEX_W-1:0] GRANT_INDEX = INDEX_W'(1);
+  localparam logic [INDEX_W-1:0] MULTICAST_INDEX = INDEX_W'(2);
+  localparam logic [INDEX_W-1:0] SERVED_HIGH_INDEX = INDEX_W'(3);
+  localparam logic [INDEX_W-1:0] SERVED_LOW_INDEX = INDEX_W'(4);
+  localparam logic [INDEX_W-1:0] RESIDUE_HIGH_INDEX = INDEX_W'(5);
+  localparam logic [INDEX_W-1:0] RESIDUE_LOW_INDEX = INDEX_W'(6);
   localparam logic [INDEX_W-1:0] CRC_INDEX = INDEX_W'(GNT_WORDS - 1);
   localparam logic [INDEX_W-1:0] LAST_DATA_INDEX = INDEX_W'(GNT_WORDS - 2);
 
@@ -81,7 +88,7 @@ module lx_ctx_port
     end
   end
 
-  // Payload needs no reset: the sender reads only entries marked valid
+  // Not reset, because the sender reads only valid entries
   always_ff @(posedge clk) begin
     if (build) begin
       entry_q[build_entry] <= entry_d;
@@ -104,6 +111,9 @@ module lx_ctx_port
   logic   [   INDEX_W-1:0] send_next_index;
   logic                    head_pop;
 
+  // A message starts only in the cycle in which its stamp equals the timer. The launch rule
+  // holds with zero cycles of margin, and a stamp missed while the sender is busy waits a whole
+  // timer wrap.
   always_comb begin
     for (int entry = 0; entry < GNT_BUFFER; entry++) begin
       entry_due[entry] = entry_valid_q[entry] && (entry_q[entry].stamp == timer);
@@ -182,8 +192,8 @@ module lx_ctx_port
     word_next = IDLE_WORD;
     if (send_next_active) begin
       unique case (send_next_index)
-        3'd0:    word_next = {GNT_START_CODE, ring_slot_tag[head_q], ring_data_tag[head_q]};
-        3'd1: begin
+        HEADER_INDEX: word_next = {GNT_START_CODE, ring_slot_tag[head_q], ring_data_tag[head_q]};
+        GRANT_INDEX: begin
           word_next                             = '0;
           word_next[GT1_ECHO_SEQ+:REQ_SEQ_W]    = head.echo_seq;
           word_next[GT1_RESTART]                = head.restart;
@@ -193,7 +203,7 @@ module lx_ctx_port
           word_next[GT1_OFFSET+:OFFSET_W]       = head.offset;
           word_next[GT1_DS_DELAY+:DS_W]         = ds_delay;
         end
-        3'd2: begin
+        MULTICAST_INDEX: begin
           word_next                             = '0;
           word_next[GT2_MC_GRANT]               = |head.mc_served;
           word_next[GT2_MC_RETIRE]              = head.mc_retire;
@@ -202,10 +212,10 @@ module lx_ctx_port
           word_next[GT2_MC_HOL_SEQ+:MC_SEQ_W]   = head.mc_hol_seq;
           word_next[GT2_MC_EXP_SEQ+:MC_SEQ_W]   = head.mc_expected_seq;
         end
-        3'd3:    word_next = wire_bitmap(head.mc_served, 1'b1);
-        3'd4:    word_next = wire_bitmap(head.mc_served, 1'b0);
-        3'd5:    word_next = wire_bitmap(head.mc_residue, 1'b1);
-        3'd6:    word_next = wire_bitmap(head.mc_residue, 1'b0);
+        SERVED_HIGH_INDEX: word_next = wire_bitmap(head.mc_served, 1'b1);
+        SERVED_LOW_INDEX: word_next = wire_bitmap(head.mc_served, 1'b0);
+        RESIDUE_HIGH_INDEX: word_next = wire_bitmap(head.mc_residue, 1'b1);
+        RESIDUE_LOW_INDEX: word_next = wire_bitmap(head.mc_residue, 1'b0);
         default: word_next = {16'h0000, crc_final};
       endcase
     end
