@@ -5,30 +5,29 @@
 module lx_crx
   import lx_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // Only the slot number is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                        slot_all_timebase,
+    input  lx_timebase_t                              slot_all_timebase,
     // Neither the start flag nor the slot number is used here
-    input  lx_timebase_t                        slot_all_ahead,
+    input  lx_timebase_t                              slot_all_ahead,
     // Only QUIET_SLOTS is used here
-    input  lx_cfg_t                             csr_all_cfg_ahead,
+    input  lx_cfg_t                                   csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  word_t        [PORTS-1:0]            ctl_word_i,
-    output lx_update_t   [PORTS-1:0]            crx_all_update,
-    output port_vec_t                           crx_all_live,
-    output cycle_t       [PORTS-1:0]            crx_csr_phase,
-    output port_vec_t                           crx_csr_phase_valid,
-    output logic         [      4:0][PORTS-1:0] crx_csr_event
+    input  word_t        [      PORTS-1:0]            ctl_word_i,
+    output lx_update_t   [      PORTS-1:0]            crx_all_update,
+    output port_vec_t                                 crx_all_live,
+    output cycle_t       [      PORTS-1:0]            crx_csr_phase,
+    output port_vec_t                                 crx_csr_phase_valid,
+    output logic         [LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event
 );
 
   // ---------------------------------------------------------------------------
   // Running flag and lane strobes
   // ---------------------------------------------------------------------------
-  // Each group of STROBE_GROUP lanes takes its own copy of every strobe. The
-  // copies are decoded from the ahead view, so each equals the running flag,
-  // or running and last, of the timebase in the same cycle.
+  // Each group of STROBE_GROUP lanes takes its own copy of every strobe, decoded
+  // from the ahead view so that it matches the timebase of the same cycle.
   logic                     running_q;
   logic [STROBE_COPIES-1:0] lane_running_q;
   logic [STROBE_COPIES-1:0] lane_last_q;
@@ -52,9 +51,8 @@ module lx_crx
     end
   end
 
-  // A stopped slot ends early on the sync pulse, which the ahead view does not
-  // show. The lanes pop only a filled buffer, which needs a running slot, so
-  // they take last gated by running.
+  // The ahead view does not show a stopped slot cut short by the sync pulse.
+  // Lanes pop only in a running slot, so they take last gated by running.
   lx_stage_strobe #(
       .COPIES (STROBE_COPIES),
       .CYCLE  (0),
@@ -153,7 +151,7 @@ module lx_crx
   // Lanes
   // ---------------------------------------------------------------------------
   for (genvar port = 0; port < PORTS; port++) begin : g_lane
-    logic [4:0] lane_event;
+    logic [LANE_EVENTS-1:0] lane_event;
 
     lx_crx_lane u_lane (
         .clk                  (clk),
@@ -171,7 +169,7 @@ module lx_crx
         .lane_event_q         (lane_event)
     );
 
-    for (genvar event_index = 0; event_index < 5; event_index++) begin : g_event
+    for (genvar event_index = 0; event_index < LANE_EVENTS; event_index++) begin : g_event
       assign crx_csr_event[event_index][port] = lane_event[event_index];
     end
   end

@@ -5,26 +5,25 @@
 module lx_crx_lane
   import lx_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             timebase_running,
-    input  logic             timebase_running_last,
-    input  logic             timebase_running_q,
-    input  cycle_t           timebase_cycle_q,
-    input  logic             timebase_quiet_q,
-    input  word_t            ctl_word_i,
-    output lx_update_t       lane_update_q,
-    output logic             lane_live_q,
-    output cycle_t           lane_phase_q,
-    output logic             lane_phase_valid_q,
-    output logic       [4:0] lane_event_q
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         timebase_running,
+    input  logic                         timebase_running_last,
+    input  logic                         timebase_running_q,
+    input  cycle_t                       timebase_cycle_q,
+    input  logic                         timebase_quiet_q,
+    input  word_t                        ctl_word_i,
+    output lx_update_t                   lane_update_q,
+    output logic                         lane_live_q,
+    output cycle_t                       lane_phase_q,
+    output logic                         lane_phase_valid_q,
+    output logic       [LANE_EVENTS-1:0] lane_event_q
 );
 
   // ---------------------------------------------------------------------------
   // Wire formats
   // ---------------------------------------------------------------------------
   localparam int unsigned WIRE_INC_W = WIRE_PORT_W + WIRE_CLASS_W + INC_W;
-  localparam int unsigned WIRE_REFRESH_W = 1 + WIRE_PORT_W + WIRE_CLASS_W + VOQ_COUNT_W;
   localparam int unsigned HALF_W = WORD_W / 2;
   localparam int unsigned BUFFER_DEPTH = 2;
 
@@ -195,7 +194,9 @@ module lx_crx_lane
   // Field capture, words 0 to 4
   // ---------------------------------------------------------------------------
   wire_inc_t     [          1:0] wire_inc;
+  logic          [          1:0] inc_good;
   wire_refresh_t                 wire_refresh;
+  logic                          refresh_good;
   logic                          load_word0;
   logic                          load_word1;
   logic                          load_word2;
@@ -214,15 +215,26 @@ module lx_crx_lane
   port_vec_t                     bitmap_q;
   logic                          bitmap_any_q;
 
-  assign load_word0   = start_word;
-  assign load_word1   = timebase_running_q && (frame_q == FRAME_WORD1);
-  assign load_word2   = timebase_running_q && (frame_q == FRAME_WORD2);
-  assign load_word3   = timebase_running_q && (frame_q == FRAME_WORD3);
-  assign load_word4   = timebase_running_q && (frame_q == FRAME_WORD4);
+  assign load_word0 = start_word;
+  assign load_word1 = timebase_running_q && (frame_q == FRAME_WORD1);
+  assign load_word2 = timebase_running_q && (frame_q == FRAME_WORD2);
+  assign load_word3 = timebase_running_q && (frame_q == FRAME_WORD3);
+  assign load_word4 = timebase_running_q && (frame_q == FRAME_WORD4);
 
-  assign wire_inc[0]  = word_q[RQ1_INC0_LSB+:WIRE_INC_W];
-  assign wire_inc[1]  = word_q[RQ1_INC1_LSB+:WIRE_INC_W];
-  assign wire_refresh = word_q[RQ2_REF_COUNT+:WIRE_REFRESH_W];
+  assign wire_inc[0] = word_q[RQ1_INC0_LSB+:WIRE_INC_W];
+  assign wire_inc[1] = word_q[RQ1_INC1_LSB+:WIRE_INC_W];
+
+  assign wire_refresh.valid = word_q[RQ2_REF_VALID];
+  assign wire_refresh.port = word_q[RQ2_REF_PORT+:WIRE_PORT_W];
+  assign wire_refresh.cls = word_q[RQ2_REF_CLASS+:WIRE_CLASS_W];
+  assign wire_refresh.count = word_q[RQ2_REF_COUNT+:VOQ_COUNT_W];
+
+  // Port and class checks
+  for (genvar index = 0; index < 2; index++) begin : g_inc_good
+    assign inc_good[index] = port_good(wire_inc[index].port) && class_good(wire_inc[index].cls);
+  end
+
+  assign refresh_good = port_good(wire_refresh.port) && class_good(wire_refresh.cls);
 
   // Word 0
   always_ff @(posedge clk) begin
@@ -232,27 +244,15 @@ module lx_crx_lane
     end
   end
 
-  // Word 1: a bad or absent increment is cleared to count 0
+  // Word 1, with a bad increment cleared to count 0
   always_ff @(posedge clk) begin
     if (load_word1) begin
       for (int index = 0; index < 2; index++) begin
-        inc_q[index].valid <= (wire_inc[index].count != '0) && port_good(
-            wire_inc[index].port
-        ) && class_good(
-            wire_inc[index].cls
-        );
-        inc_q[index].port <= port_t'(wire_inc[index].port);
-        inc_q[index].cls <= class_t'(wire_inc[index].cls);
-        inc_q[index].count <= (port_good(
-            wire_inc[index].port
-        ) && class_good(
-            wire_inc[index].cls
-        )) ? wire_inc[index].count : '0;
-        inc_bad_q[index] <= (wire_inc[index].count != '0) && !(port_good(
-            wire_inc[index].port
-        ) && class_good(
-            wire_inc[index].cls
-        ));
+        inc_q[index].valid <= (wire_inc[index].count != '0) && inc_good[index];
+        inc_q[index].port  <= port_t'(wire_inc[index].port);
+        inc_q[index].cls   <= class_t'(wire_inc[index].cls);
+        inc_q[index].count <= inc_good[index] ? wire_inc[index].count : '0;
+        inc_bad_q[index]   <= (wire_inc[index].count != '0) && !inc_good[index];
       end
       credit_free_q <= word_q[RQ1_FREE_LSB+:CREDIT_W];
     end
@@ -261,25 +261,17 @@ module lx_crx_lane
   // Word 2
   always_ff @(posedge clk) begin
     if (load_word2) begin
-      refresh_q.valid <= wire_refresh.valid && port_good(
-          wire_refresh.port
-      ) && class_good(
-          wire_refresh.cls
-      );
-      refresh_q.port <= port_t'(wire_refresh.port);
-      refresh_q.cls <= class_t'(wire_refresh.cls);
+      refresh_q.valid <= wire_refresh.valid && refresh_good;
+      refresh_q.port  <= port_t'(wire_refresh.port);
+      refresh_q.cls   <= class_t'(wire_refresh.cls);
       refresh_q.count <= wire_refresh.count;
-      refresh_bad_q <= wire_refresh.valid && !(port_good(
-          wire_refresh.port
-      ) && class_good(
-          wire_refresh.cls
-      ));
-      credit_tag_q <= word_q[RQ2_CRED_TAG+:TAG_W];
-      restart_ack_q <= word_q[RQ2_RESTART];
+      refresh_bad_q   <= wire_refresh.valid && !refresh_good;
+      credit_tag_q    <= word_q[RQ2_CRED_TAG+:TAG_W];
+      restart_ack_q   <= word_q[RQ2_RESTART];
     end
   end
 
-  // Words 3 and 4: only bits below PORTS are kept
+  // Words 3 and 4, bits below PORTS only
   always_ff @(posedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
       if ((port >= WORD_W) ? load_word3 : load_word4) begin
@@ -436,14 +428,15 @@ module lx_crx_lane
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  // FIELD_ERROR, LANE_SLIP, LANE_DROP, SEQ_GAP, CRC_ERROR from bit 4 down
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_event_q <= '0;
     end else begin
-      lane_event_q <= {
-        buffer_push && field_bad, buffer_slip, buffer_drop, seq_gap, message_end && !crc_good
-      };
+      lane_event_q[int'(EVT_CRC_ERROR)]   <= message_end && !crc_good;
+      lane_event_q[int'(EVT_SEQ_GAP)]     <= seq_gap;
+      lane_event_q[int'(EVT_LANE_DROP)]   <= buffer_drop;
+      lane_event_q[int'(EVT_LANE_SLIP)]   <= buffer_slip;
+      lane_event_q[int'(EVT_FIELD_ERROR)] <= buffer_push && field_bad;
     end
   end
 
