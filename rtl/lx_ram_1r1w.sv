@@ -2,8 +2,8 @@
 // lx_ram_1r1w.sv : one-read one-write RAM wrapper
 // =============================================================================
 
-// Hazard: a read and a write of the same address in one cycle return the old
-// data. The array is never reset and reads X until it has been written.
+// A read and a write of one address in the same cycle return the old data.
+// The array is not reset and reads X until it has been written.
 
 module lx_ram_1r1w #(
     parameter  int unsigned DEPTH     = 128,

@@ -11,7 +11,6 @@ module lx_rst_sync (
   logic first_q;
   logic second_q;
 
-  // Assertion takes effect at once and release waits for two clock edges.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q  <= 1'b0;
