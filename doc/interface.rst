@@ -368,6 +368,12 @@ the highest data slot owned by M(m) or an earlier matching, or 0 if none. After 
 The credit seen by M(m + 1) is the credit after M(m). Every grant to an output takes one credit,
 whether unicast or one copy of a multicast cell.
 
+The history bounds the credit round trip. The tag of a report lags H by CFG_DELAY, the grant and
+request fibers of port p and the wait of its line card, and d must stay at 15 or below. A port whose
+every report arrives with d above 15 gives output p no credit back, and output p stops once its
+credit is spent. This limit is tighter than that of the quiet slots (section 5.7) at the reset
+value of QUIET_SLOTS.
+
 7.2 Eligibility
 ---------------
 
@@ -822,8 +828,10 @@ Where two requests can meet on one resource in one slot, the outcome is fixed as
 * Increments, a refresh and a grant decrement on one VOQ: section 6.1. The refresh wins, less the
   grants after its ack tag, and the result is clamped once.
 * A credit report and a grant on one output: the report accounts for the grant (section 7.1).
-* Two messages of one lane in one slot: the second waits in the lane buffer and is applied one slot
-  later with LANE_SLIP. A third is discarded with LANE_DROP. A slot with no message drains one.
+* Two messages of one lane in one slot: the second is applied one slot after the first. LANE_SLIP
+  is raised when the second is placed while the first is still in the lane buffer (section 5.4), so
+  not when the second ends after the cut-off and the first leaves at that edge. A third is discarded
+  with LANE_DROP. A slot with no message drains one.
 * An announce to a full queue: discarded with ANNOUNCE_DROP, and E does not advance, so the line
   card sends it again.
 * An announce and the retire of the HOL cell in one slot: the retire is made first, so the freed

@@ -186,6 +186,19 @@ module lx_csr_chk
   active_reset_value :
   assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> csr_all_cfg == CFG_RESET);
 
+  // The units rely on these limits and do not apply them again
+  active_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (csr_all_cfg.sync_confirm != '0) && (csr_all_cfg.sync_loss != '0) &&
+      (csr_all_cfg.cfg_delay >= DELAY_W'(DELAY_MIN)) && (csr_all_cfg.cfg_lead <= LEAD_W'(LEAD_MAX)) &&
+      (csr_all_cfg.mc_j <= MC_J_W'(MC_J_MAX)) && (csr_all_cfg.mc_slots <= MC_SLOTS_W'(MC_SLOTS_PERIOD)));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_offset
+    offset_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        csr_all_cfg.launch_offset[port] <= OFFSET_W'(OFFSET_MAX));
+  end
+
   // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
