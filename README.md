@@ -93,7 +93,7 @@ four classes and twelve-cycle slots.
 | Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf; the only later design-file change, the parameter defaults of lx_ctx_port, is overridden by lx_ctx, so the netlist of the current RTL has the same logic but was not made again) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | No failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells, with the units buffered by `repair_design` and linked under lx_top. Cell delays only (known issue) | `make synth-units` (outside CI) |
 | Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | No failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells, with lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked and the other eight units as black boxes. Cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
-| Layout at 16/4/12, unit by unit | lx_voq_hist, lx_slot, lx_voq_bank, lx_csr, lx_xcfg, lx_merge, lx_cred, lx_ucm, lx_mcsel and lx_mcib whole, lx_ctx and lx_crx by their sub-modules: every net routed, no DRC or antenna violation, no negative setup or hold slack at either corner (table below); lx_ctx and lx_crx not laid out whole (known issue) | `make pnr` (outside CI) |
+| Layout at 16/4/12, unit by unit | Every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for lx_voq_hist, lx_slot, lx_voq_bank, lx_csr, lx_xcfg, lx_merge, lx_cred, lx_ucm, lx_mcsel, lx_mcib and lx_crx whole and for lx_ctx_port (table below). lx_ctx whole stopped in clock-tree synthesis (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
 stage strobes and configuration copies, and have not been repeated on the current RTL. The
@@ -215,10 +215,14 @@ XOR, XNOR and half-adder cells with arcs that the slow library lacks (OpenSTA wa
 so at BC these cells keep a delay up to 26 ps longer than their own and hold slack reads high.
 The check therefore asks for 30 ps of hold at BC, and the flow repairs hold to 40 ps.
 
-The finished runs are listed in the table below. Later commits than those named change no
-design logic (the last design-file change, in 90b881d, sets the parameter defaults of
-lx_ctx_port to the widths that lx_ctx passes). Run time is the sum of the flow's step logs,
-synthesis included.
+The finished runs are listed in the table below. Run time is the sum of the flow's step logs,
+synthesis included. Later commits tidy the design files without changing the logic of the top.
+A Yosys equivalence check of each changed unit against its form at 50f3d35, at 8/1/10 and
+13/2/11, found lx_csr (without its unused csr_all_cfg port), lx_ctx, lx_ctx_port, lx_crx,
+lx_crx_lane, lx_mcib, lx_mcsel, lx_ucm, lx_voq and lx_xcfg equal. lx_slot and lx_merge dropped
+limits that lx_csr already applies, so they are equal only behind lx_csr's limits, and their
+layouts would lose those few cells. lx_cred changed only in comments and lint waivers. No layout
+was run again.
 
 | Unit at 16/4/12 | RTL commit | Cells, synthesis / final | Die (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
@@ -234,6 +238,7 @@ synthesis included.
 | lx_mcib | 90b881d | 27,458 / 37,978 | 7,164 | +7.9 / +369.2 | +85.9 / +38.0 | 123 min | 9.2 GB |
 | lx_ctx_port (one of 16) | 90b881d | 2,044 / 2,612 | 724 | +752.7 / +998.9 | +43.1 / +43.6 | 16 min | 2.0 GB |
 | lx_crx_lane (one of 16) | 90b881d | 2,199 / 2,859 | 852 | +651.1 / +953.5 | +40.7 / +42.3 | 13 min | 2.1 GB |
+| lx_crx | 50f3d35 | 36,229 / 49,210 | 11,040 | +543.5 / +903.7 | +86.6 / +37.0 | 124 min | 12.9 GB |
 
 Every run in the table passes `scripts/pnr_check.py`, with every net routed, no router DRC or
 antenna violation and no negative setup or hold slack at either corner. Every row except those
@@ -246,31 +251,41 @@ The rows of 664f70b ran before that margin and pass the slew, capacitance and fa
 square core at 55 %), a placement density of 0.68, placement that is not timing driven and no
 last-gasp repair.
 
-lx_ctx (33,260 cells in a synthesis of lx_ctx alone, `make synth-unit-lx_ctx SYNTH_PORTS=16`)
-and lx_crx (36,229 cells) are under 40,000 cells and are meant to be laid out whole. At the speed
-given below each would take about two and a half hours on four cores, which did not fit beside
-the other runs, so they were laid out by their repeated sub-modules (lx_ctx_port and
-lx_crx_lane) instead. The glue left out is lx_ctx's own level, 1,000 cells (147.6 um2) with the
-shared grant ring, the timer and the start strobes, and lx_crx's own level, 109 cells
-(19.9 um2). lx_mcib meets setup at the slow corner with +7.9 ps only.
+lx_crx (36,229 cells) was laid out whole on the RTL of commit 50f3d35, whose design files equal
+those of 90b881d. lx_ctx (33,260 cells in `make synth-unit-lx_ctx SYNTH_PORTS=16`) was started the
+same way beside it and stopped in clock-tree synthesis. After the tree was built, hold repair
+found 4,799 endpoints below the 40 ps margin (worst −170.1 ps at WC) and stopped when it reached
+the resizer's limit on inserted buffers (RSZ-0060, 20 % of the instances) after 7,640 hold
+buffers. The worst endpoint, bit 68 of the sequence echo of lx_ctx's own level, stayed at
+−104.6 ps through the last 1,300 iterations. The failing paths run from input ports straight into
+flops (that echo and the message entries of every port). The SDC gives each input a minimum delay
+of 5 % of the period from the ideal clock edge, while after clock-tree synthesis the capturing
+flop sees the insertion delay of the unit's own tree, so each such path must be padded by that
+delay plus the margin. In the block the driving flops sit on the same tree. lx_crx needed 6,133
+hold buffers for its 1,861 such endpoints and stayed within the limit. ORFS gives no setting for
+the buffer limit, and a port budget that includes the insertion delay would change the SDC of
+every row of the table, so neither was tried. lx_ctx_port, laid out alone, is clean, and
+lx_ctx's own level (1,000 cells, 147.6 um2, with the shared grant ring, the timer and the start
+strobes) is the part that has not been placed. lx_mcib meets setup at the slow corner with
++7.9 ps only.
 
 #### 3.4.1 Flow speed
 
-The runs of lx_merge, lx_ucm, lx_mcsel and lx_mcib above were made two at a time, each pinned to
-four of the eight cores with `PNR_CORES=4`, with niced simulations on the same cores. The table
+The runs of lx_merge, lx_ucm, lx_mcsel, lx_mcib and lx_crx above were made two at a time, each
+pinned to four of the eight cores with `PNR_CORES=4`, with niced simulations on the same cores. The table
 below gives wall and CPU minutes per 1,000 final cells for each step, read from the flow's step
 logs.
 
-| Step | lx_merge (8,812 cells), wall / CPU | lx_ucm (16,385), wall / CPU | lx_mcsel (26,875), wall / CPU | lx_mcib (37,978), wall / CPU |
-|---|---|---|---|---|
-| Synthesis | 0.09 / 0.09 | 0.09 / 0.09 | 0.07 / 0.07 | 0.06 / 0.06 |
-| Floorplan | 0.11 / 0.12 | 0.07 / 0.08 | 0.07 / 0.07 | 0.05 / 0.06 |
-| Placement | 0.41 / 0.63 | 0.28 / 0.41 | 0.24 / 0.31 | 0.31 / 0.41 |
-| CTS | 0.12 / 0.16 | 0.11 / 0.15 | 0.10 / 0.12 | 0.11 / 0.16 |
-| Global route | 0.30 / 0.85 | 0.31 / 0.80 | 0.30 / 0.61 | 0.34 / 0.84 |
-| Detailed route | 5.22 / 14.31 | 5.83 / 14.67 | 2.45 / 7.63 | 2.20 / 6.64 |
-| Finish (fill, merge, report) | 0.16 / 0.17 | 0.20 / 0.23 | 0.15 / 0.17 | 0.17 / 0.19 |
-| Whole run | 6.41 / 16.33 | 6.89 / 16.43 | 3.38 / 9.00 | 3.24 / 8.35 |
+| Step | lx_merge (8,812 cells), wall / CPU | lx_ucm (16,385), wall / CPU | lx_mcsel (26,875), wall / CPU | lx_mcib (37,978), wall / CPU | lx_crx (49,210), wall / CPU |
+|---|---|---|---|---|---|
+| Synthesis | 0.09 / 0.09 | 0.09 / 0.09 | 0.07 / 0.07 | 0.06 / 0.06 | 0.05 / 0.05 |
+| Floorplan | 0.11 / 0.12 | 0.07 / 0.08 | 0.07 / 0.07 | 0.05 / 0.06 | 0.04 / 0.04 |
+| Placement | 0.41 / 0.63 | 0.28 / 0.41 | 0.24 / 0.31 | 0.31 / 0.41 | 0.14 / 0.19 |
+| CTS | 0.12 / 0.16 | 0.11 / 0.15 | 0.10 / 0.12 | 0.11 / 0.16 | 0.08 / 0.10 |
+| Global route | 0.30 / 0.85 | 0.31 / 0.80 | 0.30 / 0.61 | 0.34 / 0.84 | 0.44 / 1.20 |
+| Detailed route | 5.22 / 14.31 | 5.83 / 14.67 | 2.45 / 7.63 | 2.20 / 6.64 | 1.68 / 6.03 |
+| Finish (fill, merge, report) | 0.16 / 0.17 | 0.20 / 0.23 | 0.15 / 0.17 | 0.17 / 0.19 | 0.09 / 0.11 |
+| Whole run | 6.41 / 16.33 | 6.89 / 16.43 | 3.38 / 9.00 | 3.24 / 8.35 | 2.52 / 7.72 |
 
 The routing demand of each unit and the speed that follows from it are given in the next table.
 
@@ -280,6 +295,7 @@ The routing demand of each unit and the speed that follows from it are given in 
 | lx_ucm | 42.9 % | 9,148 | 2.52 | 8,710 |
 | lx_mcsel | 27.3 % | 9,002 | 3.12 | 17,760 |
 | lx_mcib | 23.7 % | 8,958 | 3.01 | 18,550 |
+| lx_crx | 18.5 % | 8,676 | 3.58 | 23,800 |
 
 Detailed routing sets the speed, with 68 % (lx_mcib) to 85 % (lx_ucm) of the wall time. Its CPU
 time per cell follows the track usage of the unit. lx_mcsel and lx_mcib need 6.6 to 7.6 CPU
@@ -293,17 +309,19 @@ routing. The slowness came from those shared cores and from the routing demand o
 units, not from the repair settings or the iteration limit (the router is clean after five to
 seven of its 64 iterations). With four cores of their own, the sparser units route at about
 18,000 cells an hour and the dense ones at about 9,000, so a 30,000-cell unit takes about 1.7
-hours on four cores. The goal of about one hour for 30,000 cells is missed with four cores. No
+hours on four cores. The sparsest unit, lx_crx at 18.5 % track usage, reached 23,800 cells an
+hour with 3.6 router threads busy. The goal of about one hour for 30,000 cells is missed with four
+cores. No
 run had all eight cores, because two layouts ran side by side. `syn/config.mk` was not changed
 for speed, and lower utilization and density (for example 45 % and 0.60), which would lower the
 track usage of the dense units, were not run.
 
 ## 4 Known issues
 
-This is not release 1.0. The release is held back by the missed multicast target, 64-port timing
-that is met only before placement, the hazard of a CFG_LEAD rise under traffic, which can corrupt
-cells, and the layout at 16 ports of lx_ctx and lx_crx, which were laid out only by their
-sub-modules, each listed below.
+This is not release 1.0. The release is held back by 64-port timing that is met only before
+placement, the hazard of a CFG_LEAD rise under traffic, which can corrupt cells, and the layout of
+lx_ctx at 16 ports, which stopped in clock-tree synthesis. The multicast target is missed as well.
+Each is listed below.
 
 Every known issue is one item of the list below, with its reason. The first three items are the
 failing tests, which `dv/tests/cases/known_issues.list` also names, so that `make test` and
@@ -333,15 +351,15 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   of about 700,000 cells at 64 ports in row R8 of the design review. The largest structures (the
   minimum trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message
   buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
-- lx_ctx (33,260 cells) and lx_crx (36,229 cells, `make synth-unit-lx_ctx` and
-  `make synth-unit-lx_crx` at `SYNTH_PORTS=16`) are under the 40,000 cells up to which a unit
-  is laid out whole, but were laid out only by their sub-modules lx_ctx_port and lx_crx_lane,
-  because a whole run takes about two and a half hours on four cores. Their own levels, 1,000
-  and 109 cells, have not been placed.
-- Layout (`make pnr`) runs at about 18,000 cells an hour on four cores for units of average density and about
-  9,000 for the dense lx_merge and lx_ucm (best 18,550, lx_mcib), against the goal of about
-  30,000 cells an hour (one hour for a 30,000-cell unit). No run had all eight cores, and lower
-  utilization and density were not run.
+- lx_ctx (33,260 cells) is not laid out whole at 16/4/12. Its run of `make pnr PNR_UNITS=lx_ctx`
+  stopped in clock-tree synthesis, because hold repair reached the resizer's limit on inserted
+  buffers (RSZ-0060) after 7,640 hold buffers, with 4,799 failing endpoints at the start (worst
+  −170.1 ps) and −104.6 ps left (section 3.4). This was the first attempt. Its sub-module
+  lx_ctx_port is laid out clean, and lx_ctx's own level of 1,000 cells has not been placed.
+- Layout (`make pnr`) runs at about 18,000 cells an hour on four cores for units of average
+  density and about 9,000 for the dense lx_merge and lx_ucm (best 23,800, lx_crx), against the
+  goal of about 30,000 cells an hour (one hour for a 30,000-cell unit). No run had all eight
+  cores, and lower utilization and density were not run.
 - A rise of CFG_LEAD by r cycles under traffic shortens the configuration word before it by r
   cycles, down to one (specification, section 12.1), so the crossbar can begin to switch in the
   last cycles of a data slot that carries cells. This goes against the requirement that the
@@ -359,8 +377,15 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   the limit of 3,600 s on a loaded machine (commit 664f70b). lx_voq_hist and the CRC check are
   outside the proofs. They are checked in simulation by the lx_voq and lx_crx testbenches and by
   the top-level tests (`make test`).
-- Mutants m03, m08 and m33 sit on lines whose text appears more than once in their files, so
-  those rows are found by their line numbers alone, and an edit above them leaves them stale.
+- Mutants m03, m08, m10 and m33 sit on lines whose text appears more than once in their files, so
+  those rows are found by their line numbers alone, and an edit above them leaves them stale
+  (`make mutants` then fails on the row).
+- Mutant m06 is proved equivalent by a SymbiYosys miter, where the requirements name eqy or mcy.
+  Its eqy form must leave the report, balance, credit and timebase registers of every output
+  unmatched, and eqy's PDR engine had proved 61 of its 68 partitions after 7 minutes when it was
+  stopped, while the miter proves it in about 35 s. The other four proved rows use eqy. The eqy
+  proof of m36 shows lx_slot's distance output as 0 until the first running slot has loaded it,
+  on the premise that lx_ctx reads it no earlier, which no proof checks.
 - The time of `.ci/run` on eight cores, which the requirements aim at half an hour, was not
   measured on the current commits, because the machine was never idle. Its two-core times are
   given under CI cost.
