@@ -201,8 +201,8 @@ target is named.
        reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
        8_1_10 and 64_4_10 (S = 10) included, and in the lx_mcsel testbench.
        ``resync_steps_drift_loss_64_4_10`` (``make -C dv test-long``) passed on the RTL of commit
-       07928e3 with 1,536 matchings checked over 1,539 slots, 10 resync events and one sync loss,
-       and has not been run on the current RTL.
+       07928e3 and again on ebb07e4, each with 1,536 matchings checked over 1,539 slots, 10
+       resync events and one sync loss.
        Before the multicast grant register of rows R12 to R15, ``make synth-units`` at 64/4/12
        timed the c8 path from lx_mcib through the lx_mcsel pick into lx_merge whole, and it missed
        by 310 ps. The register splits it at S ≥ 11, and ``make synth-units`` at 64/4/12 with every
@@ -225,7 +225,7 @@ target is named.
        (WEIGHT_A 15, WEIGHT_F 1) are those of the lowest ratio and the target is a known issue.
      - The WBA study of the model (``make -C dv study-grid``). ``mc_target_cell_delay_j8_long``
        (``make -C dv test-long``) gave a same-arrival ratio of 1.17 over 20,000 slots on the RTL
-       of commit 07928e3.
+       of commits 07928e3 and ebb07e4.
    * - R12
      - The requirements give one clock at 585.9375 MHz. At S = 10 the pick and the merge share
        c8, no cycle of the nine-cycle loop is free, and the shared path is about 2.05 ns at

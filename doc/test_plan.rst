@@ -460,9 +460,10 @@ Rounds   Case and check
 
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
-ways at S = 10 with the bound checkers on. Its last run was on the RTL of commit 07928e3, before
-the stage strobes and configuration copies of section 19.4 of the specification, and it has not
-been run on the current RTL. That run gave 13 passed and 0 failed, with
+ways at S = 10 with the bound checkers on. It ran on the RTL of commit 07928e3, before the stage
+strobes and configuration copies of section 19.4 of the specification, and again on commit
+ebb07e4, whose design logic is that of the current RTL, with the same figures. Each run gave 13
+passed and 0 failed, with
 ``mc_target_cell_delay_j8_long`` failing as a listed known issue. The 13 are the other eight tests
 of the list, the four unit testbenches and the match-size report of
 ``unicast_bernoulli_90_64_4_10``. The lx_voq testbench passed

@@ -76,15 +76,15 @@ four classes and twelve-cycle slots.
 | Grant messages, configuration words and `irq_o` equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all eight sets, and the four unit testbenches (194 passed, 0 failed, commit 5b8bffe) | `make test` |
 | Request-to-earliest-grant latency, at most three slots and fixed | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12 and the four range sets | `make test` (`latency_fixed_three_slots_*`) |
 | Uniform Bernoulli unicast at 95% load, accepted over offered at least 94%, 4,000 slots | 0.9986 at an offered load of 0.950, with mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second (first given at commit a8ff3e6 and not updated since) | `make test` (`throughput_uniform_95_load_short`) |
-| The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), with mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded (RTL of commit 07928e3) | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) |
+| The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), with mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded (RTL of commits 07928e3 and ebb07e4) | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) |
 | Unicast match size against the maximum (SciPy) at 80% load | 86.7% of the maximum bipartite matching over 2,243 matchings | `make test` (`unicast_bernoulli_64_4_12`, matching report) |
-| The same at 90% load and S = 10 | 90.7% over 20,270 matchings (RTL of commit 07928e3) | `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) |
+| The same at 90% load and S = 10 | 90.7% over 20,270 matchings (RTL of commits 07928e3 and ebb07e4) | `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) |
 | HOL bound M + f·N/a − 1 with multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15 and WEIGHT_F 1, longest HOL wait 14 matchings | `make test` (`mc_hol_bound_64_ports`) |
-| The same over 20,000 slots | no cell past the bound, longest HOL wait 19 matchings (RTL of commit 07928e3) | `make -C dv test-long` (`mc_hol_bound_64_ports_long`) |
+| The same over 20,000 slots | no cell past the bound, longest HOL wait 19 matchings (RTL of commits 07928e3 and ebb07e4) | `make -C dv test-long` (`mc_hol_bound_64_ports_long`) |
 | Multicast: highest load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` (grid: `make -C dv study-grid`) |
 | Multicast: j = 8 within 15% of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, with no pair of the a, f grid below 1.19, so missed (known issue) | `make -C dv study`, `make -C dv study-grid` |
 | The same on the RTL at 64/4/12, against the model's pure WBA on the same arrivals, 3,000 slots | 1.21 (seed 39), missed (known issue) | `make test` (`mc_target_cell_delay_j8`) |
-| The same over 20,000 slots | 1.17 (seed 105, RTL of commit 07928e3), missed (known issue) | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
+| The same over 20,000 slots | 1.17 (seed 105, RTL of commits 07928e3 and ebb07e4), missed (known issue) | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
 | Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0% of lines, 100.0% of branches, 31 of 31 cover points hit (commit 5b8bffe) | `make coverage` |
 | Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit 5b8bffe) | `make formal` |
 | Effective-iteration rule of lx_mcsel at eight ports (8/1/10, depth 14) | undecided, base case past the limit of 3,600 s (commit 664f70b) | `make formal-long` |
@@ -96,7 +96,9 @@ four classes and twelve-cycle slots.
 | Layout at 16/4/12, unit by unit | Every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for lx_voq_hist, lx_slot, lx_voq_bank, lx_csr, lx_xcfg, lx_merge, lx_cred, lx_ucm, lx_mcsel, lx_mcib and lx_crx whole and for lx_ctx_port (table below). lx_ctx whole stopped in clock-tree synthesis (known issue) | `make pnr` (outside CI) |
 
 The 20,000-slot runs of `make -C dv test-long` were made on the RTL of commit 07928e3, before the
-stage strobes and configuration copies, and have not been repeated on the current RTL. The
+stage strobes and configuration copies, and again on commit ebb07e4, whose design logic is that of
+the current RTL. The second run gave the same figures (13 passed and 0 failed, with the known
+issue failing as listed) in 2,427 s of wall time on four cores shared with other work. The
 eight-port lx_mcsel proof last passed on commit 36435df, on the RTL before the stage strobes, in
 1,739 s of wall time and 1,543 s of CPU time. On commit 664f70b, whose lx_mcsel is that of the
 current RTL, its induction step passed, but its base case was stopped by the limit on a machine at
@@ -334,7 +336,7 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   a / f (`make -C dv study-grid`) gives 1.19 to 1.41, lowest once a / f reaches four
   (specification, section 9.4).
 - `mc_target_cell_delay_j8_long` fails for the same reason, with a ratio of 1.17 over
-  20,000 slots on the RTL of commit 07928e3.
+  20,000 slots on the RTL of commits 07928e3 and ebb07e4 (1.166 on the latter).
 - `mc_target_hol_latency_j8` fails, because with HOL time alone (first HOL matching to retire)
   the mean never reaches ten slots at any load, so that reading of the target names no load.
 - Timing at 64/4/12 is met before placement only. The linked top with every unit buffered by
