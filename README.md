@@ -73,7 +73,7 @@ four classes and twelve-cycle slots.
 
 | Target | Figure | Run |
 |---|---|---|
-| Grant messages, configuration words and `irq_o` equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all eight sets, and the four unit testbenches (194 passed, 0 failed, commit 5b8bffe) | `make test` |
+| Grant messages, configuration words and `irq_o` equal to the reference model on every cycle | every top-level test of `top.list` that is not a listed known issue, at all eight sets, and the four unit testbenches (198 passed and 0 failed on commit 90198e4, counting the checks that each unit testbench reports, the 124 top-level tests that are not known issues and the match-size report of `unicast_bernoulli_64_4_12`) | `make test` |
 | Request-to-earliest-grant latency, at most three slots and fixed | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12 and the four range sets | `make test` (`latency_fixed_three_slots_*`) |
 | Uniform Bernoulli unicast at 95% load, accepted over offered at least 94%, 4,000 slots | 0.9986 at an offered load of 0.950, with mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second (first given at commit a8ff3e6 and not updated since) | `make test` (`throughput_uniform_95_load_short`) |
 | The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), with mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded (RTL of commits 07928e3 and ebb07e4) | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) |
@@ -85,10 +85,10 @@ four classes and twelve-cycle slots.
 | Multicast: j = 8 within 15% of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, with no pair of the a, f grid below 1.19, so missed (known issue) | `make -C dv study`, `make -C dv study-grid` |
 | The same on the RTL at 64/4/12, against the model's pure WBA on the same arrivals, 3,000 slots | 1.21 (seed 39), missed (known issue) | `make test` (`mc_target_cell_delay_j8`) |
 | The same over 20,000 slots | 1.17 (seed 105, RTL of commits 07928e3 and ebb07e4), missed (known issue) | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) |
-| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0% of lines, 100.0% of branches, 31 of 31 cover points hit (commit 5b8bffe) | `make coverage` |
-| Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit 5b8bffe) | `make formal` |
+| Line and branch coverage of the RTL, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0% of lines (419 of 419), 100.0% of branches (440 of 440), 31 of 31 cover points hit (commit 90198e4) | `make coverage` |
+| Formal proofs at small sizes: the VOQ bank's read-modify-writes (4/2/10, depth 13), the lane buffer (8/2/10, depth 24), the grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24) and the effective-iteration rule of lx_mcsel (4/1/10, depth 14), each by k-induction with a cover task | 10 tasks passed (commit 90198e4) | `make formal` |
 | Effective-iteration rule of lx_mcsel at eight ports (8/1/10, depth 14) | undecided, base case past the limit of 3,600 s (commit 664f70b) | `make formal-long` |
-| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests, 5 proved equivalent, none waived, none surviving, commit 5b8bffe (m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place). m16, m25, m28 and m36 are now proved by eqy and m06 by a SymbiYosys miter, and those five rows were run again alone and proved (Test Plan, section 5.3) | `make mutants` |
+| 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests and 5 proved equivalent, m16, m25, m28 and m36 by eqy and m06 by a SymbiYosys miter (known issue), none waived, none surviving (commit 90198e4). m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
 | Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf; the only later design-file change, the parameter defaults of lx_ctx_port, is overridden by lx_ctx, so the netlist of the current RTL has the same logic but was not made again) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | No failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells, with the units buffered by `repair_design` and linked under lx_top. Cell delays only (known issue) | `make synth-units` (outside CI) |
@@ -193,15 +193,16 @@ for the sizing runs and the link, so none is stated for them.
 
 ### 3.3 Whole top at 16/4/12
 
-The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`) gives the same figures on the RTL of
-commits 0d1e7d7 and 27e7cbf. It is 205,692 cells as synthesized and 221,768 after 1,211 port
-buffers and 14,865 buffers of `repair_design`, with 29,489 flops and 8 register-file tiles. No
-endpoint fails. The worst path, +499.9 ps, runs from the running flop of lx_slot through the
-commit multiplexer of lx_csr back to lx_slot's configuration prelaunch flop, and the next ones
-(+520.1 ps) from the HOL cell to the request row of lx_mcib. Reset recovery is +1,637.4 ps and
-removal +38.0 ps, with the reset net ideal. The VOQ banks map to one 128 x 64 register-file tile
-each (arrays over 1,024 bits). On 27e7cbf the synthesis took 21 minutes on three cores, with a
-peak of 1.6 GB.
+The whole top at 16/4/12 (`make synth SYNTH_PORTS=16`) on the RTL of commit 90198e4 is 206,438
+cells as synthesized and 221,658 after 1,212 port buffers and 14,008 buffers of `repair_design`,
+with 29,489 flops and 8 register-file tiles. No endpoint fails. The worst paths, +424.6 ps, run
+from the HOL cell to the request row of lx_mcib. Reset recovery is +1,637.4 ps and removal
++38.0 ps, with the reset net ideal. The VOQ banks map to one 128 x 64 register-file tile each
+(arrays over 1,024 bits). The synthesis took 27 minutes on three cores shared with `.ci/run`,
+with a peak of 1.6 GB. On commits 0d1e7d7 and 27e7cbf the worst path, +499.9 ps, ran from the
+running flop of lx_slot through the commit multiplexer of lx_csr back to lx_slot's configuration
+prelaunch flop. On 90198e4 the worst path from lx_slot to lx_slot has +717.2 ps, and lx_slot no
+longer limits CFG_LEAD a second time on that path.
 
 ### 3.4 Layout at 16/4/12
 
@@ -388,9 +389,9 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   stopped, while the miter proves it in about 35 s. The other four proved rows use eqy. The eqy
   proof of m36 shows lx_slot's distance output as 0 until the first running slot has loaded it,
   on the premise that lx_ctx reads it no earlier, which no proof checks.
-- The time of `.ci/run` on eight cores, which the requirements aim at half an hour, was not
-  measured on the current commits, because the machine was never idle. Its two-core times are
-  given under CI cost.
+- The two-core time of `.ci/run` was last measured on commit 5b8bffe (4,700 s on a loaded
+  machine, section 6.1), before this release's four new tests, the two added lint and
+  elaboration sets and the eqy proofs.
 
 ## 5 Folders
 
@@ -488,3 +489,12 @@ of commit 5b8bffe, which adds the 16/4/12 build set and 19 tests, shared its two
 layouts on all eight cores and was paused for nine minutes while memory was short, so its times
 are not comparable with the two rows above it. The run of
 commit 8c8c10f on a more heavily loaded machine had taken 6,480 s.
+
+On all eight cores (clean clone, empty HOME) `.ci/run` of commit 90198e4 passed every target in
+1,290 s, under the half hour that the requirements aim at. `make synth` and `make netlist-sim`
+shared four of the cores for most of that time. The spans of the targets are given in the table
+below.
+
+| Commit | Wall time | test | coverage | lint | mutants | elab | formal |
+|---|---|---|---|---|---|---|---|
+| 90198e4, eight cores | 1,290 s | 1,286 s, 198 passed | 1,275 s | 1,139 s | 1,154 s, 25 killed, 5 proved | 980 s | 224 s, 10 passed |
