@@ -864,13 +864,17 @@ Commit   Set       Check             Test                                      R
 0d1e7d7  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS
 27e7cbf  16_4_12   reset from X                                                PASS    107
 27e7cbf  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    1171
+90198e4  16_4_12   reset from X                                                PASS    98
+90198e4  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    746
 =======  ========  ================  ========================================  ======  ========
 
 In the runs up to commit 3dd8591 every output was known from the first rising edge after time 0,
 one edge earlier than the check of section 6.1 requires. For commit 0d1e7d7 only the pass of the
-check was recorded, not the first edge. In the run of commit 27e7cbf, whose design RTL is the
-current one, every output was known from cycle 1, and its test time includes the harness build. The list has no test at 16_4_12, so the 16-port netlist
-ran the mixed fanout-four test of 24_4_16 with its seed and options. The run of ``mc_j_zero_8_1_10`` on the netlist ends with the
+check was recorded, not the first edge. In the runs of commits 27e7cbf and 90198e4 every output was
+known from cycle 1, and their test times include the harness build. The design RTL of 90198e4 is
+the current one. With ``NETLIST_TEST`` empty the script takes the first fanout-four mixed test of
+the list, so the 16-port netlist ran ``mc_bernoulli_fanout4_mixed_24_4_16`` with its seed and
+options. The run of ``mc_j_zero_8_1_10`` on the netlist ends with the
 same output digest as its RTL run. The reset check fails as it should on a copy of the 8-port
 netlist in which the flop of ``irq_o`` has no reset and holds its own value, with ``irq_o``
 unknown from cycle 2 on.

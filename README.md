@@ -90,7 +90,7 @@ four classes and twelve-cycle slots.
 | Effective-iteration rule of lx_mcsel at eight ports (8/1/10, depth 14) | undecided, base case past the limit of 3,600 s (commit 664f70b) | `make formal-long` |
 | 30 one-line RTL mutants of `dv/mutants.tsv` (deliberate test bugs, applied to copies) | 25 killed by their tests and 5 proved equivalent, m16, m25, m28 and m36 by eqy and m06 by a SymbiYosys miter (known issue), none waived, none surviving (commit 90198e4). m02, m12, m19, m21, m22 and m27 left the table when their lines were removed or rewritten, and m31 to m36 were drawn in their place | `make mutants` |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, in about four minutes | `make model` (outside CI) |
-| Gate netlist of the whole top at 16/4/12 (RTL of commits 0d1e7d7 and 27e7cbf; the only later design-file change, the parameter defaults of lx_ctx_port, is overridden by lx_ctx, so the netlist of the current RTL has the same logic but was not made again) | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
+| Gate netlist of the whole top at 16/4/12, made by `make synth SYNTH_PORTS=16` from the RTL of commit 90198e4 | 2 passed and 0 failed, the reset check from X in Icarus and one top-level test with unicast and multicast traffic (the fanout-four mixed test, run at 16/4/12) | `make netlist-sim SYNTH_PORTS=16` (outside CI) |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement | No failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells, with the units buffered by `repair_design` and linked under lx_top. Cell delays only (known issue) | `make synth-units` (outside CI) |
 | Ten-cycle path at 64/4/10 at 488.28 MHz, slow corner, before placement | No failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells, with lx_mcib, lx_mcsel and lx_merge buffered by `repair_design` and linked and the other eight units as black boxes. Cell delays only (known issue) | `make synth-units-ten SYNTH_PORTS=64` (outside CI) |
 | Layout at 16/4/12, unit by unit | Every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for lx_voq_hist, lx_slot, lx_voq_bank, lx_csr, lx_xcfg, lx_merge, lx_cred, lx_ucm, lx_mcsel, lx_mcib and lx_crx whole and for lx_ctx_port (table below). lx_ctx whole stopped in clock-tree synthesis (known issue) | `make pnr` (outside CI) |
