@@ -372,6 +372,13 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   `commit_every_cycle_slew_*` make such rises and check the shortened word against the model,
   but no test checks the guard time across a rise, because the requirements give no figure for
   it.
+- lx_ctx_port launches a message only in the cycle in which the timer equals the message's stamp.
+  Where the offset falls by OFFSET_STEP in a shortened slot, the launch rule of the specification
+  leaves no spare cycle between two messages of a port, and a bound checker asserts that no stamp
+  is passed over. A missed stamp would send that port's messages one timer wrap late until the
+  next reset. No test misses one, and the RTL has no recovery for it.
+- The line cards of the harness time their requests from the grant words as they arrive, so every
+  test uses a grant fiber of whole slots, and fibers with a fraction of a slot are not tested.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
