@@ -112,8 +112,9 @@ target is named.
        64 ports was exceeded (1,954,596 cells with buffers in ``make synth-units`` on the RTL of
        commit cfbabd9), which stays a known issue.
      - ``make synth-units`` and ``make pnr`` (Landler-XBS crossbar scheduler, section 3, Measured
-       results). ``make pnr`` has laid out every unit but lx_ctx whole. The run of lx_ctx stopped
-       in clock-tree synthesis, which stays a known issue.
+       results). ``make pnr`` has laid out lx_voq by its bank and history and every other unit
+       but lx_ctx whole. The run of lx_ctx stopped in clock-tree synthesis, which stays a known
+       issue.
    * - F1
      - A far port with two slots of fiber each way predicts the data-slot boundary four slots
        ahead. A slew shortens the slots under it, and its cells reach the crossbar about four
