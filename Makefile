@@ -101,10 +101,11 @@ dv_set_vars = BUILD_DIR=$(abspath $(RUN_ROOT)/dv/$1) $(call define_args,,$1)
 
 ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
-             LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
+             LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) LX_WIRE_ALLOWANCE=1
 UNITS_SET         = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
 UNITS_VARS        = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/units) LX_PORTS=$(SYNTH_PORTS) \
-                    LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES)
+                    LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) \
+                    LX_WIRE_ALLOWANCE=1
 UNITS_RESULTS     = $(abspath $(BUILD_ROOT)/units/results/asap7)
 UNITS_TOP         = $(UNITS_RESULTS)/$(SYNTH_LINK_NAME)_$(UNITS_SET)/base
 UNITS_REPORT_ROOT = $(abspath $(BUILD_ROOT)/units/reports/asap7)

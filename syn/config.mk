@@ -19,6 +19,10 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(LX_PORTS)_$(LX_CLASSES)_$(LX_SLOT_CYC
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell sed -e 's://.*$$::' $(RTL_DIR)/lx.f))
 export SDC_FILE      = $(LX_ROOT)/syn/constraints.sdc
 
+# make synth and make synth-units set this to 1 for the setup allowance of
+# the SDC. Layout runs keep it at 0.
+export LX_WIRE_ALLOWANCE ?= 0
+
 # Synthesis and sizing runs take three threads each, because two of them run
 # side by side. make pnr passes every core to its one layout at a time.
 export NUM_CORES ?= 3

@@ -20,6 +20,22 @@ if {$slot_cycles == 10} {
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# ---- Wire allowance ----------------------------------------------------------
+# Timing before placement sees cell delays only. make synth and make
+# synth-units set LX_WIRE_ALLOWANCE, which holds back 15 % of the period
+# (256 ps at 585.9375 MHz) as setup uncertainty for wires and clock skew.
+# Layout runs time real wires and a real tree, so they leave it out. The
+# ten-cycle link keeps its own clock without it, because only the pick and
+# merge cycle is timed there.
+set wire_allowance 0
+if {[info exists ::env(LX_WIRE_ALLOWANCE)] && $::env(LX_WIRE_ALLOWANCE)
+    && $slot_cycles != 10} {
+  set wire_allowance [expr {0.15 * $clk_period}]
+}
+if {$wire_allowance > 0} {
+  set_clock_uncertainty -setup $wire_allowance [get_clocks clk]
+}
+
 # ---- Port budgets ------------------------------------------------------------
 # Neighbouring logic gets 30 % of the cycle on either side. The negative
 # minimum output delay stands for a 20 ps hold time at the receiving flop.
