@@ -164,7 +164,8 @@ ENABLE, port enables       at b(m), for matching M(m)
 MC_J, WEIGHT_A, WEIGHT_F   at b(m), for M(m)
 MC_SLOTS                   at b(m), for M(m)
 CFG_DELAY                  at b(m), giving D(m) for M(m)
-CFG_LEAD                   at b(x − 1), for the configuration word of data slot x
+CFG_LEAD                   at b(x − 1), for the configuration word of data slot x, and
+                           a rise later (section 12.1)
 LAUNCH_OFFSET              at b(m + 1), for the grant messages of M(m)
 SYNC_CTRL                  at every boundary
 =========================  ==========================================================
@@ -547,10 +548,17 @@ is not in a unicast pair and output o is not in a unicast pair.
 
 The final matching holds no grant from an input that is not eligible or to an output that is not
 eligible. Matching M(m) is meant for data slot m + 1 + D(m). It owns that data slot unless that
-number is not above the highest data slot owned by an earlier matching, which happens for d
-matchings after CFG_DELAY falls by d. A matching that owns no data slot is empty. It grants
-nothing, so it moves no pointer and takes no credit, while the accumulator, rp, ages and the
-pruning of section 8.2 go on as for any matching.
+number is not above the highest data slot owned or reserved before M(m), which happens for d
+matchings after CFG_DELAY falls by d and for the matchings meant for a reserved data slot. A
+matching that owns no data slot is empty. It grants nothing, so it moves no pointer and takes no
+credit, while the accumulator, rp, ages and the pruning of section 8.2 go on as for any matching.
+Data slot numbers are compared modulo 65536: x is above y when (x − y) modulo 65536 is from 1 to
+32767.
+
+A CFG_LEAD rise that takes effect at b(c) with c ≥ 1 (section 12.1) reserves one data slot, x0.
+It is c + 1 + D(c) when that data slot is above every data slot owned or reserved before M(c), and
+otherwise the data slot just above the highest of them. No matching owns x0, so M(c) is empty, and
+so is every later matching meant for x0 or below. The word of x0 carries an empty matching.
 
 12 Configuration Bus
 ====================
@@ -559,16 +567,31 @@ pruning of section 8.2 go on as for any matching.
 --------------------------
 
 Data slot x is the slot of the crossbar that begins at b(x). Its configuration word is launched in
-cycle b(x) − CFG_LEAD, with CFG_LEAD (0 to S − 2, larger values act as S − 2) latched at b(x − 1).
-One word is launched for every data slot from 1 on. The word of data slot x carries the matching
-that owns x, or, if none does, an empty matching, which is the case for d data slots after
-CFG_DELAY rises by d, and for data slots 1 to D(0).
+cycle b(x) − L(x), where L(x) is the active lead latched at b(x − 1). The active lead follows
+CFG_LEAD (0 to S − 2, larger values act as S − 2) as given below. One word is launched for every
+data slot from 1 on. The word of data slot x carries the matching that owns x, or, if none does,
+an empty matching, which is the case for d data slots after CFG_DELAY rises by d, for a reserved
+data slot (section 11.2), and for data slots 1 to D(0).
 
 In the launch cycle ``xcfg_valid_o`` is 1 and ``xcfg_select_o`` and ``xcfg_parity_o`` show the new
 word. They hold it until the next launch. ``xcfg_valid_o`` is 0 in every other cycle. A word is
-normally held for a whole slot. When CFG_LEAD rises by r, the word before is held r cycles less,
-as little as one cycle, so software should raise CFG_LEAD only while the crossbar is idle or in
-steps that leave the settling time it needs.
+held from its launch to the next launch, so a word that carries cells is held for at least the
+length of its slot (S, or S ± 1 in a slewed slot).
+
+Let a commit take effect at b(c) and set CFG_LEAD to the value v, and let L(c) be the lead of the
+word of data slot c. The active lead then changes as follows.
+
+- When c = 0, or v is not above L(c), v is latched at b(c), so the word of c + 1 is the first to
+  use it. A fall by r lengthens the word of c by r cycles.
+- When c ≥ 1 and v is above L(c), the commit is a rise by r = v − L(c). It reserves data slot x0
+  (section 11.2), and the old lead stays active through the word of x0. v is latched at b(x0), so
+  the word of x0 + 1 is the first to use it. The word of x0 is held r cycles less than its slot, as
+  little as one cycle, and it carries no cells.
+
+The rise is pending at the boundaries b(c + 1) to b(x0). No commit takes effect while a rise is
+pending (section 14.2), so rises apply one at a time and in order, and the lead that ends up
+active is always the value that TIMING reads back. A commit that takes effect while the scheduler
+has not started, or at b(0), reserves nothing.
 
 12.2 Selects
 ------------
@@ -669,10 +692,12 @@ the outcome of an event that meets a write of its counter or status bit.
 
 Staged registers are written into a staging copy and read back from it. A write of 1 to COMMIT
 bit 0 sets STATUS.COMMIT_PENDING. If the commit write completes in cycle t, every staged register
-takes effect together at the first boundary b with b ≥ t + 2, and COMMIT_PENDING clears at that
-boundary. While COMMIT_PENDING is 1, a write to a staged register or to COMMIT is held with PREADY
-low until the boundary, so a later write never joins an earlier commit. Reads, and writes of other
-registers, are not held.
+takes effect together at the first boundary b with b ≥ t + 2 at which no CFG_LEAD rise is pending,
+and COMMIT_PENDING clears at that boundary. A rise that takes effect at b(c) and reserves x0 is
+pending at b(c + 1) to b(x0) (section 12.1), so a commit written after it takes effect at
+b(x0 + 1) at the earliest. While COMMIT_PENDING is 1, a write to a staged register or to COMMIT is
+held with PREADY low until the boundary, so a later write never joins an earlier commit. Reads,
+and writes of other registers, are not held.
 
 14.3 Register map
 -----------------
@@ -838,6 +863,10 @@ Where two requests can meet on one resource in one slot, the outcome is fixed as
   place can take the announce.
 * A commit during a slew: the commit takes effect at its boundary and the slew goes on.
 * A commit and a write of a staged register: the write waits (section 14.2).
+* A commit while a CFG_LEAD rise is pending: the commit waits until b(x0 + 1) at the earliest, and
+  COMMIT_PENDING stays 1 until it takes effect (sections 12.1 and 14.2).
+* A CFG_LEAD rise and a CFG_DELAY fall in one commit, or a rise after a fall: the reserved data
+  slot lies above every data slot that the earlier matchings own (section 11.2).
 * A restart message and a later message of the same lane in one slot: both enter the lane buffer
   in order; the second is handled normally.
 * Unicast and multicast on one input or output: section 11.1.
