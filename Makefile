@@ -112,11 +112,19 @@ UNITS_REPORT_ROOT = $(abspath $(BUILD_ROOT)/units/reports/asap7)
 UNITS_REPORTS     = $(UNITS_REPORT_ROOT)/$(SYNTH_LINK_NAME)_$(UNITS_SET)/base
 UNITS_GLUE        = $(UNITS_RESULTS)/$(TOP)_glue_$(UNITS_SET)/base
 
-# Key of a unit's netlists: the build set, the RTL and every file of the flow
-# that shapes them
-SYNTH_INPUTS = $(RTL_F) $(addprefix $(RTL_DIR)/,$(shell sed -e 's://.*$$::' $(RTL_F))) \
-               syn/config.mk syn/constraints.sdc syn/synth_timing.tcl syn/timing_reports.tcl
-synth_key    = $(shell { echo $1 $(UNITS_SET); cat $(SYNTH_INPUTS); } | sha256sum | cut -c1-16)
+# Key of a unit's netlists: the build set, the unit's own sources, the shared
+# sources (package and wrappers) and every file of the flow that shapes them.
+# A unit's own sources are its file and the files that carry its name as a
+# prefix. The glue is keyed by lx_top.
+RTL_SOURCES    := $(shell sed -e 's://.*$$::' $(RTL_F))
+unit_sources    = $(filter $1.sv $1_%.sv,$(RTL_SOURCES))
+SHARED_SOURCES  = $(filter-out $(foreach unit,$(LX_UNITS) $(TOP),$(call unit_sources,$(unit))), \
+                    $(RTL_SOURCES))
+FLOW_INPUTS     = syn/config.mk syn/constraints.sdc syn/synth_timing.tcl syn/timing_reports.tcl
+key_sources     = $(addprefix $(RTL_DIR)/,$(SHARED_SOURCES) \
+                    $(call unit_sources,$(if $(filter glue,$1),$(TOP),$1)))
+synth_key       = $(shell { echo $1 $(UNITS_SET); cat $(call key_sources,$1) $(FLOW_INPUTS); } \
+                    | sha256sum | cut -c1-16)
 
 .PHONY: all lint lint-wrappers elab test formal-long test-results test-summary test-one \
         test-list check-flow synth synth-units synth-units-ten synth-glue pnr netlist-sim coverage formal mutants model clean FORCE
