@@ -1,0 +1,448 @@
+==============================================
+Landler-XBS Crossbar Scheduler: Implementation
+==============================================
+
+1 Flow
+======
+
+The block is synthesized, timed and laid out with the OpenROAD flow scripts on ASAP7. Every run
+takes the one flow configuration ``syn/config.mk`` and the one SDC ``syn/constraints.sdc``. Setup
+is timed at the slow corner (WC) at 585.9375 MHz, or at 488.28 MHz in a build with ten-cycle
+slots, so that its slot also lasts 20.48 ns. None of these runs is part of CI. The make targets
+and what each of them builds are listed in the table below.
+
+=======================================  =======  ===========================================
+Target                                   Build    Scope
+=======================================  =======  ===========================================
+``make synth``                           any      whole top, flat, timed before placement
+``make synth-units``                     64/4/12  every unit alone, linked under lx_top
+``make synth-units-ten SYNTH_PORTS=64``  64/4/10  lx_mcib, lx_mcsel and lx_merge, linked
+``make pnr``                             16/4/12  every unit laid out alone
+``make netlist-sim``                     any      the gate netlist that ``make synth`` leaves
+=======================================  =======  ===========================================
+
+Timing before placement is done by ``syn/synth_timing.tcl`` and ``syn/link_timing.tcl`` with
+cell delays only. Each netlist is first given port buffers and is then buffered and sized by the
+pre-placement pass of ``repair_design`` for the SDC's limit of 32 loads per net, pin capacitance
+and slew. The units are not placed first, because a floorplan and global placement of lx_mcib
+alone took 13 minutes at 16 ports and the OpenSTA link reads netlists without parasitics. The
+reset nets are left unbuffered and ideal, because their tree is built at placement.
+
+2 Wire Allowance
+================
+
+Timing before placement sees cell delays only. ``make synth`` and ``make synth-units`` therefore
+hold back 15 % of the period (256 ps at 585.9375 MHz) as setup clock uncertainty for wires and
+clock skew. Both set LX_WIRE_ALLOWANCE, on which the SDC applies it. Layout runs time real wires
+and a real clock tree and keep their own figures without it. The ten-cycle link times only the
+cycle of the pick and the merge and keeps its 2,048 ps figure without the allowance. Hold is not
+changed. The setup uncertainty of each run is given in the table below.
+
+===========================================  ===========  ======================
+Run                                          Period (ps)  Setup uncertainty (ps)
+===========================================  ===========  ======================
+``make synth`` at S = 11 to 16               1,706.67     256
+``make synth-units`` at S = 11 to 16         1,706.67     256
+``make synth-units-ten``, any run at S = 10  2,048        0
+``make pnr``                                 1,706.67     0
+===========================================  ===========  ======================
+
+The 64-port figures of section 3 and the 16-port figures of section 5 were measured before the
+allowance was added and have not yet been measured with it. The run of section 4 was made before
+it as well, but the allowance does not apply at S = 10. Note that the worst slacks of lx_mcib
+(+54.6 ps), lx_mcsel (+128.7 ps) and lx_ucm (+150.2 ps) in section 3 are smaller than 256 ps.
+
+3 Whole Top at 64/4/12 by Units
+===============================
+
+``make synth-units`` synthesizes every unit alone from the same config and SDC, buffers and sizes
+it alone, synthesizes lx_top's own logic with the units as black boxes, links the netlists under
+lx_top and times them as one in OpenSTA. Every path between units therefore sees its real drivers
+and loads. A unit whose netlists carry the key of the same RTL, flow files and build is reused,
+so a second run only links.
+
+The run below was made by the target itself (``make -j4``) from a clean build folder, on the RTL
+of commit cfbabd9 with the flow scripts of commit f000d04. lx_merge was made by the same target's
+``size-unit-lx_merge`` in a second folder beside it and taken in by its key. Later commits change
+the spelling of CFG_RESET in lx_pkg and keep four single configuration copies, which changes no
+logic of a unit synthesized alone. The design files were tidied after commit 50f3d35, as
+section 6.2 describes, and this run was not repeated. The figures are those of
+``syn/units_report.py``.
+
+The whole top links with no failing endpoint at the slow corner. The ten worst paths lie inside
+lx_mcib (HOL cell to request row, +54.6 ps to +139.3 ps) and lx_mcsel (effective rank to
+threshold, +128.7 ps). Reset recovery is +1,624.3 ps and removal +47.8 ps from the reset
+synchronizer with an ideal reset net, which is the only net left over the limit of 32 loads
+(143,477 loads). Only ``rst_n`` into the synchronizer is a false path.
+
+The run took 2 hours 16 minutes of wall time with four units at a time on a shared machine. The
+link took about 8 minutes and 7.8 GB in OpenSTA. That time includes a second, identical Yosys run
+of every unit, which the flow's make started under ``make -j`` before the Makefile ran the flow
+serially.
+
+The size of each unit is given in the table below. The row of the whole top gives the buffers of
+both kinds together.
+
+===============================  =========  ============  =========================  =======  ======
+Unit at 64/4/12                  Cells      Port buffers  ``repair_design`` buffers  Flops    Macros
+===============================  =========  ============  =========================  =======  ======
+lx_mcsel                         412,289    8,653         34,989                     11,659   0
+lx_voq                           377,402    20,687        21,873                     68,051   32
+lx_ctx                           298,855    12,506        20,227                     47,599   0
+lx_mcib                          251,206    18,959        12,639                     30,768   0
+lx_ucm                           223,540    17,986        12,690                     4,172    0
+lx_crx                           199,464    12,575        9,810                      43,132   0
+lx_merge                         85,617     10,232        6,412                      5,481    0
+lx_cred                          45,288     1,615         2,725                      5,475    0
+lx_xcfg                          38,160     601           2,985                      4,625    0
+lx_csr                           15,624     2,243         660                        2,282    0
+lx_slot                          7,146      872           347                        905      0
+lx_top glue, reset synchronizer  5                                                   2        0
+Whole top                        1,954,596  232,286                                  224,151  32
+===============================  =========  ============  =========================  =======  ======
+
+The worst endpoint in each unit, from any start, is given in the table below. "Alone" is register
+to register in the unit's own sizing run, without the port budgets.
+
+===============================  ================  =================  =========================================
+Unit at 64/4/12                  Slack alone (ps)  Slack linked (ps)  Worst path linked
+===============================  ================  =================  =========================================
+lx_mcsel                         +128.7            +128.7             effective rank to threshold
+lx_voq                           +641.0            +641.0             register-file read to two-or-more flag
+lx_ctx                           +908.2            +690.1             lx_mcib status to message entry
+lx_mcib                          +54.6             +54.6              HOL cell to request row
+lx_ucm                           +150.2            +150.2             grant source to unicast match
+lx_crx                           +935.4            +904.5             lx_slot running through the commit of
+                                                                      lx_csr to the QUIET_SLOTS copy
+lx_merge                         +483.8            +422.7             unicast match of lx_ucm to final matching
+lx_cred                          +664.8            +607.8             final matching to grant history
+lx_xcfg                          +519.3            +359.8             data slot of lx_slot to parity
+lx_csr                           +449.5            +449.5             event counter carry
+lx_slot                          +990.4            +750.0             running to configuration prelaunch
+lx_top glue, reset synchronizer                    +1,567.9           synchronizer
+Whole top                                          none fails
+===============================  ================  =================  =========================================
+
+Before the stage strobes and configuration copies, the same link failed on 140,965 endpoints
+(worst −1,590.8 ps, one configuration bit of lx_csr with 450 loads into the age product of every
+lx_mcib input). It met only when a removed estimate gave every net over 64 loads a fixed
+buffer-tree delay.
+
+4 Ten-Cycle Path at 64/4/10
+===========================
+
+In a build with ten-cycle slots the pick of lx_mcsel and the merge share one cycle of 2,048 ps.
+``make synth-units-ten SYNTH_PORTS=64`` synthesizes and sizes lx_mcib, lx_mcsel and lx_merge
+alone at 64/4/10 and links them under lx_top. The other eight units (lx_voq, lx_ctx, lx_ucm,
+lx_crx, lx_cred, lx_xcfg, lx_csr and lx_slot) are black boxes, so paths to and from them are not
+timed in this build. The run below was made by the target itself (``make -j3``, three units at a
+time, pinned to three cores of a shared machine) from a clean clone of commit 664f70b, whose
+design RTL is the current one. The figures are those of ``syn/units_report.py``.
+
+The link has no failing endpoint at the slow corner. The ten worst paths, +131.5 ps to
++136.7 ps, all start at one request flop of lx_mcib (input 49), run through the pick of lx_mcsel
+and end on the final matching flops of lx_merge. Reset recovery is +1,965.6 ps and removal
++47.8 ps from the reset synchronizer with an ideal reset net, which is the only net over the
+limit of 32 loads (43,812 loads). The units are listed in the table below, with the worst
+endpoint in each unit from any start. The row of the link gives the buffers of both kinds
+together.
+
+===============================  =======  ============  =========================  ======  ================  =================
+Unit at 64/4/10                  Cells    Port buffers  ``repair_design`` buffers  Flops   Slack alone (ps)  Slack linked (ps)
+===============================  =======  ============  =========================  ======  ================  =================
+lx_mcsel                         401,822  8,677         35,003                     7,555   +505.2            +505.2
+lx_mcib                          251,206  18,959        12,639                     30,768  +395.9            +395.9
+lx_merge                         86,363   10,235        6,620                      5,481   +849.9            +131.5
+lx_top glue, reset synchronizer  5                                                 2                         +1,909.3
+Linked                           739,396  92,133                                   43,806                    none fails
+===============================  =======  ============  =========================  ======  ================  =================
+
+The worst linked path of lx_mcsel runs from the effective rank to the threshold, that of lx_mcib
+from the HOL cell to the request row, and that of lx_merge from the request row of lx_mcib
+through the pick of lx_mcsel to the final matching.
+
+The run took 7,976 s (2 hours 13 minutes) of wall time. The longest unit was lx_mcsel, with
+73 minutes of Yosys, 22 minutes of ``repair_design`` and 2.6 minutes for the link. The run was
+made before the Makefile ran the flow serially, so every unit was synthesized twice (lx_mcsel's
+second Yosys run took 33 minutes). Yosys peaked at 3.5 GB (lx_mcsel). The flow's logs give no
+peak memory for the sizing runs and the link, so none is stated for them.
+
+5 Whole Top at 16/4/12
+======================
+
+``make synth SYNTH_PORTS=16`` synthesizes the whole top flat. The run on the RTL of commit
+90198e4 is summed up in the table below.
+
+=========================  =================================================
+Quantity                   Value
+=========================  =================================================
+Cells as synthesized       206,438
+Port buffers               1,212
+``repair_design`` buffers  14,008
+Cells after buffering      221,658
+Flops                      29,489
+Register-file tiles        8 (one 128 x 64 tile for each VOQ bank)
+Worst setup slack          +424.6 ps, HOL cell to request row of lx_mcib
+Reset recovery / removal   +1,637.4 ps / +38.0 ps, reset net ideal
+Failing endpoints          none
+Run time                   27 minutes on three cores shared with ``.ci/run``
+Peak memory                1.6 GB
+=========================  =================================================
+
+Every array over 1,024 bits maps to register-file tiles, so each VOQ bank takes one. On commits 0d1e7d7 and
+27e7cbf the worst path, +499.9 ps, ran from the running flop of lx_slot through the commit
+multiplexer of lx_csr back to the configuration prelaunch flop of lx_slot. On 90198e4 the worst
+path from lx_slot to lx_slot has +717.2 ps, and lx_slot no longer limits CFG_LEAD a second time
+on that path.
+
+6 Layout at 16/4/12
+===================
+
+6.1 Method
+----------
+
+``make pnr`` takes each unit at 16/4/12 through the flow from the one config and SDC. A unit of
+at most 40,000 cells after synthesis is laid out whole. lx_voq (41,028 cells) is above that, so
+it is laid out by its bank (lx_voq_bank, with its register-file tile) and its input history
+(lx_voq_hist). The glue left out is lx_voq's own level, 57 cells (6.9 um2) in a synthesis of
+lx_voq alone.
+
+Every run is checked by ``scripts/pnr_check.py``, which fails on a missing report, an unparsed
+line or any miss, a pin over the maximum slew or capacitance and a net over the maximum fanout
+included. Setup and hold are checked at the slow (WC) and the fast (BC) corner at 585.9375 MHz,
+with separate minimum and maximum delays on every port. The fast library times the XOR, XNOR and
+half-adder cells with arcs that the slow library lacks (OpenSTA warning STA-1111), so at BC these
+cells keep a delay up to 26 ps longer than their own and hold slack reads high. The check
+therefore asks for 30 ps of hold at BC, and the flow repairs hold to 40 ps.
+
+``syn/config.mk`` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
+square core at 55 %), a placement density of 0.68, placement that is not timing driven and no
+last-gasp repair. From commit a40c266 on, ``repair_design`` keeps a margin of 20 % under the
+maximum slew and capacitance (SLEW_MARGIN and CAP_MARGIN). Without it lx_merge had nine pins up
+to 6 % over the maximum slew of 320 ps after detailed routing, though none after global routing,
+because the detailed routes load the nets more than the global-route estimate.
+
+6.2 Results
+-----------
+
+The finished runs are listed in the table below. Run time is the sum of the flow's step logs,
+synthesis included. Every row except those of commit 664f70b was run with ``syn/config.mk`` of
+commit a40c266. The rows of 664f70b ran before the slew and capacitance margin and pass the slew,
+capacitance and fanout rule as well.
+
+=====================================  ==========  ================  =========  ===============  =============  ========  ===========
+Unit at 16/4/12                        RTL commit  Cells, synthesis  Die (um2)  Setup WC / BC    Hold WC / BC   Run time  Peak memory
+                                                   / final                      (ps)             (ps)
+=====================================  ==========  ================  =========  ===============  =============  ========  ===========
+lx_voq_hist (one of 16)                90b881d     948 / 1,410       407        +236.8 / +476.5  +45.0 / +40.0  9 min     1.7 GB
+lx_slot                                90b881d     2,002 / 3,336     711        +331.0 / +795.8  +42.5 / +38.3  10 min    2.0 GB
+lx_voq_bank (one of 8), with its tile  90b881d     3,319 / 5,133     2,236      +588.9 / +925.9  +44.4 / +36.0  19 min    4.0 GB
+lx_csr                                 664f70b     6,054 / 9,230     1,900      +332.5 / +525.2  +49.5 / +38.2  57 min    3.0 GB
+lx_xcfg                                664f70b     6,099 / 7,110     1,799      +214.2 / +756.8  +44.9 / +42.8  31 min    4.1 GB
+lx_merge (with the grant register)     a40c266     6,274 / 8,812     1,657      +217.7 / +773.1  +44.6 / +38.4  57 min    7.4 GB
+lx_cred                                664f70b     10,598 / 14,730   3,052      +477.8 / +877.0  +66.7 / +37.8  48 min    4.2 GB
+lx_ucm                                 90b881d     13,234 / 16,385   3,175      +133.2 / +735.1  +50.6 / +39.2  113 min   5.8 GB
+lx_mcsel                               a40c266     22,415 / 26,875   5,509      +421.5 / +848.8  +84.3 / +38.3  91 min    7.5 GB
+lx_mcib                                90b881d     27,458 / 37,978   7,164      +7.9 / +369.2    +85.9 / +38.0  123 min   9.2 GB
+lx_ctx_port (one of 16)                90b881d     2,044 / 2,612     724        +752.7 / +998.9  +43.1 / +43.6  16 min    2.0 GB
+lx_crx_lane (one of 16)                90b881d     2,199 / 2,859     852        +651.1 / +953.5  +40.7 / +42.3  13 min    2.1 GB
+lx_crx                                 50f3d35     36,229 / 49,210   11,040     +543.5 / +903.7  +86.6 / +37.0  124 min   12.9 GB
+=====================================  ==========  ================  =========  ===============  =============  ========  ===========
+
+Every run in the table passes ``scripts/pnr_check.py``, with every net routed, no router DRC or
+antenna violation and no negative setup or hold slack at either corner. lx_mcib meets setup at
+the slow corner with +7.9 ps only. lx_crx was laid out whole on the RTL of commit 50f3d35, whose
+design files equal those of 90b881d.
+
+Later commits tidy the design files without changing the logic of the top. A Yosys equivalence
+check of each changed unit against its form at 50f3d35, at 8/1/10 and 13/2/11, found lx_csr
+(without its unused csr_all_cfg port), lx_ctx, lx_ctx_port, lx_crx, lx_crx_lane, lx_mcib,
+lx_mcsel, lx_ucm, lx_voq and lx_xcfg equal. lx_slot and lx_merge dropped limits that lx_csr
+already applies, so they are equal only behind the limits of lx_csr, and their layouts would lose
+those few cells. lx_cred changed only in comments and lint waivers. No layout was run again.
+
+6.3 lx_ctx
+----------
+
+lx_ctx (33,260 cells in ``make synth-unit-lx_ctx SYNTH_PORTS=16``) is not laid out whole. Its run
+of ``make pnr PNR_UNITS=lx_ctx`` was started beside that of lx_crx and stopped in clock-tree
+synthesis. This was the first attempt. After the tree was built, hold repair found 4,799
+endpoints below the 40 ps margin (worst −170.1 ps at WC) and stopped when it reached the
+resizer's limit on inserted buffers (RSZ-0060, 20 % of the instances) after 7,640 hold buffers.
+The worst endpoint, bit 68 of the sequence echo of lx_ctx's own level, stayed at −104.6 ps
+through the last 1,300 iterations.
+
+The failing paths run from input ports straight into flops (that echo and the message entries of
+every port). The SDC gives each input a minimum delay of 5 % of the period from the ideal clock
+edge, while after clock-tree synthesis the capturing flop sees the insertion delay of the unit's
+own tree. Each such path must therefore be padded by that delay plus the margin. In the block the
+driving flops sit on the same tree. lx_crx needed 6,133 hold buffers for its 1,861 such endpoints
+and stayed within the limit. ORFS gives no setting for the buffer limit, and a port budget that
+includes the insertion delay would change the SDC of every row of the table in section 6.2, so
+neither was tried. lx_ctx_port, laid out alone, is clean. lx_ctx's own level (1,000 cells,
+147.6 um2, with the shared grant ring, the timer and the start strobes) is the part that has not
+been placed.
+
+7 Flow Speed
+============
+
+The runs of lx_merge, lx_ucm, lx_mcsel, lx_mcib and lx_crx in section 6.2 were made two at a
+time, each pinned to four of the eight cores with ``PNR_CORES=4``, with niced simulations on the
+same cores. The table below gives the wall and CPU minutes per 1,000 final cells of each step,
+read from the flow's step logs.
+
+============================  ============  ============  ============  ============  ============
+Step, wall / CPU              lx_merge      lx_ucm        lx_mcsel      lx_mcib       lx_crx
+                              8,812 cells   16,385 cells  26,875 cells  37,978 cells  49,210 cells
+============================  ============  ============  ============  ============  ============
+Synthesis                     0.09 / 0.09   0.09 / 0.09   0.07 / 0.07   0.06 / 0.06   0.05 / 0.05
+Floorplan                     0.11 / 0.12   0.07 / 0.08   0.07 / 0.07   0.05 / 0.06   0.04 / 0.04
+Placement                     0.41 / 0.63   0.28 / 0.41   0.24 / 0.31   0.31 / 0.41   0.14 / 0.19
+CTS                           0.12 / 0.16   0.11 / 0.15   0.10 / 0.12   0.11 / 0.16   0.08 / 0.10
+Global route                  0.30 / 0.85   0.31 / 0.80   0.30 / 0.61   0.34 / 0.84   0.44 / 1.20
+Detailed route                5.22 / 14.31  5.83 / 14.67  2.45 / 7.63   2.20 / 6.64   1.68 / 6.03
+Finish (fill, merge, report)  0.16 / 0.17   0.20 / 0.23   0.15 / 0.17   0.17 / 0.19   0.09 / 0.11
+Whole run                     6.41 / 16.33  6.89 / 16.43  3.38 / 9.00   3.24 / 8.35   2.52 / 7.72
+============================  ============  ============  ============  ============  ============
+
+The routing demand of each unit and the speed that follows from it are given in the table below.
+
+========  ========================  ==========================  ====================  ==============
+Unit      Track usage after global  Violations after the first  Router threads busy,  Cells an hour,
+          routing                   detailed-route pass         of 4                  whole run
+========  ========================  ==========================  ====================  ==============
+lx_merge  34.4 %                    5,027                       2.74                  9,360
+lx_ucm    42.9 %                    9,148                       2.52                  8,710
+lx_mcsel  27.3 %                    9,002                       3.12                  17,760
+lx_mcib   23.7 %                    8,958                       3.01                  18,550
+lx_crx    18.5 %                    8,676                       3.58                  23,800
+========  ========================  ==========================  ====================  ==============
+
+Detailed routing sets the speed, with 68 % (lx_mcib) to 85 % (lx_ucm) of the wall time. Its CPU
+time per cell follows the track usage of the unit. lx_mcsel and lx_mcib need 6.6 to 7.6 CPU
+minutes per 1,000 cells, while the denser lx_merge and lx_ucm need about 14.5. The router keeps
+2.5 to 3.1 of its four threads busy. Floorplan, placement, CTS and global routing together take
+under 0.9 wall minutes per 1,000 cells, timing repair included.
+
+The earlier runs of lx_csr, lx_xcfg and lx_merge, at 4.4 to 6.2 wall minutes per 1,000 cells,
+had three threads on a machine at a load of 11 to 20 and got 1.2 to 2.5 cores in detailed
+routing. The slowness came from those shared cores and from the routing demand of the dense
+units, not from the repair settings or the iteration limit (the router is clean after five to
+seven of its 64 iterations). With four cores of their own, the sparser units route at about
+18,000 cells an hour and the dense ones at about 9,000, so a 30,000-cell unit takes about
+1.7 hours on four cores. The sparsest unit, lx_crx at 18.5 % track usage, reached 23,800 cells
+an hour with 3.6 router threads busy. The goal of about one hour for 30,000 cells is missed with
+four cores. No run had all eight cores, because two layouts ran side by side. ``syn/config.mk``
+was not changed for speed, and lower utilization and density (for example 45 % and 0.60), which
+would lower the track usage of the dense units, were not run.
+
+8 Gate Netlist Checks
+=====================
+
+``make netlist-sim`` runs the reset check from X in Icarus and one top-level test on the netlist
+that ``make synth`` leaves. Its method and the runs on earlier commits are given in section 6 of
+the Landler-XBS Crossbar Scheduler Test Plan. The reset check requires every output to be known
+from the second clock edge through reset, the VOQ clear and eight slots after it, and the
+top-level test on the netlist must equal the model on every cycle. The last run, on the netlist
+of section 5, is given in the table below.
+
+===================================  =================================================  ======
+Command                              Check                                              Result
+===================================  =================================================  ======
+``make netlist-sim SYNTH_PORTS=16``  reset from X                                       PASS
+``make netlist-sim SYNTH_PORTS=16``  ``mc_bernoulli_fanout4_mixed_24_4_16`` at 16/4/12  PASS
+===================================  =================================================  ======
+
+The run ended with 2 passed and 0 failed. The netlist was made by ``make synth SYNTH_PORTS=16``
+from the RTL of commit 90198e4, before the wire allowance of section 2.
+
+9 CI Cost
+=========
+
+9.1 Build Changes
+-----------------
+
+Most of the CPU time of CI goes to the C++ compiles of the Verilated harness, above all at
+64 ports. Four changes make CI cheaper without dropping a build set, test, proof, mutant or
+coverage set, and without changing what a check compares.
+
+- Verilator cuts every generated function at 2,000 statements (``--output-split-cfuncs``) in the
+  harness and coverage builds, because the time and memory of the compiler grow faster than the
+  size of a function. The 64/4/12 harness then compiles in 895 CPU seconds instead of 3,072, with
+  1.8 GB per compile job instead of 5.2 GB (``make -C dv build`` at 64/4/12, two jobs). Its
+  19 tests ran 470 s against 475 s and gave the same output digests (each run by
+  ``dv/tb/run_test.sh``, as ``make test`` runs it).
+- The harness builds of ``make test``, ``make coverage`` and ``make mutants`` share one ccache
+  under ``build/ccache``. Only one harness file takes the build set, so the other twelve and the
+  Verilator runtime are compiled once for every set and target.
+- Mutant builds keep the generated files apart and name the design files relative to the design
+  folder, so a one-line change recompiles only the files that it touches (one or two of 21 in 11
+  of the 15 top-level rows). The unit testbenches name their design files the same way.
+  Top-level rows skip the separate compile check, because their own build reports a failed
+  build.
+- ``.ci/run`` gives mutants, coverage and lint at least two jobs, because on two cores they are
+  the targets left at the end.
+
+The CPU time (user and system) of each target before and after these changes is given in the
+table below. The figures before for test, mutants, lint, elab and formal were taken from the
+two-core ``.ci/run`` of commit 664f70b (5,271 s wall) as the CPU time of the process tree of each
+target. Its test figure includes a 64-port compile job that was stopped for lack of memory on the
+shared machine and run again. Coverage before was measured on commit 664f70b with the same
+options as after. Every figure after was measured with the make target named, at most two jobs,
+from an empty cache, on the same shared machine.
+
+===========================================================  ==============  =============  ===============================================
+Target                                                       Before (CPU s)  After (CPU s)  Run after
+===========================================================  ==============  =============  ===============================================
+``make test`` (169 passed, 0 failed)                         5,640           2,970          ``make test JOBS=2 COMPILE_JOBS=1 TEST_JOBS=2``
+``make mutants`` (25 killed, 5 proved)                       2,120           1,101          ``make mutants MUTANT_JOBS=2``
+``make coverage`` (99.8 % lines, 99.3 % branches, 31 of 31)  696             664            ``make coverage COV_JOBS=2 COV_COMPILE_JOBS=1``
+``make lint``                                                501             not changed
+``make elab`` and ``make formal``                            755             not changed
+Sum                                                          9,712           5,991
+===========================================================  ==============  =============  ===============================================
+
+On two cores the sum after comes to 50 minutes of CPU time per core, against 81 minutes before.
+
+9.2 Wall Time
+-------------
+
+``.ci/run`` was timed restricted to two cores (``taskset -c 0,1``, clean clone, empty HOME), with
+the other six cores of the machine running synthesis, layout and simulation. Every target passed
+in each of the three runs, which are listed in the table below. The targets run side by side, so
+each time is that target's own span within the run.
+
+===============  =========  ===================  ========  =======  ============================  =======  ================
+Commit           Wall time  test                 coverage  lint     mutants                       elab     formal
+===============  =========  ===================  ========  =======  ============================  =======  ================
+664f70b, before  5,271 s    4,906 s, 169 passed  5,264 s   5,104 s  4,962 s, 25 killed, 5 proved  1,837 s  676 s, 10 passed
+c14ae24, after   3,138 s    2,912 s, 175 passed  3,133 s   3,065 s  2,150 s, 25 killed, 5 proved  1,735 s  726 s, 10 passed
+5b8bffe          4,700 s    4,500 s, 194 passed  4,692 s   4,618 s  3,372 s, 25 killed, 5 proved  2,886 s  988 s, 10 passed
+===============  =========  ===================  ========  =======  ============================  =======  ================
+
+The run of commit 5b8bffe, which adds the 16/4/12 build set and 19 tests, shared its two cores
+with two layouts on all eight cores and was paused for nine minutes while memory was short, so
+its times are not comparable with the two rows above it. The run of commit 8c8c10f on a more
+heavily loaded machine had taken 6,480 s. The two-core time has not been measured since commit
+5b8bffe, so it leaves out four newer tests, two added lint and elaboration sets and the eqy
+proofs.
+
+On all eight cores (clean clone, empty HOME) ``.ci/run`` of commit 90198e4 passed every target in
+1,290 s, under the half hour that CI aims at. ``make synth`` and ``make netlist-sim`` shared four
+of the cores for most of that time. The spans of the targets are given in the table below.
+
+====================  =========  ===================  ========  =======  ============================  =====  ================
+Commit                Wall time  test                 coverage  lint     mutants                       elab   formal
+====================  =========  ===================  ========  =======  ============================  =====  ================
+90198e4, eight cores  1,290 s    1,286 s, 198 passed  1,275 s   1,139 s  1,154 s, 25 killed, 5 proved  980 s  224 s, 10 passed
+====================  =========  ===================  ========  =======  ============================  =====  ================
+
+9.3 Runs Outside CI
+-------------------
+
+The 20,000-slot runs of ``make -C dv test-long`` on commit ebb07e4 took 2,427 s of wall time on
+four cores shared with other work. They gave 13 passed and 0 failed, with
+``mc_target_cell_delay_j8_long`` failing as a listed known issue. The last pass of the eight-port lx_mcsel proof of ``make formal-long``, on commit
+36435df, took 1,739 s of wall time and 1,543 s of CPU time. The link protocol model of
+``make model`` takes about four minutes. The times of synthesis and layout are given with their
+runs in sections 3 to 7.
