@@ -123,6 +123,11 @@ lx_top glue, reset synchronizer                    +1,567.9           synchroniz
 Whole top                                          none fails
 ===============================  ================  =================  =========================================
 
+The whole top is about 1.95 million cells, against the estimate of about 700,000 cells at 64 ports
+in row R8 of the Landler-XBS Crossbar Scheduler Design Review. The largest structures (the minimum
+trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message buffers of
+lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
+
 Before the stage strobes and configuration copies, the same link failed on 140,965 endpoints
 (worst −1,590.8 ps, one configuration bit of lx_csr with 450 loads into the age product of every
 lx_mcib input). It met only when a removed estimate gave every net over 64 loads a fixed
@@ -189,9 +194,9 @@ Run time                   27 minutes on three cores shared with ``.ci/run``
 Peak memory                1.6 GB
 =========================  =================================================
 
-Every array over 1,024 bits maps to register-file tiles, so each VOQ bank takes one. On commits 0d1e7d7 and
-27e7cbf the worst path, +499.9 ps, ran from the running flop of lx_slot through the commit
-multiplexer of lx_csr back to the configuration prelaunch flop of lx_slot. On 90198e4 the worst
+Every array over 1,024 bits maps to register-file tiles. On commits 0d1e7d7 and 27e7cbf the worst
+path, +499.9 ps, ran from the running flop of lx_slot through the commit multiplexer of lx_csr
+back to the configuration prelaunch flop of lx_slot. On 90198e4 the worst
 path from lx_slot to lx_slot has +717.2 ps, and lx_slot no longer limits CFG_LEAD a second time
 on that path.
 
