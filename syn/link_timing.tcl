@@ -40,6 +40,10 @@ foreach cell [get_cells *] {
   }
 }
 puts $checks "black boxes: [llength $black_boxes]"
+# The SDC leaves its setup allowance in a global variable
+if {[info exists ::wire_allowance]} {
+  puts $checks [format "setup allowance: %.1f" $::wire_allowance]
+}
 foreach name [lsort $black_boxes] {
   puts $checks "black box: $name"
 }

@@ -136,6 +136,9 @@ def read_link(report_dir):
     for line in read_text(checks_path).splitlines():
         if re.fullmatch(r"black boxes: \d+", line):
             continue
+        if re.fullmatch(rf"setup allowance: {NUMBER}", line):
+            link["allowance"] = float(line.rsplit(" ", 1)[1])
+            continue
         if line.startswith("black box: "):
             link["black_boxes"].append(line[len("black box: "):])
         elif re.fullmatch(r"over fanout limit: (reset|data) \S+ \d+", line):
@@ -146,6 +149,8 @@ def read_link(report_dir):
             unparsed(checks_path, line)
     if data_over is None:
         raise ReportError(f"no fanout count in {checks_path}")
+    if "allowance" not in link:
+        raise ReportError(f"no setup allowance in {checks_path}")
     link["data_over_fanout"] = data_over
     return link
 
@@ -175,6 +180,7 @@ def main():
     except ReportError as error:
         sys.exit(f"units_report.py: {error}")
 
+    print(f"Setup allowance for wires and clock skew (clock uncertainty): {link['allowance']:.1f} ps")
     print("Units left out of the link (black boxes, paths to and from them untimed):")
     print("  " + (", ".join(link["black_boxes"]) if link["black_boxes"] else "none"))
 
