@@ -31,6 +31,15 @@ void mix(uint64_t& digest, uint64_t value) {
   digest *= 1099511628211ull;
 }
 
+// A fiber of no length passes the word in the same cycle
+uint32_t carry(std::deque<uint32_t>& fiber, uint32_t word) {
+  if (fiber.empty()) return word;
+  fiber.push_back(word);
+  const uint32_t out = fiber.front();
+  fiber.pop_front();
+  return out;
+}
+
 }  // namespace
 
 const char* event_name(int event) { return event >= 0 && event < lx::kEvents ? kEventNames[event] : "?"; }
@@ -43,6 +52,8 @@ Bench::Bench(const lx::Params& parameters, std::unique_ptr<Dut> device, uint64_t
       fabric(context),
       scoreboard(context) {
   links.resize(params.ports);
+  grant_fiber_.resize(params.ports);
+  control_fiber_.resize(params.ports);
   cards.reserve(params.ports);
   for (int port = 0; port < params.ports; ++port) cards.emplace_back(context, fabric, port);
 }
@@ -56,7 +67,7 @@ void Bench::cycle() {
   inputs.sync_pin = timing.level(context.cycle);
   for (int port = 0; port < ports; ++port) {
     cards[port].step(links[port]);
-    inputs.ctl[port] = links[port].next_word();
+    inputs.ctl[port] = carry(control_fiber_[port], links[port].next_word());
   }
   for (int port = ports; port < lx::kMaxPorts; ++port) inputs.ctl[port] = kIdleWord;
   apb.drive(inputs);
@@ -134,13 +145,7 @@ void Bench::cycle() {
   irq = outputs.link.irq;
   for (int port = 0; port < ports; ++port) {
     scoreboard.on_grant_word(port, outputs.link.gnt[port]);
-    if (context.grant_delay > 0) {
-      fiber_[port].push_back(outputs.link.gnt[port]);
-      cards[port].on_grant_word(fiber_[port].front());
-      fiber_[port].pop_front();
-    } else {
-      cards[port].on_grant_word(outputs.link.gnt[port]);
-    }
+    cards[port].on_grant_word(carry(grant_fiber_[port], outputs.link.gnt[port]));
     mix(digest, outputs.link.gnt[port]);
     mix(digest, outputs.link.select[port]);
   }
@@ -212,10 +217,17 @@ bool Bench::run_until(const std::function<bool()>& done, int64_t max_cycles, con
   return false;
 }
 
-void Bench::set_grant_delay(int64_t cycles) {
-  context.grant_delay = cycles;
-  fabric.link_delay   = cycles;
-  fiber_.assign(params.ports, std::deque<uint32_t>(static_cast<size_t>(cycles), kIdleWord));
+void Bench::set_fibers(const std::vector<int64_t>& grant, const std::vector<int64_t>& control) {
+  fabric.link_delay = 0;
+  for (int port = 0; port < params.ports; ++port) {
+    const int64_t grant_cycles   = port < int(grant.size()) ? grant[port] : 0;
+    const int64_t control_cycles = port < int(control.size()) ? control[port] : 0;
+    grant_fiber_[port].assign(static_cast<size_t>(grant_cycles), kIdleWord);
+    control_fiber_[port].assign(static_cast<size_t>(control_cycles), kIdleWord);
+    cards[port].grant_fiber   = grant_cycles;
+    cards[port].control_fiber = control_cycles;
+    fabric.link_delay         = std::max(fabric.link_delay, grant_cycles);
+  }
 }
 
 // ---- Registers -------------------------------------------------------------------------

@@ -153,8 +153,10 @@ class Bench {
   uint64_t irq_rises = 0;
   uint64_t config_back_to_back = 0;  // configuration words launched in consecutive cycles
 
-  // Fiber on every grant link, in cycles; the fabric waits for it before resolving a data slot
-  void set_grant_delay(int64_t cycles);
+  // Fibers of each port in cycles, grant link and control link, or one grant fiber for every
+  // port. The fabric waits for the longest grant fiber before it resolves a data slot.
+  void set_fibers(const std::vector<int64_t>& grant, const std::vector<int64_t>& control);
+  void set_grant_delay(int64_t cycles) { set_fibers(std::vector<int64_t>(params.ports, cycles), {}); }
 
  private:
   void account_slot();
@@ -168,7 +170,8 @@ class Bench {
   uint64_t window_delivered_  = 0;
   size_t rises_seen_          = 0;
   int64_t last_config_cycle_  = -2;
-  std::vector<std::deque<uint32_t>> fiber_;  // grant words on their way to each line card
+  std::vector<std::deque<uint32_t>> grant_fiber_;    // grant words on their way to each line card
+  std::vector<std::deque<uint32_t>> control_fiber_;  // request words on their way to the block
   uint32_t read_data_         = 0;   // register contents in the latest read access cycle
   ApbTransfer last_transfer_;
 };

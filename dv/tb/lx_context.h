@@ -90,7 +90,6 @@ struct Context {
   uint64_t out_enable = ~0ull;  // OUT_ENABLE as line cards are told it
   uint64_t next_cell_id = 1;
   std::unordered_map<uint64_t, McOrigin> mc_origins;
-  int64_t grant_delay = 0;  // fiber delay of every grant link, in cycles
 
   // Per-output multicast order holds for an input until one of its grant messages is lost or
   // one of its copies is pruned or announced again.

@@ -50,7 +50,7 @@ void LineCard::step(PcsLink& link) {
   if (link.busy()) return;
 
   const int64_t slot  = last_sent_ + 1;
-  const int64_t start = boundary(slot) + phase - (kRequestWords - 1);
+  const int64_t start = boundary(slot) + phase - (kRequestWords - 1) - control_fiber;
   if (context_.cycle < start) return;
   last_sent_ = slot;
   if (!send_requests) return;
@@ -397,6 +397,7 @@ void LineCard::on_grant_word(uint32_t word) {
 
   // A message lost to a bad CRC still shows that the link runs, so it keeps the timing.
   last_grant_ = context_.cycle;
+  if (on_message) on_message(message);
   if (!message.crc_good) return;
   if (context_.error_rng.bernoulli(errors.grant_crc_rate)) {
     ++context_.figures.grant_messages_lost;
@@ -414,14 +415,14 @@ void LineCard::apply_grant(const GrantMessage& message) {
   const int64_t slot = anchored_ ? unwrap_slot(message.slot_tag) : message.slot_tag;
   const int delay       = static_cast<uint8_t>(message.data_tag - message.slot_tag - 1);
   const int64_t data_slot = slot + 1 + delay;
-  const int64_t data_boundary = message.start_cycle + message.ds_delay;
+  const int64_t data_boundary = message.start_cycle + message.ds_delay - grant_fiber;
 
   // Timing from the grant link
   if (!anchored_) {
     anchored_     = true;
     anchor_slot_  = data_slot;
     anchor_cycle_ = data_boundary;
-    const int64_t lead = context_.cycle - anchor_cycle_ - phase + (kRequestWords - 1);
+    const int64_t lead = context_.cycle - anchor_cycle_ - phase + (kRequestWords - 1) + control_fiber;
     last_sent_ = anchor_slot_ + floor_divide(lead + slot_cycles - 1, slot_cycles) - 1;
   } else if (follow_timing && data_slot >= anchor_slot_) {
     anchor_slot_  = data_slot;
@@ -474,7 +475,7 @@ void LineCard::apply_grant(const GrantMessage& message) {
     CellSend send;
     send.outputs = 1ull << output;
     send.cell_id = cell.id;
-    send.granted = message.start_cycle - context_.grant_delay;
+    send.granted = message.start_cycle - grant_fiber;
     fabric_.send(port_, data_slot, send);
   }
 
@@ -572,7 +573,7 @@ void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_
       send.multicast = true;
       send.outputs   = message.mc_served;
       send.cell_id   = cell.origin;
-      send.granted   = message.start_cycle - context_.grant_delay;
+      send.granted   = message.start_cycle - grant_fiber;
       fabric_.send(port_, data_slot, send);
     }
     if (message.mc_residue & ~cell.pending) {

@@ -7,6 +7,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <vector>
 
 #include "lx_context.h"
@@ -94,11 +95,17 @@ class LineCard {
   bool send_requests = true;
   bool follow_timing = true;  // false keeps the first boundary seen and counts S-cycle slots from it
 
+  // Fiber delays in cycles, known to the line card as after link calibration, so that it sees the
+  // block's boundaries and aims its request messages at the block's phase
+  int64_t grant_fiber   = 0;
+  int64_t control_fiber = 0;
+  std::function<void(const GrantMessage&)> on_message;  // every grant message as it arrives
+
  private:
   enum class State { kNormal, kAcking };
 
   int voq_index(int output, int cls) const { return output * context_.params.classes + cls; }
-  int64_t boundary(int64_t slot) const;
+  int64_t boundary(int64_t slot) const;  // cycle of b(slot) at the block
   int64_t unwrap_slot(uint8_t tag) const;
   void arrivals();
   void build_message(PcsLink& link, int64_t slot, bool with_arrivals, bool bad_refresh = false);

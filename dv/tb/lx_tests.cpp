@@ -1985,12 +1985,11 @@ bool reset_stale_restart_ack(Bench& bench, const Args& args) {
   const int reset_cycles = static_cast<int>(args.integer("reset-cycles", 2));
   Setup setup            = setup_from(args);
 
-  // The longest grant fiber within two limits of the specification, in whole slots, because the
-  // line cards time their requests from the grant words as they arrive. QUIET_SLOTS at its reset
-  // value must cover R, which runs from b(m + 1) through the launch latency and offset, the grant
-  // message, the fiber, up to one slot of waiting and the request message. The credit tag of a
-  // report applied in slot m must stay within 15 data slots of m + 1 + D, and it lags by the fiber
-  // and the crossbar's resolve time from the configuration launch to the request message.
+  // The longest grant fiber of whole slots within two limits of the specification. QUIET_SLOTS at
+  // its reset value must cover R, which runs from b(m + 1) through the launch latency and offset,
+  // the grant message, the fiber, up to one slot of waiting and the request message. The credit
+  // tag of a report applied in slot m must stay within 15 data slots of m + 1 + D, and it lags by
+  // the fiber and the crossbar's resolve time from the configuration launch to the request message.
   int64_t offset = 0;
   for (int port_offset : setup.launch_offset) offset = std::max<int64_t>(offset, port_offset);
   offset                     = std::min<int64_t>(offset, 2 * slot_cycles);
@@ -3362,6 +3361,137 @@ bool announce_at_retire(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
+// ---- Fibers of any length ---------------------------------------------------------------------
+
+// Every port gets a grant fiber and a control fiber of its own length in cycles, drawn from the
+// given ranges, and its LAUNCH_OFFSET is the difference between the longest grant fiber and its
+// own. The grant messages of one matching then reach every line card in one cycle, whatever the
+// fibers are. Isolated cells come first, so that the request-to-grant latency is exact.
+bool fibers(Bench& bench, const Args& args) {
+  const int ports           = bench.params.ports;
+  const int slot_cycles     = bench.params.slot_cycles;
+  const int64_t hold        = args.integer("hold-slots", 300);
+  const int64_t cells       = args.integer("cells", 60);
+  const int64_t grant_min   = args.integer("fiber-min", 1);
+  const int64_t grant_max   = std::max<int64_t>(grant_min, args.integer("fiber-max", 2 * slot_cycles + 1));
+  const int64_t control_min = args.integer("control-min", grant_min);
+  const int64_t control_max = std::max<int64_t>(control_min, args.integer("control-max", grant_max));
+  const bool with_reset     = args.integer("reset", 0) != 0;
+  Setup setup               = setup_from(args);
+
+  // Fibers, with the shortest and longest grant fiber on the first and last port
+  Rng& rng = bench.context.error_rng;
+  std::vector<int64_t> grant(ports), control(ports);
+  for (int port = 0; port < ports; ++port) {
+    grant[port]   = grant_min + rng.below(static_cast<int>(grant_max - grant_min + 1));
+    control[port] = control_min + rng.below(static_cast<int>(control_max - control_min + 1));
+  }
+  grant.front() = grant_min;
+  grant.back()  = grant_max;
+  int fractional = 0;
+  for (int port = 0; port < ports; ++port) fractional += (grant[port] % slot_cycles != 0) ? 1 : 0;
+
+  // Offsets that cancel the skew, which must stay within 2·S
+  setup.launch_offset.assign(ports, 0);
+  for (int port = 0; port < ports; ++port) setup.launch_offset[port] = static_cast<int>(grant_max - grant[port]);
+  if (grant_max - grant_min > 2 * slot_cycles) {
+    bench.context.fail(strf("a grant fiber skew of %lld cycles is beyond the offset range of %d",
+                            static_cast<long long>(grant_max - grant_min), 2 * slot_cycles));
+    return false;
+  }
+
+  // R of section 5.7 at these fibers, against the quiet slots at their reset value
+  const int64_t round_trip = kLaunchLatency + grant_max + kGrantWords + slot_cycles + control_max + kRequestWords;
+  const int64_t quiet      = kQuietSlotsReset * (slot_cycles - 1);
+  printf("figure grant_fibers           %lld to %lld cycles, %d of %d ports not whole slots\n",
+         static_cast<long long>(grant_min), static_cast<long long>(grant_max), fractional, ports);
+  printf("figure control_fibers         %lld to %lld cycles\n", static_cast<long long>(control_min),
+         static_cast<long long>(control_max));
+  printf("figure launch_offsets         0 to %lld cycles\n", static_cast<long long>(grant_max - grant_min));
+  printf("figure round_trip_r           at most %lld cycles, QUIET_SLOTS x (S - 1) = %lld\n",
+         static_cast<long long>(round_trip), static_cast<long long>(quiet));
+  if (round_trip > quiet) {
+    bench.context.fail("the fibers are too long for the quiet slots at their reset value");
+    return false;
+  }
+  for (int port = 0; port < ports && bench.context.verbose; ++port) {
+    printf("port %d: grant fiber %lld, control fiber %lld, offset %d\n", port, static_cast<long long>(grant[port]),
+           static_cast<long long>(control[port]), setup.launch_offset[port]);
+  }
+  bench.set_fibers(grant, control);
+
+  // Arrival of every grant message against the first of its matching. An arrival more than
+  // 2·S after the one kept for its slot tag starts the next use of that tag.
+  std::array<int64_t, 256> arrival;
+  arrival.fill(-1);
+  uint64_t aligned = 0;
+  struct Unhook {
+    Bench& bench;
+    ~Unhook() {
+      for (LineCard& card : bench.cards) card.on_message = nullptr;
+    }
+  } unhook{bench};
+  for (int port = 0; port < ports; ++port) {
+    bench.cards[port].on_message = [&, port](const GrantMessage& message) {
+      int64_t& first = arrival[message.slot_tag];
+      if (first < 0 || message.start_cycle - first > 2 * slot_cycles) {
+        first = message.start_cycle;
+      } else if (message.start_cycle != first) {
+        bench.context.fail(strf("grant message of slot tag %u reaches line card %d in cycle %lld, another in %lld",
+                                message.slot_tag, port, static_cast<long long>(message.start_cycle),
+                                static_cast<long long>(first)));
+      }
+      ++aligned;
+    };
+  }
+  if (!bench.bring_up(setup)) return false;
+
+  // Isolated cells, each granted by the earliest matching
+  Rng& traffic_rng = bench.context.traffic_rng;
+  for (int64_t cell = 0; cell < cells && bench.ok(); ++cell) {
+    bench.cards[traffic_rng.below(ports)].add_unicast(traffic_rng.below(ports), traffic_rng.below(bench.params.classes));
+    bench.run_slots(2 + traffic_rng.below(3));
+  }
+  bench.run_slots(8);
+  if (!bench.ok() || !check_latency(bench, true)) return false;
+
+  // Traffic, phase steps and a reset
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+  for (int step : list_argument(args, "steps", "")) {
+    bench.timing.step_phase(step);
+    if (!bench.run_slots(hold)) return false;
+  }
+  if (with_reset) {
+    bench.assert_reset(setup.reset_cycles);
+    for (int port = 0; port < ports; ++port) {
+      bench.write(uint16_t(kRegOffsetBase + 4 * port), static_cast<uint32_t>(setup.launch_offset[port]));
+    }
+    if (!configure(bench, setup)) return false;
+    bench.start_sync(setup.sync_period_slots, 3);
+    if (!bench.run_until([&] { return bench.model.running(); }, 20 * slot_cycles, "the restart")) return false;
+    if (!bench.wait_live(40) || !bench.run_slots(hold)) return false;
+  }
+
+  // Every lane completes its messages at the phase its line card aims at
+  for (int port = 0; port < ports && bench.ok(); ++port) {
+    const uint32_t phase    = bench.read(uint16_t(kRegPhaseBase + 4 * port));
+    const uint32_t expected = 0x100 | static_cast<uint32_t>(bench.cards[port].phase);
+    if (bench.ok() && phase != expected) {
+      bench.context.fail(strf("LANE_PHASE[%d] reads %03x with fibers of %lld and %lld cycles, expected %03x", port,
+                              phase, static_cast<long long>(grant[port]), static_cast<long long>(control[port]),
+                              expected));
+    }
+  }
+  if (!bench.ok()) return false;
+  printf("figure lane_phase             %d in every lane\n", bench.cards[0].phase);
+  printf("figure grant_arrivals         %llu, those of each matching in one cycle\n",
+         static_cast<unsigned long long>(aligned));
+  bench.print_figures();
+  if (!check_latency(bench, false)) return false;
+  return finish(bench, args, with_reset ? kNeverEvents : kCleanEvents);
+}
+
 const std::map<std::string, ScenarioEntry>& scenarios() {
   static const std::map<std::string, ScenarioEntry> table = {
       {"unicast", {unicast, options(kSetup | kTraffic | kDrain, {"backlog-bound", "min-accept", "slots", "warmup"})}},
@@ -3413,6 +3543,8 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
       {"restart_burst", {restart_burst, options(kSetup | kTraffic | kDrain, {"burst-ports", "quiet", "slots"})}},
       {"announce_at_retire", {announce_at_retire, options(kSetup | kTraffic | kDrain, {
                 "corner-input", "corner-output", "rounds"})}},
+      {"fibers", {fibers, options(kSetup | kTraffic | kDrain, {
+                "cells", "control-max", "control-min", "fiber-max", "fiber-min", "hold-slots", "reset", "steps"})}},
   };
   return table;
 }
