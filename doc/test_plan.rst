@@ -31,8 +31,11 @@ announced again, and a multicast test fails if it checks no copy.
 Directed tests can make a line card send messages back to back, leave slots without a message,
 set fields out of range, age its ack or credit tags, report no free cell or a refresh of zero,
 refresh one VOQ in every message, announce past the queue depth, put a bad field in the last
-message of a burst, or announce to output 40 alone. The grant links can be given
-a fiber delay, so that a grant message of an old run is still on its way when the block restarts.
+message of a burst, or announce to output 40 alone. Each port can be given a grant fiber and a
+control fiber of any number of cycles. A line card knows the delays of its own two fibers, as after
+link calibration, so it takes the block's boundaries from ds_delay less its grant fiber and starts
+each request message early by its control fiber, so that the message completes at the block in the
+phase that the line card aims at.
 
 The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel).
 SymbiYosys proves the VOQ bank, the lane buffer, the grant launch and lx_merge at eight ports or
@@ -121,6 +124,10 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``,
        ``resync_wide_pulse_16_4_12``, ``resync_hot_spot_16_4_12``
      -
+   * - Grant and control fibers, launch offsets against fiber skew
+     - ``fibers_skew_cancelled_8_1_10``, ``fibers_skew_cancelled_slew_13_2_11``,
+       ``fibers_skew_cancelled_reset_24_4_16``, ``fibers_skew_cancelled_64_4_12``
+     - grant launch proof
    * - Lane cut-off and lane buffer
      - ``lane_at_cutoff_crossed_by_slew``, ``lane_at_cycle_zero_crossed_by_slew``
      - lx_crx testbench
@@ -348,6 +355,34 @@ must heal. The same test run once on the model with QUIET_SLOTS at 0 failed with
 empty VOQ. Both resets of the test also make an APB access whose access phase starts in the first
 cycle after the RAM clear, and ``reset_mid_traffic_restart_*`` make a write and a read in the first
 cycle after ``rst_n`` rises.
+
+``fibers_skew_cancelled_*`` give every port a grant fiber and a control fiber of its own length,
+drawn on the test's seed from the ranges of its list line, with the shortest and the longest grant
+fiber always present and most fibers not a whole number of slots. The shortest and the longest
+grant fiber are 2·S cycles apart, and the LAUNCH_OFFSET of each port is the longest grant fiber
+less its own, so the offsets cancel the skew and span their whole range. Isolated cells come first,
+and each must be granted exactly two matchings after the slot of its request message. Unicast and
+multicast traffic then runs. The grant messages of one matching must reach every line card in the
+same cycle, and LANE_PHASE of every port must read the phase at which its line card aims, (S − 4)/2
+rounded down, the middle of the window of section 5.8 of the specification. The earliest grant must
+still come two matchings after the request, and no event may be raised. The test prints R of
+section 5.7 for its fibers and fails if the quiet slots at their reset value do not cover it. The
+tests are listed in the table below.
+
+=====================================  ====================================================================
+Test                                   Case and check
+=====================================  ====================================================================
+fibers_skew_cancelled_8_1_10           grant fibers of 3 to 23 cycles and control fibers of 2 to 17 cycles,
+                                       offsets of 0 to 20 cycles
+fibers_skew_cancelled_slew_13_2_11     grant and control fibers of 5 to 27 cycles, offsets of 0 to 22 cycles,
+                                       and phase steps of 3, −4 and 2 cycles that slew the timebase under
+                                       traffic, in which no message may cross the cut-off
+fibers_skew_cancelled_reset_24_4_16    grant fibers of 7 to 39 cycles and control fibers of 1 to 40 cycles,
+                                       offsets of 0 to 32 cycles, and a reset in mid-traffic with messages
+                                       on the fibers. The offsets are written again before the restart, and
+                                       only the events that a reset test may not raise are checked
+fibers_skew_cancelled_64_4_12          grant and control fibers of 2 to 26 cycles, offsets of 0 to 24 cycles
+=====================================  ====================================================================
 
 ``restart_message_burst_*`` start the block three times under traffic, once from bring-up with
 QUIET_SLOTS at 16 and after two resets with QUIET_SLOTS at 0 and 2. In each start the line cards of

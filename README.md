@@ -377,8 +377,6 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   leaves no spare cycle between two messages of a port, and a bound checker asserts that no stamp
   is passed over. A missed stamp would send that port's messages one timer wrap late until the
   next reset. No test misses one, and the RTL has no recovery for it.
-- The line cards of the harness time their requests from the grant words as they arrive, so every
-  test uses a grant fiber of whole slots, and fibers with a fraction of a slot are not tested.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
   back only through the refresh rotation, which takes up to PORTS x CLASSES slots.
 - The VOQ bank proof and the CI proof of lx_mcsel run at four ports, below the shipped range.
