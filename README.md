@@ -127,8 +127,6 @@ them apart and do not fail on them.
 - lx_ctx_port launches only when the timer equals a stamp, with no spare cycle after an offset
   fall of OFFSET_STEP in a short slot. A missed stamp, which a checker asserts against and no test
   hits, would delay the port by one timer wrap until reset, because the RTL has no recovery.
-- Grant fibers of a fraction of a slot are not tested, because the line cards of the harness time
-  their requests from the grant words as they arrive.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2), and the
