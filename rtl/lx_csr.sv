@@ -31,6 +31,7 @@ module lx_csr
     input  port_vec_t                                 mcib_csr_event,
     input  logic                                      slot_csr_resync_event,
     input  logic                                      slot_csr_sync_loss_event,
+    input  port_vec_t                                 ctx_csr_event,
     input  cycle_t       [      PORTS-1:0]            crx_csr_phase,
     input  port_vec_t                                 crx_csr_phase_valid,
     output lx_cfg_t                                   csr_all_cfg_ahead,
@@ -366,6 +367,7 @@ module lx_csr
     event_vec[EVT_ANNOUNCE_DROP] = mcib_csr_event;
     event_vec[EVT_RESYNC][0]     = slot_csr_resync_event;
     event_vec[EVT_SYNC_LOSS][0]  = slot_csr_sync_loss_event;
+    event_vec[EVT_LAUNCH_LATE]   = ctx_csr_event;
   end
 
   for (genvar index = 0; index < EVENTS; index++) begin : g_counter

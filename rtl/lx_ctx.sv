@@ -24,7 +24,8 @@ module lx_ctx
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_update_t     [PORTS-1:0] crx_all_update,
     /* verilator lint_on UNUSEDSIGNAL */
-    output word_t          [PORTS-1:0] gnt_word_o
+    output word_t          [PORTS-1:0] gnt_word_o,
+    output port_vec_t                  ctx_csr_event
 );
 
   // ---------------------------------------------------------------------------
@@ -137,7 +138,8 @@ module lx_ctx
         .ring_slot_tag     (ring_slot_tag_q),
         .ring_data_tag     (ring_data_tag_q),
         .ring_ds_base      (ring_ds_base_q),
-        .gnt_word_o        (gnt_word_o[port])
+        .gnt_word_o        (gnt_word_o[port]),
+        .late_event_q      (ctx_csr_event[port])
     );
   end
 

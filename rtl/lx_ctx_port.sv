@@ -21,7 +21,8 @@ module lx_ctx_port
     input  tag_t          [GNT_BUFFER-1:0]           ring_slot_tag,
     input  tag_t          [GNT_BUFFER-1:0]           ring_data_tag,
     input  logic          [GNT_BUFFER-1:0][DS_W-1:0] ring_ds_base,
-    output word_t                                    gnt_word_o
+    output word_t                                    gnt_word_o,
+    output logic                                     late_event_q
 );
 
   // Grant message words
@@ -98,32 +99,36 @@ module lx_ctx_port
   // ---------------------------------------------------------------------------
   // Launch and word sequence
   // ---------------------------------------------------------------------------
-  // The stamp of the head is compared in entry_due
+  // The stamp of the head is compared in entry_stamp_hit
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                  head;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic   [GNT_BUFFER-1:0] entry_stamp_hit;
+  logic   [GNT_BUFFER-1:0] entry_due_q;
   logic   [GNT_BUFFER-1:0] entry_due;
   logic                    head_due;
   logic                    send_active_q;
   logic   [   INDEX_W-1:0] send_index_q;
   logic                    send_continue;
+  logic                    send_start;
   logic                    send_next_active;
   logic   [   INDEX_W-1:0] send_next_index;
   logic                    head_pop;
 
-  // A message starts only in the cycle in which its stamp equals the timer. The launch rule
-  // holds with zero cycles of margin, and a stamp missed while the sender is busy waits a whole
-  // timer wrap.
+  // The timer equals a stamp in one cycle only. The due flag holds that cycle for an entry
+  // whose sender is still busy, so the message starts late once instead of a timer wrap later.
   always_comb begin
     for (int entry = 0; entry < GNT_BUFFER; entry++) begin
-      entry_due[entry] = entry_valid_q[entry] && (entry_q[entry].stamp == timer);
+      entry_stamp_hit[entry] = entry_valid_q[entry] && (entry_q[entry].stamp == timer);
     end
   end
 
+  assign entry_due        = entry_stamp_hit | entry_due_q;
   assign head             = entry_q[head_q];
   assign head_due         = entry_due[head_q];
   assign send_continue    = send_active_q && (send_index_q != CRC_INDEX);
-  assign send_next_active = send_continue || head_due;
+  assign send_start       = head_due && !send_continue;
+  assign send_next_active = send_continue || send_start;
   assign send_next_index  = send_continue ? send_index_q + 1'b1 : '0;
 
   // The entry is released as its CRC word is loaded, because that word needs
@@ -157,6 +162,30 @@ module lx_ctx_port
       end else if (head_pop && head_q == ENTRY_W'(entry)) begin
         entry_valid_q[entry] <= 1'b0;
       end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_due_q[entry] <= 1'b0;
+      end else if (build && build_entry == ENTRY_W'(entry)) begin
+        entry_due_q[entry] <= 1'b0;
+      end else if (head_pop && head_q == ENTRY_W'(entry)) begin
+        entry_due_q[entry] <= 1'b0;
+      end else if (entry_stamp_hit[entry]) begin
+        entry_due_q[entry] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Late start event
+  // ---------------------------------------------------------------------------
+  // A head whose flag is already set passed its stamp before this cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_event_q <= 1'b0;
+    end else begin
+      late_event_q <= send_start && entry_due_q[head_q];
     end
   end
 

@@ -209,10 +209,11 @@ package lx_pkg;
     EVT_CREDIT_CLIP   = 4'd8,
     EVT_ANNOUNCE_DROP = 4'd9,
     EVT_RESYNC        = 4'd10,
-    EVT_SYNC_LOSS     = 4'd11
+    EVT_SYNC_LOSS     = 4'd11,
+    EVT_LAUNCH_LATE   = 4'd12
   } lx_event_e;
 
-  localparam int unsigned EVENTS = 12;
+  localparam int unsigned EVENTS = 13;
 
   // Lane events of lx_crx, CRC_ERROR to FIELD_ERROR
   localparam int unsigned LANE_EVENTS = int'(EVT_FIELD_ERROR) + 1;

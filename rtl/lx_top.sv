@@ -82,6 +82,8 @@ module lx_top
   port_vec_t                                   merge_all_idle;
   port_vec_t                                   merge_all_live;
 
+  port_vec_t                                   ctx_csr_event;
+
   // ---------------------------------------------------------------------------
   // Slot timebase
   // ---------------------------------------------------------------------------
@@ -241,7 +243,8 @@ module lx_top
       .merge_all_live    (merge_all_live),
       .mcib_ctx_status   (mcib_ctx_status),
       .crx_all_update    (crx_all_update),
-      .gnt_word_o        (gnt_word_o)
+      .gnt_word_o        (gnt_word_o),
+      .ctx_csr_event     (ctx_csr_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -268,6 +271,7 @@ module lx_top
       .mcib_csr_event          (mcib_csr_event),
       .slot_csr_resync_event   (slot_csr_resync_event),
       .slot_csr_sync_loss_event(slot_csr_sync_loss_event),
+      .ctx_csr_event           (ctx_csr_event),
       .crx_csr_phase           (crx_csr_phase),
       .crx_csr_phase_valid     (crx_csr_phase_valid),
       .csr_all_cfg_ahead       (csr_all_cfg_ahead),

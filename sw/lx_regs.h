@@ -138,10 +138,11 @@
 #define LX_EVT_ANNOUNCE_DROP       9u
 #define LX_EVT_RESYNC              10u
 #define LX_EVT_SYNC_LOSS           11u
-#define LX_EVENTS                  12u
+#define LX_EVT_LAUNCH_LATE         12u
+#define LX_EVENTS                  13u
 
 #define LX_EVT_BIT(event)          (1u << (unsigned)(event))
-#define LX_INT_ALL_MASK            0x00000FFFu
+#define LX_INT_ALL_MASK            0x00001FFFu
 
 #define LX_COUNTER_SATURATED       0xFFFFFFFFu
 

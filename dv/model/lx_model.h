@@ -13,7 +13,7 @@
 namespace lx {
 
 constexpr int kMaxPorts = 64;
-constexpr int kEvents   = 12;
+constexpr int kEvents   = 13;
 
 struct Params {
   int ports       = 64;

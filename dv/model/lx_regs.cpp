@@ -34,7 +34,7 @@ constexpr uint32_t kSyncCtrlMask = 0x00FF0F03;
 constexpr uint32_t kTimingMask   = 0x00000F07;
 constexpr uint32_t kMcCtrlMask   = 0x001FFF7F;
 constexpr uint32_t kRestartMask  = 0x000000FF;
-constexpr uint32_t kEventMask    = 0x00000FFF;
+constexpr uint32_t kEventMask    = (1u << kEvents) - 1u;
 constexpr uint32_t kOffsetMask   = 0x0000003F;
 
 inline uint32_t word_address(uint32_t address) {

@@ -23,7 +23,8 @@ module lx_ctx_chk
     input logic                               build,
     input logic           [STROBE_COPIES-1:0] group_build,
     input logic           [      ENTRY_W-1:0] build_entry_q,
-    input word_t          [        PORTS-1:0] gnt_word_o
+    input word_t          [        PORTS-1:0] gnt_word_o,
+    input port_vec_t                          ctx_csr_event
 );
 
   // ---------------------------------------------------------------------------
@@ -128,6 +129,15 @@ module lx_ctx_chk
         !timebase_q.running |-> (gnt_word_o[port] == IDLE_WORD));
   end
 
+  // ---------------------------------------------------------------------------
+  // Launch
+  // ---------------------------------------------------------------------------
+  // The offset rule leaves the sender free at every stamp, so every message
+  // starts on its stamp here. The checker of each port ties the event to a start
+  // after the stamp.
+  no_late_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_csr_event == '0);
+
 endmodule
 
 bind lx_ctx lx_ctx_chk #(
@@ -143,5 +153,6 @@ bind lx_ctx lx_ctx_chk #(
     .build          (build),
     .group_build    (group_build),
     .build_entry_q  (build_entry_q),
-    .gnt_word_o     (gnt_word_o)
+    .gnt_word_o     (gnt_word_o),
+    .ctx_csr_event  (ctx_csr_event)
 );

@@ -21,17 +21,20 @@ module lx_ctx_port_chk
     input lx_in_grant_t                  merge_all_in_grant,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [GNT_BUFFER-1:0] entry_valid_q,
-    input logic         [GNT_BUFFER-1:0] entry_due,
+    input logic         [GNT_BUFFER-1:0] entry_stamp_hit,
+    input logic         [GNT_BUFFER-1:0] entry_due_q,
     input logic         [   ENTRY_W-1:0] head_q,
-    input logic                          head_due,
     input logic                          head_pop,
     input logic                          send_active_q,
     input logic         [           2:0] send_index_q,
     input logic                          send_continue,
-    input word_t                         gnt_word_o
+    input logic                          send_start,
+    input word_t                         gnt_word_o,
+    input logic                          late_event_q
 );
 
-  // Build to last word, with the largest offset
+  // Build to last word, with the largest offset. A start held back by the message before it
+  // is no later, because builds are at least S - 1 > GNT_WORDS cycles apart.
   localparam int unsigned LIFETIME_MAX = GNT_LAUNCH_LATENCY + OFFSET_MAX + GNT_WORDS;
   localparam int unsigned ENTRY_AGE_W = $clog2(LIFETIME_MAX + 2);
   localparam logic [2:0] CRC_INDEX = 3'(GNT_WORDS - 1);
@@ -106,13 +109,13 @@ module lx_ctx_port_chk
   pop_of_valid_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> entry_valid_q[head_q]);
 
-  launch_not_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) head_due |-> !send_continue);
+  start_of_valid_head :
+  assert property (@(posedge clk) disable iff (!rst_n) send_start |-> entry_valid_q[head_q]);
 
   for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_entry
-    due_only_at_head :
+    due_flag_of_valid_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
-        entry_due[entry] |-> (head_q == ENTRY_W'(entry)));
+        entry_due_q[entry] |-> entry_valid_q[entry]);
 
     lifetime_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,8 +179,10 @@ module lx_ctx_port_chk
   // ---------------------------------------------------------------------------
   // Launch cycles
   // ---------------------------------------------------------------------------
-  // Word 0 of an entry is due GNT_LAUNCH_LATENCY + k cycles after its build,
-  // in build order, and word 1 carries the fields given at the build.
+  // Word 0 of an entry is due GNT_LAUNCH_LATENCY + k cycles after its build.
+  // Entries start in build order, each in its due cycle or, where the pin was
+  // still busy in the cycle before, in the first cycle after a free one. Word 1
+  // carries the fields given at the build.
   localparam int unsigned COUNTDOWN_W = OFFSET_W + 1;
 
   typedef struct packed {
@@ -195,11 +200,24 @@ module lx_ctx_port_chk
   unicast_t [GNT_BUFFER-1:0]                  launch_uc_q;
   logic                                       launched_restart_q;
   unicast_t                                   launched_uc_q;
+  logic     [GNT_BUFFER-1:0]                  launch_waited_q;
+  logic                                       pin_free_q;
   logic                                       launch_due;
+  logic                                       launch_start;
   logic                                       word0_on_pin;
 
   assign launch_due = launch_pending_q[launch_head_q] && (launch_countdown_q[launch_head_q] == '0);
+  assign launch_start = launch_due && pin_free_q;
   assign word0_on_pin = send_active_q && (send_index_q == '0);
+
+  // Free pin: idle or CRC word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_free_q <= 1'b1;
+    end else begin
+      pin_free_q <= !send_active_q || (send_index_q == CRC_INDEX);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,13 +230,18 @@ module lx_ctx_port_chk
       launch_uc_q        <= '0;
       launched_restart_q <= 1'b0;
       launched_uc_q      <= '0;
+      launch_waited_q    <= '0;
     end else begin
       for (int entry = 0; entry < GNT_BUFFER; entry++) begin
         if (launch_pending_q[entry] && (launch_countdown_q[entry] != '0)) begin
           launch_countdown_q[entry] <= launch_countdown_q[entry] - 1'b1;
         end
+        if (launch_pending_q[entry] && (launch_countdown_q[entry] == '0)
+            && !(launch_start && (launch_head_q == ENTRY_W'(entry)))) begin
+          launch_waited_q[entry] <= 1'b1;
+        end
       end
-      if (launch_due) begin
+      if (launch_start) begin
         launch_pending_q[launch_head_q] <= 1'b0;
         launch_head_q                   <= launch_head_q + 1'b1;
         launched_offset_q               <= launch_offset_q[launch_head_q];
@@ -227,6 +250,7 @@ module lx_ctx_port_chk
       end
       if (build) begin
         launch_pending_q[build_entry] <= 1'b1;
+        launch_waited_q[build_entry] <= 1'b0;
         launch_countdown_q[build_entry] <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1)
                                          + COUNTDOWN_W'(slot_ctx_offset);
         launch_offset_q[build_entry] <= slot_ctx_offset;
@@ -241,7 +265,22 @@ module lx_ctx_port_chk
   end
 
   launch_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) word0_on_pin == launch_due);
+  assert property (@(posedge clk) disable iff (!rst_n) word0_on_pin == launch_start);
+
+  late_start_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late_event_q == (launch_start && launch_waited_q[launch_head_q]));
+
+  for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_launch
+    stamp_at_countdown_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        launch_pending_q[entry] |->
+        (entry_stamp_hit[entry] == (launch_countdown_q[entry] == COUNTDOWN_W'(1))));
+
+    due_flag_after_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        launch_pending_q[entry] |-> (entry_due_q[entry] == (launch_countdown_q[entry] == '0)));
+  end
 
   message_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,12 +305,14 @@ bind lx_ctx_port lx_ctx_port_chk #(
     .merge_all_live    (merge_all_live),
     .merge_all_in_grant(merge_all_in_grant),
     .entry_valid_q     (entry_valid_q),
-    .entry_due         (entry_due),
+    .entry_stamp_hit   (entry_stamp_hit),
+    .entry_due_q       (entry_due_q),
     .head_q            (head_q),
-    .head_due          (head_due),
     .head_pop          (head_pop),
     .send_active_q     (send_active_q),
     .send_index_q      (send_index_q),
     .send_continue     (send_continue),
-    .gnt_word_o        (gnt_word_o)
+    .send_start        (send_start),
+    .gnt_word_o        (gnt_word_o),
+    .late_event_q      (late_event_q)
 );
