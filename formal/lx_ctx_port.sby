@@ -2,9 +2,10 @@
 # lx_ctx_port.sby : grant launch proof
 # =============================================================================
 
-# The prove task is a k-induction of 12 steps, more than one slot of S + 1
-# cycles. The cover task reaches messages back to back after an offset fall and
-# a launch at the largest offset.
+# The prove task is a k-induction of 16 steps, more than one slot of S + 1
+# cycles and past the first late start that a free offset can reach (step 14).
+# The cover task reaches messages back to back after an offset fall, a launch
+# at the largest offset and a late start.
 
 [tasks]
 prove
@@ -12,7 +13,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 12
+prove: depth 16
 cover: mode cover
 cover: depth 48
 

@@ -2,22 +2,25 @@
 // lx_ctx_port_formal.sv : lx_ctx_port proof harness
 // =============================================================================
 
-// Each assertion below is also a concurrent assertion of lx_ctx_port_chk,
+// Each assertion below is also a concurrent assertion of a bound checker,
 // which runs in simulation:
-//   launch_on_time     launch_on_time
-//   idle_between       idle_between_messages
-//   message_in_order   message_in_order
-//   no_overwrite       no_overwrite
+//   launch_on_time     launch_on_time of lx_ctx_port_chk
+//   late_counted       late_start_counted of lx_ctx_port_chk
+//   rule_on_stamp      no_late_launch of lx_ctx_chk
+//   idle_between       idle_between_messages of lx_ctx_port_chk
+//   message_in_order   message_in_order of lx_ctx_port_chk
+//   no_overwrite       no_overwrite of lx_ctx_port_chk
 // The build strobe is a start strobe decoded from the ahead view, as lx_ctx
 // makes it, and start_exact checks it against the timebase as
 // start_matches_timebase of lx_ctx_chk does.
-// The entry and sender assertions tie the buffer to the expected launches, so
-// that the induction closes.
+// The entry, age and sender assertions tie the buffer to the expected
+// launches, so that the induction closes.
 
 module lx_ctx_port_formal
   import lx_pkg::*;
 (
     input logic                                clk,
+    input logic                                free_choice,
     input logic                                start_request,
     input logic          [           1:0]      length_choice,
     input offset_t                             offset_register,
@@ -35,10 +38,14 @@ module lx_ctx_port_formal
   localparam int unsigned COUNTDOWN_W = STAMP_W + 1;
   localparam offset_t OFFSET_LIMIT = OFFSET_W'(OFFSET_MAX);
   localparam offset_t OFFSET_FALL = OFFSET_W'(OFFSET_STEP);
+  localparam logic [COUNTDOWN_W-1:0] LATEST_START = COUNTDOWN_W'(GNT_LAUNCH_LATENCY + OFFSET_MAX);
+  localparam logic [COUNTDOWN_W-1:0] BUILD_SPACING = COUNTDOWN_W'(SLOT_CYCLES - 1);
 
   typedef struct packed {
     logic                   pending;
+    logic                   waited;
     logic [COUNTDOWN_W-1:0] countdown;
+    logic [COUNTDOWN_W-1:0] age;
     offset_t                offset;
     lx_uc_match_t           uc;
     logic                   restart;
@@ -48,6 +55,7 @@ module lx_ctx_port_formal
   lx_timebase_t timebase;
   lx_timebase_t ahead;
   word_t        gnt_word;
+  logic         late_event;
 
   lx_formal_timebase u_timebase (
       .clk          (clk),
@@ -57,6 +65,20 @@ module lx_ctx_port_formal
       .timebase     (timebase),
       .ahead        (ahead)
   );
+
+  // ---------------------------------------------------------------------------
+  // Environment choice
+  // ---------------------------------------------------------------------------
+  // Chosen in the reset cycle and held. With free_offset_q set the offset of
+  // every build is free within its range, which the top never does, so that
+  // messages can be due while the sender is busy.
+  logic free_offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_offset_q <= free_choice;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Build strobe, stamp timer and active offset
@@ -84,7 +106,7 @@ module lx_ctx_port_formal
   assign build = start_q;
   assign offset_target = (offset_register > OFFSET_LIMIT) ? OFFSET_LIMIT : offset_register;
   assign offset_floor = (offset_previous_q > OFFSET_FALL) ? offset_previous_q - OFFSET_FALL : '0;
-  assign offset = (offset_target > offset_floor) ? offset_target : offset_floor;
+  assign offset = (free_offset_q || (offset_target > offset_floor)) ? offset_target : offset_floor;
 
   logic [COUNTDOWN_W-1:0] since_build_q;
   logic                   built_q;
@@ -132,22 +154,28 @@ module lx_ctx_port_formal
       .ring_slot_tag     (ring_slot_tag),
       .ring_data_tag     (ring_data_tag),
       .ring_ds_base      (ring_ds_base),
-      .gnt_word_o        (gnt_word)
+      .gnt_word_o        (gnt_word),
+      .late_event_q      (late_event)
   );
 
   // ---------------------------------------------------------------------------
   // Expected launches
   // ---------------------------------------------------------------------------
   // Word 0 of the message built at b(m + 1) is due on the pin GNT_LAUNCH_LATENCY
-  // + k cycles later. Each launch waits in the slot of the ring it was built in.
+  // + k cycles later. It is sent then, or, where the pin was busy in the cycle
+  // before, in the first cycle after a free one, and after every message built
+  // before it. Each launch waits in the slot of the ring it was built in.
   launch_t [GNT_BUFFER-1:0] launch_q;
   logic    [   ENTRY_W-1:0] launch_head_q;
   launch_t                  head;
   logic                     head_due;
+  logic                     launch_start;
+  logic                     pin_free_q;
   launch_t                  current_q;
 
-  assign head     = launch_q[launch_head_q];
-  assign head_due = head.pending && (head.countdown == '0);
+  assign head         = launch_q[launch_head_q];
+  assign head_due     = head.pending && (head.countdown == '0);
+  assign launch_start = head_due && pin_free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,16 +187,29 @@ module lx_ctx_port_formal
         if (launch_q[entry].pending && (launch_q[entry].countdown != '0)) begin
           launch_q[entry].countdown <= launch_q[entry].countdown - 1'b1;
         end
+        if (launch_q[entry].age != '1) begin
+          launch_q[entry].age <= launch_q[entry].age + 1'b1;
+        end
+        if (launch_q[entry].pending && (launch_q[entry].countdown == '0)
+            && !(launch_start && (launch_head_q == ENTRY_W'(entry)))) begin
+          launch_q[entry].waited <= 1'b1;
+        end
       end
-      if (head_due) begin
+      if (current_q.age != '1) begin
+        current_q.age <= current_q.age + 1'b1;
+      end
+      if (launch_start) begin
         launch_q[launch_head_q].pending <= 1'b0;
         launch_head_q                   <= launch_head_q + 1'b1;
         current_q                       <= head;
+        current_q.age                   <= head.age + 1'b1;
       end
       if (build) begin
         launch_q[build_entry_q].pending <= 1'b1;
+        launch_q[build_entry_q].waited <= 1'b0;
         launch_q[build_entry_q].countdown <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1)
                                            + COUNTDOWN_W'(offset);
+        launch_q[build_entry_q].age <= COUNTDOWN_W'(1);
         launch_q[build_entry_q].offset <= offset;
         launch_q[build_entry_q].uc <= in_grant.uc;
         launch_q[build_entry_q].restart <= !live;
@@ -192,13 +233,26 @@ module lx_ctx_port_formal
     end
   end
 
+  // Free pin: idle or CRC word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_free_q <= 1'b1;
+    end else begin
+      pin_free_q <= !start_seen && ((frame_q == '0) || (frame_q == 3'd7));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Launch properties
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n) begin
       start_exact : assert (start_q == (timebase.running && timebase.start));
-      launch_on_time : assert (start_seen == head_due);
+      launch_on_time : assert (start_seen == launch_start);
+      late_counted : assert (late_event == (launch_start && head.waited));
+      if (!free_offset_q) begin
+        rule_on_stamp : assert (!head_due || pin_free_q);
+      end
       if ((frame_q == '0) && !start_seen) begin
         idle_between : assert (gnt_word == IDLE_WORD);
       end
@@ -247,9 +301,10 @@ module lx_ctx_port_formal
     end
   end
 
-  // Waiting launches follow the head in ring order, each at least one message
-  // length after the one before it, and the first one after the message on
-  // the pin.
+  // Waiting launches follow the head in ring order, each built at least S - 1
+  // cycles after the one before it. Under the offset rule each is also due at
+  // least one message length after the one before it, and the first one after
+  // the message on the pin.
   logic [ENTRY_W:0] pending_count;
 
   always_comb begin
@@ -272,21 +327,33 @@ module lx_ctx_port_formal
         built_at_boundary : assert (since_build_q == COUNTDOWN_W'(timebase.cycle));
       end
       if (pending_count != '0) begin
-        last_launch_waits :
-        assert (launch_q[build_entry_q-1'b1].countdown + since_build_q
-                == COUNTDOWN_W'(GNT_LAUNCH_LATENCY) + COUNTDOWN_W'(offset_previous_q));
+        last_launch_age : assert (launch_q[build_entry_q-1'b1].age == since_build_q);
+        last_launch_offset : assert (launch_q[build_entry_q-1'b1].offset == offset_previous_q);
       end else if (frame_q != '0) begin
-        last_launch_sending :
-        assert (COUNTDOWN_W'(frame_q) + COUNTDOWN_W'(GNT_LAUNCH_LATENCY)
-                + COUNTDOWN_W'(offset_previous_q) == since_build_q);
+        last_launch_sending_age : assert (current_q.age == since_build_q);
+        if (!free_offset_q) begin
+          last_launch_sending :
+          assert (COUNTDOWN_W'(frame_q) + COUNTDOWN_W'(GNT_LAUNCH_LATENCY)
+                  + COUNTDOWN_W'(offset_previous_q) == since_build_q);
+        end
       end else begin
         last_launch_sent :
         assert (since_build_q >= COUNTDOWN_W'(GNT_LAUNCH_LATENCY + GNT_WORDS)
                                  + COUNTDOWN_W'(offset_previous_q));
       end
     end
-    if (rst_n && (frame_q != '0) && head.pending) begin
-      after_current : assert (head.countdown >= COUNTDOWN_W'(GNT_WORDS) - COUNTDOWN_W'(frame_q));
+
+    // Builds are at least S - 1 > GNT_WORDS cycles apart, so a message held back
+    // by the one before it still starts by LATEST_START cycles after its build.
+    if (rst_n && (frame_q != '0)) begin
+      current_started_in_time : assert (current_q.age <= COUNTDOWN_W'(frame_q) + LATEST_START);
+      if (head.pending) begin
+        current_built_before_head : assert (current_q.age >= head.age + BUILD_SPACING);
+        if (!free_offset_q) begin
+          after_current :
+          assert (head.countdown >= COUNTDOWN_W'(GNT_WORDS) - COUNTDOWN_W'(frame_q));
+        end
+      end
     end
   end
 
@@ -300,33 +367,57 @@ module lx_ctx_port_formal
     always_comb begin
       if (rst_n && later.pending) begin
         launches_in_order : assert (earlier.pending);
-        launches_spaced : assert (later.countdown >= earlier.countdown + COUNTDOWN_W'(GNT_WORDS));
+        launches_built_apart : assert (earlier.age >= later.age + BUILD_SPACING);
+        if (!free_offset_q) begin
+          launches_spaced : assert (later.countdown >= earlier.countdown + COUNTDOWN_W'(GNT_WORDS));
+        end
       end
     end
   end
 
   for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_entry
+    launch_t launch;
+
+    assign launch = launch_q[entry];
+
     always_comb begin
       if (rst_n && !(sending_entry && (sender_head == ENTRY_W'(entry)))) begin
-        entry_valid_matches : assert (u_port.entry_valid_q[entry] == launch_q[entry].pending);
+        entry_valid_matches : assert (u_port.entry_valid_q[entry] == launch.pending);
       end
-      if (rst_n && launch_q[entry].pending) begin
+      if (rst_n && !u_port.entry_valid_q[entry]) begin
+        due_only_if_valid : assert (!u_port.entry_due_q[entry]);
+      end
+      if (rst_n && !free_offset_q) begin
+        rule_never_waits : assert (!launch.waited);
+      end
+      if (rst_n && launch.pending) begin
         countdown_bound :
-        assert (launch_q[entry].countdown <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1 + OFFSET_MAX));
-        waiting_not_due :
-        assert (launch_q[entry].countdown != '0 || (launch_head_q == ENTRY_W'(entry)));
-      end
-      if (rst_n && launch_q[entry].pending && (launch_q[entry].countdown != '0)) begin
-        stamp_matches :
-        assert (u_port.entry_q[entry].stamp
-                == timer_q + STAMP_W'(launch_q[entry].countdown - 1'b1));
+        assert (launch.countdown <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1 + OFFSET_MAX));
+        age_bound : assert (launch.age <= LATEST_START);
+        entry_offset_bound : assert (launch.offset <= OFFSET_LIMIT);
+        due_flag_matches : assert (u_port.entry_due_q[entry] == (launch.countdown == '0));
+        waited_only_when_due : assert (!launch.waited || (launch.countdown == '0));
         entry_matches :
-        assert ((u_port.entry_q[entry].offset == launch_q[entry].offset)
-                && (u_port.entry_q[entry].restart == launch_q[entry].restart)
-                && (u_port.entry_q[entry].uc_valid == launch_q[entry].uc.valid)
-                && (!launch_q[entry].uc.valid
-                    || ((u_port.entry_q[entry].uc_port == launch_q[entry].uc.port)
-                        && (u_port.entry_q[entry].uc_class == launch_q[entry].uc.cls))));
+        assert ((u_port.entry_q[entry].offset == launch.offset)
+                && (u_port.entry_q[entry].restart == launch.restart)
+                && (u_port.entry_q[entry].uc_valid == launch.uc.valid)
+                && (!launch.uc.valid
+                    || ((u_port.entry_q[entry].uc_port == launch.uc.port)
+                        && (u_port.entry_q[entry].uc_class == launch.uc.cls))));
+        if (!free_offset_q) begin
+          waiting_not_due : assert (launch.countdown != '0 || (launch_head_q == ENTRY_W'(entry)));
+        end
+      end
+      if (rst_n && launch.pending && (launch.countdown != '0)) begin
+        stamp_matches :
+        assert (u_port.entry_q[entry].stamp == timer_q + STAMP_W'(launch.countdown - 1'b1));
+        countdown_matches_age :
+        assert (launch.countdown + launch.age
+                == COUNTDOWN_W'(GNT_LAUNCH_LATENCY) + COUNTDOWN_W'(launch.offset));
+      end
+      if (rst_n && launch.pending && (launch.countdown == '0)) begin
+        overdue_age :
+        assert (launch.age >= COUNTDOWN_W'(GNT_LAUNCH_LATENCY) + COUNTDOWN_W'(launch.offset));
       end
     end
   end
@@ -334,8 +425,9 @@ module lx_ctx_port_formal
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
-  // A message follows the previous one back to back after an offset fall, and
-  // a launch at the largest offset still waits when the next one is built.
+  // A message follows the previous one back to back after an offset fall, a
+  // launch at the largest offset still waits when the next one is built, and,
+  // with a free offset, a message starts after its stamp behind another.
   logic frame_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,6 +443,7 @@ module lx_ctx_port_formal
       offset_fall_back_to_back :
       cover (head_due && frame_end_q && (head.offset < current_q.offset));
       largest_offset_waits : cover (build && head.pending && (head.offset == OFFSET_LIMIT));
+      late_start : cover (late_event);
     end
   end
 
