@@ -597,6 +597,12 @@ falls by at most OFFSET_STEP = S − 1 − W_G per slot, so two messages of one 
 shortened slot included. The previous active offset is 0 after reset, so the messages of M(0)
 take the register value.
 
+The launch rule keeps every grant message on its cycle, because it leaves the link of a port free
+whenever the next message of that port is due. A message whose word 0 cycle comes while an earlier
+message of its port is still on the link or still waiting, which the launch rule never allows, is
+sent once, directly after the last word of the message before it, and raises LAUNCH_LATE
+(section 15.1). The messages of one port are always sent in matching order.
+
 13.2 Grant message layout
 -------------------------
 
@@ -698,9 +704,9 @@ Offset   Name              Type  Fields
 0x034    IN_ENABLE_HI      RW S  31:0 inputs 63 to 32 (all ports 1)
 0x038    OUT_ENABLE_LO     RW S  31:0 outputs 31 to 0 (all ports 1)
 0x03C    OUT_ENABLE_HI     RW S  31:0 outputs 63 to 32 (all ports 1)
-0x040    INT_STATUS        W1C   11:0 one bit per event (section 15)
-0x044    INT_ENABLE        RW    11:0 (0)
-0x080    COUNTER[0..11]    RC    32-bit event counters, at 0x080 + 4·event
+0x040    INT_STATUS        W1C   12:0 one bit per event (section 15)
+0x044    INT_ENABLE        RW    12:0 (0)
+0x080    COUNTER[0..12]    RC    32-bit event counters, at 0x080 + 4·event
 0x100    LAUNCH_OFFSET[p]  RW S  5:0 offset of port p (0), at 0x100 + 4·p
 0x200    LANE_PHASE[p]     RO    4:0 phase, 8 VALID, at 0x200 + 4·p
 =======  ================  ====  ======================================================
@@ -749,6 +755,9 @@ Number  Event           Raised by                                       Raised i
                                                                         count of slots without a
                                                                         pulse reaches LOSS
                                                                         (section 4.4)
+12      LAUNCH_LATE     a grant message that starts after its launch    the cycle in which word 0 of
+                        cycle (section 13.1)                            the message is on
+                                                                        ``gnt_word_o``
 ======  ==============  ==============================================  =============================
 
 The counters of one input's VOQs are updated one operation at a time, so a VOQ_CLAMP of the pair
@@ -766,7 +775,8 @@ k    Operation of input i in slot m
 ===  ===================================
 
 Events are raised only while the scheduler runs, from b(0) on. Control link words, sync pulses
-and APB transfers before b(0) raise none.
+and APB transfers before b(0) raise none. LAUNCH_LATE stays 0 while the launch rule of
+section 13.1 holds.
 
 15.2 Counters, status and interrupt
 -----------------------------------
