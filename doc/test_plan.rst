@@ -35,6 +35,10 @@ message of a burst, or announce to output 40 alone. The grant links can be given
 a fiber delay, so that a grant message of an old run is still on its way when the block restarts.
 
 The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel).
+The lx_ctx_port testbench drives one sender per port with offsets that fall against the launch
+rule, so that grant messages start late, which no top-level test can make. It checks every word 0
+cycle and every LAUNCH_LATE against a launch model in the testbench, and reads the count back from
+COUNTER[12] of an lx_csr beside the senders.
 SymbiYosys proves the VOQ bank, the lane buffer, the grant launch and lx_merge at eight ports or
 fewer, and lx_mcsel at four ports (section 5). Expected values come from the reference model or
 from a model in the unit testbench, never from the design.
@@ -632,7 +636,7 @@ lx_voq_bank prove    4_2_10    13     Yices     ``make formal``
 lx_voq_bank cover    4_2_10    36     Yices     ``make formal``
 lx_crx_lane prove    8_2_10    24     Yices     ``make formal``
 lx_crx_lane cover    8_2_10    48     Yices     ``make formal``
-lx_ctx_port prove    8_1_10    12     Yices     ``make formal``
+lx_ctx_port prove    8_1_10    16     Yices     ``make formal``
 lx_ctx_port cover    8_1_10    48     Yices     ``make formal``
 lx_merge prove       8_4_10    24     Yices     ``make formal``
 lx_merge cover       8_4_10    24     Yices     ``make formal``
@@ -681,7 +685,7 @@ Unit          Proved
 ============  ==============================================================
 lx_voq_bank   every read-modify-write of a slot, merged or not
 lx_crx_lane   lane buffer order, drop and slip under the cut-off rule
-lx_ctx_port   one grant message per matching on its launch cycle
+lx_ctx_port   one grant message per matching, on its launch cycle or late behind another
 ============  ==============================================================
 
 The VOQ bank proof runs two inputs of four ports with the behavioural array of lx_ram_1r1w and the
@@ -703,13 +707,16 @@ be raised for exactly the third and the slipped messages. The CRC verdict is tak
 so the CRC check is left to the lx_crx testbench. The cover task reaches a dropped third message,
 a slip, and a slot with no message that drains the buffer.
 
-The grant launch proof builds a matching at every boundary, with the active offset computed by
-the rule of section 13.1 from a free LAUNCH_OFFSET value. Word 0 of each message must be on the
-pin exactly GNT_LAUNCH_LATENCY + k cycles after its build, in build order, with idle words between
-messages and with its own offset, restart and unicast fields in word 1, and no build may overwrite
-an entry still waiting. The cover task reaches two messages back to back after an offset fall and
-a launch at the largest offset that still waits when the next matching is built. The offset rule
-itself belongs to lx_slot and is not part of this proof.
+The grant launch proof builds a matching at every boundary. The harness chooses in reset between
+the active offset of the rule of section 13.1, computed from a free LAUNCH_OFFSET value, and a free
+offset at every build, which the top never makes. Word 0 of each message must be on the pin
+GNT_LAUNCH_LATENCY + k cycles after its build or, where the link is still busy then, directly
+after the message before it, in build order, with idle words between messages and with its own
+offset, restart and unicast fields in word 1. LAUNCH_LATE must be raised for exactly the messages
+that start late, and under the rule no message may start late. No build may overwrite an entry
+still waiting. The cover task reaches two messages back to back after an offset fall, a launch at
+the largest offset that still waits when the next matching is built, and a late start. The offset
+rule itself belongs to lx_slot and is not part of this proof.
 
 5.2 Multicast Selector and Merge
 --------------------------------
