@@ -57,7 +57,7 @@ and section 2 of the design review.
 - Slot timebase with sync capture, a one-cycle-per-slot slew in the shorter direction with slot
   lengths fixed eight slots ahead, and sync-loss detection.
 - APB4 registers that take effect together at a slot boundary, registered read data with one wait
-  state, writes held while a commit is pending, twelve event counters and an interrupt whose
+  state, writes held while a commit is pending, 13 event counters and an interrupt whose
   cycle the specification gives for every event. Every output of the block comes from a flop.
 - Every unit decodes its stage strobes one cycle ahead into flops of its own and loads the
   configuration fields it uses into registers of its own, with one copy per eight ports where a
@@ -372,11 +372,6 @@ failing tests, which `dv/tests/cases/known_issues.list` also names, so that `mak
   `commit_every_cycle_slew_*` make such rises and check the shortened word against the model,
   but no test checks the guard time across a rise, because the requirements give no figure for
   it.
-- lx_ctx_port launches a message only in the cycle in which the timer equals the message's stamp.
-  Where the offset falls by OFFSET_STEP in a shortened slot, the launch rule of the specification
-  leaves no spare cycle between two messages of a port, and a bound checker asserts that no stamp
-  is passed over. A missed stamp would send that port's messages one timer wrap late until the
-  next reset. No test misses one, and the RTL has no recovery for it.
 - The line cards of the harness time their requests from the grant words as they arrive, so every
   test uses a grant fiber of whole slots, and fibers with a fraction of a slot are not tested.
 - Increments that a line card sends during the quiet slots after a reset are ignored and come
@@ -410,7 +405,7 @@ The folders of the repository are listed in the table below.
 | `rtl/chk/` | assertion checker modules, bound into the units in simulation |
 | `dv/model/` | C++ transaction-level reference model, its self-test and the WBA study |
 | `dv/tb/` | C++ Verilator harness: line cards, link models, timing card, scoreboards |
-| `dv/unit/` | unit testbenches of lx_crx, lx_voq, lx_ucm and lx_mcsel |
+| `dv/unit/` | unit testbenches of lx_crx, lx_voq, lx_ucm, lx_mcsel and lx_ctx_port |
 | `dv/gate/` | gate netlist checks: reset from X in Icarus, flattening for the harness |
 | `dv/tests/cases/` | top-level test lists and known issues |
 | `dv/mutants.tsv` | mutant table |
