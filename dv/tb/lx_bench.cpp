@@ -15,6 +15,7 @@ namespace {
 const char* const kEventNames[lx::kEvents] = {
     "CRC_ERROR",   "SEQ_GAP",     "LANE_DROP",     "LANE_SLIP", "FIELD_ERROR", "REFRESH_DROP",
     "VOQ_CLAMP",   "CREDIT_DROP", "CREDIT_CLIP",   "ANNOUNCE_DROP", "RESYNC",  "SYNC_LOSS",
+    "LAUNCH_LATE",
 };
 
 Context make_context(const lx::Params& params, uint64_t seed) {
