@@ -54,7 +54,7 @@ and section 2 of the design review.
 - Slot timebase with sync capture, sync-loss detection and a slew of one cycle per slot in the
   shorter direction, with slot lengths fixed eight slots ahead.
 - APB4 registers that take effect together at a slot boundary, one read wait state, writes held
-  while a commit is pending, twelve event counters and an interrupt on the cycle that the
+  while a commit is pending, 13 event counters and an interrupt on the cycle that the
   specification gives for each event. Every output comes from a flop.
 - Stage strobes decoded a cycle ahead and configuration fields copied into flops of each unit, one
   copy per eight ports where one reaches thousands of flops, so none is broadcast from lx_slot or
@@ -124,9 +124,6 @@ them apart and do not fail on them.
 - A CFG_LEAD rise of r cycles under traffic shortens the word before it by r cycles, so the
   crossbar can switch inside the guard time and corrupt cells (specification, section 12.1). There
   is no hardware guard, and no test checks the guard time, because the requirements give no figure.
-- lx_ctx_port launches only when the timer equals a stamp, with no spare cycle after an offset
-  fall of OFFSET_STEP in a short slot. A missed stamp, which a checker asserts against and no test
-  hits, would delay the port by one timer wrap until reset, because the RTL has no recovery.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2), and the
@@ -150,7 +147,7 @@ The folders of the repository are listed in the table below.
 | `rtl/chk/` | assertion checker modules, bound into the units in simulation |
 | `dv/model/` | C++ transaction-level reference model, its self-test and the WBA study |
 | `dv/tb/` | C++ Verilator harness: line cards, link models, timing card, scoreboards |
-| `dv/unit/` | unit testbenches of lx_crx, lx_voq, lx_ucm and lx_mcsel |
+| `dv/unit/` | unit testbenches of lx_crx, lx_voq, lx_ucm, lx_mcsel and lx_ctx_port |
 | `dv/gate/` | gate netlist checks: reset from X in Icarus, flattening for the harness |
 | `dv/tests/cases/` | top-level test lists and known issues |
 | `dv/mutants.tsv` | mutant table |
