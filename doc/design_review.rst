@@ -306,3 +306,22 @@ target is named.
        29,489 flops and no failing endpoint (worst +499.9 ps), and gave the same figures on
        commit 27e7cbf, on which those copies are kept.
 
+   * - R21
+     - S = 12, a 5-bit launch stamp and LAUNCH_OFFSET up to 2·S. A wrap-aware "reached or
+       passed" compare finds a new entry with an offset of 20 already 12 behind the timer
+       modulo 32 and starts it 20 cycles early in every slot. The equality compare that replaced
+       it starts a message only in the cycle in which the timer equals its stamp, so a stamp that
+       passes while the sender is busy waits a whole timer wrap and the port stays one wrap late
+       until reset.
+     - high
+     - Every entry of lx_ctx_port keeps a due flag, set in the one cycle in which the timer
+       equals its stamp and cleared when the entry is popped or rebuilt. A message starts when
+       its head entry is due and the sender is free. A start after the stamp raises LAUNCH_LATE
+       (event 12), which the launch rule of specification section 13.1 never allows at the top.
+     - The ``lx_ctx_port`` proof of ``make formal`` (8/1/10, k-induction of depth 16, with an
+       environment that may break the offset rule): every built entry starts exactly once, in
+       order, at its stamp or in the first cycle after the sender is free, and a late start is
+       covered. The ``lx_ctx_port`` unit testbench forces late starts against the rule and checks
+       every start cycle, COUNTER[12], INT_STATUS and ``irq_o``. The ``no_late_launch`` assertion
+       of lx_ctx_chk holds in every top-level test, and the ``resync_*`` tests run the largest
+       offset in shortened slots at S = 10, 11, 13, 14, 15 and 16.
