@@ -555,9 +555,9 @@ credit, while the accumulator, rp, ages and the pruning of section 8.2 go on as 
 Data slot numbers are compared modulo 65536: x is above y when (x − y) modulo 65536 is from 1 to
 32767.
 
-A CFG_LEAD rise that takes effect at b(c) with c ≥ 1 (section 12.1) reserves one data slot, x0.
-It is c + 1 + D(c) when that data slot is above every data slot owned or reserved before M(c), and
-otherwise the data slot just above the highest of them. No matching owns x0, so M(c) is empty, and
+A CFG_LEAD rise that takes effect at a boundary b(c) after b(0) (section 12.1) reserves one data
+slot, x0. It is c + 1 + D(c) when that data slot is above every data slot owned or reserved before
+M(c), and otherwise the data slot just above the highest of them. No matching owns x0, so M(c) is empty, and
 so is every later matching meant for x0 or below. The word of x0 carries an empty matching.
 
 12 Configuration Bus
@@ -581,17 +581,18 @@ length of its slot (S, or S ± 1 in a slewed slot).
 Let a commit take effect at b(c) and set CFG_LEAD to the value v, and let L(c) be the lead of the
 word of data slot c. The active lead then changes as follows.
 
-- When c = 0, or v is not above L(c), v is latched at b(c), so the word of c + 1 is the first to
-  use it. A fall by r lengthens the word of c by r cycles.
-- When c ≥ 1 and v is above L(c), the commit is a rise by r = v − L(c). It reserves data slot x0
-  (section 11.2), and the old lead stays active through the word of x0. v is latched at b(x0), so
-  the word of x0 + 1 is the first to use it. The word of x0 is held r cycles less than its slot, as
-  little as one cycle, and it carries no cells.
+- When b(c) is b(0), or v is not above L(c), v is latched at b(c), so the word of c + 1 is the
+  first to use it. A fall by r lengthens the word of c by r cycles.
+- When b(c) comes after b(0) and v is above L(c), the commit is a rise by r = v − L(c). It
+  reserves data slot x0 (section 11.2), and the old lead stays active through the word of x0. v is
+  latched at b(x0), so the word of x0 + 1 is the first to use it. The word of x0 is held r cycles
+  less than its slot, as little as one cycle, and it carries no cells.
 
 The rise is pending at the boundaries b(c + 1) to b(x0). No commit takes effect while a rise is
 pending (section 14.2), so rises apply one at a time and in order, and the lead that ends up
 active is always the value that TIMING reads back. A commit that takes effect while the scheduler
-has not started, or at b(0), reserves nothing.
+has not started, or at b(0), reserves nothing. Here b(0) is the first boundary of the running
+scheduler (section 4.1), and a slot number that wraps to 0 later does not make a boundary b(0).
 
 12.2 Selects
 ------------
