@@ -14,6 +14,7 @@ module lx_csr
     input  logic                                      slot_csr_wait_sync,
     input  logic                                      slot_csr_sync_lost,
     input  logic                                      slot_csr_slewing,
+    input  slot_t                                     merge_csr_reserved,
     input  logic                                      voq_csr_init_busy,
     input  logic                                      apb_psel_i,
     input  logic                                      apb_penable_i,
@@ -34,6 +35,7 @@ module lx_csr
     input  cycle_t       [      PORTS-1:0]            crx_csr_phase,
     input  port_vec_t                                 crx_csr_phase_valid,
     output lx_cfg_t                                   csr_all_cfg_ahead,
+    output logic                                      csr_merge_rise_ahead,
     output logic         [           31:0]            apb_prdata_o,
     output logic                                      apb_pready_o,
     output logic                                      apb_pslverr_o,
@@ -279,14 +281,25 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------
-  logic    commit_write;
-  logic    commit_apply;
-  lx_cfg_t active_d;
-  lx_cfg_t active_q;
+  logic                 commit_write;
+  logic                 commit_apply;
+  logic    [LEAD_W-1:0] lead_staged;
+  logic                 lead_rise;
+  logic                 lead_apply;
+  logic                 lead_pending_q;
+  logic    [LEAD_W-1:0] lead_target_q;
+  lx_cfg_t              active_d;
+  lx_cfg_t              active_next;
+  lx_cfg_t              active_q;
 
   assign commit_write = write_done && is_commit && apb_pstrb_i[COMMIT_COMMIT_BIT/8]
                       && apb_pwdata_i[COMMIT_COMMIT_BIT];
-  assign commit_apply = commit_pending_q && slot_all_timebase.last;
+
+  // A commit waits while a CFG_LEAD rise is pending, which is from the boundary
+  // after the rise up to b(x0), the boundary that opens the reserved data slot.
+  assign commit_apply = commit_pending_q && slot_all_timebase.last && !lead_pending_q;
+  assign lead_apply   = lead_pending_q && slot_all_timebase.last
+                      && (slot_all_timebase.slot + SLOT_W'(1) == merge_csr_reserved);
 
   always_comb begin
     commit_pending_d = commit_pending_q;
@@ -305,6 +318,22 @@ module lx_csr
     end
   end
 
+  // A rise of a running scheduler keeps the old lead until b(x0)
+  assign lead_staged = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+  assign lead_rise   = slot_all_timebase.running && (lead_staged > active_q.cfg_lead);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_pending_q <= 1'b0;
+      lead_target_q  <= RESET_CFG_LEAD;
+    end else if (commit_apply && lead_rise) begin
+      lead_pending_q <= 1'b1;
+      lead_target_q  <= lead_staged;
+    end else if (lead_apply) begin
+      lead_pending_q <= 1'b0;
+    end
+  end
+
   // Acting values of out-of-range fields
   always_comb begin
     active_d = active_q;
@@ -313,7 +342,7 @@ module lx_csr
     active_d.sync_confirm = (stage_confirm_q == '0) ? SYNC_CONFIRM_W'(1) : stage_confirm_q;
     active_d.sync_loss = (stage_loss_q == '0) ? SYNC_LOSS_W'(1) : stage_loss_q;
     active_d.cfg_delay = (stage_delay_q == '0) ? DELAY_W'(DELAY_MIN) : stage_delay_q;
-    active_d.cfg_lead = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+    active_d.cfg_lead = lead_rise ? active_q.cfg_lead : lead_staged;
     active_d.mc_j = (stage_mc_j_q > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : stage_mc_j_q;
     active_d.weight_a = stage_weight_a_q;
     active_d.weight_f = stage_weight_f_q;
@@ -328,19 +357,29 @@ module lx_csr
     end
   end
 
+  always_comb begin
+    active_next = active_q;
+    if (commit_apply) begin
+      active_next = active_d;
+    end else if (lead_apply) begin
+      active_next.cfg_lead = lead_target_q;
+    end
+  end
+
   // Kept, because the copies in the units load the same next value and
   // synthesis would otherwise merge them into this register.
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= CFG_RESET;
-    end else if (commit_apply) begin
-      active_q <= active_d;
+    end else if (commit_apply || lead_apply) begin
+      active_q <= active_next;
     end
   end
 
   // Units load their own copies from the value of the next cycle
-  assign csr_all_cfg_ahead = commit_apply ? active_d : active_q;
+  assign csr_all_cfg_ahead    = active_next;
+  assign csr_merge_rise_ahead = commit_apply && lead_rise;
 
   // ---------------------------------------------------------------------------
   // Counters and interrupt status

@@ -16,6 +16,7 @@ module lx_merge
     input  lx_cfg_t                      csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [DELAY_W-1:0] slot_all_delay,
+    input  logic                         csr_merge_rise_ahead,
     input  lx_uc_match_t   [  PORTS-1:0] ucm_merge_match,
     input  port_vec_t      [  PORTS-1:0] mcsel_merge_grant,
     input  port_vec_t                    cred_all_in_mask,
@@ -25,7 +26,8 @@ module lx_merge
     output lx_in_grant_t   [  PORTS-1:0] merge_all_in_grant,
     output lx_out_grant_t  [  PORTS-1:0] merge_all_out_grant,
     output port_vec_t                    merge_all_idle,
-    output port_vec_t                    merge_all_live
+    output port_vec_t                    merge_all_live,
+    output slot_t                        merge_csr_reserved
 );
 
   localparam int unsigned PLAN_CYCLE = 1;
@@ -104,21 +106,38 @@ module lx_merge
   // ---------------------------------------------------------------------------
   // Data slot and ownership, in c1
   // ---------------------------------------------------------------------------
+  logic  lead_rise_q;
   slot_t slot_q;
   slot_t data_slot_q;
   logic  owns_slot_q;
+  logic  reserve_q;
+  slot_t reserved_q;
   slot_t highest_owned_q;
   logic  owned_any_q;
   slot_t data_slot_d;
   slot_t owned_distance;
+  logic  slot_free_d;
   logic  owns_slot_d;
+  slot_t reserved_d;
+
+  // Set for the slot whose boundary took a CFG_LEAD rise
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_rise_q <= 1'b0;
+    end else if (slot_all_ahead.start) begin
+      lead_rise_q <= csr_merge_rise_ahead;
+    end
+  end
 
   // Slot numbers wrap, so the data slot is above the highest owned one when
-  // their difference is positive as a signed number.
+  // their difference is positive as a signed number. A reserved data slot
+  // counts as owned.
   always_comb begin
     data_slot_d    = slot_all_timebase.slot + SLOT_W'(1) + SLOT_W'(slot_all_delay);
     owned_distance = data_slot_d - highest_owned_q;
-    owns_slot_d    = !owned_any_q || ((owned_distance != '0) && !owned_distance[SLOT_W-1]);
+    slot_free_d    = !owned_any_q || ((owned_distance != '0) && !owned_distance[SLOT_W-1]);
+    owns_slot_d    = slot_free_d && !lead_rise_q;
+    reserved_d     = slot_free_d ? data_slot_d : highest_owned_q + SLOT_W'(1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,10 +145,21 @@ module lx_merge
       slot_q      <= '0;
       data_slot_q <= '0;
       owns_slot_q <= 1'b0;
+      reserve_q   <= 1'b0;
     end else if (plan_enable_q) begin
       slot_q      <= slot_all_timebase.slot;
       data_slot_q <= data_slot_d;
       owns_slot_q <= owns_slot_d;
+      reserve_q   <= lead_rise_q;
+    end
+  end
+
+  // Held until the next rise, because lx_csr applies the lead at b(x0)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else if (plan_enable_q && lead_rise_q) begin
+      reserved_q <= reserved_d;
     end
   end
 
@@ -137,11 +167,13 @@ module lx_merge
     if (!rst_n) begin
       highest_owned_q <= '0;
       owned_any_q     <= 1'b0;
-    end else if (merge_enable && owns_slot_q) begin
-      highest_owned_q <= data_slot_q;
+    end else if (merge_enable && (owns_slot_q || reserve_q)) begin
+      highest_owned_q <= reserve_q ? reserved_q : data_slot_q;
       owned_any_q     <= 1'b1;
     end
   end
+
+  assign merge_csr_reserved = reserved_q;
 
   // ---------------------------------------------------------------------------
   // Eligible grants and sources

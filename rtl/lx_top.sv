@@ -41,6 +41,7 @@ module lx_top
   // Unit connections
   // ---------------------------------------------------------------------------
   lx_cfg_t                                     csr_all_cfg_ahead;
+  logic                                        csr_merge_rise_ahead;
 
   lx_timebase_t                                slot_all_timebase;
   lx_timebase_t                                slot_all_ahead;
@@ -81,6 +82,7 @@ module lx_top
   lx_out_grant_t  [      PORTS-1:0]            merge_all_out_grant;
   port_vec_t                                   merge_all_idle;
   port_vec_t                                   merge_all_live;
+  slot_t                                       merge_csr_reserved;
 
   // ---------------------------------------------------------------------------
   // Slot timebase
@@ -195,22 +197,24 @@ module lx_top
   );
 
   lx_merge u_merge (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .slot_all_timebase  (slot_all_timebase),
-      .slot_all_ahead     (slot_all_ahead),
-      .csr_all_cfg_ahead  (csr_all_cfg_ahead),
-      .slot_all_delay     (slot_all_delay),
-      .ucm_merge_match    (ucm_merge_match),
-      .mcsel_merge_grant  (mcsel_merge_grant),
-      .cred_all_in_mask   (cred_all_in_mask),
-      .cred_all_out_mask  (cred_all_out_mask),
-      .crx_all_live       (crx_all_live),
-      .merge_all_info     (merge_all_info),
-      .merge_all_in_grant (merge_all_in_grant),
-      .merge_all_out_grant(merge_all_out_grant),
-      .merge_all_idle     (merge_all_idle),
-      .merge_all_live     (merge_all_live)
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .slot_all_timebase   (slot_all_timebase),
+      .slot_all_ahead      (slot_all_ahead),
+      .csr_all_cfg_ahead   (csr_all_cfg_ahead),
+      .slot_all_delay      (slot_all_delay),
+      .csr_merge_rise_ahead(csr_merge_rise_ahead),
+      .ucm_merge_match     (ucm_merge_match),
+      .mcsel_merge_grant   (mcsel_merge_grant),
+      .cred_all_in_mask    (cred_all_in_mask),
+      .cred_all_out_mask   (cred_all_out_mask),
+      .crx_all_live        (crx_all_live),
+      .merge_all_info      (merge_all_info),
+      .merge_all_in_grant  (merge_all_in_grant),
+      .merge_all_out_grant (merge_all_out_grant),
+      .merge_all_idle      (merge_all_idle),
+      .merge_all_live      (merge_all_live),
+      .merge_csr_reserved  (merge_csr_reserved)
   );
 
   // ---------------------------------------------------------------------------
@@ -254,6 +258,7 @@ module lx_top
       .slot_csr_wait_sync      (slot_csr_wait_sync),
       .slot_csr_sync_lost      (slot_csr_sync_lost),
       .slot_csr_slewing        (slot_csr_slewing),
+      .merge_csr_reserved      (merge_csr_reserved),
       .voq_csr_init_busy       (voq_csr_init_busy),
       .apb_psel_i              (apb_psel_i),
       .apb_penable_i           (apb_penable_i),
@@ -271,6 +276,7 @@ module lx_top
       .crx_csr_phase           (crx_csr_phase),
       .crx_csr_phase_valid     (crx_csr_phase_valid),
       .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+      .csr_merge_rise_ahead    (csr_merge_rise_ahead),
       .apb_prdata_o            (apb_prdata_o),
       .apb_pready_o            (apb_pready_o),
       .apb_pslverr_o           (apb_pslverr_o),
