@@ -497,6 +497,12 @@ port is hit when any port meets the condition.
      - A commit takes effect while STATUS.SLEWING is 1.
    * - ``c_matching_without_data_slot``
      - A matching owns no data slot, after CFG_DELAY falls.
+   * - ``c_lead_rise_reserve``
+     - A CFG_LEAD rise reserves its data slot x0 at the merge of M(c).
+   * - ``c_lead_rise_delay_fall``
+     - A commit raises CFG_LEAD and lowers CFG_DELAY together.
+   * - ``c_commit_held_by_rise``
+     - A pending commit is held at a boundary because a CFG_LEAD rise is pending.
    * - ``c_offset_fall_limited``
      - An active launch offset is held above LAUNCH_OFFSET because it may fall by only
        OFFSET_STEP per slot.

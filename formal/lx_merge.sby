@@ -1,5 +1,5 @@
 # =============================================================================
-# lx_merge.sby : lx_merge exclusion properties at eight ports
+# lx_merge.sby : lx_merge exclusion and ownership properties at eight ports
 # =============================================================================
 
 # The prove task is a k-induction proof whose base case runs 24 steps, more

@@ -10,6 +10,10 @@
 //   plan_strobe        a_plan_strobe
 //   merge_strobe       a_merge_strobe
 //   mc_slots_copy      a_mc_slots_copy
+//   owned_once         a_owned_once
+//   empty_when_taken   a_empty_only_when_taken
+//   reserve_empty      a_reserve_owns_nothing
+//   reserved_slot      a_reserved_slot
 
 module lx_merge_formal
   import lx_pkg::*;
@@ -19,6 +23,7 @@ module lx_merge_formal
     input logic         [        1:0] length_choice,
     input lx_cfg_t                    cfg_ahead_in,
     input logic         [DELAY_W-1:0] delay_in,
+    input logic                       rise_ahead_in,
     input lx_uc_match_t [  PORTS-1:0] match_in,
     input port_vec_t    [  PORTS-1:0] mc_grant_in,
     input port_vec_t                  in_mask_in,
@@ -34,6 +39,7 @@ module lx_merge_formal
   lx_out_grant_t  [  PORTS-1:0] out_grant;
   port_vec_t                    idle;
   port_vec_t                    live;
+  slot_t                        reserved;
   lx_cfg_t                      cfg_q;
   logic           [DELAY_W-1:0] delay_q;
   logic                         merge_cycle;
@@ -48,22 +54,24 @@ module lx_merge_formal
   );
 
   lx_merge u_merge (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .slot_all_timebase  (timebase),
-      .slot_all_ahead     (ahead),
-      .csr_all_cfg_ahead  (cfg_ahead_in),
-      .slot_all_delay     (delay_in),
-      .ucm_merge_match    (match_in),
-      .mcsel_merge_grant  (mc_grant_in),
-      .cred_all_in_mask   (in_mask_in),
-      .cred_all_out_mask  (out_mask_in),
-      .crx_all_live       (live_in),
-      .merge_all_info     (info),
-      .merge_all_in_grant (in_grant),
-      .merge_all_out_grant(out_grant),
-      .merge_all_idle     (idle),
-      .merge_all_live     (live)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .slot_all_timebase   (timebase),
+      .slot_all_ahead      (ahead),
+      .csr_all_cfg_ahead   (cfg_ahead_in),
+      .slot_all_delay      (delay_in),
+      .csr_merge_rise_ahead(rise_ahead_in),
+      .ucm_merge_match     (match_in),
+      .mcsel_merge_grant   (mc_grant_in),
+      .cred_all_in_mask    (in_mask_in),
+      .cred_all_out_mask   (out_mask_in),
+      .crx_all_live        (live_in),
+      .merge_all_info      (info),
+      .merge_all_in_grant  (in_grant),
+      .merge_all_out_grant (out_grant),
+      .merge_all_idle      (idle),
+      .merge_all_live      (live),
+      .merge_csr_reserved  (reserved)
   );
 
   // ---------------------------------------------------------------------------
@@ -136,6 +144,50 @@ module lx_merge_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Data slot ownership
+  // ---------------------------------------------------------------------------
+  // The highest data slot owned or reserved is kept from the plan of each
+  // matching and taken at its merge. A CFG_LEAD rise may come at any boundary.
+  logic  taken_any_q;
+  slot_t taken_q;
+  slot_t meant_distance;
+  slot_t reserved_distance;
+  logic  meant_above;
+  logic  reserved_above;
+
+  assign meant_distance = u_merge.data_slot_q - taken_q;
+  assign reserved_distance = reserved - taken_q;
+  assign meant_above = !taken_any_q || ((meant_distance != '0) && !meant_distance[SLOT_W-1]);
+  assign reserved_above    = !taken_any_q
+                             || ((reserved_distance != '0) && !reserved_distance[SLOT_W-1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_any_q <= 1'b0;
+      taken_q     <= '0;
+    end else if (merge_cycle && (u_merge.owns_slot_q || u_merge.reserve_q)) begin
+      taken_any_q <= 1'b1;
+      taken_q     <= u_merge.reserve_q ? reserved : u_merge.data_slot_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      taken_link :
+      assert (taken_any_q == u_merge.owned_any_q
+                           && (!taken_any_q || taken_q == u_merge.highest_owned_q));
+    end
+    if (rst_n && merge_cycle) begin
+      owned_once : assert (!u_merge.owns_slot_q || meant_above);
+      empty_when_taken : assert (u_merge.owns_slot_q || u_merge.reserve_q || !meant_above);
+      reserve_empty : assert (!u_merge.reserve_q || !u_merge.owns_slot_q);
+      reserved_slot :
+      assert (!u_merge.reserve_q || (reserved_above && (reserved == (meant_above ?
+          u_merge.data_slot_q : taken_q + SLOT_W'(1)))));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage strobes and configuration copy
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -156,6 +208,9 @@ module lx_merge_formal
   always_comb begin
     if (rst_n && info.valid) begin
       mixed_matching : cover (in_grant[0].uc.valid && (in_grant[1].mc_served != '0));
+    end
+    if (rst_n && merge_cycle) begin
+      reserve_above_meant : cover (u_merge.reserve_q && !meant_above);
     end
   end
 

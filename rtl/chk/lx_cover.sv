@@ -37,7 +37,12 @@ module lx_cover
     input port_vec_t      [   PORTS-1:0]            merge_mc_grant,
     input port_vec_t      [   PORTS-1:0]            merge_mc_keep,
     input logic                                     csr_commit_apply,
-    input logic                                     csr_hold
+    input logic                                     csr_hold,
+    input logic                                     csr_commit_pending,
+    input logic                                     csr_lead_rise,
+    input logic                                     csr_lead_pending,
+    input logic                                     csr_delay_fall,
+    input logic                                     merge_reserve
 );
 
   // ---------------------------------------------------------------------------
@@ -158,6 +163,17 @@ module lx_cover
   c_matching_without_data_slot :
   cover property (@(posedge clk) disable iff (!rst_n)
       start && merge_all_info.valid && !merge_all_info.owns_slot);
+
+  c_lead_rise_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_enable && merge_reserve);
+
+  c_lead_rise_delay_fall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      csr_commit_apply && csr_lead_rise && csr_delay_fall);
+
+  c_commit_held_by_rise :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      running && slot_all_timebase.last && csr_commit_pending && csr_lead_pending);
 
   c_offset_fall_limited :
   cover property (@(posedge clk) disable iff (!rst_n) offset_update && (offset_limited != '0));
@@ -303,5 +319,10 @@ bind lx_top lx_cover u_lx_cover (
     .merge_mc_grant    (u_merge.mc_grant),
     .merge_mc_keep     (u_merge.mc_keep),
     .csr_commit_apply  (u_csr.commit_apply),
-    .csr_hold          (u_csr.hold)
+    .csr_hold          (u_csr.hold),
+    .csr_commit_pending(u_csr.commit_pending_q),
+    .csr_lead_rise     (u_csr.lead_rise),
+    .csr_lead_pending  (u_csr.lead_pending_q),
+    .csr_delay_fall    (u_csr.active_d.cfg_delay < u_csr.active_q.cfg_delay),
+    .merge_reserve     (u_merge.reserve_q)
 );

@@ -34,6 +34,11 @@ module lx_csr_chk
     input logic                                     write_done,
     input logic                                     commit_write,
     input logic                                     commit_pending_q,
+    input logic                                     commit_apply,
+    input logic                                     lead_apply,
+    input logic                                     lead_pending_q,
+    input logic         [    LEAD_W-1:0]            lead_target_q,
+    input logic         [    LEAD_W-1:0]            stage_lead_q,
     input logic         [    EVENTS-1:0]            int_status_q,
     input logic         [    EVENTS-1:0]            int_enable_q,
     input logic         [    EVENTS-1:0]            status_clear,
@@ -173,9 +178,69 @@ module lx_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !pending_q && commit_pending_q |-> commit_write_q);
 
+  // A pending CFG_LEAD rise changes the lead alone, at a boundary without a commit
+  lx_cfg_t lead_masked;
+  lx_cfg_t lead_masked_q;
+
+  always_comb begin
+    lead_masked            = csr_all_cfg;
+    lead_masked.cfg_lead   = '0;
+    lead_masked_q          = cfg_q;
+    lead_masked_q.cfg_lead = '0;
+  end
+
   active_changes_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q && (csr_all_cfg != cfg_q) |-> pending_q && last_q);
+      armed_q && (lead_masked != lead_masked_q) |-> pending_q && last_q);
+
+  logic rise_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rise_pending_q <= 1'b0;
+    end else begin
+      rise_pending_q <= lead_pending_q;
+    end
+  end
+
+  lead_changes_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && (csr_all_cfg.cfg_lead != cfg_q.cfg_lead) |-> last_q && (pending_q || rise_pending_q));
+
+  // ---------------------------------------------------------------------------
+  // CFG_LEAD rise
+  // ---------------------------------------------------------------------------
+  // A TIMING write after the last commit write leaves the staged lead ahead
+  // of the active one until the next commit, so it is tracked here.
+  logic              timing_written_q;
+  logic [LEAD_W-1:0] lead_clamped;
+
+  assign lead_clamped = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_written_q <= 1'b0;
+    end else if (commit_write) begin
+      timing_written_q <= 1'b0;
+    end else if (write_done && (apb_paddr_i[APB_ADDR_W-1:2] == REG_TIMING[APB_ADDR_W-1:2])) begin
+      timing_written_q <= 1'b1;
+    end
+  end
+
+  no_commit_while_rise_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_apply |-> !lead_pending_q);
+
+  rise_applies_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_apply |-> !commit_apply);
+
+  pending_lead_is_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_pending_q |-> lead_target_q > csr_all_cfg.cfg_lead);
+
+  active_lead_is_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lead_pending_q && !commit_pending_q && !timing_written_q
+      |-> csr_all_cfg.cfg_lead == lead_clamped);
 
   // The first cycle after reset holds the reset configuration
   active_follows_ahead :
@@ -262,6 +327,11 @@ bind lx_csr lx_csr_chk u_lx_csr_chk (
     .write_done       (write_done),
     .commit_write     (commit_write),
     .commit_pending_q (commit_pending_q),
+    .commit_apply     (commit_apply),
+    .lead_apply       (lead_apply),
+    .lead_pending_q   (lead_pending_q),
+    .lead_target_q    (lead_target_q),
+    .stage_lead_q     (stage_lead_q),
     .int_status_q     (int_status_q),
     .int_enable_q     (int_enable_q),
     .status_clear     (status_clear),

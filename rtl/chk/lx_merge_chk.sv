@@ -31,7 +31,9 @@ module lx_merge_chk
     input logic                               ratio_enable_q,
     input logic                               plan_enable_q,
     input logic           [STROBE_COPIES-1:0] merge_strobe_q,
-    input logic           [   MC_SLOTS_W-1:0] mc_slots_q
+    input logic           [   MC_SLOTS_W-1:0] mc_slots_q,
+    input logic                               reserve,
+    input slot_t                              merge_csr_reserved
 );
 
   localparam int unsigned PLAN_CYCLE = 1;
@@ -243,6 +245,60 @@ module lx_merge_chk
       merge_cycle |-> slot_all_delay >= DELAY_W'(DELAY_MIN));
 
   // ---------------------------------------------------------------------------
+  // Data slot ownership
+  // ---------------------------------------------------------------------------
+  // The highest data slot owned or reserved so far is kept here from the
+  // final matching, one cycle after each merge. Every data slot is taken at
+  // most once, and a reserved data slot is never owned.
+  logic  merge_seen_q;
+  logic  taken_any_q;
+  slot_t taken_q;
+  slot_t meant_distance;
+  slot_t reserved_distance;
+  logic  meant_above;
+  logic  reserved_above;
+
+  assign meant_distance = merge_all_info.data_slot - taken_q;
+  assign reserved_distance = merge_csr_reserved - taken_q;
+  assign meant_above = !taken_any_q || ((meant_distance != '0) && !meant_distance[SLOT_W-1]);
+  assign reserved_above    = !taken_any_q
+                             || ((reserved_distance != '0) && !reserved_distance[SLOT_W-1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_seen_q <= 1'b0;
+      taken_any_q  <= 1'b0;
+      taken_q      <= '0;
+    end else begin
+      merge_seen_q <= merge_cycle;
+      if (merge_seen_q && (merge_all_info.owns_slot || reserve)) begin
+        taken_any_q <= 1'b1;
+        taken_q     <= reserve ? merge_csr_reserved : merge_all_info.data_slot;
+      end
+    end
+  end
+
+  a_owned_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_seen_q && merge_all_info.owns_slot |-> meant_above);
+
+  a_empty_only_when_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_seen_q && !merge_all_info.owns_slot && !reserve |-> !meant_above);
+
+  a_reserve_owns_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_seen_q && reserve |-> !merge_all_info.owns_slot);
+
+  // x0 is the data slot that the matching is meant for, or the first one above
+  // every data slot taken before it
+  a_reserved_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_seen_q && reserve |->
+      reserved_above && (merge_csr_reserved == (meant_above ? merge_all_info.data_slot
+                                                            : taken_q + SLOT_W'(1))));
+
+  // ---------------------------------------------------------------------------
   // Stage strobes and configuration copy
   // ---------------------------------------------------------------------------
   a_ratio_strobe :
@@ -287,5 +343,7 @@ bind lx_merge lx_merge_chk u_lx_merge_chk (
     .ratio_enable_q     (ratio_enable_q),
     .plan_enable_q      (plan_enable_q),
     .merge_strobe_q     (merge_strobe_q),
-    .mc_slots_q         (mc_slots_q)
+    .mc_slots_q         (mc_slots_q),
+    .reserve            (reserve_q),
+    .merge_csr_reserved (merge_csr_reserved)
 );

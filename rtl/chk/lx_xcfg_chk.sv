@@ -140,6 +140,61 @@ module lx_xcfg_chk
   end
 
   // ---------------------------------------------------------------------------
+  // Lead of each word
+  // ---------------------------------------------------------------------------
+  // The lead of a word is measured from its launch to the boundary of its data
+  // slot. The word of data slot x is held len(x) + L(x) - L(x + 1) cycles, so a
+  // word that carries a grant must not be followed by a word with a longer lead.
+  logic   to_boundary_q;
+  cycle_t lead_count_q;
+  logic   carries_q;
+  logic   lead_known;
+  cycle_t lead_now;
+  logic   carries_now;
+  logic   previous_valid_q;
+  logic   previous_carries_q;
+  cycle_t previous_lead_q;
+
+  always_comb begin
+    lead_known  = 1'b0;
+    lead_now    = lead_count_q;
+    carries_now = carries_q;
+    if (xcfg_valid_o && timebase_q.start) begin
+      lead_known  = 1'b1;
+      lead_now    = '0;
+      carries_now = (launch_matched_q != '0);
+    end else if (to_boundary_q && timebase_q.start) begin
+      lead_known = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_boundary_q      <= 1'b0;
+      lead_count_q       <= '0;
+      carries_q          <= 1'b0;
+      previous_valid_q   <= 1'b0;
+      previous_carries_q <= 1'b0;
+      previous_lead_q    <= '0;
+    end else begin
+      if (xcfg_valid_o && !timebase_q.start) begin
+        to_boundary_q <= 1'b1;
+        lead_count_q  <= cycle_t'(1);
+        carries_q     <= (launch_matched_q != '0);
+      end else if (lead_known) begin
+        to_boundary_q <= 1'b0;
+      end else if (to_boundary_q) begin
+        lead_count_q <= lead_count_q + 1'b1;
+      end
+      if (lead_known) begin
+        previous_valid_q   <= 1'b1;
+        previous_carries_q <= carries_now;
+        previous_lead_q    <= lead_now;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   a_start_strobe :
@@ -151,6 +206,13 @@ module lx_xcfg_chk
   a_data_slot_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_xcfg_prelaunch && launched_q |-> slot_xcfg_data_slot == data_slot_step_q);
+
+  a_lead_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_known |-> lead_now <= cycle_t'(LEAD_MAX));
+
+  a_granted_word_held_whole_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_known && previous_valid_q && previous_carries_q |-> lead_now <= previous_lead_q);
 
   a_outputs_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !xcfg_valid_o |-> $stable(xcfg_select_o));
