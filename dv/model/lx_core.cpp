@@ -174,9 +174,13 @@ void SlotCore::Impl::reset() {
   for (auto& entry : uc_history) entry = UcHistory{};
   credit.assign(ports, 0);
   for (auto& entry : ds_history) entry = DataSlotHistory{};
-  have_owned   = false;
-  highest_data = 0;
-  live         = 0;
+  have_owned      = false;
+  highest_data    = 0;
+  have_claimed    = false;
+  highest_claimed = 0;
+  reserve_next    = false;
+  reserved        = 0;
+  live            = 0;
   echo_seq.assign(ports, 0);
   mc.assign(ports, McInput{});
   rp          = 0;
@@ -434,9 +438,22 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     }
   }
 
+  // A rise at this boundary reserves its data slot before M(m) claims one
+  auto above = [](uint32_t x, uint32_t y) {
+    uint32_t distance = (x - y) & 0xFFFFu;
+    return distance != 0 && distance < 0x8000u;
+  };
   uint32_t data_slot = record.data_slot;
-  record.owns_slot   = !have_owned || (((data_slot - highest_data) & 0xFFFFu) != 0 &&
-                                     ((data_slot - highest_data) & 0xFFFFu) < 0x8000u);
+  if (reserve_next) {
+    reserved = have_claimed && !above(data_slot, highest_claimed) ? (highest_claimed + 1) & 0xFFFFu
+                                                                   : data_slot;
+    highest_claimed      = reserved;
+    have_claimed         = true;
+    reserve_next         = false;
+    record.reserves_slot = true;
+    record.reserved_slot = reserved;
+  }
+  record.owns_slot = !have_claimed || above(data_slot, highest_claimed);
 
   record.out_source.assign(ports, -1);
   record.out_mc.assign(ports, false);
@@ -506,6 +523,8 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     entry.granted          = granted_outputs;
     highest_data           = data_slot;
     have_owned             = true;
+    highest_claimed        = data_slot;
+    have_claimed           = true;
   }
   for (int output = 0; output < ports; ++output) {
     const SlotUpdate& update = update_of(output);
@@ -619,6 +638,10 @@ void SlotCore::configure(const SlotConfig& config) {
 
 const SlotConfig& SlotCore::config() const {
   return impl_->config;
+}
+
+void SlotCore::reserve_data_slot() {
+  impl_->reserve_next = true;
 }
 
 MatchRecord SlotCore::step(const std::vector<SlotUpdate>& updates) {

@@ -83,6 +83,10 @@ void Model::Impl::full_reset() {
   active_offset.fill(0);
   lead_current  = 0;
   lead_previous = 0;
+  rise_pending  = false;
+  rise_slot     = 0;
+  rise_lead     = 0;
+  committed_now = false;
 
   grant_queue.assign(ports, {});
   for (auto& entry : config_ring) entry = ConfigEntry{};
@@ -114,6 +118,28 @@ void Model::Impl::evaluate_slot(uint64_t boundary) {
   raise(kCreditDrop, found.credit_drop, next + 1);
   raise(kCreditClip, found.credit_clip, next + 1);
   raise(kAnnounceDrop, found.announce_drop, next + 1);
+}
+
+// ---- Configuration lead -------------------------------------------------------
+// Lead of the word of data slot n + 1, latched at b(n). A rise committed at b(c), c >= 1, keeps
+// the old lead through the word of its reserved data slot x0 and is latched at b(x0).
+void Model::Impl::latch_lead(bool committed) {
+  lead_previous  = lead_current;
+  uint32_t value = active.cfg_lead(slot_cycles);
+  if (rise_pending) {
+    if (slot == rise_slot) {
+      lead_current = rise_lead;
+      rise_pending = false;
+    }
+    return;
+  }
+  if (committed && !first_slot && value > lead_current) {
+    core.reserve_data_slot();
+    rise_pending = true;
+    rise_lead    = value;
+    return;
+  }
+  lead_current = value;
 }
 
 // ---- One cycle --------------------------------------------------------------
@@ -194,10 +220,12 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
     for (int port = 0; port < ports; ++port) lane_cycle(port, in.ctl[port], last, events);
   }
 
-  // commit at the boundary
-  if (commit_pending && last) {
+  // commit at the boundary, unless a CFG_LEAD rise is pending there
+  committed_now = false;
+  if (commit_pending && last && !rise_pending) {
     active         = staging;
     commit_pending = false;
+    committed_now  = true;
   }
 
   // register write
@@ -274,9 +302,9 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
     // values latched at the new boundary, then the matching of its slot
     if (running) {
       core.configure(latched_config(active));
-      lead_previous = lead_current;
-      lead_current  = active.cfg_lead(slot_cycles);
+      latch_lead(committed_now);
       evaluate_slot(cycle + 1);
+      if (slot_record.reserves_slot) rise_slot = slot_record.reserved_slot;
     }
   } else {
     ++cycle_in_slot;
@@ -387,6 +415,14 @@ uint32_t Model::planned_length(int ahead) const {
 
 bool Model::commit_pending() const {
   return impl_->commit_pending;
+}
+
+bool Model::lead_rise_pending() const {
+  return impl_->rise_pending;
+}
+
+uint32_t Model::active_lead() const {
+  return impl_->lead_current;
 }
 
 uint64_t Model::cycle_count() const {

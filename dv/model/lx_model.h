@@ -78,8 +78,10 @@ struct McStatus {
 // What one matching decided, for scoreboards, reports and invariant checks.
 struct MatchRecord {
   uint32_t slot      = 0;  // m
-  uint32_t data_slot = 0;  // m + 1 + D(m), modulo 65536
-  bool owns_slot     = false;
+  uint32_t data_slot     = 0;  // m + 1 + D(m), modulo 65536
+  bool owns_slot         = false;
+  bool reserves_slot     = false;  // a CFG_LEAD rise took effect at b(m)
+  uint32_t reserved_slot = 0;      // x0 of that rise
   bool mc_first      = false;
   // requests seen by M(m): req[i][o] bit c set when input i requests output o in class c
   // (the counters of section 6.3, before the eligibility masks below are applied)
@@ -141,6 +143,8 @@ class Model {
   uint32_t slot_length() const;    // length of the current slot
   uint32_t planned_length(int ahead) const;  // slot 'ahead' after the current one, up to 8; S while stopped
   bool commit_pending() const;     // STATUS.COMMIT_PENDING
+  bool lead_rise_pending() const;  // a CFG_LEAD rise waits for its reserved data slot
+  uint32_t active_lead() const;    // lead latched at the latest boundary, for the next word
   uint64_t cycle_count() const;    // cycles stepped since construction
   uint64_t live_mask() const;      // ports no longer awaiting restart (grant messages)
   uint32_t int_status() const;
@@ -224,6 +228,10 @@ class SlotCore {
   // Values latched for the next matching.
   void configure(const SlotConfig& config);
   const SlotConfig& config() const;
+
+  // The next step() reserves data slot x0 for a CFG_LEAD rise (section 11.2), which it
+  // reports in its record.
+  void reserve_data_slot();
 
   // Updates of slot m, one per port (missing entries are empty), then M(m) and the state after it.
   MatchRecord step(const std::vector<SlotUpdate>& updates);

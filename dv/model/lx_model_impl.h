@@ -86,7 +86,13 @@ struct SlotCore::Impl {
   };
   std::array<DataSlotHistory, kHistorySlots> ds_history;
   bool have_owned       = false;
-  uint32_t highest_data = 0;
+  uint32_t highest_data = 0;  // H of the credit rule, owned data slots only
+
+  // data slots owned or reserved, for the ownership rule
+  bool have_claimed        = false;
+  uint32_t highest_claimed = 0;
+  bool reserve_next        = false;
+  uint32_t reserved        = 0;
 
   // ports and echo
   uint64_t live = 0;
@@ -239,6 +245,12 @@ struct Model::Impl {
   uint32_t lead_current  = 0;
   uint32_t lead_previous = 0;
 
+  // CFG_LEAD rise waiting for its reserved data slot
+  bool rise_pending  = false;
+  uint32_t rise_slot = 0;
+  uint32_t rise_lead = 0;
+  bool committed_now = false;  // a commit takes effect at the boundary that follows
+
   // output side
   std::vector<std::deque<GrantMessage>> grant_queue;
   std::array<ConfigEntry, 32> config_ring;
@@ -253,6 +265,7 @@ struct Model::Impl {
   void step(const CycleIn& in, CycleOut& out);
   void raise(int event, uint32_t count, uint64_t raised_in);
   void evaluate_slot(uint64_t boundary);
+  void latch_lead(bool committed);
 
   // lx_links.cpp
   void lane_cycle(int port, uint32_t word, bool last, std::array<uint32_t, kEvents>& events);

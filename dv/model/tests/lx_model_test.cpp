@@ -9,6 +9,8 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <map>
+#include <memory>
 #include <random>
 #include <string>
 
@@ -702,6 +704,191 @@ void test_offset_and_delay() {
   EXPECT(bench.config_cycles.size() >= 15);
 }
 
+// ---- CFG_LEAD rise and its reserved data slot ---------------------------------
+// Every port sends one message per slot with one cell to the next port, so that every owned
+// data slot carries cells.
+void feed_permutation(Bench& bench) {
+  auto seq           = std::make_shared<std::vector<uint8_t>>(bench.params.ports, 0);
+  bench.before_cycle = [seq](Bench& b) {
+    if (!b.model.running() || b.model.cycle_in_slot() != 3) return;
+    for (int port = 0; port < b.params.ports; ++port) {
+      const auto& list = b.grants[port];
+      Request request;
+      request.seq          = (*seq)[port]++;
+      request.restart_ack  = b.model.slot() < 2;
+      request.credit_free  = 40;
+      request.credit_tag   = list.empty() ? 0 : static_cast<uint8_t>(list.back().data_tag());
+      request.inc_port[0]  = (port + 1) % b.params.ports;
+      request.inc_count[0] = 1;
+      b.send(port, encode(request));
+    }
+  };
+}
+
+// Writes TIMING and COMMIT at the start of a slot, the next one unless 'now', and returns the
+// slot at whose boundary the commit takes effect.
+uint32_t commit_timing(Bench& bench, uint32_t timing, bool now = false) {
+  if (!now) bench.to_boundary();
+  bench.write(0x01C, timing);
+  bench.write(0x00C, 1);
+  while (bench.model.commit_pending()) bench.step();
+  return bench.model.slot();
+}
+
+struct LeadRun {
+  std::map<uint32_t, lx::MatchRecord> records;
+  uint64_t b0 = 0;
+
+  void collect(Bench& bench) {
+    for (auto& record : bench.model.take_matchings()) records[record.slot] = record;
+  }
+  // Lead of the word of data slot x, at 12-cycle slots
+  int lead(const Bench& bench, uint32_t x) const {
+    return static_cast<int>(b0 + 12 * static_cast<uint64_t>(x) - bench.config_cycles[x - 1]);
+  }
+  bool carries(uint32_t x) const {
+    for (const auto& entry : records) {
+      const lx::MatchRecord& record = entry.second;
+      if (!record.owns_slot || record.data_slot != x) continue;
+      for (int source : record.out_source) {
+        if (source >= 0) return true;
+      }
+    }
+    return false;
+  }
+  // Every word that carries cells is held for at least its slot
+  bool holds(const Bench& bench) const {
+    for (size_t index = 1; index < bench.config_cycles.size(); ++index) {
+      const uint32_t x = static_cast<uint32_t>(index);
+      if (carries(x) && bench.config_cycles[index] - bench.config_cycles[index - 1] < 12) return false;
+    }
+    return true;
+  }
+};
+
+void test_lead_rise() {
+  lx::Params params{8, 1, 12};
+
+  // Rise at CFG_DELAY 2: x0 = c + 3, and a commit written after it waits until b(x0 + 1)
+  {
+    Bench bench(params);
+    LeadRun run;
+    bench.reset();
+    feed_permutation(bench);
+    run.b0 = bench.start(0x0002);
+    bench.steps(12 * 8);
+    const uint32_t c = commit_timing(bench, 0x0402);
+    bench.write(0x01C, 0x0F02);
+    bench.write(0x00C, 1);
+    while (bench.model.commit_pending()) bench.step();
+    const uint32_t next = bench.model.slot();
+    EXPECT(bench.model.lead_rise_pending());
+    bench.steps(12 * 8);
+    run.collect(bench);
+    EXPECT(run.records[c].reserves_slot && run.records[c].reserved_slot == c + 3);
+    EXPECT(!run.records[c].owns_slot && run.records[c + 1].owns_slot);
+    EXPECT(run.carries(c + 2) && !run.carries(c + 3) && run.carries(c + 4));
+    EXPECT(next == c + 4);
+    EXPECT(run.lead(bench, c + 3) == 0 && run.lead(bench, c + 4) == 4);
+    EXPECT(run.records[next].reserves_slot && run.records[next].reserved_slot == next + 3);
+    EXPECT(run.lead(bench, next + 3) == 4 && run.lead(bench, next + 4) == 10);
+    EXPECT(run.holds(bench));
+    EXPECT(bench.model.read(0x01C) == 0x0F02 && bench.model.active_lead() == 10);
+    EXPECT(!bench.model.lead_rise_pending());
+  }
+
+  // Rise with a CFG_DELAY fall 2 to 1 in one commit: M(c) and M(c + 1) are empty, x0 = c + 3
+  {
+    Bench bench(params);
+    LeadRun run;
+    bench.reset();
+    feed_permutation(bench);
+    run.b0 = bench.start(0x0002);
+    bench.steps(12 * 8);
+    const uint32_t c = commit_timing(bench, 0x0401);
+    bench.steps(12 * 8);
+    run.collect(bench);
+    EXPECT(run.records[c].reserved_slot == c + 3);
+    EXPECT(!run.records[c].owns_slot && !run.records[c + 1].owns_slot && run.records[c + 2].owns_slot);
+    EXPECT(run.records[c + 2].data_slot == c + 4);
+    EXPECT(run.carries(c + 2) && !run.carries(c + 3) && run.carries(c + 4));
+    EXPECT(run.lead(bench, c + 2) == 0 && run.lead(bench, c + 3) == 0 && run.lead(bench, c + 4) == 4);
+    EXPECT(run.holds(bench));
+  }
+
+  // Rise one commit after a CFG_DELAY fall 7 to 1: x0 lies above the slots of the earlier
+  // matchings at c + 7
+  {
+    Bench bench(params);
+    LeadRun run;
+    bench.reset();
+    feed_permutation(bench);
+    run.b0 = bench.start(0x0007);
+    bench.steps(12 * 10);
+    const uint32_t fall = commit_timing(bench, 0x0001);
+    const uint32_t c    = commit_timing(bench, 0x0601, true);
+    bench.steps(12 * 10);
+    run.collect(bench);
+    EXPECT(c == fall + 1);
+    EXPECT(run.records[c].reserved_slot == c + 7);
+    for (uint32_t slot = fall; slot <= c + 5; ++slot) EXPECT(!run.records[slot].owns_slot);
+    EXPECT(run.records[c + 6].owns_slot && run.records[c + 6].data_slot == c + 8);
+    EXPECT(run.carries(c + 6) && !run.carries(c + 7) && run.carries(c + 8));
+    EXPECT(run.lead(bench, c + 7) == 0 && run.lead(bench, c + 8) == 6);
+    EXPECT(run.holds(bench));
+  }
+
+  // Rise, then a CFG_DELAY fall 2 to 1 at the next commit: x0 stays owned by no matching
+  {
+    Bench bench(params);
+    LeadRun run;
+    bench.reset();
+    feed_permutation(bench);
+    run.b0 = bench.start(0x0002);
+    bench.steps(12 * 8);
+    const uint32_t c    = commit_timing(bench, 0x0A02);
+    const uint32_t fall = commit_timing(bench, 0x0A01, true);
+    bench.steps(12 * 8);
+    run.collect(bench);
+    EXPECT(fall == c + 4);
+    EXPECT(!run.records[c].owns_slot && !run.records[fall].owns_slot);
+    EXPECT(!run.carries(c + 3) && run.carries(c + 4));
+    EXPECT(run.lead(bench, c + 3) == 0 && run.lead(bench, c + 4) == 10);
+    EXPECT(run.holds(bench));
+  }
+
+  // Rise then fall at CFG_DELAY 1: the fall waits for b(x0 + 1) and lengthens the word before
+  {
+    Bench bench(params);
+    LeadRun run;
+    bench.reset();
+    feed_permutation(bench);
+    run.b0 = bench.start(0x0001);
+    bench.steps(12 * 8);
+    const uint32_t c    = commit_timing(bench, 0x0801);
+    const uint32_t fall = commit_timing(bench, 0x0401, true);
+    bench.steps(12 * 6);
+    run.collect(bench);
+    EXPECT(run.records[c].reserved_slot == c + 2 && fall == c + 3);
+    EXPECT(!run.records[fall].reserves_slot);
+    EXPECT(run.lead(bench, c + 2) == 0 && run.lead(bench, c + 3) == 8 && run.lead(bench, c + 4) == 4);
+    EXPECT(run.holds(bench));
+    EXPECT(bench.model.active_lead() == 4);
+  }
+
+  // A lead committed at b(0) reserves nothing
+  {
+    Bench bench(params);
+    LeadRun run;
+    bench.reset();
+    run.b0 = bench.start(0x0A02);
+    bench.steps(12 * 4);
+    run.collect(bench);
+    EXPECT(!run.records[0].reserves_slot && run.records[0].owns_slot);
+    EXPECT(run.lead(bench, 1) == 10 && !bench.model.lead_rise_pending());
+  }
+}
+
 // ---- Slew by phase step -----------------------------------------------------
 void test_slew() {
   lx::Params params{8, 1, 12};
@@ -885,6 +1072,7 @@ int main() {
   run("multicast_grant_fields", test_multicast_grant);
   run("lane_cutoff_slip_crc_gap", test_lane_buffer);
   run("offset_and_delay_changes", test_offset_and_delay);
+  run("lead_rise_reserved_slot", test_lead_rise);
   run("slew_phase_step", test_slew);
   run("event_counter_irq_cycles", test_event_timing);
   run("traffic_8_1_10", [] { test_traffic(lx::Params{8, 1, 10}, 2000, 0.8, false); });
