@@ -149,7 +149,9 @@ void Bench::cycle() {
     if (context.cycle == last_config_cycle_ + 1) ++config_back_to_back;
     last_config_cycle_ = context.cycle;
     fabric.on_config(outputs.link.select);
+    scoreboard.on_config_launch();
   }
+  if (!inputs.rst_n) scoreboard.reset_words();
   for (const lx::MatchRecord& record : model.take_matchings()) {
     scoreboard.on_record(record);
     fabric.on_matching(record);

@@ -5,6 +5,7 @@
 #include "lx_scoreboard.h"
 
 #include <algorithm>
+#include <climits>
 
 namespace lxtb {
 
@@ -56,6 +57,15 @@ void Scoreboard::reset() {
   for (auto& port : ports_) port = PortTrack();
   groups_.clear();
   running_since_ = -1;
+  reset_words();
+}
+
+void Scoreboard::reset_words() {
+  launches_.clear();
+  words_checked_ = 0;
+  boundaries_.clear();
+  carrying_.clear();
+  word_leads_.clear();
 }
 
 void Scoreboard::tick(bool running) {
@@ -70,9 +80,78 @@ void Scoreboard::tick(bool running) {
   }
   // Four slots without a message, beyond the largest launch offset
   const int64_t limit = 4 * (slot_cycles + 1) + 2 * slot_cycles + kLaunchLatency + kGrantWords;
+  check_words();
   if (context_.cycle - last_message_ > limit) {
     context_.fail(strf("watchdog: no grant message for %lld cycles while running",
                        static_cast<long long>(context_.cycle - last_message_)));
+  }
+}
+
+// ---- Configuration word hold and lead ---------------------------------------------------
+// Word 0 of the grant message of M(m) starts 2 + k cycles after b(m + 1), so the grant links
+// give every boundary, and a grant in M(m) marks data slot m + 1 + D(m) as carrying cells.
+
+void Scoreboard::on_config_launch() { launches_.push_back(context_.cycle); }
+
+void Scoreboard::note_boundaries(int port, int64_t slot, const GrantMessage& message) {
+  const int64_t boundary = message.start_cycle - kLaunchLatency - message.offset;
+  auto known             = boundaries_.find(slot + 1);
+  if (known == boundaries_.end()) {
+    boundaries_[slot + 1] = boundary;
+  } else if (known->second != boundary) {
+    context_.fail(strf("grant link %d: M(%lld) puts b(%lld) at cycle %lld, other links at %lld", port,
+                       static_cast<long long>(slot), static_cast<long long>(slot + 1),
+                       static_cast<long long>(boundary), static_cast<long long>(known->second)));
+    return;
+  }
+  if (message.uc_valid || message.mc_grant) {
+    const int64_t delay = static_cast<uint8_t>(message.data_tag - static_cast<uint8_t>(slot + 1));
+    carrying_.insert(slot + 1 + delay);
+  }
+}
+
+// A word is checked once every link has sent the grant message of the matching of its own data
+// slot, which gives the boundary after it, and every earlier message that can grant in it.
+void Scoreboard::check_words() {
+  if (launches_.size() < 2) return;
+  int64_t ready = INT64_MAX;
+  for (const PortTrack& track : ports_) ready = std::min(ready, track.last_slot);
+  const int slot_cycles = context_.params.slot_cycles;
+  while (launches_.size() >= 2 && words_checked_ + 1 <= ready) {
+    const int64_t data_slot = words_checked_ + 1;
+    auto start              = boundaries_.find(data_slot);
+    auto end                = boundaries_.find(data_slot + 1);
+    if (start == boundaries_.end() || end == boundaries_.end()) {
+      context_.fail(strf("no grant message gave b(%lld) and b(%lld) to check the configuration word of that slot",
+                         static_cast<long long>(data_slot), static_cast<long long>(data_slot + 1)));
+      return;
+    }
+    const int64_t length = end->second - start->second;
+    const int64_t lead   = start->second - launches_[0];
+    const int64_t hold   = launches_[1] - launches_[0];
+    if (length < slot_cycles - 1 || length > slot_cycles + 1) {
+      context_.fail(strf("data slot %lld lasts %lld cycles", static_cast<long long>(data_slot),
+                         static_cast<long long>(length)));
+      return;
+    }
+    if (lead < 0 || lead > slot_cycles - 2) {
+      context_.fail(strf("configuration word of data slot %lld launched %lld cycles before b(%lld)",
+                         static_cast<long long>(data_slot), static_cast<long long>(lead),
+                         static_cast<long long>(data_slot)));
+      return;
+    }
+    if (carrying_.count(data_slot) && hold < length) {
+      context_.fail(strf("configuration word of data slot %lld carries cells and is held %lld cycles, its slot "
+                         "lasts %lld", static_cast<long long>(data_slot), static_cast<long long>(hold),
+                         static_cast<long long>(length)));
+      return;
+    }
+    word_leads_.emplace_back(data_slot, static_cast<int>(lead));
+    if (word_leads_.size() > 64) word_leads_.pop_front();
+    boundaries_.erase(start);
+    carrying_.erase(carrying_.begin(), carrying_.upper_bound(data_slot));
+    launches_.pop_front();
+    words_checked_ = data_slot;
   }
 }
 
@@ -97,6 +176,7 @@ void Scoreboard::on_grant_word(int port, uint32_t word) {
     return;
   }
   track.last_slot = slot;
+  note_boundaries(port, slot, message);
   check_message(port, slot, message);
 
   Group& group = groups_[slot];

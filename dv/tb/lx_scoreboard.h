@@ -7,7 +7,9 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -40,6 +42,15 @@ class Scoreboard {
   // Called once per cycle with the model's run state.
   void tick(bool running);
   void reset();
+
+  // Configuration words: a launch seen on the bus, and a reset that numbers them anew
+  void on_config_launch();
+  void reset_words();
+
+  // Lead of each word from its launch to the boundary of its data slot, for the latest words
+  // checked (data slot and lead, oldest first)
+  const std::deque<std::pair<int64_t, int>>& word_leads() const { return word_leads_; }
+  int64_t words_launched() const { return static_cast<int64_t>(launches_.size()) + words_checked_; }
 
   bool open_dump(const std::string& path);
 
@@ -75,6 +86,8 @@ class Scoreboard {
 
   void check_matching(int64_t slot, const Group& group);
   void check_message(int port, int64_t slot, const GrantMessage& message);
+  void note_boundaries(int port, int64_t slot, const GrantMessage& message);
+  void check_words();
 
   Context& context_;
   std::vector<GrantDeframer> deframers_;
@@ -85,6 +98,14 @@ class Scoreboard {
   int64_t running_since_ = -1;
   std::map<uint32_t, DumpRow> dump_rows_;
   FILE* dump_ = nullptr;
+
+  // Configuration words by data slot, from 1 on, with the boundaries and cells that the grant
+  // messages give for them
+  std::deque<int64_t> launches_;   // launch cycles of the words not yet checked
+  int64_t words_checked_ = 0;      // data slot of the last word checked
+  std::map<int64_t, int64_t> boundaries_;
+  std::set<int64_t> carrying_;
+  std::deque<std::pair<int64_t, int>> word_leads_;
 };
 
 }  // namespace lxtb

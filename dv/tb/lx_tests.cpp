@@ -113,11 +113,47 @@ bool check_latency(Bench& bench, bool exact) {
   return true;
 }
 
-// Common end of a test: drain every queue, then the counters that must stay zero.
+bool wait_status(Bench& bench, uint32_t mask, bool set, int64_t max_slots, const std::string& what);
+
+// TIMING reads back the lead that ends up active. A rise pends for at most eight boundaries
+// after the boundary that takes it, so every word from ten data slots after the last word
+// launched before the read uses that lead.
+bool check_lead(Bench& bench, const std::string& when) {
+  const int slot_cycles = bench.params.slot_cycles;
+  if (!wait_status(bench, kStatusCommitPending, false, 64, "the commit before the lead check")) return false;
+  if (!(bench.read(kRegStatus) & kStatusRunning)) return true;
+  const uint32_t timing = bench.read(kRegTiming);
+  const int expected    = std::min<int>((timing >> 8) & 0xF, slot_cycles - 2);
+  const int64_t from    = bench.scoreboard.words_launched() + 10;
+  if (!bench.run_slots(20)) return false;
+  if (bench.read(kRegStatus) & kStatusCommitPending) {
+    bench.context.fail("a commit was written during the lead check " + when);
+    return false;
+  }
+  int checked = 0;
+  for (const auto& word : bench.scoreboard.word_leads()) {
+    if (word.first <= from) continue;
+    ++checked;
+    if (word.second != expected) {
+      bench.context.fail(strf("TIMING reads CFG_LEAD %u, which acts as %d, but the word of data slot %lld is launched "
+                              "%d cycles ahead %s", (timing >> 8) & 0xF, expected, static_cast<long long>(word.first),
+                              word.second, when.c_str()));
+      return false;
+    }
+  }
+  if (checked == 0) {
+    bench.context.fail("no configuration word was checked against the CFG_LEAD read back " + when);
+    return false;
+  }
+  return true;
+}
+
+// Common end of a test: drain every queue, then the counters that must stay zero and the lead.
 bool finish(Bench& bench, const Args& args, uint32_t zero_events) {
   if (!bench.ok()) return false;
   if (!bench.drain(drain_limit(bench, args))) return false;
-  return bench.expect_zero_counters(zero_events, "at the end of the test");
+  if (!bench.expect_zero_counters(zero_events, "at the end of the test")) return false;
+  return check_lead(bench, "at the end of the test");
 }
 
 uint64_t mask_argument(const Args& args, const std::string& key, uint64_t fallback) {
@@ -888,8 +924,8 @@ uint32_t effective_delay(int value) { return static_cast<uint32_t>(std::max(valu
 // values before, which the records check against the model.
 bool commit_ahead(Bench& bench, int64_t ahead, const SlotPosition& target, const StagedValues& before,
                   const StagedValues& after, std::deque<Expected>& checks) {
-  if (bench.model.commit_pending()) {
-    bench.context.fail("a commit is still pending where the test places the next one");
+  if (bench.model.commit_pending() || bench.model.lead_rise_pending()) {
+    bench.context.fail("a commit or a CFG_LEAD rise is still pending where the test places the next commit");
     return false;
   }
   if (ahead > 1 && !bench.run_cycles(ahead - 1)) return false;
@@ -967,6 +1003,10 @@ bool restore_defaults(Bench& bench, StagedValues& values, const Setup& setup, st
     }
   }
   bench.write(kRegCtrl, 1);
+  if (!bench.run_until([&] { return !bench.model.lead_rise_pending(); }, 10 * (bench.params.slot_cycles + 1),
+                       "the CFG_LEAD rise before")) {
+    return false;
+  }
   SlotPosition position;
   if (!bench.ok() || !position_ahead(bench.model, 1, position)) return false;
   values = defaults;
@@ -978,7 +1018,8 @@ bool restore_defaults(Bench& bench, StagedValues& values, const Setup& setup, st
 // Commits land at every cycle of the slot, one kind of change after another and all together.
 // With --slew, the timing card steps its phase every few pulses, and commits are aimed at every
 // cycle of the shortened and lengthened slots, the first and last two of each for every kind of
-// change, and a CFG_LEAD rise to S - 2 at the start of a shortened slot.
+// change, and a CFG_LEAD rise to S - 2 whose reserved data slot is a shortened slot. Each commit
+// waits until no CFG_LEAD rise is pending, so that it lands where it is aimed.
 bool commit_positions(Bench& bench, const Args& args) {
   const int slot_cycles     = bench.params.slot_cycles;
   const bool slew           = args.integer("slew", 0) != 0;
@@ -1071,10 +1112,17 @@ bool commit_positions(Bench& bench, const Args& args) {
     const std::string& name = changes[change];
     const StagedValues before = values;
     if (!stage_change(bench, values, name, slew)) return false;
-    if (!bench.run_until([&] { return !bench.model.commit_pending(); }, 2 * (slot_cycles + 1), "the commit before")) {
+    if (!bench.run_until([&] { return !bench.model.commit_pending() && !bench.model.lead_rise_pending(); },
+                         10 * (slot_cycles + 1), "the commit and the CFG_LEAD rise before")) {
       return false;
     }
     const bool lead_rise = name == "lead" && before.cfg_lead == 0 && values.cfg_lead == slot_cycles - 2;
+
+    // The rise reserves data slot c + 1 + D(c) unless a CFG_DELAY fall left a higher one owned
+    auto reserved_short = [&](const SlotPosition& position) {
+      const int ahead = position.slots_ahead + 2 + static_cast<int>(effective_delay(values.cfg_delay));
+      return ahead <= 8 && bench.model.planned_length(ahead) + 1 == uint32_t(slot_cycles);
+    };
 
     // The first landing cycle that serves the most wanted target
     int64_t chosen = -1;
@@ -1088,7 +1136,7 @@ bool commit_positions(Bench& bench, const Args& args) {
         const bool slewed = position.length != uint32_t(slot_cycles);
         bool wanted       = false;
         if (pass == 0) {
-          wanted = lead_rise && position.cycle + 2 == position.length && position.next_length + 1 == uint32_t(slot_cycles);
+          wanted = lead_rise && position.cycle + 2 == position.length && reserved_short(position);
         } else if (pass == 1) {
           wanted = slewed && boundary_cycle(position.length, position.cycle) &&
                    per_change[change].at(slot_cycles, position) == 0;
@@ -1112,9 +1160,7 @@ bool commit_positions(Bench& bench, const Args& args) {
     if (!commit_ahead(bench, chosen, target, before, values, checks)) return false;
     ++landed.at(slot_cycles, target);
     ++per_change[change].at(slot_cycles, target);
-    if (lead_rise && target.cycle + 2 == target.length && target.next_length + 1 == uint32_t(slot_cycles)) {
-      ++lead_rise_short;
-    }
+    if (lead_rise && target.cycle + 2 == target.length && reserved_short(target)) ++lead_rise_short;
     if (!(name == "lead" && values.cfg_lead == 0)) ++rotation;
 
     // STATUS right after the commit, and a pause now and then
@@ -3362,6 +3408,127 @@ bool announce_at_retire(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
+// ---- CFG_LEAD rises and their reserved data slots -----------------------------------------------
+
+namespace {
+
+struct TimingStep {
+  int delay = 2;
+  int lead  = 0;
+};
+
+// "delay:lead,delay:lead,..."
+bool parse_steps(const std::string& text, std::vector<TimingStep>& steps) {
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    TimingStep step;
+    if (sscanf(item.c_str(), "%d:%d", &step.delay, &step.lead) != 2) return false;
+    steps.push_back(step);
+  }
+  return true;
+}
+
+}  // namespace
+
+// TIMING changes are committed back to back under traffic, each written as soon as the commit
+// before it has taken effect, so a commit behind a rise waits until the rise has applied. The
+// steps run --repeat times, with the starting values committed again after each run. With --slew
+// every rise is aimed so that its reserved data slot is a shortened slot, and --churn adds that
+// many random leads and delays. Every rise must reserve a data slot, and TIMING must read back
+// the lead that ends up active after each run.
+bool lead_changes(Bench& bench, const Args& args) {
+  const int slot_cycles = bench.params.slot_cycles;
+  const int repeat      = static_cast<int>(args.integer("repeat", 3));
+  const int64_t hold    = args.integer("hold-slots", 30);
+  const int64_t churn   = args.integer("churn", 0);
+  const bool slew       = args.integer("slew", 0) != 0;
+  std::vector<TimingStep> steps;
+  if (!parse_steps(args.text("steps", ""), steps)) {
+    bench.context.fail("--steps takes delay:lead pairs separated by commas");
+    return false;
+  }
+  Setup setup = setup_from(args);
+  if (slew) {
+    setup.sync_tolerance = 0;
+    setup.sync_confirm   = 1;
+    setup.sync_loss      = 32;
+  }
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(hold)) return false;
+
+  // Reservations as the model makes them, by distance from the rise
+  int64_t reservations = 0;
+  std::map<int, int64_t> distances;
+  bench.on_record = [&](const lx::MatchRecord& record) {
+    if (!record.reserves_slot) return;
+    ++reservations;
+    ++distances[static_cast<int>((record.reserved_slot - record.slot) & 0xFFFFu)];
+  };
+
+  auto acting = [&](int lead) { return std::min(lead, slot_cycles - 2); };
+  int lead_now        = acting(setup.cfg_lead);
+  int64_t rises       = 0;
+  int64_t short_rises = 0;
+  auto commit_step = [&](const TimingStep& step) {
+    const bool rise = acting(step.lead) > lead_now;
+    if (rise && slew) {
+      // A late pulse shortens the next slots. The commit lands at the next boundary b(c), so
+      // its reserved slot c + 1 + D is 2 + D slots ahead of the current one.
+      bench.timing.step_phase(-(slot_cycles / 2 - 1));
+      const uint32_t ahead = 2 + effective_delay(step.delay);
+      const bool found     = bench.run_until(
+          [&] {
+            return bench.model.running() && bench.model.cycle_in_slot() == 0 && !bench.model.commit_pending() &&
+                   bench.model.planned_length(static_cast<int>(ahead)) + 1 == uint32_t(slot_cycles);
+          },
+          24 * (slot_cycles + 1), "a shortened slot two slots and CFG_DELAY ahead");
+      if (!found) return false;
+      ++short_rises;
+    }
+    if (!bench.write(kRegTiming, timing_value(step.delay, step.lead)) || !bench.commit()) return false;
+    if (rise) ++rises;
+    lead_now = acting(step.lead);
+    return true;
+  };
+
+  const TimingStep start{setup.cfg_delay, setup.cfg_lead};
+  for (int round = 0; round < repeat && bench.ok(); ++round) {
+    for (const TimingStep& step : steps) {
+      if (!commit_step(step)) return false;
+    }
+    if (!bench.run_slots(hold) || !check_lead(bench, strf("after run %d of the steps", round + 1))) return false;
+    if (!commit_step(start) || !bench.run_slots(hold)) return false;
+  }
+  Rng& rng = bench.context.error_rng;
+  for (int64_t index = 0; index < churn && bench.ok(); ++index) {
+    TimingStep step;
+    step.delay = 1 + rng.below(7);
+    step.lead  = rng.below(16);
+    if (!commit_step(step)) return false;
+  }
+  if (churn > 0 && (!bench.run_slots(hold) || !check_lead(bench, "after the random changes"))) return false;
+  if (!commit_step(start) || !bench.run_slots(hold)) return false;
+  bench.on_record = nullptr;
+
+  bench.print_figures();
+  std::string spread;
+  for (const auto& entry : distances) {
+    spread += strf(" %lld at c + %d", static_cast<long long>(entry.second), entry.first);
+  }
+  printf("figure lead_rises             %lld committed, %lld aimed at a shortened slot\n",
+         static_cast<long long>(rises), static_cast<long long>(short_rises));
+  printf("figure reserved_data_slots    %lld:%s\n", static_cast<long long>(reservations), spread.c_str());
+  printf("figure config_held_one_cycle  %llu\n", static_cast<unsigned long long>(bench.config_back_to_back));
+  if (rises == 0 || reservations != rises) {
+    bench.context.fail(strf("%lld CFG_LEAD rises reserved %lld data slots", static_cast<long long>(rises),
+                            static_cast<long long>(reservations)));
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
 const std::map<std::string, ScenarioEntry>& scenarios() {
   static const std::map<std::string, ScenarioEntry> table = {
       {"unicast", {unicast, options(kSetup | kTraffic | kDrain, {"backlog-bound", "min-accept", "slots", "warmup"})}},
@@ -3409,6 +3576,8 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
                 "error-port", "hold-slots", "rounds"})}},
       {"dropped_field", {dropped_field, options(kSetup | kTraffic | kDrain, {"hold-slots", "rounds"})}},
       {"quiet_lane_phase", {quiet_lane_phase, options(kSetup | kTraffic | kDrain, {"late-ack", "slots"})}},
+      {"lead_changes", {lead_changes, options(kSetup | kTraffic | kDrain, {
+                "churn", "hold-slots", "repeat", "slew", "steps"})}},
       {"delay_alternate", {delay_alternate, options(kSetup | kTraffic | kDrain, {"commits", "delays", "hold-slots"})}},
       {"restart_burst", {restart_burst, options(kSetup | kTraffic | kDrain, {"burst-ports", "quiet", "slots"})}},
       {"announce_at_retire", {announce_at_retire, options(kSetup | kTraffic | kDrain, {
