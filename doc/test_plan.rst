@@ -22,6 +22,15 @@ Among them, every stage strobe of a unit is asserted equal to the decode of the 
 replaces, and every configuration copy equal to the next-cycle value of the cycle before
 (section 19.4 of the specification).
 
+Two checks of the configuration lead are written from the specification and run in every
+top-level test. The grant messages give every boundary (word 0 of the message of M(m) starts
+2 + k cycles after b(m + 1)) and every data slot that carries cells, so each configuration word is
+measured from its launch to the next launch against the length of its data slot (S, or S ± 1 in a
+slewed slot). A word that carries cells must be held at least that long, and every word must be
+launched 0 to S − 2 cycles before its boundary. At the end of every test that drains, TIMING is
+read with no commit pending, and the words from ten data slots after the read on must be launched
+CFG_LEAD cycles ahead, clamped to S − 2, because a rise pends for at most eight boundaries.
+
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
 duplicated or misrouted cell fails the test. It also checks that the copies of one input reach every output
 in announce order, as the line-card protocol requires. The check
@@ -135,6 +144,17 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``commit_pairs_slew_8_1_10``, ``commit_pairs_slew_11_3_15``, ``commit_zero_written_8_1_10``,
        ``delay_alternate_stale_word_8_1_10``
      -
+   * - CFG_LEAD rises and their reserved data slots
+     - ``lead_rise_with_delay_fall_2_13_2_11``, ``lead_rise_with_delay_fall_7_16_4_14``,
+       ``lead_rise_after_delay_fall_7_8_1_10``, ``lead_rise_after_delay_fall_2_24_4_16``,
+       ``lead_rise_then_delay_fall_2_8_1_10``, ``lead_rise_then_delay_fall_7_13_2_11``,
+       ``lead_rise_then_fall_1_8_1_10``, ``lead_rise_then_fall_2_16_4_14``,
+       ``lead_rise_then_fall_7_24_4_16``, ``lead_rise_then_rise_1_13_2_11``,
+       ``lead_rise_then_rise_2_8_1_10``, ``lead_rise_then_rise_7_16_4_14``,
+       ``lead_rise_to_limit_8_1_10``, ``lead_rise_to_limit_24_4_16``, ``lead_rise_in_slew_8_1_10``,
+       ``lead_rise_in_slew_13_2_11``, ``lead_changes_back_to_back_16_4_14``,
+       ``lead_changes_back_to_back_64_4_12``
+     - model self-test, the configuration word checks of every test
    * - Slot numbers and the SLOT register
      - ``slot_number_wrap_8_1_10``
      -
@@ -406,13 +426,13 @@ OUT_ENABLE, LAUNCH_OFFSET, CFG_DELAY, CFG_LEAD and ENABLE, or all of them togeth
 that act as the limits among them (MC_J 127, MC_SLOTS 31, LAUNCH_OFFSET 63, CFG_LEAD 15,
 CFG_DELAY 0). A commit that misses its cycle fails the test. The matching records must show the
 new MC_J and CFG_DELAY in M(m) of the first boundary b(m) ≥ t + 2 and the old ones in M(m − 1),
-which checks the model's commit rule against the specification. The slew tests step the timing
-card's phase by 1 to (S − 1)/2 − 1 cycles every few pulses, late and early in turn, with
-TOLERANCE 0 and CONFIRM 1, and also change SYNC_CTRL. They aim commits from the length plan and
-fail unless every cycle of the slots of S − 1 and S + 1 cycles took a commit, their first two and
-last two cycles for every kind of change, and a CFG_LEAD rise from 0 to S − 2 took effect at the
-start of a slot of S − 1 cycles and held the configuration word before it for one cycle. The tests
-are listed in the table below.
+which checks the model's commit rule against the specification. Each commit is placed once no
+CFG_LEAD rise is pending, so that it lands in its cycle. The slew tests step the timing card's
+phase by 1 to (S − 1)/2 − 1 cycles every few pulses, late and early in turn, with TOLERANCE 0 and
+CONFIRM 1, and also change SYNC_CTRL. They aim commits from the length plan and fail unless every
+cycle of the slots of S − 1 and S + 1 cycles took a commit, their first two and last two cycles
+for every kind of change, and a CFG_LEAD rise from 0 to S − 2 reserved a data slot of S − 1 cycles
+and held its empty configuration word for one cycle. The tests are listed in the table below.
 
 ========================================  ====================================================================
 Test                                      Case and check
@@ -440,6 +460,42 @@ comes first and is held until the boundary at which the first commit takes effec
 COMMIT is itself held until that boundary and a staged write behind it until the next one. Every
 held transfer must complete in its boundary cycle, and the matching records must show the MC_J and
 CFG_DELAY of each commit from its own boundary on.
+
+The ``lead_*`` tests change TIMING under unicast load 0.9 and multicast rate 0.02. Each test
+commits a list of CFG_DELAY and CFG_LEAD values back to back, writing each one as soon as the
+commit before it has taken effect, so that a commit behind a rise waits until b(x0 + 1). The list
+runs three times (four in the slew tests), and the starting values are committed again after each
+run. Every rise must reserve a data slot in the model's records, and the tests print the distance
+from each rise to its reserved slot. The cases are listed in the table below, with the starting
+CFG_DELAY D and CFG_LEAD 0.
+
+======================================  ======================================================================
+Test                                    Case and check
+======================================  ======================================================================
+lead_rise_with_delay_fall_2_13_2_11     CFG_DELAY 2 to 1 and CFG_LEAD 0 to 4 in one commit, x0 = c + 3
+lead_rise_with_delay_fall_7_16_4_14     CFG_DELAY 7 to 1 and CFG_LEAD 0 to 6 in one commit, x0 = c + 8
+lead_rise_after_delay_fall_7_8_1_10     CFG_DELAY 7 to 1 at b(c − 1), CFG_LEAD 0 to 4 at b(c), x0 = c + 7
+lead_rise_after_delay_fall_2_24_4_16    CFG_DELAY 2 to 1 at b(c − 1), CFG_LEAD 0 to 8 at b(c), x0 = c + 2
+lead_rise_then_delay_fall_2_8_1_10      CFG_LEAD 0 to 4, then CFG_DELAY 2 to 1 at the next commit
+lead_rise_then_delay_fall_7_13_2_11     CFG_LEAD 0 to 6, then CFG_DELAY 7 to 1 at the next commit
+lead_rise_then_fall_1_8_1_10            CFG_LEAD 0 to 8 and then 4 at D = 1
+lead_rise_then_fall_2_16_4_14           CFG_LEAD 0 to 8 and then 4 at D = 2
+lead_rise_then_fall_7_24_4_16           CFG_LEAD 0 to 8 and then 4 at D = 7
+lead_rise_then_rise_1_13_2_11           CFG_LEAD 0 to 4 and then 8 at D = 1
+lead_rise_then_rise_2_8_1_10            CFG_LEAD 0 to 4 and then 8 at D = 2
+lead_rise_then_rise_7_16_4_14           CFG_LEAD 0 to 4 and then 12 at D = 7
+lead_rise_to_limit_8_1_10               CFG_LEAD 0 to 8 (S − 2), back to 0, then 15, which acts as 8
+lead_rise_to_limit_24_4_16              CFG_LEAD 0 to 14 (S − 2), back to 0, then 15, which acts as 14
+lead_rise_in_slew_8_1_10                CFG_LEAD 0 to 8 with x0 in a slot slewed to 9 cycles, so that the
+                                        word of x0 is held one cycle, four times
+lead_rise_in_slew_13_2_11               CFG_LEAD 0 to 9 with x0 in a slot slewed to 10 cycles, four times
+lead_changes_back_to_back_16_4_14       four fixed changes, then 60 random CFG_DELAY and CFG_LEAD values
+lead_changes_back_to_back_64_4_12       four fixed changes twice, then 40 random values
+======================================  ======================================================================
+
+Before each rise the slew tests step the timing card's phase back by S/2 − 1 cycles. They write the
+commit at the start of a slot once the length plan shows slot c + 1 + D at S − 1 cycles, and fail
+unless some configuration word was held for one cycle.
 
 ``start_near_sync_*`` reset the drained block 27 times and start the scheduler with a commit close
 to the first sync pulse, in both orders. T is the cycle in which the pulse is seen, and b(0) must
@@ -549,11 +605,11 @@ port is hit when any port meets the condition.
    * - ``c_irq``
      - ``irq_o`` rises.
 
-A configuration word held for one cycle after a CFG_LEAD rise has no cover point. The word before
-a rise of r cycles is held len − r cycles, where len is the length of that slot, so one cycle needs
-a rise from 0 to S − 2 that takes effect in a slot slewed down to S − 1 cycles.
-``commit_every_cycle_slew_*`` make such rises and count the words launched in consecutive cycles,
-and fail if there is none.
+A configuration word held for one cycle after a CFG_LEAD rise has no cover point. The word of the
+reserved data slot x0 of a rise of r cycles is held len − r cycles, where len is the length of
+slot x0, so one cycle needs a rise from 0 to S − 2 whose reserved slot is slewed down to S − 1
+cycles. ``commit_every_cycle_slew_*`` and ``lead_rise_in_slew_*`` make such rises and count the
+words launched in consecutive cycles, and fail if there is none.
 
 4 Coverage
 ==========

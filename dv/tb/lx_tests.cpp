@@ -3526,6 +3526,10 @@ bool lead_changes(Bench& bench, const Args& args) {
                             static_cast<long long>(reservations)));
     return false;
   }
+  if (short_rises > 0 && bench.config_back_to_back == 0) {
+    bench.context.fail("no configuration word was held for one cycle after a rise into a shortened slot");
+    return false;
+  }
   return finish(bench, args, kCleanEvents);
 }
 
