@@ -800,7 +800,10 @@ is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel testbench again
 comparator and in every top-level test.
 
 The lx_merge proof runs at 8_4_10 and shows that an output takes at most one source and that an
-input is granted one kind of cell per matching, at every slot ratio and enable setting.
+input is granted one kind of cell per matching, at every slot ratio and enable setting. It also
+shows, with a CFG_LEAD rise allowed at any boundary, that no data slot is owned twice, that a
+matching is empty only when its data slot is already owned or reserved, and that each rise
+reserves the data slot of section 11.2 of the specification and leaves its matching empty.
 
 5.3 Mutant Equivalence
 ----------------------

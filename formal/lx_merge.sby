@@ -4,7 +4,8 @@
 
 # The prove task is a k-induction proof whose base case runs 24 steps, more
 # than two slots of S + 1 cycles. The cover task shows that a merge with
-# grants is reached, so the proof is not vacuous.
+# grants and a reserved data slot above the meant one are reached, so the
+# proof is not vacuous.
 
 [tasks]
 prove
