@@ -153,7 +153,7 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``lead_rise_then_rise_2_8_1_10``, ``lead_rise_then_rise_7_16_4_14``,
        ``lead_rise_to_limit_8_1_10``, ``lead_rise_to_limit_24_4_16``, ``lead_rise_in_slew_8_1_10``,
        ``lead_rise_in_slew_13_2_11``, ``lead_changes_back_to_back_16_4_14``,
-       ``lead_changes_back_to_back_64_4_12``
+       ``lead_changes_back_to_back_64_4_12``, ``lead_rise_at_slot_wrap_8_1_10``
      - model self-test, the configuration word checks of every test
    * - Slot numbers and the SLOT register
      - ``slot_number_wrap_8_1_10``
@@ -491,6 +491,8 @@ lead_rise_in_slew_8_1_10                CFG_LEAD 0 to 8 with x0 in a slot slewed
 lead_rise_in_slew_13_2_11               CFG_LEAD 0 to 9 with x0 in a slot slewed to 10 cycles, four times
 lead_changes_back_to_back_16_4_14       four fixed changes, then 60 random CFG_DELAY and CFG_LEAD values
 lead_changes_back_to_back_64_4_12       four fixed changes twice, then 40 random values
+lead_rise_at_slot_wrap_8_1_10           CFG_LEAD 0 to 8 at the boundary at which the slot number wraps to 0,
+                                        which must reserve a data slot, once
 ======================================  ======================================================================
 
 Before each rise the slew tests step the timing card's phase back by S/2 − 1 cycles. They write the

@@ -3436,7 +3436,8 @@ bool parse_steps(const std::string& text, std::vector<TimingStep>& steps) {
 // steps run --repeat times, with the starting values committed again after each run. With --slew
 // every rise is aimed so that its reserved data slot is a shortened slot, and --churn adds that
 // many random leads and delays. Every rise must reserve a data slot, and TIMING must read back
-// the lead that ends up active after each run.
+// the lead that ends up active after each run. A rise at the boundary at which the slot number
+// wraps to 0 reserves a data slot like any other, because only b(0) of the run is exempt.
 bool lead_changes(Bench& bench, const Args& args) {
   const int slot_cycles = bench.params.slot_cycles;
   const int repeat      = static_cast<int>(args.integer("repeat", 3));
@@ -3458,12 +3459,25 @@ bool lead_changes(Bench& bench, const Args& args) {
   traffic_from(bench, args);
   if (!bench.run_slots(hold)) return false;
 
+  // With --start-slot N the first step is written at the start of slot N - 1, so that it takes
+  // effect at b(N), b(65536) being the boundary at which the slot number wraps to 0
+  const int64_t start_slot = args.integer("start-slot", 0);
+  if (start_slot > 0) {
+    const uint32_t before = static_cast<uint32_t>(start_slot - 1) & 0xFFFFu;
+    if (start_slot - 2 <= bench.slot() || !bench.run_slots(start_slot - 2 - bench.slot()) ||
+        !bench.run_until([&] { return bench.model.cycle_in_slot() == 0 && bench.model.slot() == before; },
+                         3 * (slot_cycles + 1), "the boundary of the slot before the start slot")) {
+      return false;
+    }
+  }
+
   // Reservations as the model makes them, by distance from the rise
   int64_t reservations = 0;
+  int64_t first_rise   = -1;
   std::map<int, int64_t> distances;
   bench.on_record = [&](const lx::MatchRecord& record) {
     if (!record.reserves_slot) return;
-    ++reservations;
+    if (++reservations == 1) first_rise = record.slot;
     ++distances[static_cast<int>((record.reserved_slot - record.slot) & 0xFFFFu)];
   };
 
@@ -3526,6 +3540,11 @@ bool lead_changes(Bench& bench, const Args& args) {
                             static_cast<long long>(reservations)));
     return false;
   }
+  if (start_slot > 0 && first_rise != (start_slot & 0xFFFF)) {
+    bench.context.fail(strf("the first rise took effect at b(%lld), not at the boundary of slot %lld modulo 65536",
+                            static_cast<long long>(first_rise), static_cast<long long>(start_slot)));
+    return false;
+  }
   if (short_rises > 0 && bench.config_back_to_back == 0) {
     bench.context.fail("no configuration word was held for one cycle after a rise into a shortened slot");
     return false;
@@ -3581,7 +3600,7 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
       {"dropped_field", {dropped_field, options(kSetup | kTraffic | kDrain, {"hold-slots", "rounds"})}},
       {"quiet_lane_phase", {quiet_lane_phase, options(kSetup | kTraffic | kDrain, {"late-ack", "slots"})}},
       {"lead_changes", {lead_changes, options(kSetup | kTraffic | kDrain, {
-                "churn", "hold-slots", "repeat", "slew", "steps"})}},
+                "churn", "hold-slots", "repeat", "slew", "start-slot", "steps"})}},
       {"delay_alternate", {delay_alternate, options(kSetup | kTraffic | kDrain, {"commits", "delays", "hold-slots"})}},
       {"restart_burst", {restart_burst, options(kSetup | kTraffic | kDrain, {"burst-ports", "quiet", "slots"})}},
       {"announce_at_retire", {announce_at_retire, options(kSetup | kTraffic | kDrain, {
