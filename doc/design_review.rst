@@ -14,7 +14,8 @@ M1 to M3. The change of the multicast selection to effective iterations was read
 requirements and added the rows R9 to R11. The change that registers the multicast grant at the
 end of c8 was read the same way and added the rows R12 to R15. The change that gives every unit
 registered stage strobes and configuration copies (section 19.4 of the specification) added the
-rows R16 and R17.
+rows R16 and R17. The guard for CFG_LEAD rises and the launch rule of the grant messages were
+read against the requirements and added the rows R18 to R21.
 
 2 Findings
 ==========
@@ -306,6 +307,50 @@ target is named.
        29,489 flops and no failing endpoint (worst +499.9 ps), and gave the same figures on
        commit 27e7cbf, on which those copies are kept.
 
+   * - R18
+     - CFG_DELAY falls from 2 to 1 and CFG_LEAD rises from 0 to 4 in the commit at b(c). M(c) is
+       meant for data slot c + 2, which M(c − 1) already owns, so M(c) is empty, but a new lead
+       taken up by the word of c + 3 shortens the word of c + 2, which carries the cells of
+       M(c − 1). A fall from 7 to 1 one commit earlier does the same to the word of c + 6.
+     - high
+     - A rise that takes effect at b(c) after b(0) reserves data slot x0, the meant data slot of
+       M(c) or, where that is already owned, the data slot above the highest owned one. lx_merge
+       takes x0 as owned, so M(c) is empty, and returns it to lx_csr, which keeps the old lead
+       active through the word of x0 and applies the new one at b(x0). Only the empty word of x0
+       is shortened (specification, sections 11.2 and 12.1).
+     - ``lead_rise_with_delay_fall_2_13_2_11``, ``lead_rise_with_delay_fall_7_16_4_14``,
+       ``lead_rise_after_delay_fall_7_8_1_10`` and ``lead_rise_after_delay_fall_2_24_4_16``
+       under full load, the model on every cycle, and the harness check that no word which
+       carries a grant is held shorter than its slot, which runs in every top-level test. The
+       ``a_granted_word_held_whole_slot`` assertion of lx_xcfg_chk, the ``a_reserved_slot``
+       assertion of lx_merge_chk, and the ``reserved_slot`` property of the lx_merge proof
+       (``make formal``) check the same in the RTL. Run with the rise applied at once, the
+       assertion and the harness check both fail.
+   * - R19
+     - A rise commits at b(c) and M(c) is made empty, then CFG_DELAY falls from 2 to 1 at
+       b(c + 1). M(c + 1) is meant for c + 3, which no matching owns, so it takes the data slot
+       whose word the rise shortened and its cells are cut.
+     - high
+     - x0 counts as owned in the ownership rule, so no later matching can own it. The commit at
+       b(c + 1) also waits while the rise is pending (row R20).
+     - ``lead_rise_then_delay_fall_2_8_1_10`` and ``lead_rise_then_delay_fall_7_13_2_11``, the
+       ``a_owned_once`` assertion of lx_merge_chk and the ``owned_once`` property of the lx_merge
+       proof.
+   * - R20
+     - CFG_DELAY 1, CFG_LEAD rises from 0 to 8 at b(c) and is set to 4 at b(c + 1). Taken as a
+       fall, 4 applies to the word of c + 2 and shortens the word of c + 1, which carries cells.
+       The pending 8 then applies to the word of c + 3 and stays while TIMING reads 4.
+     - high
+     - No commit takes effect while a rise is pending. COMMIT_PENDING stays 1 and writes to
+       staged registers stay held until b(x0 + 1) at the earliest, so rises apply one at a time
+       and the lead that ends up active is the one that TIMING reads back (specification,
+       section 14.2). This form was chosen over a queue of pending leads because it needs one
+       pending lead register.
+     - ``lead_rise_then_fall_*`` and ``lead_rise_then_rise_*`` at CFG_DELAY 1, 2 and 7,
+       ``lead_changes_back_to_back_16_4_14`` and ``lead_changes_back_to_back_64_4_12``, the
+       harness read-back of TIMING against the lead in use, the ``no_commit_while_rise_pending``
+       and ``active_lead_is_staged`` assertions of lx_csr_chk, and the cover point
+       ``c_commit_held_by_rise`` of ``make coverage``.
    * - R21
      - S = 12, a 5-bit launch stamp and LAUNCH_OFFSET up to 2·S. A wrap-aware "reached or
        passed" compare finds a new entry with an offset of 20 already 12 behind the timer
