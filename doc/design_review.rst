@@ -90,12 +90,11 @@ target is named.
      - medium
      - Offsets are latched at the message's base boundary and fall by at most S − 1 − 8 per slot.
        CFG_LEAD is latched one boundary before its word. A CFG_DELAY fall by d leaves d matchings
-       without a data slot, and a rise leaves d empty words. A CFG_LEAD rise of r cycles still
-       shortens the word before it by r cycles, down to one, which is a known issue
-       (Landler-XBS crossbar scheduler, section 4, Known issues).
+       without a data slot, and a rise leaves d empty words. A CFG_LEAD rise shortens only the
+       empty word of a reserved data slot (rows R18 to R20).
      - ``register_changes_under_traffic_8_1_10``, ``register_changes_under_traffic_24_4_16`` and
-       ``register_changes_under_traffic_64_4_12``. No test checks the guard time across a
-       CFG_LEAD rise.
+       ``register_changes_under_traffic_64_4_12``, and for CFG_LEAD the tests of rows R18 to R20
+       with the harness check that no word which carries a grant is held shorter than its slot.
    * - R7
      - At the largest offset in shortened slots a four-entry message history is overwritten
        while its oldest message is still being sent.

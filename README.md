@@ -49,8 +49,11 @@ and section 2 of the design review.
   pick. At S = 10 the pick and the merge share one cycle at 488.28 MHz, so the slot stays 20.48 ns.
 - Prioritized request-grant-accept unicast matching with per-class pointers and floor((S − 3)/2)
   iterations, merged with multicast by a programmable slot ratio.
-- Configuration words with idle-input selects, parity and a programmable lead, and grant messages
-  with CRC, per-port launch offsets, the exact cycles to the data slot and the active offset.
+- Configuration words with idle-input selects, parity and a programmable lead. A lead rise under
+  traffic reserves one empty data slot, so no word that carries cells is ever held short.
+- Grant messages with CRC, per-port launch offsets, the exact cycles to the data slot and the
+  active offset. Each queued message keeps a due flag, so a start that its sender delays is made
+  once, late and counted (LAUNCH_LATE), never a timer wrap later.
 - Slot timebase with sync capture, sync-loss detection and a slew of one cycle per slot in the
   shorter direction, with slot lengths fixed eight slots ahead.
 - APB4 registers that take effect together at a slot boundary, one read wait state, writes held
@@ -101,8 +104,7 @@ implementation document.
 
 ## 4 Known issues
 
-This is not release 1.0, which is held back by the 64-port timing, the CFG_LEAD hazard and the
-layout of lx_ctx below. The first three items are failing tests that
+This is not release 1.0, which is held back by the 64-port timing and the layouts below. The first three items are failing tests that
 `dv/tests/cases/known_issues.list` also names, so `make test` and `make -C dv test-long` report
 them apart and do not fail on them.
 
@@ -121,9 +123,6 @@ them apart and do not fail on them.
   buffer limit of the resizer (RSZ-0060) in clock-tree synthesis.
 - Layout runs at about 18,000 cells an hour on four cores (9,000 for the dense units) against the
   goal of 30,000, because detailed routing sets the speed.
-- A CFG_LEAD rise of r cycles under traffic shortens the word before it by r cycles, so the
-  crossbar can switch inside the guard time and corrupt cells (specification, section 12.1). There
-  is no hardware guard, and no test checks the guard time, because the requirements give no figure.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2), and the
