@@ -86,8 +86,7 @@ module lx_ucm
   // Iteration state
   // ---------------------------------------------------------------------------
   lx_uc_match_t [PORTS-1:0]              match_q;
-  logic         [PORTS-1:0]              grant_valid_q;
-  port_t        [PORTS-1:0]              grant_source_q;
+  port_vec_t    [PORTS-1:0]              grant_onehot_q;
 
   port_t        [PORTS-1:0][CLASSES-1:0] grant_pointer_q;
   port_t        [PORTS-1:0][CLASSES-1:0] accept_pointer_q;
@@ -112,10 +111,12 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   // Grant arbiters, one per output
   // ---------------------------------------------------------------------------
+  // Grants are registered one-hot per output, so that the accept arbiters
+  // read them without a decode.
+  port_vec_t [PORTS-1:0] grant_pick_onehot;
+  /* verilator lint_off UNUSEDSIGNAL */
   port_vec_t             grant_pick_valid;
   port_t     [PORTS-1:0] grant_pick_index;
-  // The accept side recovers the class from its own request row.
-  /* verilator lint_off UNUSEDSIGNAL */
   class_t    [PORTS-1:0] grant_pick_class;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -132,21 +133,21 @@ module lx_ucm
     end
 
     lx_ucm_arbiter u_arbiter (
-        .request   (column_request),
-        .pointer   (grant_pointer_q[output_port]),
-        .pick_valid(grant_pick_valid[output_port]),
-        .pick_index(grant_pick_index[output_port]),
-        .pick_class(grant_pick_class[output_port])
+        .request    (column_request),
+        .pointer    (grant_pointer_q[output_port]),
+        .pick_valid (grant_pick_valid[output_port]),
+        .pick_index (grant_pick_index[output_port]),
+        .pick_onehot(grant_pick_onehot[output_port]),
+        .pick_class (grant_pick_class[output_port])
     );
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_valid_q  <= '0;
-      grant_source_q <= '0;
-    end else if (grant_enable_q) begin
-      grant_valid_q  <= grant_pick_valid & out_free;
-      grant_source_q <= grant_pick_index;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grant_onehot_q[output_port] <= '0;
+      end else if (grant_enable_q) begin
+        grant_onehot_q[output_port] <= grant_pick_onehot[output_port]
+                                       & {PORTS{out_free[output_port]}};
+      end
     end
   end
 
@@ -156,6 +157,9 @@ module lx_ucm
   port_vec_t             accept_pick_valid;
   port_t     [PORTS-1:0] accept_pick_index;
   class_t    [PORTS-1:0] accept_pick_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_vec_t [PORTS-1:0] accept_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept
     port_vec_t               granted;
@@ -165,8 +169,7 @@ module lx_ucm
     // highest class of this input, which the request row alone reproduces.
     always_comb begin
       for (int output_port = 0; output_port < PORTS; output_port++) begin
-        granted[output_port] = grant_valid_q[output_port]
-                               && (grant_source_q[output_port] == PORT_W'(input_port));
+        granted[output_port] = grant_onehot_q[output_port][input_port];
       end
       for (int cls = 0; cls < CLASSES; cls++) begin
         for (int output_port = 0; output_port < PORTS; output_port++) begin
@@ -177,11 +180,12 @@ module lx_ucm
     end
 
     lx_ucm_arbiter u_arbiter (
-        .request   (row_request),
-        .pointer   (accept_pointer_q[input_port]),
-        .pick_valid(accept_pick_valid[input_port]),
-        .pick_index(accept_pick_index[input_port]),
-        .pick_class(accept_pick_class[input_port])
+        .request    (row_request),
+        .pointer    (accept_pointer_q[input_port]),
+        .pick_valid (accept_pick_valid[input_port]),
+        .pick_index (accept_pick_index[input_port]),
+        .pick_onehot(accept_pick_onehot[input_port]),
+        .pick_class (accept_pick_class[input_port])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -9,8 +9,20 @@ module lx_ucm_arbiter
     input  port_t     [CLASSES-1:0] pointer,
     output logic                    pick_valid,
     output port_t                   pick_index,
+    output port_vec_t               pick_onehot,
     output class_t                  pick_class
 );
+
+  // ---------------------------------------------------------------------------
+  // Pointer windows of every class
+  // ---------------------------------------------------------------------------
+  port_vec_t [CLASSES-1:0] class_upper;
+
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      class_upper[cls] = request[cls] & ({PORTS{1'b1}} << pointer[cls]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Highest requested class
@@ -18,7 +30,7 @@ module lx_ucm_arbiter
   class_vec_t class_active;
   class_t     top_class;
   port_vec_t  top_request;
-  port_t      top_pointer;
+  port_vec_t  top_upper;
 
   always_comb begin
     for (int cls = 0; cls < CLASSES; cls++) begin
@@ -33,11 +45,11 @@ module lx_ucm_arbiter
     end
 
     top_request = '0;
-    top_pointer = '0;
+    top_upper   = '0;
     for (int cls = 0; cls < CLASSES; cls++) begin
       if (top_class == CLASS_W'(cls)) begin
         top_request = request[cls];
-        top_pointer = pointer[cls];
+        top_upper   = class_upper[cls];
       end
     end
   end
@@ -48,10 +60,11 @@ module lx_ucm_arbiter
   lx_ucm_ppe #(
       .WIDTH(PORTS)
   ) u_ppe (
-      .request    (top_request),
-      .pointer    (top_pointer),
-      .grant_valid(pick_valid),
-      .grant_index(pick_index)
+      .request      (top_request),
+      .request_upper(top_upper),
+      .grant_valid  (pick_valid),
+      .grant_index  (pick_index),
+      .grant_onehot (pick_onehot)
   );
 
   assign pick_class = top_class;

@@ -7,9 +7,10 @@ module lx_ucm_ppe #(
     localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
     input  logic [  WIDTH-1:0] request,
-    input  logic [INDEX_W-1:0] pointer,
+    input  logic [  WIDTH-1:0] request_upper,
     output logic               grant_valid,
-    output logic [INDEX_W-1:0] grant_index
+    output logic [INDEX_W-1:0] grant_index,
+    output logic [  WIDTH-1:0] grant_onehot
 );
 
   localparam int unsigned SPAN = 1 << INDEX_W;
@@ -25,39 +26,38 @@ module lx_ucm_ppe #(
     return mask;
   endfunction
 
-  function automatic logic [INDEX_W-1:0] first_set(input logic [SPAN-1:0] vector);
-    logic [   SPAN-1:0] seen;
-    logic [   SPAN-1:0] lowest;
-    logic [INDEX_W-1:0] index;
+  function automatic logic [SPAN-1:0] lowest_set(input logic [SPAN-1:0] vector);
+    logic [SPAN-1:0] seen;
     seen = vector;
     for (int level = 0; level < INDEX_W; level++) begin
       seen = seen | (seen << (1 << level));
     end
-    lowest = vector & ~(seen << 1);
+    return vector & ~(seen << 1);
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] encode(input logic [SPAN-1:0] onehot);
+    logic [INDEX_W-1:0] index;
     for (int index_bit = 0; index_bit < INDEX_W; index_bit++) begin
-      index[index_bit] = |(lowest & position_mask(index_bit));
+      index[index_bit] = |(onehot & position_mask(index_bit));
     end
     return index;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Thermometer mask from the pointer
-  // ---------------------------------------------------------------------------
-  logic [SPAN-1:0] request_full;
-  logic [SPAN-1:0] request_upper;
-
-  assign request_full  = SPAN'(request);
-  assign request_upper = request_full & ({SPAN{1'b1}} << pointer);
-
-  // ---------------------------------------------------------------------------
   // Double priority encoder
   // ---------------------------------------------------------------------------
-  logic [INDEX_W-1:0] upper_index;
-  logic [INDEX_W-1:0] wrap_index;
+  // The caller masks the upper half with its pointer, so that the thermometer
+  // decode runs beside the class select instead of after it.
+  logic [SPAN-1:0] upper_lowest;
+  logic [SPAN-1:0] wrap_lowest;
+  logic            upper_any;
 
-  assign upper_index = first_set(request_upper);
-  assign wrap_index  = first_set(request_full);
-  assign grant_valid = |request_full;
-  assign grant_index = (|request_upper) ? upper_index : wrap_index;
+  assign upper_lowest = lowest_set(SPAN'(request_upper));
+  assign wrap_lowest  = lowest_set(SPAN'(request));
+  assign upper_any    = |request_upper;
+
+  assign grant_valid  = |request;
+  assign grant_index  = upper_any ? encode(upper_lowest) : encode(wrap_lowest);
+  assign grant_onehot = WIDTH'(upper_any ? upper_lowest : wrap_lowest);
 
 endmodule

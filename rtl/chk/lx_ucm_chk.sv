@@ -17,6 +17,7 @@ module lx_ucm_chk
     input lx_uc_match_t [        PORTS-1:0]              ucm_merge_match,
     input port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q,
     input port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q,
+    input port_vec_t    [        PORTS-1:0]              grant_onehot_q,
     input logic                                          clear_enable_q,
     input logic                                          grant_enable_q,
     input logic                                          accept_enable_q,
@@ -140,6 +141,11 @@ module lx_ucm_chk
   a_pointer_range :
   assert property (@(posedge clk) disable iff (!rst_n) !pointer_range_error);
 
+  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
+    a_grant_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_onehot_q[output_port]));
+  end
+
   a_idle_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
       !slot_all_timebase.running |-> ucm_merge_match == '0);
@@ -183,6 +189,7 @@ bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
     .ucm_merge_match  (ucm_merge_match),
     .grant_pointer_q  (grant_pointer_q),
     .accept_pointer_q (accept_pointer_q),
+    .grant_onehot_q   (grant_onehot_q),
     .clear_enable_q   (clear_enable_q),
     .grant_enable_q   (grant_enable_q),
     .accept_enable_q  (accept_enable_q),
