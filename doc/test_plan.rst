@@ -747,7 +747,7 @@ A mutant that survives its tests is proved equivalent to the unmutated unit. The
 ``scripts/mutants.py``, which first proves the unmutated unit against itself. A proof that fails,
 is undecided, runs past the limit of 1,200 s or cannot start leaves the mutant a survivor.
 
-Four of the five proofs are eqy files, ``formal/mutants/NAME.eqy``. Each reads the unit twice with
+Three of the four proofs are eqy files, ``formal/mutants/NAME.eqy``. Each reads the unit twice with
 read_slang, as gold from the design and as gate with the mutated copy in its place, inside an
 environment module that is the same for both. The environment holds reset in the first cycle only
 and keeps the inputs legal, so the outputs are compared from reset. Both designs are flattened.
@@ -772,7 +772,6 @@ The proofs are listed in the table below. The build is given as ports_classes_sl
 Mutant   Unit      Build     Also unmatched                                       Proof
 =======  ========  ========  ===================================================  ==========
 m06      lx_cred   8_1_10    none, miter at depth 12                              smtbmc
-m16      lx_ucm    8_2_10    grant_valid_q                                        eqy, PDR
 m25      lx_xcfg   8_1_10    history_valid_q, history_idle_q, history_link_q      eqy, PDR
 m28      lx_mcsel  8_1_10    rank, the stage strobes, the timebase                eqy, PDR
 m36      lx_slot   8_1_10    loaded_q of the environment                          eqy, PDR
@@ -799,6 +798,9 @@ m25      proved      27              36
 m28      proved      291             243
 m36      proved      39              46
 =======  ==========  ==============  ==========
+
+m16 has since left the table, because lx_ucm now registers its unicast grants one-hot per output
+and the mutated line is gone. Its proof and environment were removed with it.
 
 6 Gate-Level Checks
 ===================
