@@ -85,20 +85,27 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   // Iteration state
   // ---------------------------------------------------------------------------
-  lx_uc_match_t [PORTS-1:0]              match_q;
-  port_vec_t    [PORTS-1:0]              grant_onehot_q;
+  lx_uc_match_t [        PORTS-1:0]              match_q;
+  port_vec_t    [        PORTS-1:0]              grant_onehot_q;
+  port_vec_t    [STROBE_COPIES-1:0]              in_matched_q;
 
-  port_t        [PORTS-1:0][CLASSES-1:0] grant_pointer_q;
-  port_t        [PORTS-1:0][CLASSES-1:0] accept_pointer_q;
+  port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q;
+  port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q;
 
-  port_vec_t                             in_free;
-  port_vec_t                             out_taken;
-  port_vec_t                             out_free;
+  port_vec_t    [STROBE_COPIES-1:0]              in_free;
+  port_vec_t                                     out_taken;
+  port_vec_t                                     out_free;
+
+  // Free inputs, one copy per group of grant arbiters
+  always_comb begin
+    for (int copy = 0; copy < STROBE_COPIES; copy++) begin
+      in_free[copy] = cred_all_in_mask & ~in_matched_q[copy];
+    end
+  end
 
   always_comb begin
     out_taken = '0;
     for (int input_port = 0; input_port < PORTS; input_port++) begin
-      in_free[input_port] = cred_all_in_mask[input_port] && !match_q[input_port].valid;
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         if (match_q[input_port].valid && (match_q[input_port].port == PORT_W'(output_port))) begin
           out_taken[output_port] = 1'b1;
@@ -127,7 +134,7 @@ module lx_ucm
       for (int cls = 0; cls < CLASSES; cls++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin
           column_request[cls][input_port] = voq_ucm_request[input_port][output_port][cls]
-                                            && in_free[input_port];
+                                            && in_free[output_port/STROBE_GROUP][input_port];
         end
       end
     end
@@ -198,6 +205,21 @@ module lx_ucm
         match_q[input_port].port  <= accept_pick_index[input_port];
         match_q[input_port].cls   <= accept_pick_class[input_port];
         match_q[input_port].first <= first_iteration_q;
+      end
+    end
+  end
+
+  // The match valid bits are kept again once per group of grant arbiters, so
+  // that each copy drives one group instead of every grant arbiter.
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_matched_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_matched_q[copy] <= '0;
+      end else if (clear_enable_q) begin
+        in_matched_q[copy] <= '0;
+      end else if (accept_enable_q) begin
+        in_matched_q[copy] <= in_matched_q[copy] | accept_pick_valid;
       end
     end
   end

@@ -18,6 +18,7 @@ module lx_ucm_chk
     input port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q,
     input port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q,
     input port_vec_t    [        PORTS-1:0]              grant_onehot_q,
+    input port_vec_t    [STROBE_COPIES-1:0]              in_matched_q,
     input logic                                          clear_enable_q,
     input logic                                          grant_enable_q,
     input logic                                          accept_enable_q,
@@ -146,6 +147,19 @@ module lx_ucm_chk
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_onehot_q[output_port]));
   end
 
+  port_vec_t match_valid;
+
+  always_comb begin
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      match_valid[input_port] = ucm_merge_match[input_port].valid;
+    end
+  end
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_matched_copy
+    a_matched_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) in_matched_q[copy] == match_valid);
+  end
+
   a_idle_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
       !slot_all_timebase.running |-> ucm_merge_match == '0);
@@ -190,6 +204,7 @@ bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
     .grant_pointer_q  (grant_pointer_q),
     .accept_pointer_q (accept_pointer_q),
     .grant_onehot_q   (grant_onehot_q),
+    .in_matched_q     (in_matched_q),
     .clear_enable_q   (clear_enable_q),
     .grant_enable_q   (grant_enable_q),
     .accept_enable_q  (accept_enable_q),
