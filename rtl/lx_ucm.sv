@@ -85,21 +85,27 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   // Iteration state
   // ---------------------------------------------------------------------------
-  lx_uc_match_t [PORTS-1:0]              match_q;
-  logic         [PORTS-1:0]              grant_valid_q;
-  port_t        [PORTS-1:0]              grant_source_q;
+  lx_uc_match_t [        PORTS-1:0]              match_q;
+  port_vec_t    [        PORTS-1:0]              grant_onehot_q;
+  port_vec_t    [STROBE_COPIES-1:0]              in_matched_q;
 
-  port_t        [PORTS-1:0][CLASSES-1:0] grant_pointer_q;
-  port_t        [PORTS-1:0][CLASSES-1:0] accept_pointer_q;
+  port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q;
+  port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q;
 
-  port_vec_t                             in_free;
-  port_vec_t                             out_taken;
-  port_vec_t                             out_free;
+  port_vec_t    [STROBE_COPIES-1:0]              in_free;
+  port_vec_t                                     out_taken;
+  port_vec_t                                     out_free;
+
+  // Free inputs, one copy per group of grant arbiters
+  always_comb begin
+    for (int copy = 0; copy < STROBE_COPIES; copy++) begin
+      in_free[copy] = cred_all_in_mask & ~in_matched_q[copy];
+    end
+  end
 
   always_comb begin
     out_taken = '0;
     for (int input_port = 0; input_port < PORTS; input_port++) begin
-      in_free[input_port] = cred_all_in_mask[input_port] && !match_q[input_port].valid;
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         if (match_q[input_port].valid && (match_q[input_port].port == PORT_W'(output_port))) begin
           out_taken[output_port] = 1'b1;
@@ -112,10 +118,12 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   // Grant arbiters, one per output
   // ---------------------------------------------------------------------------
+  // Grants are registered one-hot per output, so that the accept arbiters
+  // read them without a decode.
+  port_vec_t [PORTS-1:0] grant_pick_onehot;
+  /* verilator lint_off UNUSEDSIGNAL */
   port_vec_t             grant_pick_valid;
   port_t     [PORTS-1:0] grant_pick_index;
-  // The accept side recovers the class from its own request row.
-  /* verilator lint_off UNUSEDSIGNAL */
   class_t    [PORTS-1:0] grant_pick_class;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -126,27 +134,27 @@ module lx_ucm
       for (int cls = 0; cls < CLASSES; cls++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin
           column_request[cls][input_port] = voq_ucm_request[input_port][output_port][cls]
-                                            && in_free[input_port];
+                                            && in_free[output_port/STROBE_GROUP][input_port];
         end
       end
     end
 
     lx_ucm_arbiter u_arbiter (
-        .request   (column_request),
-        .pointer   (grant_pointer_q[output_port]),
-        .pick_valid(grant_pick_valid[output_port]),
-        .pick_index(grant_pick_index[output_port]),
-        .pick_class(grant_pick_class[output_port])
+        .request    (column_request),
+        .pointer    (grant_pointer_q[output_port]),
+        .pick_valid (grant_pick_valid[output_port]),
+        .pick_index (grant_pick_index[output_port]),
+        .pick_onehot(grant_pick_onehot[output_port]),
+        .pick_class (grant_pick_class[output_port])
     );
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_valid_q  <= '0;
-      grant_source_q <= '0;
-    end else if (grant_enable_q) begin
-      grant_valid_q  <= grant_pick_valid & out_free;
-      grant_source_q <= grant_pick_index;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grant_onehot_q[output_port] <= '0;
+      end else if (grant_enable_q) begin
+        grant_onehot_q[output_port] <= grant_pick_onehot[output_port]
+                                       & {PORTS{out_free[output_port]}};
+      end
     end
   end
 
@@ -156,6 +164,9 @@ module lx_ucm
   port_vec_t             accept_pick_valid;
   port_t     [PORTS-1:0] accept_pick_index;
   class_t    [PORTS-1:0] accept_pick_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_vec_t [PORTS-1:0] accept_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept
     port_vec_t               granted;
@@ -165,8 +176,7 @@ module lx_ucm
     // highest class of this input, which the request row alone reproduces.
     always_comb begin
       for (int output_port = 0; output_port < PORTS; output_port++) begin
-        granted[output_port] = grant_valid_q[output_port]
-                               && (grant_source_q[output_port] == PORT_W'(input_port));
+        granted[output_port] = grant_onehot_q[output_port][input_port];
       end
       for (int cls = 0; cls < CLASSES; cls++) begin
         for (int output_port = 0; output_port < PORTS; output_port++) begin
@@ -177,11 +187,12 @@ module lx_ucm
     end
 
     lx_ucm_arbiter u_arbiter (
-        .request   (row_request),
-        .pointer   (accept_pointer_q[input_port]),
-        .pick_valid(accept_pick_valid[input_port]),
-        .pick_index(accept_pick_index[input_port]),
-        .pick_class(accept_pick_class[input_port])
+        .request    (row_request),
+        .pointer    (accept_pointer_q[input_port]),
+        .pick_valid (accept_pick_valid[input_port]),
+        .pick_index (accept_pick_index[input_port]),
+        .pick_onehot(accept_pick_onehot[input_port]),
+        .pick_class (accept_pick_class[input_port])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -194,6 +205,21 @@ module lx_ucm
         match_q[input_port].port  <= accept_pick_index[input_port];
         match_q[input_port].cls   <= accept_pick_class[input_port];
         match_q[input_port].first <= first_iteration_q;
+      end
+    end
+  end
+
+  // The match valid bits are kept again once per group of grant arbiters, so
+  // that each copy drives one group instead of every grant arbiter.
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_matched_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_matched_q[copy] <= '0;
+      end else if (clear_enable_q) begin
+        in_matched_q[copy] <= '0;
+      end else if (accept_enable_q) begin
+        in_matched_q[copy] <= in_matched_q[copy] | accept_pick_valid;
       end
     end
   end
