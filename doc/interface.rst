@@ -912,8 +912,8 @@ Cycle           Work
 last cycle      lane buffers release the updates of the next slot (registered at the edge ending
                 it)
 c0              final matching of M(m − 1) and updates of slot m are visible; VOQ request capture
-                with the correction of section 6.3; credit update; residue, age, retire and
-                promote; pointer update; first VOQ RAM read of slot m
+                with the correction of section 6.3; credit update; residue, fanout count, age,
+                retire and promote; pointer update; first VOQ RAM read of slot m
 c1              eligibility masks visible; unicast grant 1; multicast valid and weight
 c2              unicast accept 1; multicast pairwise compare
 c3 to c7        multicast rank (c3), least-rank requester of each output (c4, c5), effective ranks
@@ -937,7 +937,7 @@ lx_voq request matrix                           c0        c0        c0        c0
 lx_voq RAM writes and request flags             c1 to c8  c1 to c8  c1 to c8  c1 to c8   c1 to c8   c1 to c8   c1 to c8
 lx_cred credits and eligibility masks           c0        c0        c0        c0         c0         c0         c0
 lx_cred report window, count and balance        c1 to c3  c1 to c3  c1 to c3  c1 to c3   c1 to c3   c1 to c3   c1 to c3
-lx_mcib HOL cell, residue and age term          c0        c0        c0        c0         c0         c0         c0
+lx_mcib HOL cell, fanout count and age term     c0        c0        c0        c0         c0         c0         c0
 lx_mcib valid, request row and weight           c1        c1        c1        c1         c1         c1         c1
 lx_mcsel rp, j                                  c0        c0        c0        c0         c0         c0         c0
 lx_mcsel rp thermometers                        c1        c1        c1        c1         c1         c1         c1

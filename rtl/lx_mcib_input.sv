@@ -26,10 +26,13 @@ module lx_mcib_input
   localparam int unsigned WAIT_DEPTH = MC_QUEUE_DEPTH - 1;
   localparam int unsigned WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
 
+  // A queued cell carries the count of outputs missing from its bitmap, so
+  // that a promote loads the HOL count without a popcount behind the retire.
   typedef struct packed {
     logic [MC_SEQ_W-1:0] seq;
     class_t              cls;
     port_vec_t           bitmap;
+    logic [FANOUT_W-1:0] missing;
   } cell_t;
 
   typedef struct packed {
@@ -43,14 +46,31 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // Queue state
   // ---------------------------------------------------------------------------
-  hol_t                         hol_q;
-  hol_t                         hol_d;
-  cell_t     [  WAIT_DEPTH-1:0] wait_q;
-  cell_t     [  WAIT_DEPTH-1:0] wait_d;
-  logic      [WAIT_COUNT_W-1:0] wait_count_q;
-  logic      [WAIT_COUNT_W-1:0] wait_count_d;
-  logic      [    MC_SEQ_W-1:0] expected_seq_q;
-  logic      [    MC_SEQ_W-1:0] expected_seq_d;
+  hol_t                     hol_q;
+  hol_t                     hol_d;
+  logic  [    FANOUT_W-1:0] hol_missing_q;
+  logic  [    FANOUT_W-1:0] hol_missing_d;
+  cell_t [  WAIT_DEPTH-1:0] wait_q;
+  cell_t [  WAIT_DEPTH-1:0] wait_d;
+  logic  [WAIT_COUNT_W-1:0] wait_count_q;
+  logic  [WAIT_COUNT_W-1:0] wait_count_d;
+  logic  [    MC_SEQ_W-1:0] expected_seq_q;
+  logic  [    MC_SEQ_W-1:0] expected_seq_d;
+
+  // ---------------------------------------------------------------------------
+  // Missing-output count
+  // ---------------------------------------------------------------------------
+  // PORTS - fanout is the number of outputs missing from the residue. It is
+  // summed flat, which synthesis maps to a carry-save tree, because the adder
+  // tree of lx_mc_popcount is slower at 64 ports.
+  function automatic logic [FANOUT_W-1:0] count_missing(port_vec_t residue);
+    logic [FANOUT_W-1:0] count;
+    count = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      count = count + FANOUT_W'(!residue[port]);
+    end
+    return count;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Residue, retire and promote for the final matching
@@ -58,6 +78,8 @@ module lx_mcib_input
   port_vec_t                    residue_left;
   logic                         retire;
   logic      [       AGE_W-1:0] age_stepped;
+  logic      [    FANOUT_W-1:0] left_missing;
+  logic      [    FANOUT_W-1:0] step_missing;
   hol_t                         step_hol;
   cell_t     [  WAIT_DEPTH-1:0] step_wait;
   logic      [WAIT_COUNT_W-1:0] step_wait_count;
@@ -70,14 +92,20 @@ module lx_mcib_input
   assign retire = hol_q.valid && (residue_left == '0);
   assign age_stepped = (hol_q.age != AGE_W'(AGE_MAX)) ? hol_q.age + 1'b1 : hol_q.age;
 
+  // Counted without the valid gate, because this count is taken only while
+  // the HOL is valid. The retire compare runs beside it and only selects.
+  assign left_missing = count_missing(hol_q.residue & ~served & out_enable);
+
   assign announced_cell = '{
           seq: update_announce.seq,
           cls: update_announce.cls,
-          bitmap: update_announce.bitmap
+          bitmap: update_announce.bitmap,
+          missing: count_missing(update_announce.bitmap)
       };
 
   always_comb begin
     step_hol          = hol_q;
+    step_missing      = hol_missing_q;
     step_wait         = wait_q;
     step_wait_count   = wait_count_q;
     step_expected_seq = expected_seq_q;
@@ -85,15 +113,18 @@ module lx_mcib_input
     // Restart, retire or aging
     if (update_restart) begin
       step_hol          = '0;
+      step_missing      = FANOUT_W'(PORTS);
       step_wait_count   = '0;
       step_expected_seq = '0;
     end else if (retire) begin
-      step_hol = '0;
+      step_hol     = '0;
+      step_missing = FANOUT_W'(PORTS);
       if (wait_count_q != '0) begin
         step_hol.valid   = 1'b1;
         step_hol.seq     = wait_q[0].seq;
         step_hol.cls     = wait_q[0].cls;
         step_hol.residue = wait_q[0].bitmap;
+        step_missing     = wait_q[0].missing;
         step_wait_count  = wait_count_q - 1'b1;
       end
       for (int entry = 0; entry < WAIT_DEPTH - 1; entry++) begin
@@ -102,6 +133,7 @@ module lx_mcib_input
     end else if (hol_q.valid) begin
       step_hol.residue = residue_left;
       step_hol.age     = age_stepped;
+      step_missing     = left_missing;
     end
   end
 
@@ -113,6 +145,7 @@ module lx_mcib_input
 
   always_comb begin
     hol_d          = step_hol;
+    hol_missing_d  = step_missing;
     wait_d         = step_wait;
     wait_count_d   = step_wait_count;
     expected_seq_d = step_expected_seq;
@@ -126,6 +159,7 @@ module lx_mcib_input
         hol_d.cls     = announced_cell.cls;
         hol_d.residue = announced_cell.bitmap;
         hol_d.age     = '0;
+        hol_missing_d = announced_cell.missing;
       end else begin
         wait_d[step_wait_count] = announced_cell;
         wait_count_d            = step_wait_count + 1'b1;
@@ -136,6 +170,7 @@ module lx_mcib_input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hol_q          <= '0;
+      hol_missing_q  <= FANOUT_W'(PORTS);
       wait_q         <= '0;
       wait_count_q   <= '0;
       expected_seq_q <= '0;
@@ -143,6 +178,7 @@ module lx_mcib_input
     end else begin
       if (commit_stage) begin
         hol_q          <= hol_d;
+        hol_missing_q  <= hol_missing_d;
         wait_q         <= wait_d;
         wait_count_q   <= wait_count_d;
         expected_seq_q <= expected_seq_d;
@@ -197,29 +233,18 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // Valid, request row and weight (c1)
   // ---------------------------------------------------------------------------
-  // PORTS - fanout is the popcount of the outputs missing from the residue,
-  // so the fanout term is one narrow product and needs no subtractor.
+  // The missing count of the HOL is held from c0, so the fanout term is one
+  // narrow product and needs no subtractor.
   localparam int unsigned FANOUT_TERM_W = WEIGHT_COEF_W + FANOUT_W;
 
   port_vec_t                     request_row;
-  logic      [     FANOUT_W-1:0] missing_count;
   logic      [FANOUT_TERM_W-1:0] fanout_term;
   logic      [     WEIGHT_W-1:0] weight;
 
   assign request_row = hol_q.residue & out_mask;
 
-  // Counted as one flat sum, which synthesis maps to a carry-save tree,
-  // because the adder tree of lx_mc_popcount leaves the c1 path with little
-  // margin at 64 ports.
-  always_comb begin
-    missing_count = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      missing_count = missing_count + FANOUT_W'(!hol_q.residue[port]);
-    end
-  end
-
   // Weight of the HOL cell
-  assign fanout_term = FANOUT_TERM_W'(weight_f) * FANOUT_TERM_W'(missing_count);
+  assign fanout_term = FANOUT_TERM_W'(weight_f) * FANOUT_TERM_W'(hol_missing_q);
   assign weight      = age_term_q + WEIGHT_W'(fanout_term);
 
   // Request to lx_mcsel
