@@ -25,6 +25,10 @@ module lx_mcib_input
 
   localparam int unsigned WAIT_DEPTH = MC_QUEUE_DEPTH - 1;
   localparam int unsigned WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
+  localparam int unsigned MISSING_PARTS = 4;
+  localparam int unsigned SLICE_W = (PORTS + MISSING_PARTS - 1) / MISSING_PARTS;
+
+  typedef logic [MISSING_PARTS-1:0][FANOUT_W-1:0] missing_parts_t;
 
   // A queued cell carries the count of outputs missing from its bitmap, so
   // that a promote loads the HOL count without a popcount behind the retire.
@@ -46,23 +50,23 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // Queue state
   // ---------------------------------------------------------------------------
-  hol_t                     hol_q;
-  hol_t                     hol_d;
-  logic  [    FANOUT_W-1:0] hol_missing_q;
-  logic  [    FANOUT_W-1:0] hol_missing_d;
-  cell_t [  WAIT_DEPTH-1:0] wait_q;
-  cell_t [  WAIT_DEPTH-1:0] wait_d;
-  logic  [WAIT_COUNT_W-1:0] wait_count_q;
-  logic  [WAIT_COUNT_W-1:0] wait_count_d;
-  logic  [    MC_SEQ_W-1:0] expected_seq_q;
-  logic  [    MC_SEQ_W-1:0] expected_seq_d;
+  hol_t                              hol_q;
+  hol_t                              hol_d;
+  missing_parts_t                    hol_missing_q;
+  missing_parts_t                    hol_missing_d;
+  cell_t          [  WAIT_DEPTH-1:0] wait_q;
+  cell_t          [  WAIT_DEPTH-1:0] wait_d;
+  logic           [WAIT_COUNT_W-1:0] wait_count_q;
+  logic           [WAIT_COUNT_W-1:0] wait_count_d;
+  logic           [    MC_SEQ_W-1:0] expected_seq_q;
+  logic           [    MC_SEQ_W-1:0] expected_seq_d;
 
   // ---------------------------------------------------------------------------
   // Missing-output count
   // ---------------------------------------------------------------------------
-  // PORTS - fanout is the number of outputs missing from the residue. It is
-  // summed flat, which synthesis maps to a carry-save tree, because the adder
-  // tree of lx_mc_popcount is slower at 64 ports.
+  // PORTS - fanout is the number of outputs missing from the residue. Counts
+  // are summed flat, which synthesis maps to a carry-save tree, because the
+  // adder tree of lx_mc_popcount is slower at 64 ports.
   function automatic logic [FANOUT_W-1:0] count_missing(port_vec_t residue);
     logic [FANOUT_W-1:0] count;
     count = '0;
@@ -72,21 +76,41 @@ module lx_mcib_input
     return count;
   endfunction
 
+  // The HOL count is held as one partial count per slice of SLICE_W outputs
+  // and summed at c1. The count of a cell that stays HOL then waits at c0 only
+  // for a slice popcount behind the served outputs, which arrive from the
+  // final matching register of lx_merge.
+  function automatic missing_parts_t count_missing_parts(port_vec_t residue);
+    missing_parts_t parts;
+    parts = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      parts[port/SLICE_W] = parts[port/SLICE_W] + FANOUT_W'(!residue[port]);
+    end
+    return parts;
+  endfunction
+
+  function automatic missing_parts_t whole_missing(logic [FANOUT_W-1:0] count);
+    missing_parts_t parts;
+    parts    = '0;
+    parts[0] = count;
+    return parts;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Residue, retire and promote for the final matching
   // ---------------------------------------------------------------------------
-  port_vec_t                    residue_left;
-  logic                         retire;
-  logic      [       AGE_W-1:0] age_stepped;
-  logic      [    FANOUT_W-1:0] left_missing;
-  logic      [    FANOUT_W-1:0] step_missing;
-  hol_t                         step_hol;
-  cell_t     [  WAIT_DEPTH-1:0] step_wait;
-  logic      [WAIT_COUNT_W-1:0] step_wait_count;
-  logic      [    MC_SEQ_W-1:0] step_expected_seq;
-  logic                         queue_room;
-  logic                         accept;
-  cell_t                        announced_cell;
+  port_vec_t                         residue_left;
+  logic                              retire;
+  logic           [       AGE_W-1:0] age_stepped;
+  missing_parts_t                    left_missing;
+  missing_parts_t                    step_missing;
+  hol_t                              step_hol;
+  cell_t          [  WAIT_DEPTH-1:0] step_wait;
+  logic           [WAIT_COUNT_W-1:0] step_wait_count;
+  logic           [    MC_SEQ_W-1:0] step_expected_seq;
+  logic                              queue_room;
+  logic                              accept;
+  cell_t                             announced_cell;
 
   assign residue_left = hol_q.valid ? (hol_q.residue & ~served & out_enable) : '0;
   assign retire = hol_q.valid && (residue_left == '0);
@@ -94,7 +118,7 @@ module lx_mcib_input
 
   // Counted without the valid gate, because this count is taken only while
   // the HOL is valid. The retire compare runs beside it and only selects.
-  assign left_missing = count_missing(hol_q.residue & ~served & out_enable);
+  assign left_missing = count_missing_parts(hol_q.residue & ~served & out_enable);
 
   assign announced_cell = '{
           seq: update_announce.seq,
@@ -113,18 +137,18 @@ module lx_mcib_input
     // Restart, retire or aging
     if (update_restart) begin
       step_hol          = '0;
-      step_missing      = FANOUT_W'(PORTS);
+      step_missing      = whole_missing(FANOUT_W'(PORTS));
       step_wait_count   = '0;
       step_expected_seq = '0;
     end else if (retire) begin
       step_hol     = '0;
-      step_missing = FANOUT_W'(PORTS);
+      step_missing = whole_missing(FANOUT_W'(PORTS));
       if (wait_count_q != '0) begin
         step_hol.valid   = 1'b1;
         step_hol.seq     = wait_q[0].seq;
         step_hol.cls     = wait_q[0].cls;
         step_hol.residue = wait_q[0].bitmap;
-        step_missing     = wait_q[0].missing;
+        step_missing     = whole_missing(wait_q[0].missing);
         step_wait_count  = wait_count_q - 1'b1;
       end
       for (int entry = 0; entry < WAIT_DEPTH - 1; entry++) begin
@@ -159,7 +183,7 @@ module lx_mcib_input
         hol_d.cls     = announced_cell.cls;
         hol_d.residue = announced_cell.bitmap;
         hol_d.age     = '0;
-        hol_missing_d = announced_cell.missing;
+        hol_missing_d = whole_missing(announced_cell.missing);
       end else begin
         wait_d[step_wait_count] = announced_cell;
         wait_count_d            = step_wait_count + 1'b1;
@@ -170,7 +194,7 @@ module lx_mcib_input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hol_q          <= '0;
-      hol_missing_q  <= FANOUT_W'(PORTS);
+      hol_missing_q  <= whole_missing(FANOUT_W'(PORTS));
       wait_q         <= '0;
       wait_count_q   <= '0;
       expected_seq_q <= '0;
@@ -233,18 +257,26 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // Valid, request row and weight (c1)
   // ---------------------------------------------------------------------------
-  // The missing count of the HOL is held from c0, so the fanout term is one
-  // narrow product and needs no subtractor.
+  // The missing count of the HOL is held from c0, so the fanout term is a
+  // short sum and one narrow product and needs no subtractor.
   localparam int unsigned FANOUT_TERM_W = WEIGHT_COEF_W + FANOUT_W;
 
   port_vec_t                     request_row;
+  logic      [     FANOUT_W-1:0] missing_sum;
   logic      [FANOUT_TERM_W-1:0] fanout_term;
   logic      [     WEIGHT_W-1:0] weight;
 
   assign request_row = hol_q.residue & out_mask;
 
+  always_comb begin
+    missing_sum = '0;
+    for (int part = 0; part < MISSING_PARTS; part++) begin
+      missing_sum = missing_sum + hol_missing_q[part];
+    end
+  end
+
   // Weight of the HOL cell
-  assign fanout_term = FANOUT_TERM_W'(weight_f) * FANOUT_TERM_W'(hol_missing_q);
+  assign fanout_term = FANOUT_TERM_W'(weight_f) * FANOUT_TERM_W'(missing_sum);
   assign weight      = age_term_q + WEIGHT_W'(fanout_term);
 
   // Request to lx_mcsel

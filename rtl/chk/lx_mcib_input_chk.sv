@@ -18,7 +18,7 @@ module lx_mcib_input_chk
     input logic                          hol_valid_q,
     input logic      [     MC_SEQ_W-1:0] hol_seq_q,
     input port_vec_t                     residue_q,
-    input logic      [     FANOUT_W-1:0] hol_missing_q,
+    input logic      [     FANOUT_W-1:0] missing_sum,
     input logic      [        AGE_W-1:0] age_q,
     input logic      [WEIGHT_COEF_W-1:0] weight_a,
     input logic      [     WEIGHT_W-1:0] age_term_q,
@@ -58,7 +58,7 @@ module lx_mcib_input_chk
   assert property (@(posedge clk) disable iff (!rst_n) hol_valid_q |-> (residue_q != '0));
 
   missing_count_follows_residue :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(hol_missing_q) == missing_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(missing_sum) == missing_expected);
 
   state_moves_only_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !commit_stage |=> $stable(
@@ -150,7 +150,7 @@ bind lx_mcib_input lx_mcib_input_chk u_lx_mcib_input_chk (
     .hol_valid_q   (hol_q.valid),
     .hol_seq_q     (hol_q.seq),
     .residue_q     (hol_q.residue),
-    .hol_missing_q (hol_missing_q),
+    .missing_sum   (missing_sum),
     .age_q         (hol_q.age),
     .weight_a      (weight_a),
     .age_term_q    (age_term_q),
