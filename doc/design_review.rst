@@ -193,10 +193,10 @@ target is named.
        and takes a second credit.
      - high
      - Two cycles are found before the rule. The weight is formed at c1 as a·age plus f times
-       the count of outputs missing from the residue. a·age is a true product and the count is
-       kept with the residue, both formed at c0. The compare, rank, roots, threshold and OPI take
-       c2 to c7, and the round-robin pick and the merge share c8, with the unicast result used as
-       a mask beside the pick.
+       the count of outputs missing from the residue. a·age is a true product formed at c0, and
+       the count is kept with the residue as four slice counts, formed at c0 and summed at c1.
+       The compare, rank, roots, threshold and OPI take c2 to c7, and the round-robin pick and
+       the merge share c8, with the unicast result used as a mask beside the pick.
      - The lx_mcsel proof at 4_1_10 (``make formal``). The 8_1_10 proof of ``make formal-long``
        passed only on the RTL before the stage strobes and is undecided on the current RTL. The
        reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
