@@ -22,14 +22,20 @@ module lx_mcsel_threshold
 
   localparam int unsigned BLOCK = 8;
   localparam int unsigned BLOCKS = (PORTS + BLOCK - 1) / BLOCK;
-  localparam int unsigned LOCAL_W = $clog2(BLOCK + 1);
+  localparam int unsigned LOCAL_W = $clog2(BLOCK);
+  localparam int unsigned TOTAL_W = LOCAL_W + 1;
+  localparam int unsigned SUM_W = MC_J_W + 1;
   localparam int unsigned RANKS = 1 << PORT_W;
 
   // ---------------------------------------------------------------------------
-  // Effective ranks (c5)
+  // Effective ranks and block totals (c5)
   // ---------------------------------------------------------------------------
-  port_vec_t effective;
-  port_vec_t effective_q;
+  port_vec_t                                 effective;
+  port_vec_t                                 effective_q;
+  logic      [BLOCKS*BLOCK-1:0]              effective_padded;
+  logic      [      BLOCKS-1:0][TOTAL_W-1:0] block_total;
+  logic      [      BLOCKS-1:0][TOTAL_W-1:0] block_total_q;
+  logic      [       SUM_W-1:0]              count_offset_q;
 
   // Ranks at the root of an output
   always_comb begin
@@ -42,66 +48,90 @@ module lx_mcsel_threshold
     end
   end
 
+  assign effective_padded = (BLOCKS * BLOCK)'(effective);
+
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block_total
+    lx_mc_popcount #(
+        .WIDTH  (BLOCK),
+        .COUNT_W(TOTAL_W)
+    ) u_block_count (
+        .bits (effective_padded[block*BLOCK+:BLOCK]),
+        .count(block_total[block])
+    );
+  end
+
+  // The count of effective ranks is offset by 2^MC_J_W - j, so that a count
+  // below j is a sum whose top bit is clear and no compare with j is needed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      effective_q <= '0;
+      effective_q    <= '0;
+      block_total_q  <= '0;
+      count_offset_q <= SUM_W'(1 << MC_J_W);
     end else if (effective_stage) begin
-      effective_q <= effective;
+      effective_q    <= effective;
+      block_total_q  <= block_total;
+      count_offset_q <= SUM_W'(1 << MC_J_W) - SUM_W'(iterations);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Effective ranks ahead of each rank (c6)
+  // Weighted ranks and threshold (c6)
   // ---------------------------------------------------------------------------
-  logic      [BLOCKS*BLOCK-1:0]                           effective_padded;
-  logic      [      BLOCKS-1:0][LOCAL_W-1:0]              block_total;
-  logic      [      BLOCKS-1:0][ MC_J_W-1:0]              block_before;
-  logic      [      BLOCKS-1:0][  BLOCK-1:0][LOCAL_W-1:0] local_before;
-  logic      [      MC_J_W-1:0]                           effective_total;
-  logic      [       PORTS-1:0]                           weighted_d;
-  logic                                                   weighted_end;
-  port_vec_t                                              threshold_d;
-  port_vec_t                                              threshold_q;
+  logic      [BLOCKS*BLOCK-1:0]                         counted_padded;
+  logic      [        BLOCKS:0][SUM_W-1:0]              block_base;
+  logic      [      BLOCKS-1:0][BLOCK-1:0][LOCAL_W-1:0] local_before;
+  logic      [  BLOCKS*BLOCK:0]                         weighted_all;
+  port_vec_t                                            weighted_d;
+  port_vec_t                                            threshold_d;
+  port_vec_t                                            threshold_q;
 
-  assign effective_padded = (BLOCKS * BLOCK)'(effective_q);
+  // Rank BLOCK * block + position is weighted when the offset count of the
+  // blocks below plus the local count stays under 2^MC_J_W. The local count
+  // is at most BLOCK - 1, so only the low bits of the base are added to it.
+  function automatic logic under_limit(input logic [SUM_W-1:0] base,
+                                       input logic [LOCAL_W-1:0] local_count);
+    return !base[SUM_W-1] && !((&base[SUM_W-2:LOCAL_W]) && (local_count > ~base[LOCAL_W-1:0]));
+  endfunction
 
-  // Counts are formed in blocks of eight and offset by the blocks below, which
-  // keeps the stage two small adds deep instead of a 64-bit prefix chain.
+  assign counted_padded = (BLOCKS * BLOCK)'(effective_q);
+
+  // Each sum is written from its top operand down, so that no two sums share
+  // a partial sum and each one maps to its own carry-save tree.
   always_comb begin
+    for (int block = 0; block <= BLOCKS; block++) begin
+      logic [SUM_W-1:0] sum;
+      sum = '0;
+      for (int below = block - 1; below >= 0; below--) begin
+        sum = sum + SUM_W'(block_total_q[below]);
+      end
+      block_base[block] = sum + count_offset_q;
+    end
+
     for (int block = 0; block < BLOCKS; block++) begin
-      logic [LOCAL_W-1:0] count;
-      count = '0;
       for (int position = 0; position < BLOCK; position++) begin
+        logic [LOCAL_W-1:0] count;
+        count = '0;
+        for (int earlier = position - 1; earlier >= 0; earlier--) begin
+          count = count + LOCAL_W'(counted_padded[block*BLOCK+earlier]);
+        end
         local_before[block][position] = count;
-        count = count + LOCAL_W'(effective_padded[block*BLOCK+position]);
       end
-      block_total[block] = count;
     end
 
     for (int block = 0; block < BLOCKS; block++) begin
-      block_before[block] = '0;
-      for (int below = 0; below < block; below++) begin
-        block_before[block] = block_before[block] + MC_J_W'(block_total[below]);
+      for (int position = 0; position < BLOCK; position++) begin
+        weighted_all[block*BLOCK+position] =
+            under_limit(block_base[block], local_before[block][position]);
       end
     end
-
-    effective_total = block_before[BLOCKS-1] + MC_J_W'(block_total[BLOCKS-1]);
-    weighted_end    = effective_total < iterations;
-
-    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
-      weighted_d[rank_value] = (block_before[rank_value/BLOCK] +
-          MC_J_W'(local_before[rank_value/BLOCK][rank_value%BLOCK])) < iterations;
-    end
+    weighted_all[BLOCKS*BLOCK] = !block_base[BLOCKS][SUM_W-1];
   end
 
   // Last weighted rank T
   always_comb begin
     for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
-      if (rank_value == PORTS - 1) begin
-        threshold_d[rank_value] = weighted_d[rank_value] && !weighted_end;
-      end else begin
-        threshold_d[rank_value] = weighted_d[rank_value] && !weighted_d[rank_value+1];
-      end
+      weighted_d[rank_value]  = weighted_all[rank_value];
+      threshold_d[rank_value] = weighted_all[rank_value] && !weighted_all[rank_value+1];
     end
   end
 
