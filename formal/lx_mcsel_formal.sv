@@ -304,7 +304,8 @@ module lx_mcsel_formal
     end
     if (rst_n && counted) begin
       weighted_ranks_are_reference : assert (u_mcsel.rank_weighted == rank_weighted_reference);
-      threshold_is_reference : assert (u_mcsel.u_threshold.threshold_q == threshold_reference);
+      threshold_is_reference :
+      assert (u_mcsel.u_threshold.threshold_q == {STROBE_COPIES{threshold_reference}});
     end
     if (rst_n && merge_cycle) begin
       window_is_reference : assert (u_mcsel.opi_after == window_reference);

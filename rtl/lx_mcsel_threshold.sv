@@ -23,19 +23,19 @@ module lx_mcsel_threshold
   localparam int unsigned BLOCK = 8;
   localparam int unsigned BLOCKS = (PORTS + BLOCK - 1) / BLOCK;
   localparam int unsigned LOCAL_W = $clog2(BLOCK);
-  localparam int unsigned TOTAL_W = LOCAL_W + 1;
   localparam int unsigned SUM_W = MC_J_W + 1;
+  localparam int unsigned PAIRS = BLOCKS * BLOCK / 2;
   localparam int unsigned RANKS = 1 << PORT_W;
 
   // ---------------------------------------------------------------------------
-  // Effective ranks and block totals (c5)
+  // Effective ranks (c5)
   // ---------------------------------------------------------------------------
-  port_vec_t                                 effective;
-  port_vec_t                                 effective_q;
-  logic      [BLOCKS*BLOCK-1:0]              effective_padded;
-  logic      [      BLOCKS-1:0][TOTAL_W-1:0] block_total;
-  logic      [      BLOCKS-1:0][TOTAL_W-1:0] block_total_q;
-  logic      [       SUM_W-1:0]              count_offset_q;
+  port_vec_t                         effective;
+  port_vec_t                         effective_q;
+  logic      [BLOCKS*BLOCK-1:0]      effective_padded;
+  logic      [       PAIRS-1:0][1:0] pair_total;
+  logic      [       PAIRS-1:0][1:0] pair_total_q;
+  logic      [       SUM_W-1:0]      count_offset_q;
 
   // Ranks at the root of an output
   always_comb begin
@@ -48,16 +48,13 @@ module lx_mcsel_threshold
     end
   end
 
+  // Effective ranks are also counted in pairs, which halves the sums of c6
   assign effective_padded = (BLOCKS * BLOCK)'(effective);
 
-  for (genvar block = 0; block < BLOCKS; block++) begin : g_block_total
-    lx_mc_popcount #(
-        .WIDTH  (BLOCK),
-        .COUNT_W(TOTAL_W)
-    ) u_block_count (
-        .bits (effective_padded[block*BLOCK+:BLOCK]),
-        .count(block_total[block])
-    );
+  always_comb begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      pair_total[pair] = {1'b0, effective_padded[2*pair]} + {1'b0, effective_padded[2*pair+1]};
+    end
   end
 
   // The count of effective ranks is offset by 2^MC_J_W - j, so that a count
@@ -65,11 +62,11 @@ module lx_mcsel_threshold
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       effective_q    <= '0;
-      block_total_q  <= '0;
+      pair_total_q   <= '0;
       count_offset_q <= SUM_W'(1 << MC_J_W);
     end else if (effective_stage) begin
       effective_q    <= effective;
-      block_total_q  <= block_total;
+      pair_total_q   <= pair_total;
       count_offset_q <= SUM_W'(1 << MC_J_W) - SUM_W'(iterations);
     end
   end
@@ -77,13 +74,13 @@ module lx_mcsel_threshold
   // ---------------------------------------------------------------------------
   // Weighted ranks and threshold (c6)
   // ---------------------------------------------------------------------------
-  logic      [BLOCKS*BLOCK-1:0]                         counted_padded;
-  logic      [        BLOCKS:0][SUM_W-1:0]              block_base;
-  logic      [      BLOCKS-1:0][BLOCK-1:0][LOCAL_W-1:0] local_before;
-  logic      [  BLOCKS*BLOCK:0]                         weighted_all;
-  port_vec_t                                            weighted_d;
-  port_vec_t                                            threshold_d;
-  port_vec_t                                            threshold_q;
+  logic      [ BLOCKS*BLOCK-1:0]                         counted_padded;
+  logic      [         BLOCKS:0][SUM_W-1:0]              block_base;
+  logic      [       BLOCKS-1:0][BLOCK-1:0][LOCAL_W-1:0] local_before;
+  logic      [   BLOCKS*BLOCK:0]                         weighted_all;
+  port_vec_t                                             weighted_d;
+  port_vec_t                                             threshold_d;
+  port_vec_t [STROBE_COPIES-1:0]                         threshold_q;
 
   // Rank BLOCK * block + position is weighted when the offset count of the
   // blocks below plus the local count stays under 2^MC_J_W. The local count
@@ -101,8 +98,8 @@ module lx_mcsel_threshold
     for (int block = 0; block <= BLOCKS; block++) begin
       logic [SUM_W-1:0] sum;
       sum = '0;
-      for (int below = block - 1; below >= 0; below--) begin
-        sum = sum + SUM_W'(block_total_q[below]);
+      for (int below = block * BLOCK / 2 - 1; below >= 0; below--) begin
+        sum = sum + SUM_W'(pair_total_q[below]);
       end
       block_base[block] = sum + count_offset_q;
     end
@@ -138,19 +135,30 @@ module lx_mcsel_threshold
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_weighted <= '0;
-      threshold_q   <= '0;
     end else if (count_stage) begin
       rank_weighted <= weighted_d;
-      threshold_q   <= threshold_d;
+    end
+  end
+
+  // Each group of inputs looks up T in a copy of its own, because one
+  // register would drive every OPI lookup through a long buffer chain.
+  for (genvar group = 0; group < STROBE_COPIES; group++) begin : g_threshold
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        threshold_q[group] <= '0;
+      end else if (count_stage) begin
+        threshold_q[group] <= threshold_d;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Output pointer index and its window (c7)
   // ---------------------------------------------------------------------------
-  logic      [PORTS-1:0][PORT_W-1:0] window_rank_q;
-  logic      [RANKS-1:0]             threshold_padded;
-  port_vec_t                         opi_onehot;
+  logic      [        PORTS-1:0][PORT_W-1:0] window_rank_q;
+  logic      [STROBE_COPIES-1:0][ RANKS-1:0] threshold_padded;
+  port_vec_t                                 opi_onehot;
 
   // The ranks are copied at c6 so that the window starts at its own flops and
   // not at the rank register, which also loads every pick tree. The copy uses
@@ -163,13 +171,17 @@ module lx_mcsel_threshold
     end
   end
 
-  assign threshold_padded = RANKS'(threshold_q);
+  always_comb begin
+    for (int group = 0; group < STROBE_COPIES; group++) begin
+      threshold_padded[group] = RANKS'(threshold_q[group]);
+    end
+  end
 
   // One-hot OPI
   always_comb begin
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       opi_onehot[input_port] = request_valid[input_port] &&
-          threshold_padded[window_rank_q[input_port]];
+          threshold_padded[input_port/STROBE_GROUP][window_rank_q[input_port]];
     end
   end
 
@@ -178,7 +190,7 @@ module lx_mcsel_threshold
     if (!rst_n) begin
       pointer_after <= '0;
     end else if (window_stage) begin
-      pointer_after <= (threshold_q != '0) ? above_lowest(opi_onehot) : rotate_after;
+      pointer_after <= (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
     end
   end
 

@@ -21,7 +21,7 @@ module lx_mcsel_chk
     input port_t                                          rotate_q,
     input logic           [       MC_J_W-1:0]             iterations_q,
     input port_vec_t                                      effective_q,
-    input port_vec_t                                      threshold_q,
+    input port_vec_t      [STROBE_COPIES-1:0]             threshold_q,
     input port_vec_t                                      rank_weighted,
     input logic           [        PORTS-1:0][PORT_W-1:0] window_rank_q,
     input port_vec_t                                      opi_after,
@@ -255,7 +255,7 @@ module lx_mcsel_chk
 
   threshold_at_jth_effective_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_cycle |-> (threshold_q == threshold_expected) &&
+      merge_cycle |-> (threshold_q == {STROBE_COPIES{threshold_expected}}) &&
       (rank_weighted == rank_weighted_expected));
 
   window_ranks_match_rank :
