@@ -61,6 +61,21 @@ module lx_mcsel_rank
     end
   end
 
+  // The valid flags are taken at c2 as well, so that the rank count of c3
+  // starts at flops of this unit and not at the request flops of lx_mcib,
+  // whose valid also loads every pick column.
+  port_vec_t compared_valid_q;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_valid
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        compared_valid_q[port] <= 1'b0;
+      end else if (compare_stage[port/STROBE_GROUP]) begin
+        compared_valid_q[port] <= request_valid[port];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Rank (c3)
   // ---------------------------------------------------------------------------
@@ -72,8 +87,8 @@ module lx_mcsel_rank
     beaten_by = '0;
     for (int lower = 0; lower < PORTS; lower++) begin
       for (int upper = lower + 1; upper < PORTS; upper++) begin
-        beaten_by[upper][lower] = lower_wins_q[pair] && request_valid[lower];
-        beaten_by[lower][upper] = !lower_wins_q[pair] && request_valid[upper];
+        beaten_by[upper][lower] = lower_wins_q[pair] && compared_valid_q[lower];
+        beaten_by[lower][upper] = !lower_wins_q[pair] && compared_valid_q[upper];
         pair++;
       end
     end
@@ -94,7 +109,7 @@ module lx_mcsel_rank
       if (!rst_n) begin
         rank[port] <= '0;
       end else if (rank_stage) begin
-        rank[port] <= request_valid[port] ? rank_d : '0;
+        rank[port] <= compared_valid_q[port] ? rank_d : '0;
       end
     end
   end
