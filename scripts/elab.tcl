@@ -95,7 +95,8 @@ if {$cfg_bits == 0} {
 # those of lx_pkg (QUIET_SLOTS_W, WEIGHT_COEF_W, MC_J_W, MC_SLOTS_W). A strobe
 # with a single copy counts one bit: three in lx_voq and lx_cred, two in
 # lx_merge and six in lx_mcsel. The pick strobe of lx_mcsel exists only in
-# slots of eleven cycles or more.
+# slots of eleven cycles or more, and lx_mcsel keeps a PORTS-bit copy of its
+# threshold for every group of eight inputs.
 set ports       $::env(ELAB_PORTS)
 set slot_cycles $::env(ELAB_SLOT_CYCLES)
 set copies      [expr {($ports + 7) / 8}]
@@ -107,7 +108,7 @@ set expected_bits [dict create \
   u_voq   [expr {$copies + 3 + $banks}] \
   u_cred  [expr {2 * $copies + 3 + 2 * $ports}] \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
-  u_mcsel [expr {6 + 2 * $copies + $pick_copies + 7}] \
+  u_mcsel [expr {6 + 2 * $copies + $pick_copies + 7 + $copies * $ports}] \
   u_ucm   $copies \
   u_merge [expr {$copies + 2 + 5}] \
   u_xcfg  $copies \
