@@ -22,14 +22,20 @@ module lx_mcsel_threshold
 
   localparam int unsigned BLOCK = 8;
   localparam int unsigned BLOCKS = (PORTS + BLOCK - 1) / BLOCK;
-  localparam int unsigned LOCAL_W = $clog2(BLOCK + 1);
+  localparam int unsigned LOCAL_W = $clog2(BLOCK);
+  localparam int unsigned SUM_W = MC_J_W + 1;
+  localparam int unsigned PAIRS = BLOCKS * BLOCK / 2;
   localparam int unsigned RANKS = 1 << PORT_W;
 
   // ---------------------------------------------------------------------------
   // Effective ranks (c5)
   // ---------------------------------------------------------------------------
-  port_vec_t effective;
-  port_vec_t effective_q;
+  port_vec_t                         effective;
+  port_vec_t                         effective_q;
+  logic      [BLOCKS*BLOCK-1:0]      effective_padded;
+  logic      [       PAIRS-1:0][1:0] pair_total;
+  logic      [       PAIRS-1:0][1:0] pair_total_q;
+  logic      [       SUM_W-1:0]      count_offset_q;
 
   // Ranks at the root of an output
   always_comb begin
@@ -42,85 +48,117 @@ module lx_mcsel_threshold
     end
   end
 
+  // Effective ranks are also counted in pairs, which halves the sums of c6
+  assign effective_padded = (BLOCKS * BLOCK)'(effective);
+
+  always_comb begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      pair_total[pair] = {1'b0, effective_padded[2*pair]} + {1'b0, effective_padded[2*pair+1]};
+    end
+  end
+
+  // The count of effective ranks is offset by 2^MC_J_W - j, so that a count
+  // below j is a sum whose top bit is clear and no compare with j is needed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      effective_q <= '0;
+      effective_q    <= '0;
+      pair_total_q   <= '0;
+      count_offset_q <= SUM_W'(1 << MC_J_W);
     end else if (effective_stage) begin
-      effective_q <= effective;
+      effective_q    <= effective;
+      pair_total_q   <= pair_total;
+      count_offset_q <= SUM_W'(1 << MC_J_W) - SUM_W'(iterations);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Effective ranks ahead of each rank (c6)
+  // Weighted ranks and threshold (c6)
   // ---------------------------------------------------------------------------
-  logic      [BLOCKS*BLOCK-1:0]                           effective_padded;
-  logic      [      BLOCKS-1:0][LOCAL_W-1:0]              block_total;
-  logic      [      BLOCKS-1:0][ MC_J_W-1:0]              block_before;
-  logic      [      BLOCKS-1:0][  BLOCK-1:0][LOCAL_W-1:0] local_before;
-  logic      [      MC_J_W-1:0]                           effective_total;
-  logic      [       PORTS-1:0]                           weighted_d;
-  logic                                                   weighted_end;
-  port_vec_t                                              threshold_d;
-  port_vec_t                                              threshold_q;
+  logic      [ BLOCKS*BLOCK-1:0]                         counted_padded;
+  logic      [         BLOCKS:0][SUM_W-1:0]              block_base;
+  logic      [       BLOCKS-1:0][BLOCK-1:0][LOCAL_W-1:0] local_before;
+  logic      [   BLOCKS*BLOCK:0]                         weighted_all;
+  port_vec_t                                             weighted_d;
+  port_vec_t                                             threshold_d;
+  port_vec_t [STROBE_COPIES-1:0]                         threshold_q;
 
-  assign effective_padded = (BLOCKS * BLOCK)'(effective_q);
+  // Rank BLOCK * block + position is weighted when the offset count of the
+  // blocks below plus the local count stays under 2^MC_J_W. The local count
+  // is at most BLOCK - 1, so only the low bits of the base are added to it.
+  function automatic logic under_limit(input logic [SUM_W-1:0] base,
+                                       input logic [LOCAL_W-1:0] local_count);
+    return !base[SUM_W-1] && !((&base[SUM_W-2:LOCAL_W]) && (local_count > ~base[LOCAL_W-1:0]));
+  endfunction
 
-  // Counts are formed in blocks of eight and offset by the blocks below, which
-  // keeps the stage two small adds deep instead of a 64-bit prefix chain.
+  assign counted_padded = (BLOCKS * BLOCK)'(effective_q);
+
+  // Each sum is written from its top operand down, so that no two sums share
+  // a partial sum and each one maps to its own carry-save tree.
   always_comb begin
+    for (int block = 0; block <= BLOCKS; block++) begin
+      logic [SUM_W-1:0] sum;
+      sum = '0;
+      for (int below = block * BLOCK / 2 - 1; below >= 0; below--) begin
+        sum = sum + SUM_W'(pair_total_q[below]);
+      end
+      block_base[block] = sum + count_offset_q;
+    end
+
     for (int block = 0; block < BLOCKS; block++) begin
-      logic [LOCAL_W-1:0] count;
-      count = '0;
       for (int position = 0; position < BLOCK; position++) begin
+        logic [LOCAL_W-1:0] count;
+        count = '0;
+        for (int earlier = position - 1; earlier >= 0; earlier--) begin
+          count = count + LOCAL_W'(counted_padded[block*BLOCK+earlier]);
+        end
         local_before[block][position] = count;
-        count = count + LOCAL_W'(effective_padded[block*BLOCK+position]);
       end
-      block_total[block] = count;
     end
 
     for (int block = 0; block < BLOCKS; block++) begin
-      block_before[block] = '0;
-      for (int below = 0; below < block; below++) begin
-        block_before[block] = block_before[block] + MC_J_W'(block_total[below]);
+      for (int position = 0; position < BLOCK; position++) begin
+        weighted_all[block*BLOCK+position] =
+            under_limit(block_base[block], local_before[block][position]);
       end
     end
-
-    effective_total = block_before[BLOCKS-1] + MC_J_W'(block_total[BLOCKS-1]);
-    weighted_end    = effective_total < iterations;
-
-    for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
-      weighted_d[rank_value] = (block_before[rank_value/BLOCK] +
-          MC_J_W'(local_before[rank_value/BLOCK][rank_value%BLOCK])) < iterations;
-    end
+    weighted_all[BLOCKS*BLOCK] = !block_base[BLOCKS][SUM_W-1];
   end
 
   // Last weighted rank T
   always_comb begin
     for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
-      if (rank_value == PORTS - 1) begin
-        threshold_d[rank_value] = weighted_d[rank_value] && !weighted_end;
-      end else begin
-        threshold_d[rank_value] = weighted_d[rank_value] && !weighted_d[rank_value+1];
-      end
+      weighted_d[rank_value]  = weighted_all[rank_value];
+      threshold_d[rank_value] = weighted_all[rank_value] && !weighted_all[rank_value+1];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rank_weighted <= '0;
-      threshold_q   <= '0;
     end else if (count_stage) begin
       rank_weighted <= weighted_d;
-      threshold_q   <= threshold_d;
+    end
+  end
+
+  // Each group of inputs looks up T in a copy of its own, because one
+  // register would drive every OPI lookup through a long buffer chain.
+  for (genvar group = 0; group < STROBE_COPIES; group++) begin : g_threshold
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        threshold_q[group] <= '0;
+      end else if (count_stage) begin
+        threshold_q[group] <= threshold_d;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Output pointer index and its window (c7)
   // ---------------------------------------------------------------------------
-  logic      [PORTS-1:0][PORT_W-1:0] window_rank_q;
-  logic      [RANKS-1:0]             threshold_padded;
-  port_vec_t                         opi_onehot;
+  logic      [        PORTS-1:0][PORT_W-1:0] window_rank_q;
+  logic      [STROBE_COPIES-1:0][ RANKS-1:0] threshold_padded;
+  port_vec_t                                 opi_onehot;
 
   // The ranks are copied at c6 so that the window starts at its own flops and
   // not at the rank register, which also loads every pick tree. The copy uses
@@ -133,13 +171,17 @@ module lx_mcsel_threshold
     end
   end
 
-  assign threshold_padded = RANKS'(threshold_q);
+  always_comb begin
+    for (int group = 0; group < STROBE_COPIES; group++) begin
+      threshold_padded[group] = RANKS'(threshold_q[group]);
+    end
+  end
 
   // One-hot OPI
   always_comb begin
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       opi_onehot[input_port] = request_valid[input_port] &&
-          threshold_padded[window_rank_q[input_port]];
+          threshold_padded[input_port/STROBE_GROUP][window_rank_q[input_port]];
     end
   end
 
@@ -148,7 +190,7 @@ module lx_mcsel_threshold
     if (!rst_n) begin
       pointer_after <= '0;
     end else if (window_stage) begin
-      pointer_after <= (threshold_q != '0) ? above_lowest(opi_onehot) : rotate_after;
+      pointer_after <= (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
     end
   end
 
