@@ -175,30 +175,30 @@ peak memory for the sizing runs and the link, so none is stated for them.
 5 Whole Top at 16/4/12
 ======================
 
-``make synth SYNTH_PORTS=16`` synthesizes the whole top flat. The run on the RTL of commit
-90198e4 is summed up in the table below.
+``make synth SYNTH_PORTS=16`` synthesizes the whole top flat and times it with the allowance of
+section 2. The run on the RTL of commit 9a648cb, made in a clean build folder beside other runs
+on a machine of eight cores, is summed up in the table below.
 
 =========================  =================================================
 Quantity                   Value
 =========================  =================================================
-Cells as synthesized       206,438
+Cells as synthesized       212,361
 Port buffers               1,212
-``repair_design`` buffers  14,008
-Cells after buffering      221,658
-Flops                      29,489
+``repair_design`` buffers  14,534
+Cells after buffering      228,107
+Flops                      30,661
 Register-file tiles        8 (one 128 x 64 tile for each VOQ bank)
-Worst setup slack          +424.6 ps, HOL cell to request row of lx_mcib
-Reset recovery / removal   +1,637.4 ps / +38.0 ps, reset net ideal
+Setup allowance            256 ps
+Worst setup slack          +312.4 ps, data slot of lx_slot to parity of lx_xcfg
+Reset recovery / removal   +1,381.4 ps / +38.0 ps, reset net ideal
 Failing endpoints          none
-Run time                   27 minutes on three cores shared with ``.ci/run``
-Peak memory                1.6 GB
+Yosys run time             11 minutes, peak 0.9 GB (1.6 GB for its metrics pass)
 =========================  =================================================
 
-Every array over 1,024 bits maps to register-file tiles. On commits 0d1e7d7 and 27e7cbf the worst
-path, +499.9 ps, ran from the running flop of lx_slot through the commit multiplexer of lx_csr
-back to the configuration prelaunch flop of lx_slot. On 90198e4 the worst
-path from lx_slot to lx_slot has +717.2 ps, and lx_slot no longer limits CFG_LEAD a second time
-on that path.
+Every array over 1,024 bits maps to register-file tiles. The next worst paths run from the APB
+address into the event counters of lx_csr (+343.0 ps) and from the running flop of lx_slot to its
+configuration prelaunch flop (+345.8 ps). On commit 90198e4, before the allowance and the release
+changes, the same run gave 221,658 cells, 29,489 flops and a worst slack of +424.6 ps in lx_mcib.
 
 6 Layout at 16/4/12
 ===================
@@ -359,7 +359,7 @@ Command                              Check                                      
 ===================================  =================================================  ======
 
 The run ended with 2 passed and 0 failed. The netlist was made by ``make synth SYNTH_PORTS=16``
-from the RTL of commit 90198e4, before the wire allowance of section 2.
+from the RTL of commit 9a648cb (section 5). The netlist test took 386 s.
 
 9 CI Cost
 =========

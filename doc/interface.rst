@@ -981,10 +981,10 @@ lx_mcib HOL cell, fanout count and age term     c0        c0        c0        c0
 lx_mcib valid, request row and weight           c1        c1        c1        c1         c1         c1         c1
 lx_mcsel rp, j                                  c0        c0        c0        c0         c0         c0         c0
 lx_mcsel rp thermometers                        c1        c1        c1        c1         c1         c1         c1
-lx_mcsel pairwise compare                       c2        c2        c2        c2         c2         c2         c2
+lx_mcsel pairwise compare, valid flags          c2        c2        c2        c2         c2         c2         c2
 lx_mcsel rank                                   c3        c3        c3        c3         c3         c3         c3
 lx_mcsel lower levels of the minimum trees      c4        c4        c4        c4         c4         c4         c4
-lx_mcsel roots, effective ranks                 c5        c5        c5        c5         c5         c5         c5
+lx_mcsel roots, effective ranks and pair sums   c5        c5        c5        c5         c5         c5         c5
 lx_mcsel threshold, weighted ranks              c6        c6        c6        c6         c6         c6         c6
 lx_mcsel OPI window, weighted flag, early pick  c7        c7        c7        c7         c7         c7         c7
 lx_mcsel multicast grant                        none      c8        c8        c8         c8         c8         c8
@@ -992,7 +992,7 @@ lx_ucm pointers                                 c0        c0        c0        c0
 lx_ucm grants                                   c1 to c5  c1 to c7  c1 to c7  c1 to c9   c1 to c9   c1 to c11  c1 to c11
 lx_ucm accepts and unicast match                c2 to c6  c2 to c8  c2 to c8  c2 to c10  c2 to c10  c2 to c12  c2 to c12
 lx_merge slot ratio accumulator                 c0        c0        c0        c0         c0         c0         c0
-lx_merge data slot and ownership                c1        c1        c1        c1         c1         c1         c1
+lx_merge data slot, ownership, reserved slot    c1        c1        c1        c1         c1         c1         c1
 lx_merge final matching                         c8        c9        c10       c11        c12        c13        c14
 ==============================================  ========  ========  ========  =========  =========  =========  =========
 
@@ -1049,7 +1049,10 @@ lx_merge   merge_all_in_grant          lx_in_grant_t [PORTS]          final gran
 lx_merge   merge_all_out_grant         lx_out_grant_t [PORTS]         final grant per output, same timing
 lx_merge   merge_all_idle              port_vec_t                     inputs granted nothing, same timing
 lx_merge   merge_all_live              port_vec_t                     ports live in this matching, same timing
+lx_merge   merge_csr_reserved          slot_t                         x0 of the last CFG_LEAD rise, from c2 of its slot
+lx_ctx     ctx_csr_event               port_vec_t                     LAUNCH_LATE per port, cycle E of section 15.1
 lx_csr     csr_all_cfg_ahead           lx_cfg_t                       active registers of the next cycle
+lx_csr     csr_merge_rise_ahead        logic                          1 in the last cycle before a boundary that takes a rise
 =========  ==========================  =============================  ==========================================
 
 The final matching registers hold an empty matching with ``valid`` 0 until M(0) is merged.

@@ -68,35 +68,35 @@ and section 2 of the design review.
 
 The results are given in the table below, each with the make target that measured it and the
 commit of the RTL it ran on. Runs on the default build are at 64/4/12. Where a printed figure has
-not been read again since the commit that first stated it, that commit is named beside 90198e4,
-on which the test last passed in CI. The synthesis figures predate the wire allowance of section 2
-of the implementation document and have not yet been measured with it.
+not been read again since the commit that first stated it, that commit is named. Commit 9a648cb
+and commit 9d742f4, which only moves one coverage exclusion, hold the same design and tests.
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
-| Grant words, configuration words and `irq_o` equal to the reference model on every cycle | 198 passed and 0 failed: the 124 top-level tests of `top.list` at all eight sets that are not known issues, the checks of the four unit testbenches and the match-size report of `unicast_bernoulli_64_4_12` | `make test` | 90198e4 |
-| Request-to-earliest-grant latency fixed and at most three slots | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12 and the four range sets | `make test` (`latency_fixed_three_slots_*`) | 90198e4 |
-| Uniform Bernoulli unicast at 95 % load, accepted at least 94 % of offered, 4,000 slots | 0.9986 at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second | `make test` (`throughput_uniform_95_load_short`) | a8ff3e6 (figure), 90198e4 |
+| Grant words, configuration words and `irq_o` equal to the reference model on every cycle | 223 passed and 0 failed: the 147 top-level tests of `top.list` at all eight sets that are not known issues, the match-size report of `unicast_bernoulli_64_4_12` and the checks of the five unit testbenches | `make test` | 9a648cb |
+| Request-to-earliest-grant latency fixed and at most three slots | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12, the four range sets and four sets with fibers of fractional slots | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 9a648cb |
+| No word that carries cells held shorter than its slot, across CFG_LEAD rises | no such word in any top-level test, 19 tests of rises beside CFG_DELAY changes, slews and the slot number wrap | `make test` (`lead_*` and the harness word check) | 9a648cb |
+| Uniform Bernoulli unicast at 95 % load, accepted at least 94 % of offered, 4,000 slots | 0.9986 at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second | `make test` (`throughput_uniform_95_load_short`) | 9a648cb |
 | The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) | 07928e3, ebb07e4 |
-| Unicast match size against the maximum (SciPy) at 80 % load | 86.7 % of the maximum bipartite matching over 2,243 matchings | `make test` (`unicast_bernoulli_64_4_12`) | a8ff3e6 (figure), 90198e4 |
+| Unicast match size against the maximum (SciPy) at 80 % load | 86.7 % of the maximum bipartite matching over 2,243 matchings | `make test` (`unicast_bernoulli_64_4_12`) | 9a648cb |
 | The same at 90 % load and S = 10 | 90.7 % over 20,270 matchings | `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) | 07928e3, ebb07e4 |
-| HOL bound M + f·N/a − 1, multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15 and WEIGHT_F 1, longest HOL wait 14 matchings | `make test` (`mc_hol_bound_64_ports`) | b1579f3 (figure), 90198e4 |
+| HOL bound M + f·N/a − 1, multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15 and WEIGHT_F 1, longest HOL wait 14 matchings | `make test` (`mc_hol_bound_64_ports`) | 9a648cb |
 | The same over 20,000 slots | no cell past the bound, longest HOL wait 19 matchings | `make -C dv test-long` (`mc_hol_bound_64_ports_long`) | 07928e3, ebb07e4 |
 | Highest multicast load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` | ef74056 (figure) |
 | j = 8 within 15 % of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid below 1.19, so missed | `make -C dv study`, `make -C dv study-grid` | ef74056 (figure) |
-| The same on the RTL against the model's pure WBA on the same arrivals, 3,000 slots | 1.21 (seed 39), missed | `make test` (`mc_target_cell_delay_j8`) | df75dfe (figure), 90198e4 (fails as listed) |
+| The same on the RTL against the model's pure WBA on the same arrivals, 3,000 slots | 1.208 (seed 39, RTL 11.31 slots, model 9.36 slots), missed | `make test` (`mc_target_cell_delay_j8`) | 9a648cb (fails as listed) |
 | The same over 20,000 slots | 1.17 (seed 105), 1.166 on ebb07e4, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 07928e3, ebb07e4 |
-| Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (419 of 419), 100.0 % of branches (440 of 440), 31 of 31 cover points | `make coverage` | 90198e4 |
-| Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch (8/1/10, depth 12), lx_merge (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | 90198e4 |
+| Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (457 of 457), 100.0 % of branches (462 of 462), 34 of 34 cover points | `make coverage` | 9d742f4 |
+| Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch with late starts (8/1/10, depth 16), lx_merge with data-slot ownership (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | 9a648cb |
 | Effective-iteration rule of lx_mcsel at 8/1/10, depth 14 | undecided, base case past the limit of 3,600 s | `make formal-long` | 664f70b |
-| 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 25 killed and 5 proved equivalent (m16, m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m19, m21, m22 and m27 left the table with their lines, and m31 to m36 were drawn in their place | `make mutants` | 90198e4 |
+| 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | 9a648cb |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, about four minutes | `make model` | df75dfe (figure) |
 | CI within half an hour | every target passed in 1,290 s on eight cores | `.ci/run` | 90198e4 |
-| Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | 90198e4 |
-| Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement | no failing endpoint, worst +424.6 ps (lx_mcib), 221,658 cells, cell delays only | `make synth SYNTH_PORTS=16` | 90198e4 |
+| Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | 9a648cb |
+| Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,107 cells, cell delays only | `make synth SYNTH_PORTS=16` | 9a648cb |
 | Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement | no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | cfbabd9 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, slow corner, before placement | no failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | 664f70b |
-| Layout at 16/4/12, unit by unit | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for nine units whole, lx_voq by its bank and history, and lx_ctx_port. lx_ctx whole stopped in clock-tree synthesis | `make pnr` | 664f70b, a40c266, 90b881d, 50f3d35 |
+| Layout at 16/4/12, unit by unit, on RTL before the release changes | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for nine units whole, lx_voq by its bank and history, and lx_ctx_port. lx_ctx whole stopped in clock-tree synthesis. The release RTL is not laid out | `make pnr` | 664f70b, a40c266, 90b881d, 50f3d35 |
 
 The long runs, the eight-port proof and the gate netlist checks are described in sections 2, 5
 and 6 of the test plan, and every synthesis and layout run in sections 3 to 7 of the
