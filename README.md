@@ -77,15 +77,15 @@ and commit 9d742f4, which only moves one coverage exclusion, hold the same desig
 | Request-to-earliest-grant latency fixed and at most three slots | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12, the four range sets and four sets with fibers of fractional slots | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 9a648cb |
 | No word that carries cells held shorter than its slot, across CFG_LEAD rises | no such word in any top-level test, 19 tests of rises beside CFG_DELAY changes, slews and the slot number wrap | `make test` (`lead_*` and the harness word check) | 9a648cb |
 | Uniform Bernoulli unicast at 95 % load, accepted at least 94 % of offered, 4,000 slots | 0.9986 at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second | `make test` (`throughput_uniform_95_load_short`) | 9a648cb |
-| The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) | 07928e3, ebb07e4 |
+| The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) | 07928e3, ebb07e4, 9d742f4 |
 | Unicast match size against the maximum (SciPy) at 80 % load | 86.7 % of the maximum bipartite matching over 2,243 matchings | `make test` (`unicast_bernoulli_64_4_12`) | 9a648cb |
-| The same at 90 % load and S = 10 | 90.7 % over 20,270 matchings | `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) | 07928e3, ebb07e4 |
+| The same at 90 % load and S = 10 | 90.7 % over 20,291 matchings | `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) | 9d742f4 |
 | HOL bound M + f·N/a − 1, multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15 and WEIGHT_F 1, longest HOL wait 14 matchings | `make test` (`mc_hol_bound_64_ports`) | 9a648cb |
-| The same over 20,000 slots | no cell past the bound, longest HOL wait 19 matchings | `make -C dv test-long` (`mc_hol_bound_64_ports_long`) | 07928e3, ebb07e4 |
+| The same over 20,000 slots | no cell past the bound, longest HOL wait 19 matchings | `make -C dv test-long` (`mc_hol_bound_64_ports_long`) | 07928e3, ebb07e4, 9d742f4 |
 | Highest multicast load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` | ef74056 (figure) |
 | j = 8 within 15 % of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid below 1.19, so missed | `make -C dv study`, `make -C dv study-grid` | ef74056 (figure) |
 | The same on the RTL against the model's pure WBA on the same arrivals, 3,000 slots | 1.208 (seed 39, RTL 11.31 slots, model 9.36 slots), missed | `make test` (`mc_target_cell_delay_j8`) | 9a648cb (fails as listed) |
-| The same over 20,000 slots | 1.17 (seed 105), 1.166 on ebb07e4, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 07928e3, ebb07e4 |
+| The same over 20,000 slots | 1.166 (seed 105, RTL 11.07 slots, model 9.50 slots), missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | ebb07e4, 9d742f4 (fails as listed) |
 | Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (457 of 457), 100.0 % of branches (462 of 462), 34 of 34 cover points | `make coverage` | 9d742f4 |
 | Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch with late starts (8/1/10, depth 16), lx_merge with data-slot ownership (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | 9a648cb |
 | Effective-iteration rule of lx_mcsel at 8/1/10, depth 14 | undecided, base case past the limit of 3,600 s | `make formal-long` | 664f70b |
