@@ -5,22 +5,22 @@
 module lx_ucm
   import lx_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Only running, start and cycle are read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_ahead,
+    input  lx_timebase_t                       slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  voq_row_t       [PORTS-1:0] voq_ucm_request,
-    input  port_vec_t                  cred_all_in_mask,
-    input  port_vec_t                  cred_all_out_mask,
+    input  voq_row_t       [        PORTS-1:0] voq_ucm_request,
+    input  port_vec_t      [STROBE_COPIES-1:0] cred_ucm_in_mask,
+    input  port_vec_t                          cred_all_out_mask,
     // Only the valid bit of the info is read, because an empty matching grants nothing.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t             merge_all_info,
+    input  lx_match_info_t                     merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_in_grant_t   [PORTS-1:0] merge_all_in_grant,
-    input  lx_out_grant_t  [PORTS-1:0] merge_all_out_grant,
-    output lx_uc_match_t   [PORTS-1:0] ucm_merge_match
+    input  lx_in_grant_t   [        PORTS-1:0] merge_all_in_grant,
+    input  lx_out_grant_t  [        PORTS-1:0] merge_all_out_grant,
+    output lx_uc_match_t   [        PORTS-1:0] ucm_merge_match
 );
 
   localparam int unsigned LAST_GRANT_CYCLE = 2 * UC_ITERATIONS - 1;
@@ -99,7 +99,7 @@ module lx_ucm
   // Free inputs, one copy per group of grant arbiters
   always_comb begin
     for (int copy = 0; copy < STROBE_COPIES; copy++) begin
-      in_free[copy] = cred_all_in_mask & ~in_matched_q[copy];
+      in_free[copy] = cred_ucm_in_mask[copy] & ~in_matched_q[copy];
     end
   end
 

@@ -14,6 +14,7 @@ module lx_cred_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input lx_out_grant_t  [        PORTS-1:0]            merge_all_out_grant,
     input port_vec_t                                     cred_all_in_mask,
+    input port_vec_t      [STROBE_COPIES-1:0]            cred_ucm_in_mask,
     input port_vec_t                                     cred_all_out_mask,
     input logic           [              1:0][PORTS-1:0] cred_csr_event,
     input port_vec_t                                     granted,
@@ -113,6 +114,10 @@ module lx_cred_chk
   )));
 
   // The mask still shows M(m) in c0 of slot m + 1, when M(m) is applied.
+
+  a_ucm_mask_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cred_ucm_in_mask == {STROBE_COPIES{cred_all_in_mask}});
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture |-> ((granted & ~cred_all_out_mask) == '0));
@@ -147,6 +152,7 @@ bind lx_cred lx_cred_chk u_lx_cred_chk (
     .merge_all_info     (merge_all_info),
     .merge_all_out_grant(merge_all_out_grant),
     .cred_all_in_mask   (cred_all_in_mask),
+    .cred_ucm_in_mask   (cred_ucm_in_mask),
     .cred_all_out_mask  (cred_all_out_mask),
     .cred_csr_event     (cred_csr_event),
     .granted            (granted),

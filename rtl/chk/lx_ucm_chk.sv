@@ -198,7 +198,7 @@ bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
     .rst_n            (rst_n),
     .slot_all_ahead   (slot_all_ahead),
     .voq_ucm_request  (voq_ucm_request),
-    .cred_all_in_mask (cred_all_in_mask),
+    .cred_all_in_mask (cred_ucm_in_mask[0]),
     .cred_all_out_mask(cred_all_out_mask),
     .ucm_merge_match  (ucm_merge_match),
     .grant_pointer_q  (grant_pointer_q),

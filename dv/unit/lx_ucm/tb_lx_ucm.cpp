@@ -33,6 +33,7 @@ constexpr int kClasses = LX_CLASSES;
 constexpr int kSlotCycles = LX_SLOT_CYCLES;
 constexpr int kIterations = (kSlotCycles - 3) / 2;
 constexpr int kMergeCycle = kSlotCycles - 2;
+constexpr int kMaskCopies = (kPorts + 7) / 8;
 
 constexpr int bits_for(int count) {
   int width = 0;
@@ -229,7 +230,9 @@ class Bench {
 
   void drive_masks(const std::vector<bool>& in_mask, const std::vector<bool>& out_mask) {
     for (int port = 0; port < kPorts; port++) {
-      put_bits(dut_->cred_all_in_mask, port, 1, in_mask[port]);
+      for (int copy = 0; copy < kMaskCopies; copy++) {
+        put_bits(dut_->cred_ucm_in_mask, copy * kPorts + port, 1, in_mask[port]);
+      }
       put_bits(dut_->cred_all_out_mask, port, 1, out_mask[port]);
     }
   }
@@ -239,7 +242,10 @@ class Bench {
       for (int o = 0; o < kPorts; o++) {
         put_bits(dut_->voq_ucm_request, (i * kPorts + o) * kClasses, kClasses, random_());
       }
-      put_bits(dut_->cred_all_in_mask, i, 1, random_() & 1);
+      const bool in_noise = random_() & 1;
+      for (int copy = 0; copy < kMaskCopies; copy++) {
+        put_bits(dut_->cred_ucm_in_mask, copy * kPorts + i, 1, in_noise);
+      }
       put_bits(dut_->cred_all_out_mask, i, 1, random_() & 1);
     }
   }
