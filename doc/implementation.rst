@@ -138,39 +138,34 @@ buffer-tree delay.
 
 In a build with ten-cycle slots the pick of lx_mcsel and the merge share one cycle of 2,048 ps.
 ``make synth-units-ten SYNTH_PORTS=64`` synthesizes and sizes lx_mcib, lx_mcsel and lx_merge
-alone at 64/4/10 and links them under lx_top. The other eight units (lx_voq, lx_ctx, lx_ucm,
-lx_crx, lx_cred, lx_xcfg, lx_csr and lx_slot) are black boxes, so paths to and from them are not
-timed in this build. The run below was made by the target itself (``make -j3``, three units at a
-time, pinned to three cores of a shared machine) from a clean clone of commit 664f70b, whose
-design RTL is the current one. The figures are those of ``syn/units_report.py``.
+alone at 64/4/10 and links them under lx_top, without the allowance of section 2. The other eight
+units (lx_voq, lx_ctx, lx_ucm, lx_crx, lx_cred, lx_xcfg, lx_csr and lx_slot) are black boxes, so
+paths to and from them are not timed in this build. The run below was made by the target itself
+(``make -j3``) on the RTL of commit 600971a, whose three path units are those of the current
+design, on a machine of eight cores shared with the runs of section 3. The figures are those of
+``syn/units_report.py``.
 
-The link has no failing endpoint at the slow corner. The ten worst paths, +131.5 ps to
-+136.7 ps, all start at one request flop of lx_mcib (input 49), run through the pick of lx_mcsel
-and end on the final matching flops of lx_merge. Reset recovery is +1,965.6 ps and removal
-+47.8 ps from the reset synchronizer with an ideal reset net, which is the only net over the
-limit of 32 loads (43,812 loads). The units are listed in the table below, with the worst
-endpoint in each unit from any start. The row of the link gives the buffers of both kinds
-together.
+The link has no failing endpoint at the slow corner. The ten worst paths, +160.3 ps to +164.5 ps,
+all start at one request flop of lx_mcib (input 49), run through the pick of lx_mcsel and end on
+the final matching flops of lx_merge. Reset recovery is +1,965.6 ps and removal +47.8 ps from the
+reset synchronizer with an ideal reset net, which is the only net over the limit of 32 loads
+(47,542 loads). The units are listed in the table below, with the worst endpoint in each unit
+from any start. The row of the link gives the buffers of both kinds together.
 
 ===============================  =======  ============  =========================  ======  ================  =================
 Unit at 64/4/10                  Cells    Port buffers  ``repair_design`` buffers  Flops   Slack alone (ps)  Slack linked (ps)
 ===============================  =======  ============  =========================  ======  ================  =================
-lx_mcsel                         401,822  8,677         35,003                     7,555   +505.2            +505.2
-lx_mcib                          251,206  18,959        12,639                     30,768  +395.9            +395.9
-lx_merge                         86,363   10,235        6,620                      5,481   +849.9            +131.5
+lx_mcsel                         401,545  8,691         34,374                     8,131   +833.6            +833.6
+lx_mcib                          303,638  18,959        17,928                     33,904  +867.2            +867.2
+lx_merge                         86,403   10,252        6,432                      5,499   +918.4            +160.3
 lx_top glue, reset synchronizer  5                                                 2                         +1,909.3
-Linked                           739,396  92,133                                   43,806                    none fails
+Linked                           791,591  96,636                                   47,536                    none fails
 ===============================  =======  ============  =========================  ======  ================  =================
 
-The worst linked path of lx_mcsel runs from the effective rank to the threshold, that of lx_mcib
-from the HOL cell to the request row, and that of lx_merge from the request row of lx_mcib
-through the pick of lx_mcsel to the final matching.
-
-The run took 7,976 s (2 hours 13 minutes) of wall time. The longest unit was lx_mcsel, with
-73 minutes of Yosys, 22 minutes of ``repair_design`` and 2.6 minutes for the link. The run was
-made before the Makefile ran the flow serially, so every unit was synthesized twice (lx_mcsel's
-second Yosys run took 33 minutes). Yosys peaked at 3.5 GB (lx_mcsel). The flow's logs give no
-peak memory for the sizing runs and the link, so none is stated for them.
+The worst path inside lx_mcsel runs from the pair sums of the effective ranks to the threshold,
+and that inside lx_mcib from the announce queue to the missing-output count. Yosys took
+20 minutes and 3.5 GB for lx_mcsel. On commit 664f70b, before the release changes of lx_mcib and
+lx_mcsel, the same link gave +131.5 ps on the same path.
 
 5 Whole Top at 16/4/12
 ======================
