@@ -47,10 +47,10 @@ Run                                          Period (ps)  Setup uncertainty (ps)
 ``make pnr``                                 1,706.67     0
 ===========================================  ===========  ======================
 
-The 64-port figures of section 3 and the 16-port figures of section 5 were measured before the
-allowance was added and have not yet been measured with it. The run of section 4 was made before
-it as well, but the allowance does not apply at S = 10. Note that the worst slacks of lx_mcib
-(+54.6 ps), lx_mcsel (+128.7 ps) and lx_ucm (+150.2 ps) in section 3 are smaller than 256 ps.
+The figures of sections 3 and 5 are measured with the allowance, and those of section 4 without
+it. Before the allowance the linked top at 64/4/12 had its worst slacks in lx_mcib (+54.6 ps),
+lx_mcsel (+128.7 ps) and lx_ucm (+150.2 ps), all below 256 ps. Those paths were fixed in the RTL
+(section 3.2), without any change to the clock or a timing exception.
 
 3 Whole Top at 64/4/12 by Units
 ===============================
@@ -58,27 +58,24 @@ it as well, but the allowance does not apply at S = 10. Note that the worst slac
 ``make synth-units`` synthesizes every unit alone from the same config and SDC, buffers and sizes
 it alone, synthesizes lx_top's own logic with the units as black boxes, links the netlists under
 lx_top and times them as one in OpenSTA. Every path between units therefore sees its real drivers
-and loads. A unit whose netlists carry the key of the same RTL, flow files and build is reused,
-so a second run only links.
+and loads. Each unit's netlists carry a key made of the build, the unit's own sources, the shared
+sources (lx_pkg and the wrappers) and the flow files, and a unit whose key is unchanged is reused.
 
-The run below was made by the target itself (``make -j4``) from a clean build folder, on the RTL
-of commit cfbabd9 with the flow scripts of commit f000d04. lx_merge was made by the same target's
-``size-unit-lx_merge`` in a second folder beside it and taken in by its key. Later commits change
-the spelling of CFG_RESET in lx_pkg and keep four single configuration copies, which changes no
-logic of a unit synthesized alone. The design files were tidied after commit 50f3d35, as
-section 6.2 describes, and this run was not repeated. The figures are those of
-``syn/units_report.py``.
+3.1 Results
+-----------
 
-The whole top links with no failing endpoint at the slow corner. The ten worst paths lie inside
-lx_mcib (HOL cell to request row, +54.6 ps to +139.3 ps) and lx_mcsel (effective rank to
-threshold, +128.7 ps). Reset recovery is +1,624.3 ps and removal +47.8 ps from the reset
-synchronizer with an ideal reset net, which is the only net left over the limit of 32 loads
-(143,477 loads). Only ``rst_n`` into the synchronizer is a false path.
+The run below is that of the target itself on the RTL of commit 8560210, whose design equals that
+of 6b4de81, with the allowance of section 2. Its units were sized as their RTL became final, on a
+machine of eight cores shared with simulation, and taken in by their keys. The last step
+(``make synth-units SYNTH_PORTS=64`` with every unit reused) linked and timed the top in about
+five minutes. The figures are those of ``syn/units_report.py``, which states the allowance of the
+link (256.0 ps).
 
-The run took 2 hours 16 minutes of wall time with four units at a time on a shared machine. The
-link took about 8 minutes and 7.8 GB in OpenSTA. That time includes a second, identical Yosys run
-of every unit, which the flow's make started under ``make -j`` before the Makefile ran the flow
-serially.
+The whole top links with no failing endpoint at the slow corner. The ten worst paths, +10.8 ps to
++10.9 ps, all run from one bit of the input-mask copies of lx_cred into the unicast grant flops of
+lx_ucm. Reset recovery is +1,368.3 ps and removal +47.8 ps from the reset synchronizer with an
+ideal reset net, which is the only net left over the limit of 32 loads (152,245 loads). Only
+``rst_n`` into the synchronizer is a false path.
 
 The size of each unit is given in the table below. The row of the whole top gives the buffers of
 both kinds together.
@@ -86,52 +83,80 @@ both kinds together.
 ===============================  =========  ============  =========================  =======  ======
 Unit at 64/4/12                  Cells      Port buffers  ``repair_design`` buffers  Flops    Macros
 ===============================  =========  ============  =========================  =======  ======
-lx_mcsel                         412,289    8,653         34,989                     11,659   0
+lx_mcsel                         415,183    8,701         34,960                     12,235   0
 lx_voq                           377,402    20,687        21,873                     68,051   32
-lx_ctx                           298,855    12,506        20,227                     47,599   0
-lx_mcib                          251,206    18,959        12,639                     30,768   0
-lx_ucm                           223,540    17,986        12,690                     4,172    0
-lx_crx                           199,464    12,575        9,810                      43,132   0
-lx_merge                         85,617     10,232        6,412                      5,481    0
-lx_cred                          45,288     1,615         2,725                      5,475    0
+lx_mcib                          303,638    18,959        17,928                     33,904   0
+lx_ctx                           300,822    12,570        19,891                     47,919   0
+lx_ucm                           269,257    18,411        14,624                     8,332    0
+lx_crx                           220,180    12,575        14,933                     43,132   0
+lx_merge                         86,730     10,227        6,542                      5,499    0
+lx_cred                          47,247     2,129         2,889                      5,923    0
 lx_xcfg                          38,160     601           2,985                      4,625    0
-lx_csr                           15,624     2,243         660                        2,282    0
-lx_slot                          7,146      872           347                        905      0
+lx_csr                           16,032     1,763         708                        2,392    0
+lx_slot                          6,758      872           382                        905      0
 lx_top glue, reset synchronizer  5                                                   2        0
-Whole top                        1,954,596  232,286                                  224,151  32
+Whole top                        2,081,414  245,210                                  232,919  32
 ===============================  =========  ============  =========================  =======  ======
 
-The worst endpoint in each unit, from any start, is given in the table below. "Alone" is register
-to register in the unit's own sizing run, without the port budgets.
+The worst endpoint in each unit, from any start, is given in the table below, both with the
+allowance. "Alone" is register to register in the unit's own sizing run, without the port
+budgets.
 
-===============================  ================  =================  =========================================
+===============================  ================  =================  ==========================================
 Unit at 64/4/12                  Slack alone (ps)  Slack linked (ps)  Worst path linked
-===============================  ================  =================  =========================================
-lx_mcsel                         +128.7            +128.7             effective rank to threshold
-lx_voq                           +641.0            +641.0             register-file read to two-or-more flag
-lx_ctx                           +908.2            +690.1             lx_mcib status to message entry
-lx_mcib                          +54.6             +54.6              HOL cell to request row
-lx_ucm                           +150.2            +150.2             grant source to unicast match
-lx_crx                           +935.4            +904.5             lx_slot running through the commit of
-                                                                      lx_csr to the QUIET_SLOTS copy
-lx_merge                         +483.8            +422.7             unicast match of lx_ucm to final matching
-lx_cred                          +664.8            +607.8             final matching to grant history
-lx_xcfg                          +519.3            +359.8             data slot of lx_slot to parity
-lx_csr                           +449.5            +449.5             event counter carry
-lx_slot                          +990.4            +750.0             running to configuration prelaunch
-lx_top glue, reset synchronizer                    +1,567.9           synchronizer
+===============================  ================  =================  ==========================================
+lx_mcsel                         +195.6            +195.6             valid flag copy to rank
+lx_voq                           +385.0            +385.0             register-file read to two-or-more flag
+lx_mcib                          +269.9            +269.9             announce queue to missing-output count
+lx_ctx                           +654.0            +526.3             final matching of lx_merge to message
+                                                                      entry
+lx_ucm                           +78.4             +10.8              input-mask copy of lx_cred to unicast
+                                                                      grant
+lx_crx                           +655.3            +560.8             running of lx_slot to the QUIET_SLOTS
+                                                                      copy
+lx_merge                         +314.8            +171.5             start of lx_slot to the reserved data
+                                                                      slot
+lx_cred                          +526.4            +411.7             final matching to output mask
+lx_xcfg                          +263.3            +103.8             data slot of lx_slot to parity
+lx_csr                           +272.4            +272.4             event counter carry
+lx_slot                          +700.3            +301.5             running to configuration prelaunch
+lx_top glue, reset synchronizer                    +1,311.9           synchronizer
 Whole top                                          none fails
-===============================  ================  =================  =========================================
+===============================  ================  =================  ==========================================
 
-The whole top is about 1.95 million cells, against the estimate of about 700,000 cells at 64 ports
+The whole top is about 2.08 million cells, against the estimate of about 700,000 cells at 64 ports
 in row R8 of the Landler-XBS Crossbar Scheduler Design Review. The largest structures (the minimum
 trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message buffers of
 lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
 
-Before the stage strobes and configuration copies, the same link failed on 140,965 endpoints
-(worst −1,590.8 ps, one configuration bit of lx_csr with 450 loads into the age product of every
-lx_mcib input). It met only when a removed estimate gave every net over 64 loads a fixed
-buffer-tree delay.
+3.2 Paths fixed for the allowance
+---------------------------------
+
+The first runs with the allowance found the failing endpoints listed in the table below. Each was
+fixed in the RTL, with no cycle at the ports of lx_top moved, the latency kept at three slots and
+the unicast iterations kept at floor((S − 3)/2). Each unit was timed alone with
+``make size-unit-UNIT SYNTH_PORTS=64`` (or ``make timing-unit-UNIT``) before and after its change.
+
+==========  =======================================  ====================  =================================================
+Unit        Path                                     Before the fix        Fix
+==========  =======================================  ====================  =================================================
+lx_mcib     HOL cell to weight and request row (c1)  −201.4 ps, 5,312      missing-output count formed at c0 beside the
+                                                     endpoints with the    residue update and carried with queued cells, so
+                                                     port budgets          c1 holds one narrow product and an add
+lx_mcsel    effective ranks to threshold (c6)        −127.3 ps, 43         pair sums registered at c5 and counted against
+                                                     endpoints             128 − j, threshold copied per group of eight
+                                                                           inputs, valid flags taken at c2
+lx_ucm      grant source to unicast match            −105.8 ps, 286        grants registered one-hot per output, requests
+                                                     endpoints             masked by their pointer before the class select,
+                                                                           match-valid copies per group of arbiters
+lx_cred to  input mask to unicast grant              −11.0 ps, 420         lx_cred keeps one copy of the input mask for each
+lx_ucm                                               endpoints in the      group of eight grant arbiters
+                                                     link
+==========  =======================================  ====================  =================================================
+
+The last fix came from the first full link with the allowance (commit 600971a), in which the
+single mask flop of each input reached all 256 class requests of the grant arbiters through three
+buffer levels. It leaves +10.8 ps, the thinnest margin of the block.
 
 4 Ten-Cycle Path at 64/4/10
 ===========================
@@ -429,12 +454,15 @@ proofs.
 
 On all eight cores (clean clone, empty HOME) ``.ci/run`` of commit 90198e4 passed every target in
 1,290 s, under the half hour that CI aims at. ``make synth`` and ``make netlist-sim`` shared four
-of the cores for most of that time. The spans of the targets are given in the table below.
+of the cores for most of that time. The run of commit 6b4de81 passed every target in 630 s, with
+the 64-port sizing run of lx_ucm (three threads) beside it. The spans of the targets are given in
+the table below.
 
 ====================  =========  ===================  ========  =======  ============================  =====  ================
 Commit                Wall time  test                 coverage  lint     mutants                       elab   formal
 ====================  =========  ===================  ========  =======  ============================  =====  ================
 90198e4, eight cores  1,290 s    1,286 s, 198 passed  1,275 s   1,139 s  1,154 s, 25 killed, 5 proved  980 s  224 s, 10 passed
+6b4de81, eight cores  630 s      573 s, 223 passed    630 s     585 s    521 s, 26 killed, 4 proved    347 s  117 s, 10 passed
 ====================  =========  ===================  ========  =======  ============================  =====  ================
 
 9.3 Runs Outside CI

@@ -68,34 +68,36 @@ and section 2 of the design review.
 
 The results are given in the table below, each with the make target that measured it and the
 commit of the RTL it ran on. Runs on the default build are at 64/4/12. Where a printed figure has
-not been read again since the commit that first stated it, that commit is named. Commit 9a648cb
-and commit 9d742f4, which only moves one coverage exclusion, hold the same design and tests.
+not been read again since the commit that first stated it, that commit is named. The design of
+commit 6b4de81 is the current one. Commits 9a648cb and 9d742f4 differ from it only in the copies
+of the input mask that lx_cred keeps for lx_ucm, which the 64-port link of section 3 of the
+implementation document asked for.
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
-| Grant words, configuration words and `irq_o` equal to the reference model on every cycle | 223 passed and 0 failed: the 147 top-level tests of `top.list` at all eight sets that are not known issues, the match-size report of `unicast_bernoulli_64_4_12` and the checks of the five unit testbenches | `make test` | 9a648cb |
-| Request-to-earliest-grant latency fixed and at most three slots | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12, the four range sets and four sets with fibers of fractional slots | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 9a648cb |
-| No word that carries cells held shorter than its slot, across CFG_LEAD rises | no such word in any top-level test, 19 tests of rises beside CFG_DELAY changes, slews and the slot number wrap | `make test` (`lead_*` and the harness word check) | 9a648cb |
-| Uniform Bernoulli unicast at 95 % load, accepted at least 94 % of offered, 4,000 slots | 0.9986 at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second | `make test` (`throughput_uniform_95_load_short`) | 9a648cb |
+| Grant words, configuration words and `irq_o` equal to the reference model on every cycle | 223 passed and 0 failed: the 147 top-level tests of `top.list` at all eight sets that are not known issues, the match-size report of `unicast_bernoulli_64_4_12` and the checks of the five unit testbenches | `make test` | 6b4de81 |
+| Request-to-earliest-grant latency fixed and at most three slots | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12, the four range sets and four sets with fibers of fractional slots | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
+| No word that carries cells held shorter than its slot, across CFG_LEAD rises | no such word in any top-level test, 19 tests of rises beside CFG_DELAY changes, slews and the slot number wrap | `make test` (`lead_*` and the harness word check) | 6b4de81 |
+| Uniform Bernoulli unicast at 95 % load, accepted at least 94 % of offered, 4,000 slots | 0.9986 at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second | `make test` (`throughput_uniform_95_load_short`) | 6b4de81 |
 | The same over 20,000 slots | 0.9997 (seed 7) and 0.9996 (seed 101), mean VOQ occupancy 25.1 and 24.5 cells per input in the first halves and 25.3 and 25.1 in the second, so bounded | `make -C dv test-long` (`throughput_uniform_95_load`, `throughput_uniform_95_load_seed_101`) | 07928e3, ebb07e4, 9d742f4 |
-| Unicast match size against the maximum (SciPy) at 80 % load | 86.7 % of the maximum bipartite matching over 2,243 matchings | `make test` (`unicast_bernoulli_64_4_12`) | 9a648cb |
+| Unicast match size against the maximum (SciPy) at 80 % load | 86.7 % of the maximum bipartite matching over 2,243 matchings | `make test` (`unicast_bernoulli_64_4_12`) | 6b4de81 |
 | The same at 90 % load and S = 10 | 90.7 % over 20,291 matchings | `make -C dv test-long` (`unicast_bernoulli_90_64_4_10`) | 9d742f4 |
-| HOL bound M + f·N/a − 1, multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15 and WEIGHT_F 1, longest HOL wait 14 matchings | `make test` (`mc_hol_bound_64_ports`) | 9a648cb |
+| HOL bound M + f·N/a − 1, multicast only, j = 64 | no cell past the bound of 67 matchings at WEIGHT_A 15 and WEIGHT_F 1, longest HOL wait 14 matchings | `make test` (`mc_hol_bound_64_ports`) | 6b4de81 |
 | The same over 20,000 slots | no cell past the bound, longest HOL wait 19 matchings | `make -C dv test-long` (`mc_hol_bound_64_ports_long`) | 07928e3, ebb07e4, 9d742f4 |
 | Highest multicast load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` | ef74056 (figure) |
 | j = 8 within 15 % of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid below 1.19, so missed | `make -C dv study`, `make -C dv study-grid` | ef74056 (figure) |
-| The same on the RTL against the model's pure WBA on the same arrivals, 3,000 slots | 1.208 (seed 39, RTL 11.31 slots, model 9.36 slots), missed | `make test` (`mc_target_cell_delay_j8`) | 9a648cb (fails as listed) |
+| The same on the RTL against the model's pure WBA on the same arrivals, 3,000 slots | 1.208 (seed 39, RTL 11.31 slots, model 9.36 slots), missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 (fails as listed) |
 | The same over 20,000 slots | 1.166 (seed 105, RTL 11.07 slots, model 9.50 slots), missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | ebb07e4, 9d742f4 (fails as listed) |
-| Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (457 of 457), 100.0 % of branches (462 of 462), 34 of 34 cover points | `make coverage` | 9d742f4 |
-| Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch with late starts (8/1/10, depth 16), lx_merge with data-slot ownership (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | 9a648cb |
+| Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (459 of 459), 100.0 % of branches (466 of 466), 34 of 34 cover points | `make coverage` | 6b4de81 |
+| Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch with late starts (8/1/10, depth 16), lx_merge with data-slot ownership (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | 6b4de81 |
 | Effective-iteration rule of lx_mcsel at 8/1/10, depth 14 | undecided, base case past the limit of 3,600 s | `make formal-long` | 664f70b |
-| 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | 9a648cb |
+| 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | 6b4de81 |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, about four minutes | `make model` | df75dfe (figure) |
-| CI within half an hour | every target passed in 1,290 s on eight cores | `.ci/run` | 90198e4 |
+| CI within half an hour | every target passed in 630 s on eight cores (clean clone, empty HOME), with the 64-port sizing run of lx_ucm beside it | `.ci/run` | 6b4de81 |
 | Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | 9a648cb |
 | Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,107 cells, cell delays only | `make synth SYNTH_PORTS=16` | 9a648cb |
-| Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement | no failing endpoint, worst +54.6 ps (lx_mcib), 1,954,596 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | cfbabd9 |
-| Ten-cycle path at 64/4/10, 488.28 MHz, slow corner, before placement | no failing endpoint, worst +131.5 ps (lx_mcib through lx_mcsel into lx_merge), 739,396 cells, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | 664f70b |
+| Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +10.8 ps (input-mask copy of lx_cred into the unicast grants of lx_ucm), 2,081,414 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | 8560210 |
+| Ten-cycle path at 64/4/10, 488.28 MHz, slow corner, before placement, no allowance | no failing endpoint, worst +160.3 ps (lx_mcib through lx_mcsel into lx_merge), 791,591 cells, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, on RTL before the release changes | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for nine units whole, lx_voq by its bank and history, and lx_ctx_port. lx_ctx whole stopped in clock-tree synthesis. The release RTL is not laid out | `make pnr` | 664f70b, a40c266, 90b881d, 50f3d35 |
 
 The long runs, the eight-port proof and the gate netlist checks are described in sections 2, 5
@@ -104,30 +106,42 @@ implementation document.
 
 ## 4 Known issues
 
-This is not release 1.0, which is held back by the 64-port timing and the layouts below. The first three items are failing tests that
-`dv/tests/cases/known_issues.list` also names, so `make test` and `make -C dv test-long` report
-them apart and do not fail on them.
+This is not release 1.0. Every feature of the requirements is built and tested at the top level
+and the linked top at 64/4/12 meets 585.9375 MHz with the allowance, but the release RTL is not
+laid out at 16 ports, and lx_ctx has never been laid out whole. The first three items are failing
+tests that `dv/tests/cases/known_issues.list` also names, so `make test` and
+`make -C dv test-long` report them apart and do not fail on them.
 
 - `mc_target_cell_delay_j8` fails because the multicast target is missed (1.21 times pure WBA
   against 1.15, and 1.19 to 1.41 over the model's a / f grid, specification section 9.4).
 - `mc_target_cell_delay_j8_long` fails for the same reason (1.17 over 20,000 slots).
 - `mc_target_hol_latency_j8` fails because the mean HOL time alone (first HOL matching to retire)
   never reaches ten slots at any load, so that reading of the target names no load.
-- Timing at 64 ports is met only before placement, with cell delays only and an ideal clock and
-  reset, and has not yet been measured with the wire allowance. No unit is placed at 64 ports.
+- Timing at 64 ports is met only before placement, with cell delays, an ideal clock and reset and
+  the setup allowance of 256 ps for wires and skew. The worst path, from lx_cred into the unicast
+  grants of lx_ucm, keeps only +10.8 ps of it. No unit is placed at 64 ports.
 - The ten-cycle build is timed at 64 ports only on the path of the pick and the merge (design
   review rows R12 to R14), because the other eight units are black boxes in that link.
-- The block is about 1.95 million cells at 64 ports, against the estimate of about 700,000 in
-  row R8 of the design review, because its largest structures were not reduced.
+- The block is about 2.08 million cells at 64 ports, against the estimate of about 700,000 in
+  row R8 of the design review, because its largest structures were not reduced. The timing fixes
+  for the allowance added about 127,000 cells, most of them in lx_ucm and lx_mcib.
+- The layouts at 16/4/12 (implementation document, section 6) ran on RTL from before the release
+  changes of lx_csr, lx_merge, lx_ctx_port, lx_cred, lx_mcib, lx_mcsel and lx_ucm, and with port
+  budgets timed from an ideal clock edge. The release RTL has not been laid out.
 - lx_ctx is not laid out whole at 16/4/12, because hold repair on its input paths reached the
   buffer limit of the resizer (RSZ-0060) in clock-tree synthesis.
 - Layout runs at about 18,000 cells an hour on four cores (9,000 for the dense units) against the
   goal of 30,000, because detailed routing sets the speed.
+- The 16-port synthesis and the gate netlist checks ran on commit 9a648cb, before the input-mask
+  copies of lx_cred, and were not made again.
+- The line cards of the harness are given their own fiber delays, so the way a line card learns
+  them is not modelled.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2), and the
-  eight-port one is undecided, because its base case ran past 3,600 s. lx_voq_hist and the CRC
-  check are left to the lx_voq and lx_crx testbenches and the top-level tests.
+  eight-port one is undecided, because its base case ran past 3,600 s on commit 664f70b. It has
+  not been run on the release RTL. lx_voq_hist and the CRC check are left to the lx_voq and
+  lx_crx testbenches and the top-level tests.
 - Mutant rows m03, m08, m10 and m33 are found by line number alone, because their text repeats in
   their files, so an edit above them makes `make mutants` fail on the row.
 - Mutant m06 is proved by a SymbiYosys miter instead of eqy or mcy, because eqy had proved 61 of
