@@ -196,29 +196,32 @@ lx_mcsel, the same link gave +131.5 ps on the same path.
 ======================
 
 ``make synth SYNTH_PORTS=16`` synthesizes the whole top flat and times it with the allowance of
-section 2. The run on the RTL of commit 9a648cb, made in a clean build folder beside other runs
-on a machine of eight cores, is summed up in the table below.
+section 2. The run on commit d55752a, whose design equals that of 6b4de81, made in a clean build
+folder on six cores of a machine that ran ``.ci/run`` on the other two, is summed up in the table
+below.
 
 =========================  =================================================
 Quantity                   Value
 =========================  =================================================
-Cells as synthesized       212,361
+Cells as synthesized       212,574
 Port buffers               1,212
-``repair_design`` buffers  14,534
-Cells after buffering      228,107
-Flops                      30,661
+``repair_design`` buffers  14,594
+Cells after buffering      228,380
+Flops                      30,677
 Register-file tiles        8 (one 128 x 64 tile for each VOQ bank)
 Setup allowance            256 ps
 Worst setup slack          +312.4 ps, data slot of lx_slot to parity of lx_xcfg
 Reset recovery / removal   +1,381.4 ps / +38.0 ps, reset net ideal
 Failing endpoints          none
-Yosys run time             11 minutes, peak 0.9 GB (1.6 GB for its metrics pass)
+Yosys run time             7 minutes, peak 0.9 GB
 =========================  =================================================
 
 Every array over 1,024 bits maps to register-file tiles. The next worst paths run from the APB
 address into the event counters of lx_csr (+343.0 ps) and from the running flop of lx_slot to its
 configuration prelaunch flop (+345.8 ps). On commit 90198e4, before the allowance and the release
 changes, the same run gave 221,658 cells, 29,489 flops and a worst slack of +424.6 ps in lx_mcib.
+On commit 9a648cb, before the input-mask copies of lx_cred, it gave 228,107 cells and the same
+worst path.
 
 6 Layout at 16/4/12
 ===================
@@ -379,7 +382,8 @@ Command                              Check                                      
 ===================================  =================================================  ======
 
 The run ended with 2 passed and 0 failed. The netlist was made by ``make synth SYNTH_PORTS=16``
-from the RTL of commit 9a648cb (section 5). The netlist test took 386 s.
+on commit d55752a (section 5). Every output was known from cycle 1, the reset check took 63 s
+and the netlist test 351 s. The netlist of commit 9a648cb had passed both checks as well.
 
 9 CI Cost
 =========

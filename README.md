@@ -69,9 +69,9 @@ and section 2 of the design review.
 The results are given in the table below, each with the make target that measured it and the
 commit of the RTL it ran on. Runs on the default build are at 64/4/12. Where a printed figure has
 not been read again since the commit that first stated it, that commit is named. The design of
-commit 6b4de81 is the current one. Commits 9a648cb and 9d742f4 differ from it only in the copies
-of the input mask that lx_cred keeps for lx_ucm, which the 64-port link of section 3 of the
-implementation document asked for.
+commit 6b4de81 is the current one, and commits 8560210 and d55752a hold the same design. Commits
+9a648cb and 9d742f4 differ from it only in the copies of the input mask that lx_cred keeps for
+lx_ucm, which the 64-port link of section 3 of the implementation document asked for.
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
@@ -94,8 +94,8 @@ implementation document asked for.
 | 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | 6b4de81 |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, about four minutes | `make model` | df75dfe (figure) |
 | CI within half an hour | every target passed in 630 s on eight cores (clean clone, empty HOME), with the 64-port sizing run of lx_ucm beside it | `.ci/run` | 6b4de81 |
-| Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | 9a648cb |
-| Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,107 cells, cell delays only | `make synth SYNTH_PORTS=16` | 9a648cb |
+| Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | d55752a |
+| Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,380 cells, cell delays only | `make synth SYNTH_PORTS=16` | d55752a |
 | Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +10.8 ps (input-mask copy of lx_cred into the unicast grants of lx_ucm), 2,081,414 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | 8560210 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, slow corner, before placement, no allowance | no failing endpoint, worst +160.3 ps (lx_mcib through lx_mcsel into lx_merge), 791,591 cells, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, on RTL before the release changes | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for nine units whole, lx_voq by its bank and history, and lx_ctx_port. lx_ctx whole stopped in clock-tree synthesis. The release RTL is not laid out | `make pnr` | 664f70b, a40c266, 90b881d, 50f3d35 |
@@ -132,8 +132,6 @@ tests that `dv/tests/cases/known_issues.list` also names, so `make test` and
   buffer limit of the resizer (RSZ-0060) in clock-tree synthesis.
 - Layout runs at about 18,000 cells an hour on four cores (9,000 for the dense units) against the
   goal of 30,000, because detailed routing sets the speed.
-- The 16-port synthesis and the gate netlist checks ran on commit 9a648cb, before the input-mask
-  copies of lx_cred, and were not made again.
 - The line cards of the harness are given their own fiber delays, so the way a line card learns
   them is not modelled.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
