@@ -985,9 +985,9 @@ In the runs up to commit 3dd8591 every output was known from the first rising ed
 one edge earlier than the check of section 6.1 requires. For commit 0d1e7d7 only the pass of the
 check was recorded, not the first edge. In the runs of commits 27e7cbf and 90198e4 every output was
 known from cycle 1, and their test times include the harness build. In the run of commit d55752a,
-whose design is the current one, every output was known from cycle 1. With ``NETLIST_TEST`` empty the script takes the first fanout-four mixed test of
-the list, so the 16-port netlist ran ``mc_bernoulli_fanout4_mixed_24_4_16`` with its seed and
-options. The run of ``mc_j_zero_8_1_10`` on the netlist ends with the
-same output digest as its RTL run. The reset check fails as it should on a copy of the 8-port
+whose design is the current one, every output was known from cycle 1. With ``NETLIST_TEST``
+empty the script takes the first fanout-four mixed test of the list, so the 16-port netlist ran
+``mc_bernoulli_fanout4_mixed_24_4_16`` with its seed and options. The run of ``mc_j_zero_8_1_10``
+on the netlist ends with the same output digest as its RTL run. The reset check fails as it should on a copy of the 8-port
 netlist in which the flop of ``irq_o`` has no reset and holds its own value, with ``irq_o``
 unknown from cycle 2 on.
