@@ -438,7 +438,7 @@ On two cores the sum after comes to 50 minutes of CPU time per core, against 81 
 
 ``.ci/run`` was timed restricted to two cores (``taskset -c 0,1``, clean clone, empty HOME), with
 the other six cores of the machine running synthesis, layout and simulation. Every target passed
-in each of the three runs, which are listed in the table below. The targets run side by side, so
+in each of the runs, which are listed in the table below. The targets run side by side, so
 each time is that target's own span within the run.
 
 ===============  =========  ===================  ========  =======  ============================  =======  ================
@@ -447,14 +447,14 @@ Commit           Wall time  test                 coverage  lint     mutants     
 664f70b, before  5,271 s    4,906 s, 169 passed  5,264 s   5,104 s  4,962 s, 25 killed, 5 proved  1,837 s  676 s, 10 passed
 c14ae24, after   3,138 s    2,912 s, 175 passed  3,133 s   3,065 s  2,150 s, 25 killed, 5 proved  1,735 s  726 s, 10 passed
 5b8bffe          4,700 s    4,500 s, 194 passed  4,692 s   4,618 s  3,372 s, 25 killed, 5 proved  2,886 s  988 s, 10 passed
+d55752a          2,319 s    2,209 s, 223 passed  2,319 s   2,221 s  1,549 s, 26 killed, 4 proved  1,188 s  572 s, 10 passed
 ===============  =========  ===================  ========  =======  ============================  =======  ================
 
 The run of commit 5b8bffe, which adds the 16/4/12 build set and 19 tests, shared its two cores
 with two layouts on all eight cores and was paused for nine minutes while memory was short, so
 its times are not comparable with the two rows above it. The run of commit 8c8c10f on a more
-heavily loaded machine had taken 6,480 s. The two-core time has not been measured since commit
-5b8bffe, so it leaves out four newer tests, two added lint and elaboration sets and the eqy
-proofs.
+heavily loaded machine had taken 6,480 s. The run of commit d55752a shared the machine with a
+16-port synthesis and the gate netlist checks on the other six cores for its first 20 minutes.
 
 On all eight cores (clean clone, empty HOME) ``.ci/run`` of commit 90198e4 passed every target in
 1,290 s, under the half hour that CI aims at. ``make synth`` and ``make netlist-sim`` shared four

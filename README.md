@@ -94,6 +94,7 @@ lx_ucm, which the 64-port link of section 3 of the implementation document asked
 | 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | 6b4de81 |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, about four minutes | `make model` | df75dfe (figure) |
 | CI within half an hour | every target passed in 630 s on eight cores (clean clone, empty HOME), with the 64-port sizing run of lx_ucm beside it | `.ci/run` | 6b4de81 |
+| CI on two cores, within the limit of 120 minutes | every target passed in 2,319 s (`taskset -c 0,1`, clean clone, empty HOME) | `.ci/run` | d55752a |
 | Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | d55752a |
 | Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,380 cells, cell delays only | `make synth SYNTH_PORTS=16` | d55752a |
 | Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +10.8 ps (input-mask copy of lx_cred into the unicast grants of lx_ucm), 2,081,414 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | 8560210 |
@@ -145,8 +146,7 @@ tests that `dv/tests/cases/known_issues.list` also names, so `make test` and
 - Mutant m06 is proved by a SymbiYosys miter instead of eqy or mcy, because eqy had proved 61 of
   68 partitions after 7 minutes (test plan, section 5.3). The eqy proof of m36 assumes, unchecked,
   that lx_ctx reads lx_slot's distance output no earlier than the first running slot loads it.
-- The two-core time of `.ci/run` was last measured on commit 5b8bffe (4,700 s on a loaded
-  machine), before four new tests, two added lint and elaboration sets and the eqy proofs.
+
 
 ## 5 Folders
 
