@@ -147,7 +147,6 @@ tests that `dv/tests/cases/known_issues.list` also names, so `make test` and
   68 partitions after 7 minutes (test plan, section 5.3). The eqy proof of m36 assumes, unchecked,
   that lx_ctx reads lx_slot's distance output no earlier than the first running slot loads it.
 
-
 ## 5 Folders
 
 The folders of the repository are listed in the table below.
