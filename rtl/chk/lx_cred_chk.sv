@@ -118,6 +118,7 @@ module lx_cred_chk
   a_ucm_mask_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cred_ucm_in_mask == {STROBE_COPIES{cred_all_in_mask}});
+
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture |-> ((granted & ~cred_all_out_mask) == '0));
