@@ -61,12 +61,21 @@ puts "pnr_check routed [design_is_routed -verbose]"
 foreach corner_name {{{corners}}} {{
   puts "pnr_check slack $corner_name setup [worst_slack -corner $corner_name -max]"
   puts "pnr_check slack $corner_name hold [worst_slack -corner $corner_name -min]"
+
+  # Insertion delay of the tree, for the latency of the SDC's virtual clock
+  sta::redirect_string_begin
+  report_clock_latency -clocks clk -scenes $corner_name -digits 1
+  set latency_text [sta::redirect_string_end]
+  if {{[regexp -line {{^\\s*(\\S+)\\s+(\\S+) latency$}} $latency_text -> earliest latest]}} {{
+    puts "pnr_check insertion $corner_name $earliest $latest"
+  }}
 }}
 puts "pnr_check done"
 """
 
 LINE_ROUTED = re.compile(r"^pnr_check routed ([01])$")
 LINE_SLACK = re.compile(r"^pnr_check slack (\w+) (setup|hold) (\S+)$")
+LINE_INSERTION = re.compile(r"^pnr_check insertion (\w+) (\S+) (\S+)$")
 LINE_LIBERTY = re.compile(r"^read_liberty -corner (\w+) (\S+)$")
 LINE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
@@ -170,6 +179,7 @@ def time_corners(log_dir, results_dir, gate):
     # Every tagged line must parse, and every expected one must be there
     routed = None
     slack = {}
+    insertion = {}
     done = False
     for line in run.stdout.splitlines():
         line = line.strip()
@@ -177,6 +187,7 @@ def time_corners(log_dir, results_dir, gate):
             continue
         match_routed = LINE_ROUTED.match(line)
         match_slack = LINE_SLACK.match(line)
+        match_insertion = LINE_INSERTION.match(line)
         if match_routed:
             routed = match_routed.group(1) == "1"
         elif match_slack and match_slack.group(1) in CORNERS:
@@ -186,15 +197,22 @@ def time_corners(log_dir, results_dir, gate):
             except ValueError:
                 gate.fail("corner timing", f"unparsed slack in {log_path}: {line}")
                 return None
+        elif match_insertion and match_insertion.group(1) in CORNERS:
+            corner, earliest, latest = match_insertion.groups()
+            insertion[corner] = (earliest, latest)
         elif line == "pnr_check done":
             done = True
         else:
             gate.fail("corner timing", f"unparsed line in {log_path}: {line}")
             return None
     missing = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold") if (corner, check) not in slack]
+    missing += [f"{corner} insertion" for corner in CORNERS if corner not in insertion]
     if routed is None or missing or not done:
         gate.fail("corner timing", f"incomplete output in {log_path} (routed {routed}, missing {missing})")
         return None
+    for corner in CORNERS:
+        earliest, latest = insertion[corner]
+        print(f"read {log_path.name}: clock insertion delay {corner} {earliest} to {latest} ps")
     return routed, slack
 
 

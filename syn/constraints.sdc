@@ -27,16 +27,34 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Layout runs time real wires and a real tree, so they leave it out. The
 # ten-cycle link keeps its own clock without it, because only the pick and
 # merge cycle is timed there.
-set wire_allowance 0
-if {[info exists ::env(LX_WIRE_ALLOWANCE)] && $::env(LX_WIRE_ALLOWANCE)
-    && $slot_cycles != 10} {
-  set wire_allowance [expr {0.15 * $clk_period}]
-}
-if {$wire_allowance > 0} {
-  set_clock_uncertainty -setup $wire_allowance [get_clocks clk]
+set before_placement [expr {[info exists ::env(LX_WIRE_ALLOWANCE)]
+                            && $::env(LX_WIRE_ALLOWANCE)}]
+if {$before_placement && $slot_cycles != 10} {
+  set_clock_uncertainty -setup [expr {0.15 * $clk_period}] [get_clocks clk]
 }
 
 # ---- Port budgets ------------------------------------------------------------
+# Ports are timed against block_clk, a virtual clock that stands for the
+# flops of the neighbouring units. In the block those flops sit on the same
+# tree as the unit's own, so after clock-tree synthesis block_clk takes the
+# tree's insertion delay as source latency (a latency without -source would be
+# dropped once clocks are propagated). Runs before placement keep every clock
+# ideal, so block_clk has no latency there either.
+#
+# The flow reads one SDC for both corners, while the tree is about one and a
+# half times as slow at WC as at BC. The latency is the BC figure, so that
+# hold is balanced where it is tightest. An input at WC keeps the spread as
+# extra hold requirement. The figure, 180 ps, lies between the BC insertion
+# delays of the two largest unit trees at 16/4/12 (lx_mcib 147 to 184 ps,
+# lx_crx 186 to 217 ps). A unit with a smaller tree pays the difference as
+# hold padding on its outputs.
+set tree_latency 0.0
+if {!$before_placement} {
+  set tree_latency 180.0
+}
+create_clock -name block_clk -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks block_clk]
+
 # Neighbouring logic gets 30 % of the cycle on either side. The negative
 # minimum output delay stands for a 20 ps hold time at the receiving flop.
 set input_delay_max  [expr {0.30 * $clk_period}]
@@ -47,10 +65,10 @@ set output_delay_min -20.0
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk $data_outputs
-set_output_delay -min $output_delay_min -clock clk $data_outputs
+set_input_delay -max $input_delay_max -clock block_clk $data_inputs
+set_input_delay -min $input_delay_min -clock block_clk $data_inputs
+set_output_delay -max $output_delay_max -clock block_clk $data_outputs
+set_output_delay -min $output_delay_min -clock block_clk $data_outputs
 
 set driven_inputs {}
 foreach port $data_inputs {
