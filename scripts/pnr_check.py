@@ -76,6 +76,7 @@ puts "pnr_check done"
 LINE_ROUTED = re.compile(r"^pnr_check routed ([01])$")
 LINE_SLACK = re.compile(r"^pnr_check slack (\w+) (setup|hold) (\S+)$")
 LINE_INSERTION = re.compile(r"^pnr_check insertion (\w+) (\S+) (\S+)$")
+LINE_PORT_LATENCY = re.compile(r"^set_clock_latency -source (\S+) \[get_clocks \{block_clk\}\]$", re.M)
 LINE_LIBERTY = re.compile(r"^read_liberty -corner (\w+) (\S+)$")
 LINE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
@@ -216,6 +217,22 @@ def time_corners(log_dir, results_dir, gate):
     return routed, slack
 
 
+def read_port_latency(results_dir, gate):
+    """The latency that the CTS step gave the SDC's virtual clock."""
+    path = results_dir / "6_final.sdc"
+    try:
+        text = path.read_text()
+    except OSError as error:
+        gate.fail("port clock latency", f"{path} not read ({error})")
+        return
+    match = LINE_PORT_LATENCY.search(text)
+    if not match:
+        gate.fail("port clock latency", f"no source latency of block_clk in {path}")
+        return
+    latency = float(match.group(1))
+    gate.result(latency > 0, "port clock latency", f"block_clk source latency = {latency} ps")
+
+
 def read_run_time(log_dir, gate):
     """Run time and peak memory summed over the step logs of the flow."""
     seconds = 0.0
@@ -256,6 +273,7 @@ def main():
         print(f"read {file}: {key} = {value if error is None else error}")
 
     read_run_time(log_dir, gate)
+    read_port_latency(results_dir, gate)
 
     # Flow metrics
     combined = {}

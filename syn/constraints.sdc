@@ -36,24 +36,10 @@ if {$before_placement && $slot_cycles != 10} {
 # ---- Port budgets ------------------------------------------------------------
 # Ports are timed against block_clk, a virtual clock that stands for the
 # flops of the neighbouring units. In the block those flops sit on the same
-# tree as the unit's own, so after clock-tree synthesis block_clk takes the
-# tree's insertion delay as source latency (a latency without -source would be
-# dropped once clocks are propagated). Runs before placement keep every clock
-# ideal, so block_clk has no latency there either.
-#
-# The flow reads one SDC for both corners, while the tree is about one and a
-# half times as slow at WC as at BC. The latency is the BC figure, so that
-# hold is balanced where it is tightest. An input at WC keeps the spread as
-# extra hold requirement. The figure, 180 ps, lies between the BC insertion
-# delays of the two largest unit trees at 16/4/12 (lx_mcib 147 to 184 ps,
-# lx_crx 186 to 217 ps). A unit with a smaller tree pays the difference as
-# hold padding on its outputs.
-set tree_latency 0.0
-if {!$before_placement} {
-  set tree_latency 180.0
-}
+# tree as the unit's own, so in layout runs syn/cts_repair.tcl gives block_clk
+# the insertion delay of the unit's tree as source latency once the tree is
+# built. Until then every clock is ideal and block_clk has no latency.
 create_clock -name block_clk -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks block_clk]
 
 # Neighbouring logic gets 30 % of the cycle on either side. The negative
 # minimum output delay stands for a 20 ps hold time at the receiving flop.
