@@ -32,7 +32,9 @@ module lx_cred_chk
     input port_vec_t                                     out_enable_q
 );
 
-  // ---- Timebase seen by the unit ---------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Timebase seen by the unit
+  // ---------------------------------------------------------------------------
   // Its slot number and last are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   lx_timebase_t timebase_q;
@@ -58,7 +60,9 @@ module lx_cred_chk
 
   assign capture = timebase_q.running && timebase_q.start;
 
-  // ---- Stage strobes ------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Stage strobes
+  // ---------------------------------------------------------------------------
   a_capture_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) capture_q == {STROBE_COPIES{capture}});
 
@@ -77,7 +81,9 @@ module lx_cred_chk
                    balance_enable == (timebase_q.running
                                       && (timebase_q.cycle == cycle_t'(3))));
 
-  // ---- Configuration copies -------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Configuration copies
+  // ---------------------------------------------------------------------------
   a_enable_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
                    armed_q |-> (enable_q == {STROBE_COPIES{$past(
@@ -100,7 +106,9 @@ module lx_cred_chk
                                 && (in_enable_q == CFG_RESET.in_enable)
                                 && (out_enable_q == CFG_RESET.out_enable));
 
-  // ---- Masks --------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Masks
+  // ---------------------------------------------------------------------------
   a_masks_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !timebase_q.running
@@ -113,12 +121,11 @@ module lx_cred_chk
       cred_all_out_mask
   )));
 
-  // The mask still shows M(m) in c0 of slot m + 1, when M(m) is applied.
-
   a_ucm_mask_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cred_ucm_in_mask == {STROBE_COPIES{cred_all_in_mask}});
 
+  // The mask still shows M(m) in c0 of slot m + 1, when M(m) is applied.
   a_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture |-> ((granted & ~cred_all_out_mask) == '0));
@@ -128,14 +135,18 @@ module lx_cred_chk
                    capture && merge_all_info.valid && !merge_all_info.owns_slot
                    |-> (grant_valid == '0));
 
-  // ---- Data slots -----------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Data slots
+  // ---------------------------------------------------------------------------
   a_data_slot_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture && merge_all_info.valid && merge_all_info.owns_slot
                    |-> ((merge_all_info.data_slot - highest_q) != '0)
                        && ((merge_all_info.data_slot - highest_q) < slot_t'(16'h8000)));
 
-  // ---- Events -------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
   a_event_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (cred_csr_event != '0) |-> (timebase_q.cycle == cycle_t'(1)));

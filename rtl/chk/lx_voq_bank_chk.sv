@@ -72,7 +72,9 @@ module lx_voq_bank_chk
     end
   end
 
-  // ---- Stage strobes ------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Stage strobes
+  // ---------------------------------------------------------------------------
   a_capture_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture_enable == (timebase_q.running && timebase_q.start));
@@ -85,7 +87,9 @@ module lx_voq_bank_chk
   a_cycle_copy :
   assert property (@(posedge clk) disable iff (!rst_n) cycle_q == timebase_q.cycle);
 
-  // ---- Schedule -----------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Schedule
+  // ---------------------------------------------------------------------------
   a_read_window :
   assert property (@(posedge clk) disable iff (!rst_n)
                    read_enable |-> (timebase_q.running
@@ -112,11 +116,15 @@ module lx_voq_bank_chk
   a_one_write_per_entry :
   assert property (@(posedge clk) disable iff (!rst_n) !repeated);
 
-  // ---- Flags --------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Flags
+  // ---------------------------------------------------------------------------
   a_flag_order :
   assert property (@(posedge clk) disable iff (!rst_n) (two_or_more_q & ~nonzero_q) == '0);
 
-  // ---- Operations of the slot -----------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Operations of the slot
+  // ---------------------------------------------------------------------------
   // Kept from the bank inputs at c0 and summed per counter at each write,
   // apart from the bank's own merge.
   localparam int unsigned OPERATIONS = 4;
@@ -260,7 +268,9 @@ module lx_voq_bank_chk
     end
   end
 
-  // ---- Read-modify-writes ---------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Read-modify-writes
+  // ---------------------------------------------------------------------------
   a_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
                    read_enable && ram_write_enable |-> (read_address != ram_write_address));
