@@ -3682,6 +3682,528 @@ bool lead_changes(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
+// ---- CFG_LEAD rises meeting other operations ---------------------------------------------------
+
+namespace {
+
+// LAUNCH_LATE, which no top-level run may raise (section 13.1)
+constexpr int kLaunchLate = 12;
+constexpr uint32_t kLaunchLateBit = 1u << kLaunchLate;
+
+// The latest CFG_LEAD rise as the model's records give it
+struct RiseTrack {
+  int64_t rises     = 0;
+  uint32_t slot     = 0;  // c
+  uint32_t reserved = 0;  // x0
+};
+
+// Values of the recent matchings that the tests below check against the commits
+struct RecordView {
+  uint32_t mc_j     = 0;
+  uint32_t delay    = 0;
+  uint64_t in_mask  = 0;
+  uint64_t out_mask = 0;
+  bool granted      = false;
+};
+
+void watch_rises(Bench& bench, RiseTrack& track, std::map<uint32_t, RecordView>* views = nullptr) {
+  bench.on_record = [&track, views](const lx::MatchRecord& record) {
+    if (record.reserves_slot) {
+      ++track.rises;
+      track.slot     = record.slot;
+      track.reserved = record.reserved_slot;
+    }
+    if (views == nullptr) return;
+    RecordView view;
+    view.mc_j     = record.mc_j;
+    view.delay    = record.delay;
+    view.in_mask  = record.in_mask;
+    view.out_mask = record.out_mask;
+    for (int source : record.out_source) view.granted = view.granted || source >= 0;
+    (*views)[record.slot] = view;
+    while (views->size() > 64) views->erase(views->begin());
+  };
+}
+
+// Commits the staged values with TIMING set to 'delay' and 'lead', which must be a rise, and
+// returns once the model has merged M(c) of the boundary that takes it.
+bool commit_rise(Bench& bench, RiseTrack& track, int delay, int lead) {
+  const int64_t before = track.rises;
+  if (!bench.write(kRegTiming, timing_value(delay, lead)) || !bench.commit()) return false;
+  return bench.run_until([&] { return track.rises > before; }, 16 * (bench.params.slot_cycles + 1),
+                         "the data slot reserved by the CFG_LEAD rise");
+}
+
+bool expect_reserved(Bench& bench, const RiseTrack& track, uint32_t expected, const std::string& what) {
+  if (track.reserved == (expected & 0xFFFFu)) return true;
+  bench.context.fail(strf("%s: the rise at b(%u) reserves data slot %u, expected %u", what.c_str(), track.slot,
+                          track.reserved, expected & 0xFFFFu));
+  return false;
+}
+
+// The word of x0 keeps the old lead and the word of x0 + 1 takes the new one. The scoreboard
+// numbers words from data slot 1 of the run, so this holds for runs of fewer than 65536 slots.
+bool check_rise_words(Bench& bench, uint32_t x0, int old_lead, int new_lead) {
+  const int64_t next = int64_t(x0) + 1;
+  auto checked = [&] {
+    const auto& words = bench.scoreboard.word_leads();
+    return !words.empty() && words.back().first >= next;
+  };
+  if (!bench.run_until(checked, 20 * (bench.params.slot_cycles + 1), "the words of x0 and x0 + 1")) return false;
+  int found = 0;
+  for (const auto& word : bench.scoreboard.word_leads()) {
+    if (word.first != int64_t(x0) && word.first != next) continue;
+    const int expected = word.first == next ? new_lead : old_lead;
+    ++found;
+    if (word.second != expected) {
+      bench.context.fail(strf("the word of data slot %lld is launched %d cycles ahead, expected %d (x0 = %u)",
+                              static_cast<long long>(word.first), word.second, expected, x0));
+      return false;
+    }
+  }
+  if (found != 2) {
+    bench.context.fail(strf("the words of x0 = %u and x0 + 1 were not both measured", x0));
+    return false;
+  }
+  return true;
+}
+
+bool run_to_boundary(Bench& bench, uint32_t slot, const std::string& what) {
+  return bench.run_until([&] { return bench.model.slot() == (slot & 0xFFFFu) && bench.model.cycle_in_slot() == 0; },
+                         24 * (bench.params.slot_cycles + 1), what);
+}
+
+std::vector<std::string> name_list(const Args& args, const std::string& key, const std::string& fallback) {
+  std::vector<std::string> names;
+  std::stringstream stream(args.text(key, fallback));
+  for (std::string name; std::getline(stream, name, ',');) {
+    if (!name.empty()) names.push_back(name);
+  }
+  return names;
+}
+
+}  // namespace
+
+// A reset asserts while a CFG_LEAD rise is pending, at each point of --points in turn: first, the
+// first boundary at which the rise is pending; launch, the launch cycle of the word of x0; x0, the
+// boundary b(x0); release, b(x0 + 1). In the x0 and release rounds a commit waits behind the rise
+// and a staged write is held behind that commit, so release asserts the reset in the cycle in
+// which the held write would complete. The first access after each reset has its access phase in
+// T, the first cycle after the RAM clear, and must complete in T + 1: the held write, or else a
+// COMMIT or a read of TIMING. A commit right after the reset must not wait for the old rise, TIMING
+// must read its reset value, and the first rise of the next run must reserve its own data slot.
+bool lead_reset(Bench& bench, const Args& args) {
+  const int ports        = bench.params.ports;
+  const int slot_cycles  = bench.params.slot_cycles;
+  const int64_t hold     = args.integer("hold-slots", 60);
+  const int reset_cycles = static_cast<int>(args.integer("reset-cycles", 3));
+  Setup setup            = setup_from(args);
+  auto acting            = [&](int lead) { return std::min(lead, slot_cycles - 2); };
+  const int old_lead     = acting(setup.cfg_lead);
+  const int new_lead     = acting(static_cast<int>(args.integer("rise", slot_cycles - 2)));
+  const uint32_t delay   = effective_delay(setup.cfg_delay);
+  const std::vector<std::string> points = name_list(args, "points", "first,launch,x0,release");
+  if (new_lead <= old_lead) {
+    bench.context.fail("--rise must act above --lead");
+    return false;
+  }
+  if (!bench.bring_up(setup) || !bench.write(kRegIntEnable, kLaunchLateBit)) return false;
+  traffic_from(bench, args);
+  RiseTrack track;
+  watch_rises(bench, track);
+  if (!bench.run_slots(hold)) return false;
+
+  const std::vector<int> offset_ports = {0, 1, ports / 2, ports - 1};
+  for (const std::string& point : points) {
+    // Offsets of a few ports at 2·S, falling one OFFSET_STEP per slot from the rise on
+    for (int port : offset_ports) bench.write(uint16_t(kRegOffsetBase + 4 * port), 2 * slot_cycles);
+    if (!bench.commit() || !bench.run_slots(3)) return false;
+    for (int port : offset_ports) bench.write(uint16_t(kRegOffsetBase + 4 * port), 0);
+    if (!commit_rise(bench, track, setup.cfg_delay, new_lead)) return false;
+    const uint32_t rise_slot = track.slot;
+    const uint32_t x0        = track.reserved;
+    if (!expect_reserved(bench, track, rise_slot + 1 + delay, "before the reset at " + point)) return false;
+
+    // A commit behind the rise, and a staged write held behind that commit
+    const bool behind = point == "x0" || point == "release";
+    uint64_t held_done = 0;
+    if (behind) {
+      if (!bench.write(kRegMcCtrl, mc_ctrl_value(1, setup.weight_a, setup.weight_f, setup.mc_slots)) ||
+          !bench.commit()) {
+        return false;
+      }
+      ApbTransfer held;
+      held.write = true;
+      held.addr  = kRegTiming;
+      held.wdata = timing_value(setup.cfg_delay, setup.cfg_lead);
+      held_done  = bench.apb.completed_count() + 1;
+      bench.apb.issue(held);
+    }
+
+    // Reset point
+    uint32_t at_slot  = rise_slot + 1;
+    uint32_t at_cycle = 0;
+    bool from_end     = false;
+    if (point == "launch" && old_lead > 0) {
+      at_slot  = x0 - 1;
+      at_cycle = static_cast<uint32_t>(old_lead);
+      from_end = true;
+    } else if (point == "launch" || point == "x0") {
+      at_slot = x0;
+    } else if (point == "release") {
+      at_slot = x0 + 1;
+    } else if (point != "first") {
+      bench.context.fail("unknown reset point '" + point + "'");
+      return false;
+    }
+    const bool reached = bench.run_until(
+        [&] {
+          const uint32_t cycle = bench.model.cycle_in_slot();
+          return bench.model.slot() == (at_slot & 0xFFFFu) &&
+                 (from_end ? cycle + at_cycle == bench.model.slot_length() : cycle == at_cycle);
+        },
+        24 * (slot_cycles + 1), "the reset point " + point);
+    if (!reached) return false;
+    if (!bench.model.lead_rise_pending() && (point == "first" || point == "launch")) {
+      bench.context.fail("no CFG_LEAD rise is pending at the reset point " + point);
+      return false;
+    }
+    if (behind && (bench.apb.completed_count() >= held_done || (point == "x0" && !bench.model.commit_pending()))) {
+      bench.context.fail("the commit behind the rise took effect before the reset point " + point);
+      return false;
+    }
+    printf("figure reset_in_rise          %-8s rise at b(%u), x0 = %u, reset in slot %u cycle %u\n", point.c_str(),
+           rise_slot, x0, bench.model.slot(), bench.model.cycle_in_slot());
+
+    // First access after the reset, its access phase in T
+    const int64_t clear_cycles = 2 + 2 * ports;
+    if (behind) {
+      bench.assert_reset(reset_cycles);
+      const int64_t clear_end = bench.context.cycle + clear_cycles;
+      if (!bench.run_until([&] { return bench.apb.completed_count() >= held_done; }, clear_cycles + 16,
+                           "the held write after the reset")) {
+        return false;
+      }
+      if (bench.last_transfer().completed != clear_end + 1) {
+        bench.context.fail(strf("the write held behind the commit completed in T + %lld, expected T + 1",
+                                static_cast<long long>(bench.last_transfer().completed - clear_end)));
+        return false;
+      }
+    } else {
+      ApbTransfer first;
+      first.write = point == "first";
+      first.addr  = first.write ? kRegCommit : kRegTiming;
+      first.wdata = first.write ? 1 : 0;
+      if (!reset_with_access(bench, first, reset_cycles, clear_cycles)) return false;
+      if (!first.write && bench.last_transfer().rdata != timing_value(2, 0)) {
+        bench.context.fail(strf("TIMING reads %08x in T + 1, expected its reset value %08x",
+                                bench.last_transfer().rdata, timing_value(2, 0)));
+        return false;
+      }
+    }
+
+    // Nothing of the old rise survives: a commit lands at the first boundary of the stopped block
+    if (!bench.commit() || !bench.run_cycles(slot_cycles + 2)) return false;
+    const uint32_t status = bench.read(kRegStatus);
+    if (status & kStatusCommitPending) {
+      bench.context.fail(strf("STATUS reads %08x a slot after a commit following the reset at %s", status,
+                              point.c_str()));
+      return false;
+    }
+
+    // A rise at b(1) of the new run reserves a data slot, because only b(0) is exempt
+    if (!start_after_reset(bench, setup) || !commit_rise(bench, track, setup.cfg_delay, new_lead)) return false;
+    if (track.slot != 1 || !expect_reserved(bench, track, 2 + delay, "at b(1) after the reset at " + point)) {
+      if (bench.ok()) bench.context.fail(strf("the rise after the reset took effect at b(%u), not b(1)", track.slot));
+      return false;
+    }
+    if (!check_rise_words(bench, track.reserved, old_lead, new_lead)) return false;
+    if (!bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead)) || !bench.commit()) return false;
+    if (!bench.wait_live(40) || !bench.write(kRegIntEnable, kLaunchLateBit) || !bench.run_slots(hold)) return false;
+  }
+
+  // The run after the last reset takes a rise like any other
+  if (!commit_rise(bench, track, setup.cfg_delay, new_lead)) return false;
+  const uint32_t x0 = track.reserved;
+  if (!expect_reserved(bench, track, track.slot + 1 + delay, "after the last reset")) return false;
+  if (!check_rise_words(bench, x0, old_lead, new_lead)) return false;
+  if (!bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead)) || !bench.commit()) return false;
+  if (!bench.run_slots(hold)) return false;
+  bench.on_record = nullptr;
+
+  bench.print_figures();
+  printf("figure lead_rises             %lld, %zu of them cut by a reset\n", static_cast<long long>(track.rises),
+         points.size());
+  return finish(bench, args, kNeverEvents | kLaunchLateBit);
+}
+
+// Each change of --changes is committed together with a CFG_LEAD rise, and undone by a commit
+// written at once, which must wait until b(x0 + 1). M(c) must own no data slot and carry the new
+// values, M(x0) the marker MC_J of the commit before and M(x0 + 1) that of the undoing commit.
+// The offset changes raise every LAUNCH_OFFSET of a few ports to 2·S or let them fall from there,
+// one OFFSET_STEP per slot, through the pending window.
+bool lead_with_changes(Bench& bench, const Args& args) {
+  const int ports        = bench.params.ports;
+  const int slot_cycles  = bench.params.slot_cycles;
+  const uint64_t all     = bench.context.all_ports();
+  const int64_t hold     = args.integer("hold-slots", 40);
+  Setup setup            = setup_from(args);
+  auto acting            = [&](int lead) { return std::min(lead, slot_cycles - 2); };
+  const int low_lead     = acting(setup.cfg_lead);
+  const int high_lead    = acting(static_cast<int>(args.integer("rise", slot_cycles - 2)));
+  const uint32_t delay   = effective_delay(setup.cfg_delay);
+  const std::vector<std::string> changes = name_list(
+      args, "changes", "offsets_up,offsets_down,out_enable,in_enable,pause,mc_ctrl,sync_ctrl,delay_rise,delay_fall,all");
+  if (high_lead <= low_lead || delay < 2 || delay > 6) {
+    bench.context.fail("--rise must act above --lead, and --delay must lie from 2 to 6");
+    return false;
+  }
+  const std::vector<int> offset_ports = {0, 1, ports / 2, ports - 1};
+  const uint64_t disabled = (1ull << 1) | (1ull << (ports - 2));
+
+  if (!bench.bring_up(setup) || !bench.write(kRegIntEnable, kLaunchLateBit)) return false;
+  traffic_from(bench, args);
+  RiseTrack track;
+  std::map<uint32_t, RecordView> views;
+  watch_rises(bench, track, &views);
+  if (!bench.run_slots(hold)) return false;
+
+  uint32_t marker = effective_j(setup.mc_j);
+  bool pruning    = false;
+  for (size_t round = 0; round < changes.size(); ++round) {
+    const std::string& change = changes[round];
+    const bool every          = change == "all";
+    uint32_t rise_delay       = delay;
+    uint64_t in_enable = all, out_enable = all;
+    bool enable = true;
+    int mc_j    = static_cast<int>(marker);
+
+    // The change, staged beside the rise
+    if (change == "offsets_up" || (every && round % 2 == 0)) {
+      for (int port : offset_ports) bench.write(uint16_t(kRegOffsetBase + 4 * port), port == 1 ? 63 : 2 * slot_cycles);
+    } else if (change == "offsets_down" || every) {
+      for (int port : offset_ports) bench.write(uint16_t(kRegOffsetBase + 4 * port), 0);
+    }
+    if (change == "out_enable" || every) out_enable = all & ~disabled;
+    if (change == "in_enable" || every) in_enable = all & ~disabled;
+    if (change == "pause") enable = false;
+    if (change == "mc_ctrl" || every) {
+      mc_j = marker == 1 ? 64 : 1;
+      bench.write(kRegMcCtrl, mc_ctrl_value(mc_j, 3, 12, 16));
+    }
+    if (change == "sync_ctrl" || every) bench.write(kRegSyncCtrl, sync_ctrl_value(3, 2, 200));
+    if (change == "delay_rise" || every) rise_delay = 7;
+    if (change == "delay_fall") rise_delay = 1;
+    if (in_enable != all) bench.write_enables(kRegInEnableLo, in_enable);
+    if (out_enable != all) bench.write_enables(kRegOutEnableLo, out_enable);
+    if (!enable) bench.write(kRegCtrl, 0);
+    bench.context.out_enable = out_enable;
+    pruning = pruning || out_enable != all;
+    if (!commit_rise(bench, track, static_cast<int>(rise_delay), high_lead)) return false;
+
+    // x0 lies above every data slot owned before M(c), which is c + D at most
+    const uint32_t rise_slot = track.slot;
+    const uint32_t x0        = track.reserved;
+    const uint32_t expected  = std::max(rise_slot + 1 + rise_delay, rise_slot + delay + 1);
+    if (!expect_reserved(bench, track, expected, change)) return false;
+
+    // Undone at once, with a new marker, and held until b(x0 + 1)
+    const uint32_t before = marker;
+    marker = marker == effective_j(setup.mc_j) ? 3 : effective_j(setup.mc_j);
+    bench.write(kRegMcCtrl, mc_ctrl_value(static_cast<int>(marker), setup.weight_a, setup.weight_f, setup.mc_slots));
+    if (change == "sync_ctrl" || every) {
+      bench.write(kRegSyncCtrl, sync_ctrl_value(setup.sync_tolerance, setup.sync_confirm, setup.sync_loss));
+    }
+    if (in_enable != all) bench.write_enables(kRegInEnableLo, all);
+    if (out_enable != all) bench.write_enables(kRegOutEnableLo, all);
+    if (!enable) bench.write(kRegCtrl, 1);
+    bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead));
+    if (!bench.commit()) return false;
+    if (static_cast<int16_t>(bench.model.slot() + 1 - x0) > 0) {
+      bench.context.fail(strf("%s: the undoing commit was written in slot %u, too late to wait for x0 = %u",
+                              change.c_str(), bench.model.slot(), x0));
+      return false;
+    }
+    if (!run_to_boundary(bench, x0 + 2, "the matching after x0")) return false;
+
+    // Line cards count the copies pruned up to M(x0) once its grant messages have arrived
+    if (!bench.run_cycles(2 * slot_cycles + kLaunchLatency + kGrantWords + 1)) return false;
+    bench.context.out_enable = all;
+
+    // The records of M(c), M(x0) and M(x0 + 1)
+    const auto rise_view  = views.find(rise_slot);
+    const auto last_view  = views.find(x0);
+    const auto after_view = views.find((x0 + 1) & 0xFFFFu);
+    if (rise_view == views.end() || last_view == views.end() || after_view == views.end()) {
+      bench.context.fail(change + ": the records of M(c), M(x0) and M(x0 + 1) were not all seen");
+      return false;
+    }
+    const RecordView& at_rise = rise_view->second;
+    std::string wrong;
+    if (at_rise.granted) wrong = "M(c) grants";
+    if (at_rise.delay != rise_delay) wrong = strf("M(c) runs with D %u", at_rise.delay);
+    if (at_rise.mc_j != effective_j(mc_j)) wrong = strf("M(c) runs with j %u", at_rise.mc_j);
+    if ((at_rise.in_mask & ~in_enable) != 0 || (at_rise.out_mask & ~out_enable) != 0) wrong = "M(c) ignores the enables";
+    if (!enable && (at_rise.in_mask | at_rise.out_mask) != 0) wrong = "M(c) is not paused";
+    if (last_view->second.mc_j != (change == "mc_ctrl" || every ? effective_j(mc_j) : before)) {
+      wrong = strf("M(x0) runs with j %u", last_view->second.mc_j);
+    }
+    if (after_view->second.mc_j != marker) wrong = strf("M(x0 + 1) runs with j %u, expected %u", after_view->second.mc_j, marker);
+    if (!wrong.empty()) {
+      bench.context.fail(strf("%s with a rise at b(%u), x0 = %u: %s", change.c_str(), rise_slot, x0, wrong.c_str()));
+      return false;
+    }
+    printf("figure rise_with_change       %-12s rise at b(%u), x0 = c + %u\n", change.c_str(), rise_slot,
+           (x0 - rise_slot) & 0xFFFFu);
+    if (!check_rise_words(bench, x0, low_lead, high_lead) || !bench.run_slots(hold)) return false;
+  }
+  for (int port : offset_ports) bench.write(uint16_t(kRegOffsetBase + 4 * port), 0);
+  if (!bench.commit() || !bench.run_slots(hold)) return false;
+  bench.on_record = nullptr;
+
+  bench.print_figures();
+  if (track.rises != static_cast<int64_t>(changes.size())) {
+    bench.context.fail(strf("%zu rises reserved %lld data slots", changes.size(), static_cast<long long>(track.rises)));
+    return false;
+  }
+  if (pruning && bench.context.traffic.mc_rate > 0.0 && bench.context.figures.mc_copies_pruned == 0) {
+    bench.context.fail("no multicast copy was pruned by the OUT_ENABLE changes");
+    return false;
+  }
+  return finish(bench, args, kCleanEvents | kLaunchLateBit);
+}
+
+// CFG_LEAD rises under re-sync, one case of --cases per round: long and short put x0 in a slot
+// slewed to S + 1 or S - 1 cycles, late and early step the sync phase as M(c) is merged so that
+// the pulse that confirms the slew is seen while the rise is pending, and loss stops the timing
+// card before the commit, so that SYNC_LOSS is raised while the rise is pending, and starts it
+// again at another phase after x0. TOLERANCE is 0 and CONFIRM 1. INT_ENABLE holds RESYNC,
+// SYNC_LOSS and LAUNCH_LATE and INT_STATUS is cleared before each round, so irq_o checks the cycle
+// of the first event of each round.
+bool lead_resync(Bench& bench, const Args& args) {
+  const int ports       = bench.params.ports;
+  const int slot_cycles = bench.params.slot_cycles;
+  const int64_t hold    = args.integer("hold-slots", 40);
+  Setup setup           = setup_from(args);
+  setup.sync_tolerance  = 0;
+  setup.sync_confirm    = 1;
+  setup.sync_loss       = 3;
+  auto acting           = [&](int lead) { return std::min(lead, slot_cycles - 2); };
+  const int low_lead    = acting(setup.cfg_lead);
+  const int high_lead   = acting(static_cast<int>(args.integer("rise", slot_cycles - 2)));
+  const uint32_t delay  = effective_delay(setup.cfg_delay);
+  const int magnitude   = std::max(1, slot_cycles / 2 - 1);
+  const std::vector<std::string> cases = name_list(args, "cases", "long,short,late,early,offsets,loss");
+  const uint32_t irq_events = bit(lx::kResync) | bit(lx::kSyncLoss) | kLaunchLateBit;
+  if (high_lead <= low_lead || delay < 2 || delay > 6) {
+    bench.context.fail("--rise must act above --lead, and --delay must lie from 2 to 6");
+    return false;
+  }
+  if (!bench.bring_up(setup) || !bench.write(kRegIntEnable, irq_events)) return false;
+  traffic_from(bench, args);
+  RiseTrack track;
+  watch_rises(bench, track);
+  if (!bench.run_slots(hold)) return false;
+
+  const std::vector<int> offset_ports = {0, 1, ports / 2, ports - 1};
+  const int offset_step = slot_cycles - 1 - kGrantWords;
+  int64_t tight_falls   = 0;
+  std::map<std::string, int64_t> done;
+  for (const std::string& name : cases) {
+    if (!wait_status(bench, kStatusSlewing, false, 64, "the slew before the round") ||
+        !bench.write(kRegIntStatus, 0x1FFF)) {
+      return false;
+    }
+    const uint32_t resyncs = bench.model.counter(lx::kResync);
+    const uint32_t losses  = bench.model.counter(lx::kSyncLoss);
+
+    // Rise, aimed or placed by the case
+    if (name == "long" || name == "short") {
+      const uint32_t wanted = uint32_t(name == "long" ? slot_cycles + 1 : slot_cycles - 1);
+      if (!bench.write(kRegTiming, timing_value(setup.cfg_delay, high_lead))) return false;
+      bench.timing.step_phase(name == "long" ? magnitude : -magnitude);
+      const bool found = bench.run_until(
+          [&] {
+            return bench.model.running() && bench.model.cycle_in_slot() == 0 && !bench.model.commit_pending() &&
+                   !bench.model.lead_rise_pending() && bench.model.planned_length(2 + static_cast<int>(delay)) == wanted;
+          },
+          24 * (slot_cycles + 1), "a slewed slot two slots and CFG_DELAY ahead");
+      if (!found || !commit_rise(bench, track, setup.cfg_delay, high_lead)) return false;
+      if (!run_to_boundary(bench, track.reserved, "b(x0)")) return false;
+      if (bench.model.slot_length() != wanted) {
+        bench.context.fail(strf("%s: data slot x0 = %u lasts %u cycles, the rise was aimed at a slot of %u", name.c_str(),
+                                track.reserved, bench.model.slot_length(), wanted));
+        return false;
+      }
+    } else if (name == "late" || name == "early") {
+      if (!commit_rise(bench, track, setup.cfg_delay, high_lead)) return false;
+      bench.timing.step_phase(name == "late" ? magnitude : -magnitude);
+      if (!run_to_boundary(bench, track.reserved, "b(x0)")) return false;
+      if (bench.model.counter(lx::kResync) == resyncs) {
+        bench.context.fail(strf("%s: no slew was confirmed while the rise at b(%u) was pending", name.c_str(), track.slot));
+        return false;
+      }
+    } else if (name == "offsets") {
+      // LAUNCH_OFFSET falls from 2·S in steps of OFFSET_STEP through slots of S - 1 cycles, in which
+      // two grant messages of a port follow each other without a gap
+      for (int port : offset_ports) bench.write(uint16_t(kRegOffsetBase + 4 * port), 2 * slot_cycles);
+      if (!bench.commit() || !bench.run_slots(2)) return false;
+      for (int port : offset_ports) bench.write(uint16_t(kRegOffsetBase + 4 * port), 0);
+      bench.timing.step_phase(-magnitude);
+      const bool found = bench.run_until(
+          [&] {
+            return bench.model.running() && bench.model.cycle_in_slot() == 0 && !bench.model.commit_pending() &&
+                   bench.model.planned_length(1) + 1 == uint32_t(slot_cycles);
+          },
+          24 * (slot_cycles + 1), "a slewed slot after the next boundary");
+      if (!found || !commit_rise(bench, track, setup.cfg_delay, high_lead)) return false;
+      const int full_falls = 2 * slot_cycles / offset_step;
+      for (int index = 0; index + 1 < full_falls; ++index) {
+        if (index > 0 && !run_to_boundary(bench, track.slot + index, "a slot of the offset fall")) return false;
+        if (bench.model.slot_length() + 1 == uint32_t(slot_cycles)) ++tight_falls;
+      }
+      if (tight_falls == 0) {
+        bench.context.fail("offsets: no slot of S - 1 cycles lay inside the offset fall");
+        return false;
+      }
+    } else if (name == "loss") {
+      bench.timing.stop();
+      if (!commit_rise(bench, track, setup.cfg_delay, high_lead) || !run_to_boundary(bench, track.reserved, "b(x0)")) {
+        return false;
+      }
+      if (bench.model.counter(lx::kSyncLoss) == losses) {
+        bench.context.fail(strf("loss: sync was not lost while the rise at b(%u) was pending", track.slot));
+        return false;
+      }
+      bench.start_sync(setup.sync_period_slots, slot_cycles / 2);
+    } else {
+      bench.context.fail("unknown case '" + name + "'");
+      return false;
+    }
+    if (!expect_reserved(bench, track, track.slot + 1 + delay, name)) return false;
+    ++done[name];
+    printf("figure rise_in_resync         %-6s rise at b(%u), x0 = %u\n", name.c_str(), track.slot, track.reserved);
+
+    // Back to the low lead, a fall that waits for b(x0 + 1)
+    const uint32_t x0 = track.reserved;
+    if (!bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead)) || !bench.commit()) return false;
+    if (!check_rise_words(bench, x0, low_lead, high_lead) || !bench.run_slots(hold)) return false;
+  }
+  if (!wait_status(bench, kStatusSlewing, false, 64, "the last slew") || !bench.run_slots(hold)) return false;
+  bench.on_record = nullptr;
+
+  bench.print_figures();
+  printf("figure resync_events          %u\n", bench.read_counter(lx::kResync));
+  printf("figure sync_loss_events       %u\n", bench.read_counter(lx::kSyncLoss));
+  printf("figure offset_falls_in_slew   %lld slots of S - 1 cycles\n", static_cast<long long>(tight_falls));
+  if (track.rises != static_cast<int64_t>(cases.size())) {
+    bench.context.fail(strf("%zu rises reserved %lld data slots", cases.size(), static_cast<long long>(track.rises)));
+    return false;
+  }
+  if (!check_latency(bench, false)) return false;
+  return finish(bench, args, kCleanEvents | kLaunchLateBit);
+}
+
 const std::map<std::string, ScenarioEntry>& scenarios() {
   static const std::map<std::string, ScenarioEntry> table = {
       {"unicast", {unicast, options(kSetup | kTraffic | kDrain, {"backlog-bound", "min-accept", "slots", "warmup"})}},
@@ -3737,6 +4259,9 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
                 "corner-input", "corner-output", "rounds"})}},
       {"fibers", {fibers, options(kSetup | kTraffic | kDrain, {
                 "cells", "control-max", "control-min", "fiber-max", "fiber-min", "hold-slots", "reset", "steps"})}},
+      {"lead_reset", {lead_reset, options(kSetup | kTraffic | kDrain, {"hold-slots", "points", "rise"})}},
+      {"lead_with_changes", {lead_with_changes, options(kSetup | kTraffic | kDrain, {"changes", "hold-slots", "rise"})}},
+      {"lead_resync", {lead_resync, options(kSetup | kTraffic | kDrain, {"cases", "hold-slots", "rise"})}},
   };
   return table;
 }
