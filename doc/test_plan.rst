@@ -164,7 +164,14 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``lead_rise_then_rise_2_8_1_10``, ``lead_rise_then_rise_7_16_4_14``,
        ``lead_rise_to_limit_8_1_10``, ``lead_rise_to_limit_24_4_16``, ``lead_rise_in_slew_8_1_10``,
        ``lead_rise_in_slew_13_2_11``, ``lead_changes_back_to_back_16_4_14``,
-       ``lead_changes_back_to_back_64_4_12``, ``lead_rise_at_slot_wrap_8_1_10``
+       ``lead_changes_back_to_back_64_4_12``, ``lead_rise_at_slot_wrap_8_1_10``,
+       ``lead_rise_with_delay_rise_1_8_1_10``, ``lead_rise_with_delay_rise_2_24_4_16``,
+       ``lead_fall_then_rise_pending_8_1_10``, ``lead_fall_then_rise_pending_24_4_16``,
+       ``lead_rise_to_limit_8_1_16``, ``lead_rise_in_slew_8_1_16``,
+       ``lead_rise_with_changes_8_1_10``, ``lead_rise_with_changes_24_4_16``,
+       ``lead_rise_in_resync_8_1_10``, ``lead_rise_in_resync_24_4_16``,
+       ``lead_reset_pending_8_1_10``, ``lead_reset_pending_24_4_16``,
+       ``lead_reset_held_write_release_8_1_10``
      - model self-test, the configuration word checks of every test
    * - Slot numbers and the SLOT register
      - ``slot_number_wrap_8_1_10``
@@ -532,11 +539,60 @@ lead_changes_back_to_back_16_4_14       four fixed changes, then 60 random CFG_D
 lead_changes_back_to_back_64_4_12       four fixed changes twice, then 40 random values
 lead_rise_at_slot_wrap_8_1_10           CFG_LEAD 0 to 8 at the boundary at which the slot number wraps to 0,
                                         which must reserve a data slot, once
+lead_rise_with_delay_rise_1_8_1_10      CFG_DELAY 1 to 7 and CFG_LEAD 0 to 8 in one commit, x0 = c + 8
+lead_rise_with_delay_rise_2_24_4_16     CFG_DELAY 2 to 6 and CFG_LEAD 0 to 14 in one commit, x0 = c + 7
+lead_fall_then_rise_pending_8_1_10      from CFG_LEAD 3 at D = 7, a rise to 6, then 1 and 8 committed while
+                                        it is pending, so that 1 lands at b(x0 + 1) and 8 rises from 1
+lead_fall_then_rise_pending_24_4_16     from CFG_LEAD 4 at D = 2, a rise to 10, then 2 and 14 in the same way
+lead_rise_to_limit_8_1_16               CFG_LEAD 0 to 14 (S − 2), back to 0, then 15, with 8 ports at S = 16
+lead_rise_in_slew_8_1_16                CFG_LEAD 0 to 14 with x0 in a slot slewed to 15 cycles, four times
 ======================================  ======================================================================
 
 Before each rise the slew tests step the timing card's phase back by S/2 − 1 cycles. They write the
 commit at the start of a slot once the length plan shows slot c + 1 + D at S − 1 cycles, and fail
 unless some configuration word was held for one cycle.
+
+Three further scenarios commit a rise while another operation meets it. Each test starts from the
+CFG_DELAY and CFG_LEAD of its list line and raises CFG_LEAD to S − 2 under unicast and multicast
+traffic. For every rise the model's record of M(c) must reserve the data slot that section 11.2
+of the specification gives, and the word of x0 must be launched with the old lead and the word of
+x0 + 1 with the new one, as the grant messages measure them. INT_ENABLE holds LAUNCH_LATE, so
+``irq_o`` would rise with any late grant message, and COUNTER[12] must read 0 at the end. Every
+scenario but the last case runs at 8_1_10 and at 24_4_16. The cases are listed in the table below.
+
+======================================  ======================================================================
+Tests                                   Case and check
+======================================  ======================================================================
+lead_rise_with_changes_*                the rise in one commit with each of: LAUNCH_OFFSET of four ports
+                                        raised to 2·S, the same offsets falling from 2·S, two outputs
+                                        disabled, two inputs disabled, ENABLE cleared, MC_CTRL, SYNC_CTRL,
+                                        CFG_DELAY 4 to 7, CFG_DELAY 4 to 1, and all of these but the pause
+                                        and the CFG_DELAY fall together. M(c) must grant nothing and carry
+                                        the new values and masks. A commit that undoes the change is
+                                        written at once and must wait, so M(x0) shows the MC_J before it and
+                                        M(x0 + 1) its own. Copies of the disabled outputs must be pruned
+lead_rise_in_resync_*                   TOLERANCE 0 and CONFIRM 1, with a rise whose x0 lies in a slot of
+                                        S + 1 and one of S − 1 cycles, a phase step late and early made as
+                                        M(c) is merged, so that RESYNC is raised while the rise is pending,
+                                        the offsets of four ports falling from 2·S through slots of S − 1
+                                        cycles, in which the launch rule leaves no gap between two grant
+                                        messages of a port, and the timing card stopped before the commit,
+                                        so that SYNC_LOSS is raised while the rise is pending
+lead_reset_pending_*                    a reset in mid-traffic while a rise is pending and offsets fall from
+                                        2·S, asserted at b(c + 1), in the launch cycle of the word of x0 and
+                                        at b(x0). In the last round a commit waits behind the rise and a
+                                        staged write behind the commit. The first access has its access
+                                        phase in T and must complete in T + 1: a COMMIT, a read of TIMING,
+                                        which must return its reset value, or the held write. A commit
+                                        after the reset must take effect within a slot, and a rise at b(1)
+                                        of the next run must reserve data slot 2 + D
+lead_reset_held_write_release_8_1_10    the same reset asserted at b(x0 + 1), the cycle in which the held
+                                        write is due to complete, which must then complete in T + 1
+======================================  ======================================================================
+
+``lead_reset_held_write_release_8_1_10`` is a known issue. The RTL drops PREADY in the first cycle
+of the reset, while the harness still expects the held write to complete there, because it takes
+the expected PREADY from the model before the model sees ``rst_n`` of that cycle.
 
 ``start_near_sync_*`` reset the drained block 27 times and start the scheduler with a commit close
 to the first sync pulse, in both orders. T is the cycle in which the pulse is seen, and b(0) must

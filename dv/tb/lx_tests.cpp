@@ -3784,14 +3784,15 @@ std::vector<std::string> name_list(const Args& args, const std::string& key, con
 
 }  // namespace
 
-// A reset asserts while a CFG_LEAD rise is pending, at each point of --points in turn: first, the
-// first boundary at which the rise is pending; launch, the launch cycle of the word of x0; x0, the
-// boundary b(x0); release, b(x0 + 1). In the x0 and release rounds a commit waits behind the rise
-// and a staged write is held behind that commit, so release asserts the reset in the cycle in
-// which the held write would complete. The first access after each reset has its access phase in
-// T, the first cycle after the RAM clear, and must complete in T + 1: the held write, or else a
-// COMMIT or a read of TIMING. A commit right after the reset must not wait for the old rise, TIMING
-// must read its reset value, and the first rise of the next run must reserve its own data slot.
+// A reset asserts while a CFG_LEAD rise is pending and the offsets of a few ports fall from 2·S,
+// at each point of --points in turn: first, the first boundary at which the rise is pending;
+// launch, the launch cycle of the word of x0; x0, the boundary b(x0); release, b(x0 + 1). In the
+// x0 and release rounds a commit waits behind the rise and a staged write is held behind that
+// commit, so release asserts the reset in the cycle in which the held write is due to complete.
+// The first access after each reset has its access phase in T, the first cycle after the RAM
+// clear, and must complete in T + 1: the held write, or else a COMMIT or a read of TIMING, which
+// must return its reset value. A commit right after the reset must not wait for the old rise, and
+// a rise at b(1) of the next run must reserve a data slot, because only b(0) is exempt.
 bool lead_reset(Bench& bench, const Args& args) {
   const int ports        = bench.params.ports;
   const int slot_cycles  = bench.params.slot_cycles;
@@ -4043,12 +4044,16 @@ bool lead_with_changes(Bench& bench, const Args& args) {
     if (at_rise.granted) wrong = "M(c) grants";
     if (at_rise.delay != rise_delay) wrong = strf("M(c) runs with D %u", at_rise.delay);
     if (at_rise.mc_j != effective_j(mc_j)) wrong = strf("M(c) runs with j %u", at_rise.mc_j);
-    if ((at_rise.in_mask & ~in_enable) != 0 || (at_rise.out_mask & ~out_enable) != 0) wrong = "M(c) ignores the enables";
+    if ((at_rise.in_mask & ~in_enable) != 0 || (at_rise.out_mask & ~out_enable) != 0) {
+      wrong = "M(c) ignores the enables";
+    }
     if (!enable && (at_rise.in_mask | at_rise.out_mask) != 0) wrong = "M(c) is not paused";
     if (last_view->second.mc_j != (change == "mc_ctrl" || every ? effective_j(mc_j) : before)) {
       wrong = strf("M(x0) runs with j %u", last_view->second.mc_j);
     }
-    if (after_view->second.mc_j != marker) wrong = strf("M(x0 + 1) runs with j %u, expected %u", after_view->second.mc_j, marker);
+    if (after_view->second.mc_j != marker) {
+      wrong = strf("M(x0 + 1) runs with j %u, expected %u", after_view->second.mc_j, marker);
+    }
     if (!wrong.empty()) {
       bench.context.fail(strf("%s with a rise at b(%u), x0 = %u: %s", change.c_str(), rise_slot, x0, wrong.c_str()));
       return false;
@@ -4125,7 +4130,8 @@ bool lead_resync(Bench& bench, const Args& args) {
       const bool found = bench.run_until(
           [&] {
             return bench.model.running() && bench.model.cycle_in_slot() == 0 && !bench.model.commit_pending() &&
-                   !bench.model.lead_rise_pending() && bench.model.planned_length(2 + static_cast<int>(delay)) == wanted;
+                   !bench.model.lead_rise_pending() &&
+                   bench.model.planned_length(2 + static_cast<int>(delay)) == wanted;
           },
           24 * (slot_cycles + 1), "a slewed slot two slots and CFG_DELAY ahead");
       if (!found || !commit_rise(bench, track, setup.cfg_delay, high_lead)) return false;
@@ -4140,7 +4146,8 @@ bool lead_resync(Bench& bench, const Args& args) {
       bench.timing.step_phase(name == "late" ? magnitude : -magnitude);
       if (!run_to_boundary(bench, track.reserved, "b(x0)")) return false;
       if (bench.model.counter(lx::kResync) == resyncs) {
-        bench.context.fail(strf("%s: no slew was confirmed while the rise at b(%u) was pending", name.c_str(), track.slot));
+        bench.context.fail(
+            strf("%s: no slew was confirmed while the rise at b(%u) was pending", name.c_str(), track.slot));
         return false;
       }
     } else if (name == "offsets") {
@@ -4260,7 +4267,8 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
       {"fibers", {fibers, options(kSetup | kTraffic | kDrain, {
                 "cells", "control-max", "control-min", "fiber-max", "fiber-min", "hold-slots", "reset", "steps"})}},
       {"lead_reset", {lead_reset, options(kSetup | kTraffic | kDrain, {"hold-slots", "points", "rise"})}},
-      {"lead_with_changes", {lead_with_changes, options(kSetup | kTraffic | kDrain, {"changes", "hold-slots", "rise"})}},
+      {"lead_with_changes", {lead_with_changes, options(kSetup | kTraffic | kDrain, {
+                "changes", "hold-slots", "rise"})}},
       {"lead_resync", {lead_resync, options(kSetup | kTraffic | kDrain, {"cases", "hold-slots", "rise"})}},
   };
   return table;
