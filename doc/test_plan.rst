@@ -169,7 +169,7 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``lead_fall_then_rise_pending_8_1_10``, ``lead_fall_then_rise_pending_24_4_16``,
        ``lead_rise_to_limit_8_1_16``, ``lead_rise_in_slew_8_1_16``,
        ``lead_rise_with_changes_8_1_10``, ``lead_rise_with_changes_24_4_16``,
-       ``lead_rise_in_resync_8_1_10``, ``lead_rise_in_resync_24_4_16``,
+       ``lead_rise_in_resync_8_1_10``, ``lead_rise_in_resync_24_4_16``, ``lead_rise_in_resync_8_1_16``,
        ``lead_reset_pending_8_1_10``, ``lead_reset_pending_24_4_16``,
        ``lead_reset_held_write_release_8_1_10``
      - model self-test, the configuration word checks of every test
@@ -558,7 +558,8 @@ traffic. For every rise the model's record of M(c) must reserve the data slot th
 of the specification gives, and the word of x0 must be launched with the old lead and the word of
 x0 + 1 with the new one, as the grant messages measure them. INT_ENABLE holds LAUNCH_LATE, so
 ``irq_o`` would rise with any late grant message, and COUNTER[12] must read 0 at the end. Every
-scenario but the last case runs at 8_1_10 and at 24_4_16. The cases are listed in the table below.
+scenario but the last case runs at 8_1_10 and at 24_4_16, and the re-sync scenario also at 8_1_16.
+The cases are listed in the table below.
 
 ======================================  ======================================================================
 Tests                                   Case and check
