@@ -171,7 +171,9 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``lead_rise_with_changes_8_1_10``, ``lead_rise_with_changes_24_4_16``,
        ``lead_rise_in_resync_8_1_10``, ``lead_rise_in_resync_24_4_16``, ``lead_rise_in_resync_8_1_16``,
        ``lead_reset_pending_8_1_10``, ``lead_reset_pending_24_4_16``,
-       ``lead_reset_held_write_release_8_1_10``
+       ``lead_reset_held_write_release_8_1_10``, ``lead_rise_in_resync_64_4_10`` (long),
+       ``lead_rise_with_changes_64_4_10`` (long), ``lead_reset_pending_64_4_10`` (long),
+       ``lead_rise_in_slew_64_4_10`` (long)
      - model self-test, the configuration word checks of every test
    * - Slot numbers and the SLOT register
      - ``slot_number_wrap_8_1_10``
@@ -559,7 +561,9 @@ of the specification gives, and the word of x0 must be launched with the old lea
 x0 + 1 with the new one, as the grant messages measure them. INT_ENABLE holds LAUNCH_LATE, so
 ``irq_o`` would rise with any late grant message, and COUNTER[12] must read 0 at the end. Every
 scenario but the last case runs at 8_1_10 and at 24_4_16, and the re-sync scenario also at 8_1_16.
-The cases are listed in the table below.
+At 64 ports the three scenarios and a rise into slots slewed to nine cycles run at 64_4_10 from
+``dv/tests/cases/long.list``, because that set is built only for the longer runs. The cases are
+listed in the table below.
 
 ======================================  ======================================================================
 Tests                                   Case and check
