@@ -595,9 +595,10 @@ lead_reset_held_write_release_8_1_10    the same reset asserted at b(x0 + 1), th
                                         write is due to complete, which must then complete in T + 1
 ======================================  ======================================================================
 
-``lead_reset_held_write_release_8_1_10`` is a known issue. The RTL drops PREADY in the first cycle
-of the reset, while the harness still expects the held write to complete there, because it takes
-the expected PREADY from the model before the model sees ``rst_n`` of that cycle.
+``lead_reset_held_write_release_8_1_10`` found a fault of the harness, which took the expected
+PREADY from the model before the model saw ``rst_n`` of the cycle and so expected the held write
+to complete in the first cycle of the reset. The harness and the model run as the device under
+test now expect PREADY low in every cycle in which ``rst_n`` is low.
 
 ``start_near_sync_*`` reset the drained block 27 times and start the scheduler with a commit close
 to the first sync pulse, in both orders. T is the cycle in which the pulse is seen, and b(0) must

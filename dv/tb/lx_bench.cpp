@@ -91,11 +91,12 @@ void Bench::cycle() {
 
   // APB handshake and data against the model. The outputs are registered, so a read returns
   // the contents of its last wait state, and PRDATA and PSLVERR are 0 outside a completion.
+  // No transfer completes while rst_n is low.
   const ApbTransfer* transfer = apb.in_access() ? apb.current() : nullptr;
   bool ready = false;
   if (transfer != nullptr) {
     const bool waited = transfer->write || transfer->wait_states > 0;
-    ready             = waited && model.pready(transfer->addr, transfer->write);
+    ready             = rst_n && waited && model.pready(transfer->addr, transfer->write);
   }
   const bool error    = ready && model.pslverr(transfer->addr, transfer->write);
   const uint32_t data = ready && !transfer->write ? read_data_ : 0;

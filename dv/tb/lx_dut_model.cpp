@@ -18,7 +18,7 @@ class ModelDut : public Dut {
     // A read completes after one wait state with the contents of that wait state
     const bool access = inputs.psel && inputs.penable;
     const bool waited = inputs.pwrite || read_waited_;
-    outputs.pready    = access && waited && model_.pready(inputs.paddr, inputs.pwrite);
+    outputs.pready    = inputs.rst_n && access && waited && model_.pready(inputs.paddr, inputs.pwrite);
     outputs.pslverr   = outputs.pready && model_.pslverr(inputs.paddr, inputs.pwrite);
     outputs.prdata    = outputs.pready && !inputs.pwrite ? read_data_ : 0;
     read_waited_      = access && !inputs.pwrite && !outputs.pready;
