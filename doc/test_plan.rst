@@ -30,6 +30,8 @@ slewed slot). A word that carries cells must be held at least that long, and eve
 launched 0 to S − 2 cycles before its boundary. At the end of every test that drains, TIMING is
 read with no commit pending, and the words from ten data slots after the read on must be launched
 CFG_LEAD cycles ahead, clamped to S − 2, because a rise pends for at most eight boundaries.
+Every test with clean links ends by reading the counters of the events that it must never raise,
+LAUNCH_LATE among them, and the tests that enable interrupts enable all thirteen.
 
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
 duplicated or misrouted cell fails the test. It also checks that the copies of one input reach every output

@@ -35,6 +35,7 @@ enum Event : int {
   kAnnounceDrop = 9,
   kResync       = 10,
   kSyncLoss     = 11,
+  kLaunchLate   = 12,
 };
 
 // ---- Pins of one cycle ------------------------------------------------------

@@ -26,7 +26,11 @@ constexpr uint32_t bit(int event) { return 1u << event; }
 // Events that a clean run must never raise
 constexpr uint32_t kCleanEvents = bit(lx::kCrcError) | bit(lx::kSeqGap) | bit(lx::kLaneDrop) | bit(lx::kLaneSlip) |
                                   bit(lx::kFieldError) | bit(lx::kRefreshDrop) | bit(lx::kVoqClamp) |
-                                  bit(lx::kCreditDrop) | bit(lx::kCreditClip) | bit(lx::kAnnounceDrop);
+                                  bit(lx::kCreditDrop) | bit(lx::kCreditClip) | bit(lx::kAnnounceDrop) |
+                                  bit(lx::kLaunchLate);
+
+// Every interrupt bit of INT_ENABLE and INT_STATUS
+constexpr uint32_t kAllEvents = (1u << lx::kEvents) - 1;
 
 // Events that injected link and grant errors must still never raise
 constexpr uint32_t kNeverEvents = bit(lx::kLaneDrop) | bit(lx::kLaneSlip) | bit(lx::kFieldError) |
@@ -307,14 +311,14 @@ bool link_errors(Bench& bench, const Args& args) {
   for (auto& card : bench.cards) card.errors = errors;
   if (clear_period > 0) {
     // Counters and INT_STATUS cleared at random cycles, so that clears meet counts
-    if (!bench.write(kRegIntEnable, 0xFFF)) return false;
+    if (!bench.write(kRegIntEnable, kAllEvents)) return false;
     Rng& rng = bench.context.error_rng;
     const int64_t end = bench.slot() + error_slots;
     while (bench.ok() && bench.slot() < end) {
       bench.run_cycles(1 + rng.below(static_cast<int>(clear_period)));
       const int event = rng.below(4) == 0 ? -1 : (rng.below(2) == 0 ? lx::kCrcError : lx::kSeqGap);
       if (event < 0) {
-        bench.write(kRegIntStatus, 0xFFF);
+        bench.write(kRegIntStatus, kAllEvents);
       } else {
         bench.clear_counter(event);
       }
@@ -1741,7 +1745,7 @@ bool error_events(Bench& bench, const Args& args) {
   if (!bench.bring_up(setup_from(args))) return false;
   traffic_from(bench, args);
   for (auto& card : bench.cards) card.faults.high_bits = ~bench.context.all_ports();
-  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(hold)) return false;
+  if (!bench.write(kRegIntEnable, kAllEvents) || !bench.run_slots(hold)) return false;
 
   // Each phase clears INT_STATUS, injects one kind of fault and checks what it raised. Counts
   // are read once the fault has ended and a hold without events has passed.
@@ -1749,7 +1753,7 @@ bool error_events(Bench& bench, const Args& args) {
   auto phase = [&](int event, int exact, const std::function<void()>& inject, const std::function<bool()>& done,
                    int64_t max_slots, const std::function<void()>& end = nullptr) {
     const uint32_t before = bench.read_counter(event);
-    bench.write(kRegIntStatus, 0xFFF);
+    bench.write(kRegIntStatus, kAllEvents);
     const uint64_t rises = bench.irq_rises;
     inject();
     if (!bench.run_until(done, max_slots * (bench.params.slot_cycles + 1), strf("the %s fault", event_name(event)))) {
@@ -1839,7 +1843,7 @@ bool error_events(Bench& bench, const Args& args) {
   }
 
   // The interrupt falls once INT_STATUS is cleared
-  bench.write(kRegIntStatus, 0xFFF);
+  bench.write(kRegIntStatus, kAllEvents);
   if (!bench.run_slots(2)) return false;
   printf("figure irq_rises              %llu over %d phases, each in the model's cycle\n",
          static_cast<unsigned long long>(bench.irq_rises), phases);
@@ -1935,7 +1939,7 @@ bool irq_each_event(Bench& bench, const Args& args) {
   for (const Fault& fault : faults) {
     const uint32_t mask = bit(fault.event);
     const char* name    = event_name(fault.event);
-    if (!bench.write(kRegIntEnable, mask) || !bench.write(kRegIntStatus, 0xFFF)) return false;
+    if (!bench.write(kRegIntEnable, mask) || !bench.write(kRegIntStatus, kAllEvents)) return false;
     const uint64_t rises = bench.irq_rises;
     fault.inject();
     if (!bench.run_until(fault.done, fault.max_slots * (bench.params.slot_cycles + 1), strf("the %s fault", name))) {
@@ -2070,7 +2074,7 @@ bool reset_stale_restart_ack(Bench& bench, const Args& args) {
   ApbTransfer enable;
   enable.write = true;
   enable.addr  = kRegIntEnable;
-  enable.wdata = 0xFFF;
+  enable.wdata = kAllEvents;
   if (!reset_with_access_at_clear_end(bench, enable, reset_cycles)) return false;
   LineCard& card = bench.cards[port];
   card.send_requests        = false;
@@ -2224,7 +2228,7 @@ bool reset_events(Bench& bench, const Args& args) {
   const int64_t clear_end = 2 + 2 * ports;
   Setup setup             = setup_from(args);
   if (!bench.bring_up(setup)) return false;
-  if (!bench.write(kRegIntEnable, 0xFFF) || !before_reset(bench, args, traffic)) return false;
+  if (!bench.write(kRegIntEnable, kAllEvents) || !before_reset(bench, args, traffic)) return false;
 
   // irq_o high at the reset in the traffic variant
   if (traffic) {
@@ -2268,13 +2272,13 @@ bool reset_events(Bench& bench, const Args& args) {
   ApbTransfer clear;
   clear.write = true;
   clear.addr  = kRegIntStatus;
-  clear.wdata = 0xFFF;
+  clear.wdata = kAllEvents;
   if (!reset_with_access(bench, clear, reset_cycles, clear_end, each_cycle)) return false;
   if (traffic && irq_at_reset) {
     bench.context.fail("irq_o stayed high in the first cycle of reset");
     return false;
   }
-  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(3)) return false;
+  if (!bench.write(kRegIntEnable, kAllEvents) || !bench.run_slots(3)) return false;
 
   // Nothing started, counted or latched
   const uint32_t status = bench.read(kRegStatus);
@@ -2285,7 +2289,7 @@ bool reset_events(Bench& bench, const Args& args) {
                             "expected all 0", status, raised, bench.irq));
     return false;
   }
-  if (!bench.expect_zero_counters(0xFFF, "after messages and pulses before b(0)")) return false;
+  if (!bench.expect_zero_counters(kAllEvents, "after messages and pulses before b(0)")) return false;
   for (int lane = 0; lane < 4; ++lane) {
     const uint32_t phase = bench.read(uint16_t(kRegPhaseBase + 4 * (lane % ports)));
     if (bench.ok() && phase != 0) {
@@ -2379,7 +2383,7 @@ bool voq_limit(Bench& bench, const Args& args) {
 
   // Drain, then every count must equal the line cards again
   bench.write(kRegIntEnable, 0);
-  bench.write(kRegIntStatus, 0xFFF);
+  bench.write(kRegIntStatus, kAllEvents);
   bench.fabric.egress[output].drain_rate = 1.0;
   if (!bench.drain(cells + drain_limit(bench, args))) return false;
   if (!bench.run_until([&] { return bench.fabric.egress[output].occupancy == 0; },
@@ -2697,7 +2701,7 @@ bool history_edges(Bench& bench, const Args& args) {
   Setup setup       = setup_from(args);
   if (!bench.bring_up(setup)) return false;
   traffic_from(bench, args);
-  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(40)) return false;
+  if (!bench.write(kRegIntEnable, kAllEvents) || !bench.run_slots(40)) return false;
 
   auto expect_drops = [&](int event, uint32_t before, int expected) {
     const uint32_t count = bench.read_counter(event) - before;
@@ -2877,7 +2881,7 @@ bool request_fields(Bench& bench, const Args& args) {
   }
   if (!bench.bring_up(setup)) return false;
   traffic_from(bench, args);
-  if (!bench.write(kRegIntEnable, 0xFFF) || !bench.run_slots(slots / 2)) return false;
+  if (!bench.write(kRegIntEnable, kAllEvents) || !bench.run_slots(slots / 2)) return false;
 
   uint64_t bad_sent = 0;
   if (bad_kinds > 0 || high_announce > 0) {
@@ -3687,8 +3691,7 @@ bool lead_changes(Bench& bench, const Args& args) {
 namespace {
 
 // LAUNCH_LATE, which no top-level run may raise (section 13.1)
-constexpr int kLaunchLate = 12;
-constexpr uint32_t kLaunchLateBit = 1u << kLaunchLate;
+constexpr uint32_t kLaunchLateBit = 1u << lx::kLaunchLate;
 
 // The latest CFG_LEAD rise as the model's records give it
 struct RiseTrack {
