@@ -18,6 +18,7 @@ struct ApbTransfer {
   uint32_t wdata  = 0;
   uint8_t strb    = 0xF;
   uint8_t prot    = 0;
+  bool background = false;  // issued by the harness itself, not by the test
   // results
   bool done       = false;
   uint32_t rdata  = 0;

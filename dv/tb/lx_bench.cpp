@@ -27,6 +27,13 @@ Context make_context(const lx::Params& params, uint64_t seed) {
   return context;
 }
 
+// TIMING fields and reset value. A commit written in slot s waits until b(s + 9) at the latest
+// for an earlier rise to end, and its own rise reserves at most c + 8, so the word of data slot
+// s + 18 is the first that must use the committed lead.
+constexpr uint32_t kTimingFields   = 0x00000F07u;
+constexpr uint32_t kTimingReset    = 0x00000002u;
+constexpr int64_t kLeadSettleSlots = 18;
+
 void mix(uint64_t& digest, uint64_t value) {
   digest ^= value;
   digest *= 1099511628211ull;
@@ -57,6 +64,7 @@ Bench::Bench(const lx::Params& parameters, std::unique_ptr<Dut> device, uint64_t
   control_fiber_.resize(params.ports);
   cards.reserve(params.ports);
   for (int port = 0; port < params.ports; ++port) cards.emplace_back(context, fabric, port);
+  reset_readback();
 }
 
 // ---- Cycle loop ------------------------------------------------------------------------
@@ -112,8 +120,11 @@ void Bench::cycle() {
   ApbTransfer finished;
   const bool completed = apb.sample(outputs, context.cycle, finished);
   if (completed) {
-    last_transfer_ = finished;
-    ++apb_transfers;
+    note_timing(finished);
+    if (!finished.background) {
+      last_transfer_ = finished;
+      ++apb_transfers;
+    }
   }
 
   // Reference model
@@ -157,7 +168,10 @@ void Bench::cycle() {
     fabric.on_config(outputs.link.select);
     scoreboard.on_config_launch();
   }
-  if (!inputs.rst_n) scoreboard.reset_words();
+  if (!inputs.rst_n) {
+    scoreboard.reset_words();
+    reset_readback();
+  }
   for (const lx::MatchRecord& record : model.take_matchings()) {
     scoreboard.on_record(record);
     fabric.on_matching(record);
@@ -181,6 +195,7 @@ void Bench::cycle() {
   dut->clock();
   fabric.tick();
   scoreboard.tick(running && rst_n);
+  check_word_leads(false);
   ++context.cycle;
 }
 
@@ -204,8 +219,16 @@ bool Bench::run_cycles(int64_t cycles) {
 bool Bench::run_slots(int64_t slots) {
   if (!model.running()) return run_cycles(slots * params.slot_cycles);
   const int64_t target = full_slot_ + slots;
-  return run_until([&] { return full_slot_ >= target; }, (slots + 2) * (params.slot_cycles + 1),
-                   strf("%lld slots", static_cast<long long>(slots)));
+  auto done = [&] {
+    if (full_slot_ >= target) return true;
+
+    // A read takes three cycles. It is placed only where it ends by the boundary that ends the
+    // run, so it never delays a transfer that the test issues on return.
+    const uint32_t in_slot = model.cycle_in_slot();
+    if (full_slot_ + 1 < target || (in_slot != 0 && model.slot_length() >= in_slot + 4)) readback_tick();
+    return false;
+  };
+  return run_until(done, (slots + 2) * (params.slot_cycles + 1), strf("%lld slots", static_cast<long long>(slots)));
 }
 
 bool Bench::run_until(const std::function<bool()>& done, int64_t max_cycles, const std::string& what) {
@@ -239,9 +262,8 @@ uint32_t Bench::read(uint16_t addr) {
   ApbTransfer transfer;
   transfer.write = false;
   transfer.addr  = addr;
-  const uint64_t before = apb.completed_count() + 1;
-  apb.issue(transfer);
-  run_until([&] { return apb.completed_count() >= before; }, 4 * params.ports + 64 * params.slot_cycles,
+  const uint64_t handle = apb.issue(transfer);
+  run_until([&] { return apb.completed_count() > handle; }, 4 * params.ports + 64 * params.slot_cycles,
             strf("APB read of 0x%03x", addr));
   return last_transfer_.rdata;
 }
@@ -252,9 +274,8 @@ bool Bench::write(uint16_t addr, uint32_t data, uint8_t strb) {
   transfer.addr  = addr;
   transfer.wdata = data;
   transfer.strb  = strb;
-  const uint64_t before = apb.completed_count() + 1;
-  apb.issue(transfer);
-  return run_until([&] { return apb.completed_count() >= before; }, 4 * params.ports + 64 * params.slot_cycles,
+  const uint64_t handle = apb.issue(transfer);
+  return run_until([&] { return apb.completed_count() > handle; }, 4 * params.ports + 64 * params.slot_cycles,
                    strf("APB write of 0x%03x", addr));
 }
 
@@ -262,6 +283,81 @@ bool Bench::commit() { return write(kRegCommit, 1); }
 
 bool Bench::write_enables(uint16_t low, uint64_t mask) {
   return write(low, static_cast<uint32_t>(mask)) && write(uint16_t(low + 4), static_cast<uint32_t>(mask >> 32));
+}
+
+// ---- TIMING read back -------------------------------------------------------------------
+
+void Bench::reset_readback() {
+  staged_timing_      = kTimingReset;
+  timing_commit_slot_ = 0;
+  next_readback_      = readback_every;
+  lead_expected_      = -1;
+  lead_checked_       = 0;
+  lead_counted_       = 0;
+}
+
+void Bench::readback_tick() {
+  if (readback_every <= 0 || !rst_n || !model.running() || !apb.idle() || full_slot_ < next_readback_) return;
+  ApbTransfer transfer;
+  transfer.addr       = kRegTiming;
+  transfer.background = true;
+  apb.issue(transfer);
+  next_readback_ = full_slot_ + readback_every;
+}
+
+// Every read of TIMING returns the staging copy. Once that copy is committed, the lead read
+// back holds for every word from the settle bound on, until TIMING is written again.
+void Bench::note_timing(const ApbTransfer& transfer) {
+  const uint16_t word = transfer.addr & 0xFFC;
+  if (word == kRegCommit && transfer.write && (transfer.wdata & transfer.strb & 1) && timing_commit_slot_ < 0) {
+    timing_commit_slot_ = full_slot_;
+    next_readback_      = std::min(next_readback_, full_slot_ + kLeadSettleSlots);
+  }
+  if (word != kRegTiming) return;
+
+  if (transfer.write) {
+    uint32_t bytes = 0;
+    for (int byte = 0; byte < 4; ++byte) {
+      if ((transfer.strb >> byte) & 1) bytes |= 0xFFu << (8 * byte);
+    }
+    bytes &= kTimingFields;
+    staged_timing_      = (staged_timing_ & ~bytes) | (transfer.wdata & bytes);
+    timing_commit_slot_ = -1;
+    lead_last_          = std::min(lead_last_, full_slot_);
+    return;
+  }
+
+  if (transfer.background) ++timing_readbacks;
+  if (transfer.rdata != staged_timing_) {
+    context.fail(strf("slot %lld: TIMING reads %08x, the staging copy holds %08x", static_cast<long long>(full_slot_),
+                      transfer.rdata, staged_timing_));
+    return;
+  }
+  if (timing_commit_slot_ < 0) return;
+  lead_expected_  = std::min<int>((transfer.rdata >> 8) & 0xF, params.slot_cycles - 2);
+  lead_first_     = timing_commit_slot_ + kLeadSettleSlots;
+  lead_last_      = INT64_MAX;
+  lead_read_slot_ = full_slot_;
+  check_word_leads(true);
+}
+
+void Bench::check_word_leads(bool all) {
+  const auto& leads = scoreboard.word_leads();
+  if (leads.empty() || (!all && leads.back().first <= lead_checked_)) return;
+  for (const auto& word : leads) {
+    if (lead_expected_ < 0 || (!all && word.first <= lead_checked_)) continue;
+    if (word.first < lead_first_ || word.first > lead_last_) continue;
+    if (word.first > lead_counted_) {
+      ++readback_words;
+      lead_counted_ = word.first;
+    }
+    if (word.second == lead_expected_) continue;
+    context.fail(strf("TIMING read back in slot %lld gives a lead of %d from data slot %lld on, but the word of data "
+                      "slot %lld is launched %d cycles ahead", static_cast<long long>(lead_read_slot_), lead_expected_,
+                      static_cast<long long>(lead_first_), static_cast<long long>(word.first), word.second));
+    return;
+  }
+  lead_checked_ = std::max(lead_checked_, leads.back().first);
 }
 
 // ---- Phases ----------------------------------------------------------------------------
@@ -529,6 +625,8 @@ void Bench::print_figures() {
   printf("figure egress_max             %llu\n", static_cast<unsigned long long>(figures.egress_max));
   printf("figure matchings_checked      %llu\n", static_cast<unsigned long long>(scoreboard.matchings_checked));
   printf("figure apb_transfers          %llu\n", static_cast<unsigned long long>(apb_transfers));
+  printf("figure timing_readbacks       %llu reads, %llu configuration words compared\n",
+         static_cast<unsigned long long>(timing_readbacks), static_cast<unsigned long long>(readback_words));
   printf("digest %016llx\n", static_cast<unsigned long long>(digest));
 }
 

@@ -152,6 +152,9 @@ class Bench {
   bool irq = false;  // irq_o in the latest cycle
   uint64_t irq_rises = 0;
   uint64_t config_back_to_back = 0;  // configuration words launched in consecutive cycles
+  int64_t readback_every = 16;       // slots between reads of TIMING under traffic, 0 for none
+  uint64_t timing_readbacks = 0;
+  uint64_t readback_words = 0;       // configuration words compared with a TIMING read
 
   // Fibers of each port in cycles, grant link and control link, or one grant fiber for every
   // port. The fabric waits for the longest grant fiber before it resolves a data slot.
@@ -161,6 +164,10 @@ class Bench {
  private:
   void account_slot();
   void report_outstanding();
+  void reset_readback();
+  void readback_tick();
+  void note_timing(const ApbTransfer& transfer);
+  void check_word_leads(bool all);
 
   int64_t full_slot_          = 0;   // slot number without wrap while running
   uint32_t last_slot16_       = 0;
@@ -174,6 +181,18 @@ class Bench {
   std::vector<std::deque<uint32_t>> control_fiber_;  // request words on their way to the block
   uint32_t read_data_         = 0;   // register contents in the latest read access cycle
   ApbTransfer last_transfer_;
+
+  // Staged TIMING as written, and the lead that the words must use from data slot lead_first_
+  // to lead_last_
+  uint32_t staged_timing_     = 0;
+  int64_t timing_commit_slot_ = 0;   // slot of the commit write that took it, -1 until one
+  int64_t next_readback_      = 0;
+  int lead_expected_          = -1;
+  int64_t lead_first_         = 0;
+  int64_t lead_last_          = 0;
+  int64_t lead_read_slot_     = 0;
+  int64_t lead_checked_       = 0;   // data slot of the last word looked at
+  int64_t lead_counted_       = 0;   // data slot of the last word counted in readback_words
 };
 
 }  // namespace lxtb
