@@ -30,6 +30,11 @@ slewed slot). A word that carries cells must be held at least that long, and eve
 launched 0 to S − 2 cycles before its boundary. At the end of every test that drains, TIMING is
 read with no commit pending, and the words from ten data slots after the read on must be launched
 CFG_LEAD cycles ahead, clamped to S − 2, because a rise pends for at most eight boundaries.
+While a test lets slots pass, TIMING is also read every 16 slots and 18 slots after each commit
+of a new value, placed so that the read ends before the test issues its next transfer. Each read must return
+the value last written, and once that value is committed every word from 18 data slots after the
+commit on must use the lead read back until TIMING is written again, because a commit can wait nine
+boundaries for an earlier rise and its own rise reserves at most the eighth data slot after it.
 
 The crossbar model switches each cell with the configuration word of its data slot, so a lost,
 duplicated or misrouted cell fails the test. It also checks that the copies of one input reach every output
