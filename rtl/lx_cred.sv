@@ -309,8 +309,11 @@ module lx_cred
   // ---------------------------------------------------------------------------
   // Masks for the next matching
   // ---------------------------------------------------------------------------
+  port_vec_t in_mask_d;
   port_vec_t in_mask_q;
   port_vec_t out_mask_q;
+
+  assign in_mask_d = port_enable & in_enable_q & crx_all_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,7 +322,7 @@ module lx_cred
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         if (capture_enable[port]) begin
-          in_mask_q[port] <= port_enable[port] && in_enable_q[port] && crx_all_live[port];
+          in_mask_q[port] <= in_mask_d[port];
           out_mask_q[port] <= port_enable[port] && out_enable_q[port] && crx_all_live[port]
                            && credit_positive[port];
         end
@@ -343,8 +346,7 @@ module lx_cred
       end else begin
         for (int port = 0; port < PORTS; port++) begin
           if (capture_enable[port]) begin
-            ucm_in_mask_q[copy][port] <= port_enable[port] && in_enable_q[port]
-                                         && crx_all_live[port];
+            ucm_in_mask_q[copy][port] <= in_mask_d[port];
           end
         end
       end
