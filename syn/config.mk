@@ -78,11 +78,6 @@ ifeq ($(DESIGN_NAME),lx_voq_bank)
 endif
 
 # ---- Timing repair -----------------------------------------------------------
-# Repair after CTS runs in syn/cts_repair.tcl, once the SDC's virtual clock
-# has taken the insertion delay of the new tree.
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL           = $(LX_ROOT)/syn/cts_repair.tcl
-
 # Hold is repaired to 40 ps at every corner, because the fast-corner check of
 # pnr_check.py asks for 30 ps (see the XOR note there) and routing moves short
 # paths by a few picoseconds.

@@ -34,13 +34,6 @@ if {$before_placement && $slot_cycles != 10} {
 }
 
 # ---- Port budgets ------------------------------------------------------------
-# Ports are timed against block_clk, a virtual clock that stands for the
-# flops of the neighbouring units. In the block those flops sit on the same
-# tree as the unit's own, so in layout runs syn/cts_repair.tcl gives block_clk
-# the insertion delay of the unit's tree as source latency once the tree is
-# built. Until then every clock is ideal and block_clk has no latency.
-create_clock -name block_clk -period $clk_period
-
 # Neighbouring logic gets 30 % of the cycle on either side. The negative
 # minimum output delay stands for a 20 ps hold time at the receiving flop.
 set input_delay_max  [expr {0.30 * $clk_period}]
@@ -51,10 +44,26 @@ set output_delay_min -20.0
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_delay_max -clock block_clk $data_inputs
-set_input_delay -min $input_delay_min -clock block_clk $data_inputs
-set_output_delay -max $output_delay_max -clock block_clk $data_outputs
-set_output_delay -min $output_delay_min -clock block_clk $data_outputs
+# In the block the flops of the neighbouring units sit on the same tree as
+# the unit's own, so layout runs time the ports from the clock as it arrives
+# at one register of the unit. That arrival follows the tree at each corner
+# and with each parasitic estimate, and is zero while the clock is ideal.
+# Runs before placement keep every clock ideal and need no reference.
+set reference_args {}
+if {!$before_placement} {
+  set clock_pins {}
+  foreach pin [all_registers -clock_pins] {
+    lappend clock_pins [get_full_name $pin]
+  }
+  set clock_pins [lsort $clock_pins]
+  set reference_pin [lindex $clock_pins [expr {[llength $clock_pins] / 2}]]
+  set reference_args [list -reference_pin [get_pins $reference_pin]]
+}
+
+set_input_delay -max $input_delay_max -clock clk {*}$reference_args $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$reference_args $data_inputs
+set_output_delay -max $output_delay_max -clock clk {*}$reference_args $data_outputs
+set_output_delay -min $output_delay_min -clock clk {*}$reference_args $data_outputs
 
 set driven_inputs {}
 foreach port $data_inputs {

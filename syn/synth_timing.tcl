@@ -24,8 +24,8 @@ set reset_drivers [ideal_reset_net $reset_pins 20.0 [env_var_or_empty CORNERS]]
 # at 64 ports.
 set size_only [expr {[info exists ::env(SYNTH_SIZE_ONLY)] && $::env(SYNTH_SIZE_ONLY)}]
 if {$size_only} {
-  unset_input_delay -clock block_clk [all_inputs -no_clocks]
-  unset_output_delay -clock block_clk [all_outputs]
+  unset_input_delay -clock clk [all_inputs -no_clocks]
+  unset_output_delay -clock clk [all_outputs]
 }
 
 # ---- Buffering ---------------------------------------------------------------
