@@ -62,7 +62,7 @@ foreach corner_name {{{corners}}} {{
   puts "pnr_check slack $corner_name setup [worst_slack -corner $corner_name -max]"
   puts "pnr_check slack $corner_name hold [worst_slack -corner $corner_name -min]"
 
-  # Insertion delay of the tree, for the latency of the SDC's virtual clock
+  # Insertion delay of the tree
   sta::redirect_string_begin
   report_clock_latency -clocks clk -scenes $corner_name -digits 1
   set latency_text [sta::redirect_string_end]
@@ -76,7 +76,8 @@ puts "pnr_check done"
 LINE_ROUTED = re.compile(r"^pnr_check routed ([01])$")
 LINE_SLACK = re.compile(r"^pnr_check slack (\w+) (setup|hold) (\S+)$")
 LINE_INSERTION = re.compile(r"^pnr_check insertion (\w+) (\S+) (\S+)$")
-LINE_PORT_LATENCY = re.compile(r"^set_clock_latency -source (\S+) \[get_clocks \{block_clk\}\]$", re.M)
+LINE_PORT_DELAY = re.compile(r"^set_(input|output)_delay ")
+LINE_PORT_REFERENCE = re.compile(r" -reference_pin \[get_pins \{(\S+)\}\] ")
 LINE_LIBERTY = re.compile(r"^read_liberty -corner (\w+) (\S+)$")
 LINE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
@@ -217,20 +218,20 @@ def time_corners(log_dir, results_dir, gate):
     return routed, slack
 
 
-def read_port_latency(results_dir, gate):
-    """The latency that the CTS step gave the SDC's virtual clock."""
+def read_port_reference(results_dir, gate):
+    """Every port delay of the final SDC is timed from a register clock pin."""
     path = results_dir / "6_final.sdc"
     try:
-        text = path.read_text()
+        lines = path.read_text().splitlines()
     except OSError as error:
-        gate.fail("port clock latency", f"{path} not read ({error})")
+        gate.fail("port clock reference", f"{path} not read ({error})")
         return
-    match = LINE_PORT_LATENCY.search(text)
-    if not match:
-        gate.fail("port clock latency", f"no source latency of block_clk in {path}")
-        return
-    latency = float(match.group(1))
-    gate.result(latency > 0, "port clock latency", f"block_clk source latency = {latency} ps")
+    delays = [line for line in lines if LINE_PORT_DELAY.match(line)]
+    pins = {match.group(1) for line in delays for match in [LINE_PORT_REFERENCE.search(line)] if match}
+    missing = sum(1 for line in delays if not LINE_PORT_REFERENCE.search(line))
+    passed = bool(delays) and missing == 0 and len(pins) == 1
+    detail = f"{len(delays)} port delays, {missing} without a reference pin, reference {sorted(pins)}"
+    gate.result(passed, "port clock reference", detail)
 
 
 def read_run_time(log_dir, gate):
@@ -273,7 +274,7 @@ def main():
         print(f"read {file}: {key} = {value if error is None else error}")
 
     read_run_time(log_dir, gate)
-    read_port_latency(results_dir, gate)
+    read_port_reference(results_dir, gate)
 
     # Flow metrics
     combined = {}
