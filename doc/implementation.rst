@@ -243,6 +243,51 @@ half-adder cells with arcs that the slow library lacks (OpenSTA warning STA-1111
 cells keep a delay up to 26 ps longer than their own and hold slack reads high. The check
 therefore asks for 30 ps of hold at BC, and the flow repairs hold to 40 ps.
 
+Every port keeps the budgets of the table below. In the block the flops of the neighbouring
+units sit on the same tree as the unit's own, so layout runs time each port delay from the clock
+as it arrives at one register of the unit (``-reference_pin``, the clock pin in the middle of the
+sorted register names). That arrival follows the tree at each corner and with each parasitic
+estimate, and it is zero while the clock is still ideal. ``make synth`` and ``make synth-units``
+keep every clock ideal and time the ports from the clock edge.
+
+===============  ==================================================
+Port delay       Value
+===============  ==================================================
+Input, maximum   30 % of the period (512.0 ps)
+Input, minimum   5 % of the period (85.3 ps)
+Output, maximum  30 % of the period (512.0 ps)
+Output, minimum  −20 ps, a 20 ps hold time at the receiving flop
+===============  ==================================================
+
+Two ways of giving a virtual clock the insertion delay of the tree were tried first and failed,
+as the table below shows. One source latency for every unit, 180 ps, lay between the BC
+insertion delays of the two largest trees read after the clock-tree step (lx_mcib 147.4 to
+184.3 ps and lx_crx 186.3 to 216.6 ps, on commit 4802166). The small units, whose own trees are
+much faster, then had to pad every output for hold at BC. A latency taken for each unit from its
+own tree after CTS followed the placement estimate of the tree, which came out 7 to 55 ps slower
+at BC than the routed tree, so the outputs were padded too little. Both could give only one
+latency for the two corners, while the tree is 1.5 to 2 times slower at WC than at BC.
+
+=============================  ===========  ===============================================
+Port clock                     Unit         Result
+=============================  ===========  ===============================================
+180 ps for every unit          lx_voq_hist  24.1 ps of hold at BC, against 30 ps asked for
+180 ps for every unit          lx_slot      stopped in CTS at the resizer's buffer limit
+                                            (RSZ-0060) after 608 hold buffers, 188
+                                            endpoints failing by up to 74.8 ps
+own tree after CTS, at BC      lx_voq_hist  clean, latency 61.9 ps
+own tree after CTS, at BC      lx_slot      clean, latency 72.1 ps
+own tree after CTS, at BC      lx_ucm       setup −9.7 ps at WC (an input into the grant
+                                            arbiters), 28.4 ps of hold at BC (an output)
+own tree after CTS, at BC      lx_ctx       1.5 ps of hold at BC (an output), every net
+                                            routed, 335 hold buffers in CTS against 7,766
+                                            with ideal port clocks
+=============================  ===========  ===============================================
+
+The runs of the table ran on commits 7cd88de and ea88bcd. ``scripts/pnr_check.py`` fails a run
+whose final SDC leaves a port delay without the reference pin, and prints the insertion delay of
+the finished tree at both corners.
+
 ``syn/config.mk`` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
 square core at 55 %), a placement density of 0.68, placement that is not timing driven and no
 last-gasp repair. From commit a40c266 on, ``repair_design`` keeps a margin of 20 % under the
@@ -253,7 +298,48 @@ because the detailed routes load the nets more than the global-route estimate.
 6.2 Results
 -----------
 
-The finished runs are listed in the table below. Run time is the sum of the flow's step logs,
+The runs on the release RTL with the port budgets of section 6.1 are listed in the table below.
+Run time is the sum of the flow's step logs, synthesis included, and the hold buffers are those
+that the flow inserted after CTS and after global routing.
+
+===============  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
+Unit at 16/4/12  Cells, synthesis  Die (um2)  Setup WC / BC    Hold WC / BC   BC insertion    Hold     Run time  Peak     Check
+                 / final                      (ps)             (ps)           (ps)            buffers            memory
+===============  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
+lx_crx           34,796 / 42,090   11,196     +587.6 / +891.4  +71.5 / +32.9  122.4 to 148.5  441      46 min    11.5 GB  clean
+lx_mcib          34,002 / 42,571   8,889      +49.1 / +393.4   +82.6 / +37.1  106.2 to 133.9  1,146    54 min    10.8 GB  clean
+lx_ctx           33,784 / 39,024   9,492      +588.8 / +898.7  +95.9 / +34.3  107.5 to 133.4  201      47 min    10.9 GB  clean
+lx_xcfg          6,099 / 6,897     1,799      +53.1 / +668.5   +69.1 / +38.6  72.2 to 84.2    2        10 min    3.1 GB   clean
+lx_ucm           13,445 / 16,604   3,365      −36.1 / +645.8   +79.9 / +37.8  73.7 to 96.6    3        28 min    5.5 GB   fails
+===============  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
+
+Every clean row passes ``scripts/pnr_check.py``. lx_ctx, which stopped in CTS at the buffer
+limit under the earlier budgets (section 6.4), is laid out whole with 201 hold buffers, and
+lx_crx needs 441 where it needed 6,133. Setup at WC is tighter than in section 6.4 wherever an
+input path is long, because the input budget now starts at the tree's insertion delay (lx_mcib
++49.1 ps, lx_xcfg +53.1 ps). lx_voq_hist was also run clean on commit da150bd, whose SDC and
+design files equal those of fbc8faa (setup +259.5 / +488.0 ps, hold +82.5 / +38.3 ps, 2.8
+minutes), but its build was not kept, so it has no row. lx_merge, lx_slot, lx_csr, lx_cred,
+lx_voq_bank and lx_mcsel have not been laid out with these budgets.
+
+6.3 lx_ucm
+----------
+
+lx_ucm misses setup at WC in both attempts on the release RTL, by 9.7 ps with the latency taken
+from its own tree after CTS, which lay about 40 ps below the tree's WC insertion delay, and by
+36.1 ps with the final port budgets, on four endpoints (TNS −43.9 ps). Every failing path starts at an
+input bit of ``cred_ucm_in_mask`` and runs through the first grant and accept iteration into the
+accept flops. The SDC leaves 30 % of the cycle to the driving unit, but in the block that input
+comes straight from the mask-copy flops of lx_cred, whose path into lx_ucm is the worst of the
+linked top at 64/4/12 (+10.8 ps with the 256 ps allowance, section 3). The flow repaired it to
++0.9 ps after global routing and detailed routing took the rest. No third attempt was made.
+
+6.4 Earlier Runs
+----------------
+
+The layouts of the RTL before the release changes, with every port timed from the ideal clock
+edge, are listed in the table below. They no longer count for the release, because the port
+budgets and most units have changed since. Run time is the sum of the flow's step logs,
 synthesis included. Every row except those of commit 664f70b was run with ``syn/config.mk`` of
 commit a40c266. The rows of 664f70b ran before the slew and capacitance margin and pass the slew,
 capacitance and fanout rule as well.
@@ -289,32 +375,10 @@ lx_mcsel, lx_ucm, lx_voq and lx_xcfg equal. lx_slot and lx_merge dropped limits 
 already applies, so they are equal only behind the limits of lx_csr, and their layouts would lose
 those few cells. lx_cred changed only in comments and lint waivers. No layout was run again.
 
-6.3 lx_ctx
-----------
-
-lx_ctx (33,260 cells in ``make synth-unit-lx_ctx SYNTH_PORTS=16``) is not laid out whole. Its run
-of ``make pnr PNR_UNITS=lx_ctx`` was started beside that of lx_crx and stopped in clock-tree
-synthesis. This was the first attempt. After the tree was built, hold repair found 4,799
-endpoints below the 40 ps margin (worst −170.1 ps at WC) and stopped when it reached the
-resizer's limit on inserted buffers (RSZ-0060, 20 % of the instances) after 7,640 hold buffers.
-The worst endpoint, bit 68 of the sequence echo of lx_ctx's own level, stayed at −104.6 ps
-through the last 1,300 iterations.
-
-The failing paths run from input ports straight into flops (that echo and the message entries of
-every port). The SDC gives each input a minimum delay of 5 % of the period from the ideal clock
-edge, while after clock-tree synthesis the capturing flop sees the insertion delay of the unit's
-own tree. Each such path must therefore be padded by that delay plus the margin. In the block the
-driving flops sit on the same tree. lx_crx needed 6,133 hold buffers for its 1,861 such endpoints
-and stayed within the limit. ORFS gives no setting for the buffer limit, and a port budget that
-includes the insertion delay would change the SDC of every row of the table in section 6.2, so
-neither was tried. lx_ctx_port, laid out alone, is clean. lx_ctx's own level (1,000 cells,
-147.6 um2, with the shared grant ring, the timer and the start strobes) is the part that has not
-been placed.
-
 7 Flow Speed
 ============
 
-The runs of lx_merge, lx_ucm, lx_mcsel, lx_mcib and lx_crx in section 6.2 were made two at a
+The runs of lx_merge, lx_ucm, lx_mcsel, lx_mcib and lx_crx in section 6.4 were made two at a
 time, each pinned to four of the eight cores with ``PNR_CORES=4``, with niced simulations on the
 same cores. The table below gives the wall and CPU minutes per 1,000 final cells of each step,
 read from the flow's step logs.
@@ -363,6 +427,14 @@ an hour with 3.6 router threads busy. The goal of about one hour for 30,000 cell
 four cores. No run had all eight cores, because two layouts ran side by side. ``syn/config.mk``
 was not changed for speed, and lower utilization and density (for example 45 % and 0.60), which
 would lower the track usage of the dense units, were not run.
+
+The runs of section 6.2 were made the same way, two at a time on four cores each, with no other
+load beyond short timing scripts. They are two to three times faster: lx_ctx took 47.2 minutes for
+39,024 cells (49,600 an hour), lx_crx 45.5 minutes for 42,090 (55,500 an hour), lx_mcib 53.7
+minutes for 42,571 (47,600 an hour) and the dense lx_ucm 28.5 minutes for 16,604 (35,000 an hour),
+so the goal of one hour for 30,000 cells is met by these units. The runs of section 6.4 carried
+thousands of hold buffers on the input paths (6,133 in lx_crx), while the port budgets of section
+6.1 leave lx_crx 441. The step times of the new runs were not broken down as in the tables above.
 
 8 Gate Netlist Checks
 =====================

@@ -69,13 +69,15 @@ and section 2 of the design review.
 The results are given in the table below, each with the make target that measured it and the
 commit of the RTL it ran on. Runs on the default build are at 64/4/12. Where a printed figure has
 not been read again since the commit that first stated it, that commit is named. The design of
-commit 6b4de81 is the current one, and commits 8560210 and d55752a hold the same design. Commits
-9a648cb and 9d742f4 differ from it only in the copies of the input mask that lx_cred keeps for
-lx_ucm, which the 64-port link of section 3 of the implementation document asked for.
+commit fbc8faa is the current one. Commits 6b4de81, 8560210 and d55752a differ from it only in
+lx_cred, which now forms its input mask once for the mask and the copies it keeps for lx_ucm, and
+a Yosys equivalence check found the two forms of lx_cred equal at 8/1/10 and 16/4/12. Commits
+9a648cb and 9d742f4 also lack those copies, which the 64-port link of section 3 of the
+implementation document asked for.
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
-| Grant words, configuration words and `irq_o` equal to the reference model on every cycle | 223 passed and 0 failed: the 147 top-level tests of `top.list` at all eight sets that are not known issues, the match-size report of `unicast_bernoulli_64_4_12` and the checks of the five unit testbenches | `make test` | 6b4de81 |
+| Grant words, configuration words and `irq_o` equal to the reference model on every cycle | 237 passed and 0 failed: the 161 top-level tests of `top.list` at all nine sets that are not known issues, the match-size report of `unicast_bernoulli_64_4_12` and the checks of the five unit testbenches | `make test` | fbc8faa |
 | Request-to-earliest-grant latency fixed and at most three slots | three slots (granted by M(s + 2), launched at b(s + 3)) for every isolated request, at 8/1/10, 24/4/16, 64/4/12, the four range sets and four sets with fibers of fractional slots | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
 | No word that carries cells held shorter than its slot, across CFG_LEAD rises | no such word in any top-level test, 19 tests of rises beside CFG_DELAY changes, slews and the slot number wrap | `make test` (`lead_*` and the harness word check) | 6b4de81 |
 | Uniform Bernoulli unicast at 95 % load, accepted at least 94 % of offered, 4,000 slots | 0.9986 at an offered load of 0.950, mean VOQ occupancy 23.8 cells per input in the first half and 26.7 in the second | `make test` (`throughput_uniform_95_load_short`) | 6b4de81 |
@@ -88,18 +90,19 @@ lx_ucm, which the 64-port link of section 3 of the implementation document asked
 | j = 8 within 15 % of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid below 1.19, so missed | `make -C dv study`, `make -C dv study-grid` | ef74056 (figure) |
 | The same on the RTL against the model's pure WBA on the same arrivals, 3,000 slots | 1.208 (seed 39, RTL 11.31 slots, model 9.36 slots), missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 (fails as listed) |
 | The same over 20,000 slots | 1.166 (seed 105, RTL 11.07 slots, model 9.50 slots), missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | ebb07e4, 9d742f4 (fails as listed) |
-| Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (459 of 459), 100.0 % of branches (466 of 466), 34 of 34 cover points | `make coverage` | 6b4de81 |
-| Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch with late starts (8/1/10, depth 16), lx_merge with data-slot ownership (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | 6b4de81 |
+| Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (459 of 459), 100.0 % of branches (466 of 466), 34 of 34 cover points | `make coverage` | fbc8faa |
+| Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch with late starts (8/1/10, depth 16), lx_merge with data-slot ownership (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | fbc8faa |
 | Effective-iteration rule of lx_mcsel at 8/1/10, depth 14 | undecided, base case past the limit of 3,600 s | `make formal-long` | 664f70b |
-| 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | 6b4de81 |
+| 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | fbc8faa |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, about four minutes | `make model` | df75dfe (figure) |
-| CI within half an hour | every target passed in 630 s on eight cores (clean clone, empty HOME), with the 64-port sizing run of lx_ucm beside it | `.ci/run` | 6b4de81 |
+| CI within half an hour | every target passed in 629 s on eight cores (clean clone, empty HOME), with a layout run beside it | `.ci/run` | fbc8faa |
 | CI on two cores, within the limit of 120 minutes | every target passed in 2,319 s (`taskset -c 0,1`, clean clone, empty HOME) | `.ci/run` | d55752a |
 | Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | d55752a |
 | Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,380 cells, cell delays only | `make synth SYNTH_PORTS=16` | d55752a |
 | Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +10.8 ps (input-mask copy of lx_cred into the unicast grants of lx_ucm), 2,081,414 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | 8560210 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, slow corner, before placement, no allowance | no failing endpoint, worst +160.3 ps (lx_mcib through lx_mcsel into lx_merge), 791,591 cells, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
-| Layout at 16/4/12, unit by unit, on RTL before the release changes | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for nine units whole, lx_voq by its bank and history, and lx_ctx_port. lx_ctx whole stopped in clock-tree synthesis. The release RTL is not laid out | `make pnr` | 664f70b, a40c266, 90b881d, 50f3d35 |
+| Layout at 16/4/12, unit by unit, on the release RTL, every port timed from the clock at a register of the unit | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for lx_ctx, lx_crx and lx_mcib whole (lx_ctx for the first time), lx_xcfg and lx_voq_hist (on da150bd, same design and SDC). lx_ucm misses setup at WC by 36.1 ps. lx_merge, lx_slot, lx_csr, lx_cred, lx_voq_bank and lx_mcsel not run yet | `make pnr` | fbc8faa |
+| Layout speed on four cores, two runs side by side | lx_ctx 39,024 cells in 47.2 minutes (49,600 an hour), lx_crx 42,090 in 45.5 minutes (55,500 an hour), lx_mcib 42,571 in 53.7 minutes (47,600 an hour), lx_ucm 16,604 in 28.5 minutes (35,000 an hour) | `make pnr` | fbc8faa |
 
 The long runs, the eight-port proof and the gate netlist checks are described in sections 2, 5
 and 6 of the test plan, and every synthesis and layout run in sections 3 to 7 of the
@@ -108,10 +111,11 @@ implementation document.
 ## 4 Known issues
 
 This is not release 1.0. Every feature of the requirements is built and tested at the top level
-and the linked top at 64/4/12 meets 585.9375 MHz with the allowance, but the release RTL is not
-laid out at 16 ports, and lx_ctx has never been laid out whole. The first three items are failing
-tests that `dv/tests/cases/known_issues.list` also names, so `make test` and
-`make -C dv test-long` report them apart and do not fail on them.
+and the linked top at 64/4/12 meets 585.9375 MHz with the allowance, but not every unit of the
+release RTL is laid out clean at 16/4/12 with the final port budgets (items below), `make
+-C dv test-long` has not run on the release commit, and the eight-port proof is undecided. The
+first three items are failing tests that `dv/tests/cases/known_issues.list` also names, so
+`make test` and `make -C dv test-long` report them apart and do not fail on them.
 
 - `mc_target_cell_delay_j8` fails because the multicast target is missed (1.21 times pure WBA
   against 1.15, and 1.19 to 1.41 over the model's a / f grid, specification section 9.4).
@@ -126,13 +130,12 @@ tests that `dv/tests/cases/known_issues.list` also names, so `make test` and
 - The block is about 2.08 million cells at 64 ports, against the estimate of about 700,000 in
   row R8 of the design review, because its largest structures were not reduced. The timing fixes
   for the allowance added about 127,000 cells, most of them in lx_ucm and lx_mcib.
-- The layouts at 16/4/12 (implementation document, section 6) ran on RTL from before the release
-  changes of lx_csr, lx_merge, lx_ctx_port, lx_cred, lx_mcib, lx_mcsel and lx_ucm, and with port
-  budgets timed from an ideal clock edge. The release RTL has not been laid out.
-- lx_ctx is not laid out whole at 16/4/12, because hold repair on its input paths reached the
-  buffer limit of the resizer (RSZ-0060) in clock-tree synthesis.
-- Layout runs at about 18,000 cells an hour on four cores (9,000 for the dense units) against the
-  goal of 30,000, because detailed routing sets the speed.
+- Layout at 16/4/12 on the release RTL with the final port budgets (implementation document,
+  section 6.2) is clean for lx_ctx, lx_crx, lx_mcib, lx_xcfg and lx_voq_hist. lx_merge, lx_slot,
+  lx_csr, lx_cred, lx_voq_bank and lx_mcsel have not been laid out with them yet.
+- lx_ucm misses setup at WC after two attempts, by 36.1 ps on four endpoints with the final port
+  budgets (9.7 ps with a latency that understated its tree at WC). Every failing path starts at
+  the input mask from lx_cred, which the SDC gives only 70 % of the cycle, as it does every input.
 - The line cards of the harness are given their own fiber delays, so the way a line card learns
   them is not modelled.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
@@ -188,4 +191,6 @@ rumur), synthesis (`make synth` flat, `make synth-units` unit by unit and linked
 
 The whole top is over 40,000 cells, so layout runs at 16 ports, unit by unit, from one config
 (`syn/config.mk`) and one SDC (`syn/constraints.sdc`), with lx_voq laid out by its bank and its
-input history. The Landler-XBS Crossbar Scheduler Implementation gives the detail.
+input history (its own level of 57 cells is left out). Every port delay is timed from the clock as
+it arrives at one register of the unit, so that the ports see the unit's own clock tree. The
+Landler-XBS Crossbar Scheduler Implementation gives the detail.
