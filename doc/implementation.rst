@@ -302,16 +302,18 @@ The runs on the release RTL with the port budgets of section 6.1 are listed in t
 Run time is the sum of the flow's step logs, synthesis included, and the hold buffers are those
 that the flow inserted after CTS and after global routing.
 
-===============  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
-Unit at 16/4/12  Cells, synthesis  Die (um2)  Setup WC / BC    Hold WC / BC   BC insertion    Hold     Run time  Peak     Check
-                 / final                      (ps)             (ps)           (ps)            buffers            memory
-===============  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
-lx_crx           34,796 / 42,090   11,196     +587.6 / +891.4  +71.5 / +32.9  122.4 to 148.5  441      46 min    11.5 GB  clean
-lx_mcib          34,002 / 42,571   8,889      +49.1 / +393.4   +82.6 / +37.1  106.2 to 133.9  1,146    54 min    10.8 GB  clean
-lx_ctx           33,784 / 39,024   9,492      +588.8 / +898.7  +95.9 / +34.3  107.5 to 133.4  201      47 min    10.9 GB  clean
-lx_xcfg          6,099 / 6,897     1,799      +53.1 / +668.5   +69.1 / +38.6  72.2 to 84.2    2        10 min    3.1 GB   clean
-lx_ucm           13,445 / 16,604   3,365      −36.1 / +645.8   +79.9 / +37.8  73.7 to 96.6    3        28 min    5.5 GB   fails
-===============  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
+==================================  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
+Unit at 16/4/12                     Cells, synthesis  Die (um2)  Setup WC / BC    Hold WC / BC   BC insertion    Hold     Run time  Peak     Check
+                                    / final                      (ps)             (ps)           (ps)            buffers            memory
+==================================  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
+lx_crx                              34,796 / 42,090   11,196     +587.6 / +891.4  +71.5 / +32.9  122.4 to 148.5  441      46 min    11.5 GB  clean
+lx_mcib                             34,002 / 42,571   8,889      +49.1 / +393.4   +82.6 / +37.1  106.2 to 133.9  1,146    54 min    10.8 GB  clean
+lx_ctx                              33,784 / 39,024   9,492      +588.8 / +898.7  +95.9 / +34.3  107.5 to 133.4  201      47 min    10.9 GB  clean
+lx_ucm                              13,445 / 16,604   3,365      −36.1 / +645.8   +79.9 / +37.8  73.7 to 96.6    3        28 min    5.5 GB   fails
+lx_merge (with the grant register)  5,913 / 8,188     1,636      +138.2 / +715.6  +77.9 / +36.0  68.4 to 81.8    167      48 min    6.2 GB   clean
+lx_xcfg                             6,099 / 6,897     1,799      +53.1 / +668.5   +69.1 / +38.6  72.2 to 84.2    2        10 min    3.1 GB   clean
+lx_slot                             2,173 / 3,059     740        +472.9 / +866.1  +75.5 / +38.5  59.9 to 69.6    22       4 min     2.0 GB   clean
+==================================  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
 
 Every clean row passes ``scripts/pnr_check.py``. lx_ctx, which stopped in CTS at the buffer
 limit under the earlier budgets (section 6.4), is laid out whole with 201 hold buffers, and
@@ -319,8 +321,8 @@ lx_crx needs 441 where it needed 6,133. Setup at WC is tighter than in section 6
 input path is long, because the input budget now starts at the tree's insertion delay (lx_mcib
 +49.1 ps, lx_xcfg +53.1 ps). lx_voq_hist was also run clean on commit da150bd, whose SDC and
 design files equal those of fbc8faa (setup +259.5 / +488.0 ps, hold +82.5 / +38.3 ps, 2.8
-minutes), but its build was not kept, so it has no row. lx_merge, lx_slot, lx_csr, lx_cred,
-lx_voq_bank and lx_mcsel have not been laid out with these budgets.
+minutes), but its build was not kept, so it has no row. lx_csr, lx_cred, lx_voq_bank and
+lx_mcsel have not been laid out with these budgets.
 
 6.3 lx_ucm
 ----------
