@@ -309,9 +309,13 @@ Unit at 16/4/12                     Cells, synthesis  Die (um2)  Setup WC / BC  
 lx_crx                              34,796 / 42,090   11,196     +587.6 / +891.4  +71.5 / +32.9  122.4 to 148.5  441      46 min    11.5 GB  clean
 lx_mcib                             34,002 / 42,571   8,889      +49.1 / +393.4   +82.6 / +37.1  106.2 to 133.9  1,146    54 min    10.8 GB  clean
 lx_ctx                              33,784 / 39,024   9,492      +588.8 / +898.7  +95.9 / +34.3  107.5 to 133.4  201      47 min    10.9 GB  clean
+lx_mcsel                            23,828 / 26,286   5,554      +369.4 / +787.0  +84.1 / +34.5  83.6 to 105.6   89       32 min    7.4 GB   clean
 lx_ucm                              13,445 / 16,604   3,365      −36.1 / +645.8   +79.9 / +37.8  73.7 to 96.6    3        28 min    5.5 GB   fails
+lx_cred                             12,239 / 13,814   3,108      +237.7 / +754.3  +73.3 / +35.4  69.5 to 86.0    261      17 min    4.5 GB   clean
+lx_csr                              7,544 / 8,735     2,056      +31.9 / +381.4   +75.7 / +39.3  68.2 to 79.0    25       9 min     3.7 GB   clean
 lx_merge (with the grant register)  5,913 / 8,188     1,636      +138.2 / +715.6  +77.9 / +36.0  68.4 to 81.8    167      48 min    6.2 GB   clean
 lx_xcfg                             6,099 / 6,897     1,799      +53.1 / +668.5   +69.1 / +38.6  72.2 to 84.2    2        10 min    3.1 GB   clean
+lx_voq_bank (one of 8)              3,898 / 4,786     2,236      +464.2 / +858.9  +72.4 / +36.1  71.3 to 90.4    136      6 min     2.8 GB   clean
 lx_slot                             2,173 / 3,059     740        +472.9 / +866.1  +75.5 / +38.5  59.9 to 69.6    22       4 min     2.0 GB   clean
 ==================================  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
 
@@ -321,8 +325,10 @@ lx_crx needs 441 where it needed 6,133. Setup at WC is tighter than in section 6
 input path is long, because the input budget now starts at the tree's insertion delay (lx_mcib
 +49.1 ps, lx_xcfg +53.1 ps). lx_voq_hist was also run clean on commit da150bd, whose SDC and
 design files equal those of fbc8faa (setup +259.5 / +488.0 ps, hold +82.5 / +38.3 ps, 2.8
-minutes), but its build was not kept, so it has no row. lx_csr, lx_cred, lx_voq_bank and
-lx_mcsel have not been laid out with these budgets.
+minutes), but its build was not kept, so it has no row. lx_mcsel, lx_cred, lx_csr and
+lx_voq_bank were laid out on commit 105d954, whose design files and SDC equal those of fbc8faa,
+two runs at a time on four cores each. lx_csr keeps the least setup margin of the clean units
+(+31.9 ps at WC), on an input path.
 
 6.3 lx_ucm
 ----------

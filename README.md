@@ -101,7 +101,7 @@ implementation document asked for.
 | Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,380 cells, cell delays only | `make synth SYNTH_PORTS=16` | d55752a |
 | Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +10.8 ps (input-mask copy of lx_cred into the unicast grants of lx_ucm), 2,081,414 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | 8560210 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, slow corner, before placement, no allowance | no failing endpoint, worst +160.3 ps (lx_mcib through lx_mcsel into lx_merge), 791,591 cells, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
-| Layout at 16/4/12, unit by unit, on the release RTL, every port timed from the clock at a register of the unit | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for lx_ctx, lx_crx and lx_mcib whole (lx_ctx for the first time), lx_merge, lx_xcfg, lx_slot and lx_voq_hist (on da150bd, same design and SDC). lx_ucm misses setup at WC by 36.1 ps. lx_csr, lx_cred, lx_voq_bank and lx_mcsel not run yet | `make pnr` | fbc8faa |
+| Layout at 16/4/12, unit by unit, on the release RTL, every port timed from the clock at a register of the unit | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for lx_ctx, lx_crx and lx_mcib whole (lx_ctx for the first time), lx_mcsel, lx_cred, lx_csr, lx_merge, lx_xcfg, lx_voq_bank, lx_slot and lx_voq_hist (on da150bd). lx_ucm misses setup at WC by 36.1 ps after two attempts | `make pnr` | fbc8faa, 105d954 (same design and SDC) |
 | Layout speed on four cores, two runs side by side | lx_ctx 39,024 cells in 47.2 minutes (49,600 an hour), lx_crx 42,090 in 45.5 minutes (55,500 an hour), lx_mcib 42,571 in 53.7 minutes (47,600 an hour), lx_ucm 16,604 in 28.5 minutes (35,000 an hour) | `make pnr` | fbc8faa |
 
 The long runs, the eight-port proof and the gate netlist checks are described in sections 2, 5
@@ -130,9 +130,6 @@ first three items are failing tests that `dv/tests/cases/known_issues.list` also
 - The block is about 2.08 million cells at 64 ports, against the estimate of about 700,000 in
   row R8 of the design review, because its largest structures were not reduced. The timing fixes
   for the allowance added about 127,000 cells, most of them in lx_ucm and lx_mcib.
-- Layout at 16/4/12 on the release RTL with the final port budgets (implementation document,
-  section 6.2) is clean for lx_ctx, lx_crx, lx_mcib, lx_merge, lx_xcfg, lx_slot and lx_voq_hist.
-  lx_csr, lx_cred, lx_voq_bank and lx_mcsel have not been laid out with them yet.
 - lx_ucm misses setup at WC after two attempts, by 36.1 ps on four endpoints with the final port
   budgets (9.7 ps with a latency that understated its tree at WC). Every failing path starts at
   the input mask from lx_cred, which the SDC gives only 70 % of the cycle, as it does every input.
