@@ -198,7 +198,7 @@ target is named.
        The compare, rank, roots, threshold and OPI take c2 to c7, and the round-robin pick and
        the merge share c8, with the unicast result used as a mask beside the pick.
      - The lx_mcsel proof at 4_1_10 (``make formal``). The 8_1_10 proof of ``make formal-long``
-       passed only on the RTL before the stage strobes and is undecided on the current RTL. The
+       passed on commit 105d954 in 669 s, outside CI. The
        reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
        8_1_10 and 64_4_10 (S = 10) included, and in the lx_mcsel testbench.
        ``resync_steps_drift_loss_64_4_10`` (``make -C dv test-long``) passed on the RTL of commit

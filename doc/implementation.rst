@@ -554,7 +554,8 @@ Commit                Wall time  test                 coverage  lint     mutants
 
 The 20,000-slot runs of ``make -C dv test-long`` on commit ebb07e4 took 2,427 s of wall time on
 four cores shared with other work. They gave 13 passed and 0 failed, with
-``mc_target_cell_delay_j8_long`` failing as a listed known issue. The last pass of the eight-port lx_mcsel proof of ``make formal-long``, on commit
-36435df, took 1,739 s of wall time and 1,543 s of CPU time. The link protocol model of
+``mc_target_cell_delay_j8_long`` failing as a listed known issue. On commit 105d954 ``make -C dv test-long`` gave 17 passed and 0 failed in 4.5 minutes
+on four cores, with its builds made by an earlier run, and the eight-port lx_mcsel proof of
+``make formal-long`` passed in 669 s of wall time on one core. The link protocol model of
 ``make model`` takes about four minutes. The times of synthesis and layout are given with their
 runs in sections 3 to 7.

@@ -841,9 +841,9 @@ lx_mcsel cover       PASS    154       ``make formal``
 The eight-port task of ``make formal-long`` was run once on commit 664f70b, whose lx_mcsel is that
 of the current RTL, beside other builds on a machine at a load of 20 to 30 on eight cores. Its
 induction step passed after four and a half minutes, but its base case was still at step 11 of 14
-when the limit of 3,600 s stopped it, so the task failed undecided. Its last pass was on commit 36435df, on the RTL
-before the stage strobes of section 19.4 of the specification, and took 1,739 s of wall time and
-1,543 s of CPU time.
+when the limit of 3,600 s stopped it, so the task failed undecided. On commit 105d954, with the
+same lx_mcsel, it passed in 669 s of wall time on a core of its own, while simulation and
+synthesis ran on the other seven cores.
 
 5.1 VOQ Bank, Lane Buffer and Grant Launch
 ------------------------------------------
@@ -903,7 +903,7 @@ already meet j below, at and above the number of effective inputs, ties broken b
 pointer and outputs split between the two stages, so four ports is used although it lies below the
 shipped range. The prove8 task runs the same harness at 8_1_10. In its last pass, on the RTL
 before the stage strobes, the induction step passed after six minutes and the base case after
-29 minutes, so it runs in ``make formal-long``. On the current RTL it is undecided (section 5).
+29 minutes, so it runs in ``make formal-long``. On the current RTL it passed in 669 s (section 5).
 The cover task reaches a merge in which the first and the last output take different inputs.
 
 The harness drives the ports of lx_mcsel and reads, inside it, the pointer and j registers, the

@@ -89,16 +89,17 @@ implementation document asked for.
 | Highest multicast load at which pure WBA keeps the mean cell delay under ten slots | 0.748 (output load), 9.76 slots over eight seeds, at the reset values WEIGHT_A 15 and WEIGHT_F 1 | `make -C dv study` | ef74056 (figure) |
 | j = 8 within 15 % of pure WBA at that load, in the model | 11.60 slots, 1.19 times pure WBA, and no pair of the a, f grid below 1.19, so missed | `make -C dv study`, `make -C dv study-grid` | ef74056 (figure) |
 | The same on the RTL against the model's pure WBA on the same arrivals, 3,000 slots | 1.208 (seed 39, RTL 11.31 slots, model 9.36 slots), missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 (fails as listed) |
-| The same over 20,000 slots | 1.166 (seed 105, RTL 11.07 slots, model 9.50 slots), missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | ebb07e4, 9d742f4 (fails as listed) |
+| The same over 20,000 slots | 1.166 (seed 105, RTL 11.07 slots, model 9.50 slots), missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | ebb07e4, 9d742f4, 105d954 (fails as listed) |
+| Every run of `dv/tests/cases/long.list` and the 64-port unit testbenches on the release RTL | 17 passed and 0 failed, `mc_target_cell_delay_j8_long` failing as listed | `make -C dv test-long` | 105d954 |
 | Line and branch coverage, top-level tests at 8/1/10 and 24/4/16, after the written exclusions of `dv/coverage_waivers.txt` | 100.0 % of lines (459 of 459), 100.0 % of branches (466 of 466), 34 of 34 cover points | `make coverage` | fbc8faa |
 | Formal proofs by k-induction with a cover task each: VOQ bank (4/2/10, depth 13), lane buffer (8/2/10, depth 24), grant launch with late starts (8/1/10, depth 16), lx_merge with data-slot ownership (8/4/10, depth 24), effective-iteration rule of lx_mcsel (4/1/10, depth 14) | 10 tasks passed | `make formal` | fbc8faa |
-| Effective-iteration rule of lx_mcsel at 8/1/10, depth 14 | undecided, base case past the limit of 3,600 s | `make formal-long` | 664f70b |
+| Effective-iteration rule of lx_mcsel at 8/1/10, depth 14 | passed in 669 s (one core, with simulation and synthesis on the other seven) | `make formal-long` | 105d954 |
 | 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | fbc8faa |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, about four minutes | `make model` | df75dfe (figure) |
 | CI within half an hour | every target passed in 629 s on eight cores (clean clone, empty HOME), with a layout run beside it | `.ci/run` | fbc8faa |
 | CI on two cores, within the limit of 120 minutes | every target passed in 2,319 s (`taskset -c 0,1`, clean clone, empty HOME) | `.ci/run` | d55752a |
-| Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | d55752a |
-| Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), 228,380 cells, cell delays only | `make synth SYNTH_PORTS=16` | d55752a |
+| Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | 105d954 |
+| Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), cell delays only | `make synth SYNTH_PORTS=16` | 105d954 |
 | Whole top at 64/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +10.8 ps (input-mask copy of lx_cred into the unicast grants of lx_ucm), 2,081,414 cells, units buffered by `repair_design` and linked under lx_top, cell delays only | `make synth-units` | 8560210 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, slow corner, before placement, no allowance | no failing endpoint, worst +160.3 ps (lx_mcib through lx_mcsel into lx_merge), 791,591 cells, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, on the release RTL, every port timed from the clock at a register of the unit | every net routed, no DRC or antenna violation and no negative setup or hold slack at either corner for lx_ctx, lx_crx and lx_mcib whole (lx_ctx for the first time), lx_mcsel, lx_cred, lx_csr, lx_merge, lx_xcfg, lx_voq_bank, lx_slot and lx_voq_hist (on da150bd). lx_ucm misses setup at WC by 36.1 ps after two attempts | `make pnr` | fbc8faa, 105d954 (same design and SDC) |
@@ -112,8 +113,9 @@ implementation document.
 
 This is not release 1.0. Every feature of the requirements is built and tested at the top level
 and the linked top at 64/4/12 meets 585.9375 MHz with the allowance, but not every unit of the
-release RTL is laid out clean at 16/4/12 with the final port budgets (items below), `make
--C dv test-long` has not run on the release commit, and the eight-port proof is undecided. The
+release RTL is laid out clean at 16/4/12 with the final port budgets. lx_ucm misses setup at WC
+by 36.1 ps (item below), and every other unit is clean. On the design of commit 105d954 `make -C
+dv test-long`, `make formal-long` and `make netlist-sim` at 16/4/12 pass. The
 first three items are failing tests that `dv/tests/cases/known_issues.list` also names, so
 `make test` and `make -C dv test-long` report them apart and do not fail on them.
 
@@ -137,9 +139,9 @@ first three items are failing tests that `dv/tests/cases/known_issues.list` also
   them is not modelled.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
-- The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2), and the
-  eight-port one is undecided, because its base case ran past 3,600 s on commit 664f70b. It has
-  not been run on the release RTL. lx_voq_hist and the CRC check are left to the lx_voq and
+- The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2). The
+  eight-port lx_mcsel proof passes in `make formal-long` (669 s on commit 105d954), outside CI.
+  lx_voq_hist and the CRC check are left to the lx_voq and
   lx_crx testbenches and the top-level tests.
 - Mutant rows m03, m08, m10 and m33 are found by line number alone, because their text repeats in
   their files, so an edit above them makes `make mutants` fail on the row.
