@@ -96,7 +96,7 @@ implementation document asked for.
 | Effective-iteration rule of lx_mcsel at 8/1/10, depth 14 | passed in 669 s (one core, with simulation and synthesis on the other seven) | `make formal-long` | 105d954 |
 | 30 one-line RTL mutants of `dv/mutants.tsv`, applied to copies | 26 killed and 4 proved equivalent (m25, m28 and m36 by eqy, m06 by a SymbiYosys miter), none waived, none surviving. m02, m12, m16, m19, m21, m22 and m27 left the table with their lines, and m31 to m37 were drawn in their place | `make mutants` | fbc8faa |
 | Link protocol model with the quiet slots | 10,635,338 states, no error, about four minutes | `make model` | df75dfe (figure) |
-| CI within half an hour | every target passed in 629 s on eight cores (clean clone, empty HOME), with a layout run beside it | `.ci/run` | fbc8faa |
+| CI within half an hour | every target passed in 560 s on eight cores (clean clone, empty HOME), with one niced simulation build beside it | `.ci/run` | 56e1f7c |
 | CI on two cores, within the limit of 120 minutes | every target passed in 2,319 s (`taskset -c 0,1`, clean clone, empty HOME) | `.ci/run` | d55752a |
 | Gate netlist of the whole top at 16/4/12 | 2 passed and 0 failed (reset from X in Icarus, and the fanout-four mixed test) | `make synth SYNTH_PORTS=16`, `make netlist-sim SYNTH_PORTS=16` | 105d954 |
 | Whole top at 16/4/12, 585.9375 MHz, slow corner, before placement, 256 ps setup allowance | no failing endpoint, worst +312.4 ps (lx_slot to lx_xcfg), cell delays only | `make synth SYNTH_PORTS=16` | 105d954 |
