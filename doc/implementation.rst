@@ -328,7 +328,7 @@ design files equal those of fbc8faa (setup +259.5 / +488.0 ps, hold +82.5 / +38.
 minutes), but its build was not kept, so it has no row. lx_mcsel, lx_cred, lx_csr and
 lx_voq_bank were laid out on commit 105d954, whose design files and SDC equal those of fbc8faa,
 two runs at a time on four cores each. lx_csr keeps the least setup margin of the clean units
-(+31.9 ps at WC), on an input path.
+(+31.9 ps at WC).
 
 6.3 lx_ucm
 ----------
