@@ -838,7 +838,7 @@ lx_mcsel prove       PASS    204       ``make formal``
 lx_mcsel cover       PASS    154       ``make formal``
 ===================  ======  ========  ======================
 
-The eight-port task of ``make formal-long`` was run once on commit 664f70b, whose lx_mcsel is that
+The eight-port task of ``make formal-long`` was first run on commit 664f70b, whose lx_mcsel is that
 of the current RTL, beside other builds on a machine at a load of 20 to 30 on eight cores. Its
 induction step passed after four and a half minutes, but its base case was still at step 11 of 14
 when the limit of 3,600 s stopped it, so the task failed undecided. On commit 105d954, with the
