@@ -5,27 +5,27 @@
 module lx_cred
   import lx_pkg::*;
 (
-    input  logic                                          clk,
+    input  logic                                  clk,
     // The bound checker samples the reset in its disable condition.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                          rst_n,
+    input  logic                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  lx_timebase_t                                  slot_all_ahead,
+    input  lx_timebase_t                          slot_all_ahead,
     // Only the enables of the configuration are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_cfg_t                                       csr_all_cfg_ahead,
+    input  lx_cfg_t                               csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_update_t     [        PORTS-1:0]            crx_all_update,
-    input  port_vec_t                                     crx_all_live,
+    input  lx_update_t     [PORTS-1:0]            crx_all_update,
+    input  port_vec_t                             crx_all_live,
     // Only the validity and the data slot ownership of the matching are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t                                merge_all_info,
+    input  lx_match_info_t                        merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_out_grant_t  [        PORTS-1:0]            merge_all_out_grant,
-    output port_vec_t                                     cred_all_in_mask,
-    output port_vec_t      [STROBE_COPIES-1:0]            cred_ucm_in_mask,
-    output port_vec_t                                     cred_all_out_mask,
-    output logic           [              1:0][PORTS-1:0] cred_csr_event
+    input  lx_out_grant_t  [PORTS-1:0]            merge_all_out_grant,
+    output port_vec_t                             cred_all_in_mask,
+    output port_vec_t                             cred_ucm_in_mask_next,
+    output port_vec_t                             cred_all_out_mask,
+    output logic           [      1:0][PORTS-1:0] cred_csr_event
 );
 
   // ---------------------------------------------------------------------------
@@ -330,30 +330,9 @@ module lx_cred
     end
   end
 
-  assign cred_all_in_mask  = in_mask_q;
-  assign cred_all_out_mask = out_mask_q;
-
-  // The grant arbiters of lx_ucm read the input mask in the first cycle of
-  // their iterations, so each group of eight arbiters gets a copy of its own
-  // and no mask bit drives all of them.
-  port_vec_t [STROBE_COPIES-1:0] ucm_in_mask_q;
-
-  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_ucm_mask_copy
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ucm_in_mask_q[copy] <= '0;
-      end else begin
-        for (int port = 0; port < PORTS; port++) begin
-          if (capture_enable[port]) begin
-            ucm_in_mask_q[copy][port] <= in_mask_d[port];
-          end
-        end
-      end
-    end
-  end
-
-  assign cred_ucm_in_mask = ucm_in_mask_q;
+  assign cred_all_in_mask      = in_mask_q;
+  assign cred_all_out_mask     = out_mask_q;
+  assign cred_ucm_in_mask_next = in_mask_d;
 
   // ---------------------------------------------------------------------------
   // Events

@@ -5,22 +5,22 @@
 module lx_ucm
   import lx_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Only running, start and cycle are read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                       slot_all_ahead,
+    input  lx_timebase_t               slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  voq_row_t       [        PORTS-1:0] voq_ucm_request,
-    input  port_vec_t      [STROBE_COPIES-1:0] cred_ucm_in_mask,
-    input  port_vec_t                          cred_all_out_mask,
+    input  voq_row_t       [PORTS-1:0] voq_ucm_request,
+    input  port_vec_t                  cred_ucm_in_mask_next,
+    input  port_vec_t                  cred_all_out_mask,
     // Only the valid bit of the info is read, because an empty matching grants nothing.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t                     merge_all_info,
+    input  lx_match_info_t             merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_in_grant_t   [        PORTS-1:0] merge_all_in_grant,
-    input  lx_out_grant_t  [        PORTS-1:0] merge_all_out_grant,
-    output lx_uc_match_t   [        PORTS-1:0] ucm_merge_match
+    input  lx_in_grant_t   [PORTS-1:0] merge_all_in_grant,
+    input  lx_out_grant_t  [PORTS-1:0] merge_all_out_grant,
+    output lx_uc_match_t   [PORTS-1:0] ucm_merge_match
 );
 
   localparam int unsigned LAST_GRANT_CYCLE = 2 * UC_ITERATIONS - 1;
@@ -83,6 +83,36 @@ module lx_ucm
   end
 
   // ---------------------------------------------------------------------------
+  // Input mask copies
+  // ---------------------------------------------------------------------------
+  // Each group of STROBE_GROUP grant arbiters reads a separate copy of the
+  // mask to keep the fanout of a mask bit small. The copies load in c0 as the
+  // mask of lx_cred does and must hold the same value in every cycle.
+  logic      [STROBE_COPIES-1:0] capture_q;
+  port_vec_t [STROBE_COPIES-1:0] in_mask_q;
+
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (0)
+  ) u_capture (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (capture_q)
+  );
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_mask_q[copy] <= '0;
+      end else if (capture_q[copy]) begin
+        in_mask_q[copy] <= cred_ucm_in_mask_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Iteration state
   // ---------------------------------------------------------------------------
   lx_uc_match_t [        PORTS-1:0]              match_q;
@@ -99,7 +129,7 @@ module lx_ucm
   // Free inputs, one copy per group of grant arbiters
   always_comb begin
     for (int copy = 0; copy < STROBE_COPIES; copy++) begin
-      in_free[copy] = cred_ucm_in_mask[copy] & ~in_matched_q[copy];
+      in_free[copy] = in_mask_q[copy] & ~in_matched_q[copy];
     end
   end
 

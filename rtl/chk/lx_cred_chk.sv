@@ -14,7 +14,7 @@ module lx_cred_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input lx_out_grant_t  [        PORTS-1:0]            merge_all_out_grant,
     input port_vec_t                                     cred_all_in_mask,
-    input port_vec_t      [STROBE_COPIES-1:0]            cred_ucm_in_mask,
+    input port_vec_t                                     cred_ucm_in_mask_next,
     input port_vec_t                                     cred_all_out_mask,
     input logic           [              1:0][PORTS-1:0] cred_csr_event,
     input port_vec_t                                     granted,
@@ -121,9 +121,11 @@ module lx_cred_chk
       cred_all_out_mask
   )));
 
-  a_ucm_mask_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   cred_ucm_in_mask == {STROBE_COPIES{cred_all_in_mask}});
+  // lx_ucm loads its copies of the input mask from the same next value.
+  a_in_mask_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |=> (cred_all_in_mask == $past(
+      cred_ucm_in_mask_next
+  )));
 
   // The mask still shows M(m) in c0 of slot m + 1, when M(m) is applied.
   a_grant_eligible :
@@ -158,23 +160,23 @@ module lx_cred_chk
 endmodule
 
 bind lx_cred lx_cred_chk u_lx_cred_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .slot_all_ahead     (slot_all_ahead),
-    .merge_all_info     (merge_all_info),
-    .merge_all_out_grant(merge_all_out_grant),
-    .cred_all_in_mask   (cred_all_in_mask),
-    .cred_ucm_in_mask   (cred_ucm_in_mask),
-    .cred_all_out_mask  (cred_all_out_mask),
-    .cred_csr_event     (cred_csr_event),
-    .granted            (granted),
-    .highest_q          (highest_q),
-    .csr_all_cfg_ahead  (csr_all_cfg_ahead),
-    .capture_q          (capture_q),
-    .window_enable      (window_enable),
-    .count_enable       (count_enable),
-    .balance_enable     (balance_enable),
-    .enable_q           (enable_q),
-    .in_enable_q        (in_enable_q),
-    .out_enable_q       (out_enable_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .slot_all_ahead       (slot_all_ahead),
+    .merge_all_info       (merge_all_info),
+    .merge_all_out_grant  (merge_all_out_grant),
+    .cred_all_in_mask     (cred_all_in_mask),
+    .cred_ucm_in_mask_next(cred_ucm_in_mask_next),
+    .cred_all_out_mask    (cred_all_out_mask),
+    .cred_csr_event       (cred_csr_event),
+    .granted              (granted),
+    .highest_q            (highest_q),
+    .csr_all_cfg_ahead    (csr_all_cfg_ahead),
+    .capture_q            (capture_q),
+    .window_enable        (window_enable),
+    .count_enable         (count_enable),
+    .balance_enable       (balance_enable),
+    .enable_q             (enable_q),
+    .in_enable_q          (in_enable_q),
+    .out_enable_q         (out_enable_q)
 );

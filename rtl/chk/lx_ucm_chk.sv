@@ -12,13 +12,15 @@ module lx_ucm_chk
     /* verilator lint_on SYNCASYNCNET */
     input lx_timebase_t                                  slot_all_ahead,
     input voq_row_t     [        PORTS-1:0]              voq_ucm_request,
-    input port_vec_t                                     cred_all_in_mask,
+    input port_vec_t                                     cred_ucm_in_mask_next,
     input port_vec_t                                     cred_all_out_mask,
     input lx_uc_match_t [        PORTS-1:0]              ucm_merge_match,
     input port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q,
     input port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q,
     input port_vec_t    [        PORTS-1:0]              grant_onehot_q,
     input port_vec_t    [STROBE_COPIES-1:0]              in_matched_q,
+    input port_vec_t    [STROBE_COPIES-1:0]              in_mask_q,
+    input logic         [STROBE_COPIES-1:0]              capture_q,
     input logic                                          clear_enable_q,
     input logic                                          grant_enable_q,
     input logic                                          accept_enable_q,
@@ -57,6 +59,32 @@ module lx_ucm_chk
   assign merge_cycle = running && (cycle == CYCLE_W'(MERGE_CYCLE));
 
   // ---------------------------------------------------------------------------
+  // Input mask
+  // ---------------------------------------------------------------------------
+  // The checker keeps its own register of the mask, loaded like the mask of
+  // lx_cred, and every copy in the design must equal it.
+  logic      capture;
+  port_vec_t in_mask_expected_q;
+
+  assign capture = running && slot_all_timebase.start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_mask_expected_q <= '0;
+    end else if (capture) begin
+      in_mask_expected_q <= cred_ucm_in_mask_next;
+    end
+  end
+
+  a_capture_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_q == {STROBE_COPIES{capture}});
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
+    a_in_mask_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) in_mask_q[copy] == in_mask_expected_q);
+  end
+
+  // ---------------------------------------------------------------------------
   // Match bookkeeping
   // ---------------------------------------------------------------------------
   port_vec_t output_used;
@@ -89,7 +117,7 @@ module lx_ucm_chk
           pair_top_class[input_port] = 1'b0;
         end
       end
-      pair_eligible[input_port] = cred_all_in_mask[input_port]
+      pair_eligible[input_port] = in_mask_expected_q[input_port]
                                   && (32'(match_port) < PORTS)
                                   && cred_all_out_mask[match_port];
 
@@ -194,20 +222,22 @@ module lx_ucm_chk
 endmodule
 
 bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .slot_all_ahead   (slot_all_ahead),
-    .voq_ucm_request  (voq_ucm_request),
-    .cred_all_in_mask (cred_ucm_in_mask[0]),
-    .cred_all_out_mask(cred_all_out_mask),
-    .ucm_merge_match  (ucm_merge_match),
-    .grant_pointer_q  (grant_pointer_q),
-    .accept_pointer_q (accept_pointer_q),
-    .grant_onehot_q   (grant_onehot_q),
-    .in_matched_q     (in_matched_q),
-    .clear_enable_q   (clear_enable_q),
-    .grant_enable_q   (grant_enable_q),
-    .accept_enable_q  (accept_enable_q),
-    .first_iteration_q(first_iteration_q),
-    .pointer_strobe_q (pointer_strobe_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .slot_all_ahead       (slot_all_ahead),
+    .voq_ucm_request      (voq_ucm_request),
+    .cred_ucm_in_mask_next(cred_ucm_in_mask_next),
+    .cred_all_out_mask    (cred_all_out_mask),
+    .ucm_merge_match      (ucm_merge_match),
+    .grant_pointer_q      (grant_pointer_q),
+    .accept_pointer_q     (accept_pointer_q),
+    .grant_onehot_q       (grant_onehot_q),
+    .in_matched_q         (in_matched_q),
+    .in_mask_q            (in_mask_q),
+    .capture_q            (capture_q),
+    .clear_enable_q       (clear_enable_q),
+    .grant_enable_q       (grant_enable_q),
+    .accept_enable_q      (accept_enable_q),
+    .first_iteration_q    (first_iteration_q),
+    .pointer_strobe_q     (pointer_strobe_q)
 );

@@ -13,6 +13,7 @@ SLOTS     ?= 2000
 CONFIGS ?= 8_1_10 8_4_16 24_1_13 24_4_11
 
 SOURCES := $(RTL_DIR)/lx_pkg.sv \
+	       $(RTL_DIR)/lx_stage_strobe.sv \
 	       $(RTL_DIR)/lx_ucm_ppe.sv \
 	       $(RTL_DIR)/lx_ucm_arbiter.sv \
 	       $(RTL_DIR)/lx_ucm.sv \

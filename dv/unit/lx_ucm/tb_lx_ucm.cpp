@@ -33,7 +33,6 @@ constexpr int kClasses = LX_CLASSES;
 constexpr int kSlotCycles = LX_SLOT_CYCLES;
 constexpr int kIterations = (kSlotCycles - 3) / 2;
 constexpr int kMergeCycle = kSlotCycles - 2;
-constexpr int kMaskCopies = (kPorts + 7) / 8;
 
 constexpr int bits_for(int count) {
   int width = 0;
@@ -228,11 +227,15 @@ class Bench {
     }
   }
 
-  void drive_masks(const std::vector<bool>& in_mask, const std::vector<bool>& out_mask) {
+  // lx_ucm loads the input mask at the end of c0, so it is driven in c0 only
+  void drive_in_mask(const std::vector<bool>& in_mask) {
     for (int port = 0; port < kPorts; port++) {
-      for (int copy = 0; copy < kMaskCopies; copy++) {
-        put_bits(dut_->cred_ucm_in_mask, copy * kPorts + port, 1, in_mask[port]);
-      }
+      put_bits(dut_->cred_ucm_in_mask_next, port, 1, in_mask[port]);
+    }
+  }
+
+  void drive_out_mask(const std::vector<bool>& out_mask) {
+    for (int port = 0; port < kPorts; port++) {
       put_bits(dut_->cred_all_out_mask, port, 1, out_mask[port]);
     }
   }
@@ -242,10 +245,7 @@ class Bench {
       for (int o = 0; o < kPorts; o++) {
         put_bits(dut_->voq_ucm_request, (i * kPorts + o) * kClasses, kClasses, random_());
       }
-      const bool in_noise = random_() & 1;
-      for (int copy = 0; copy < kMaskCopies; copy++) {
-        put_bits(dut_->cred_ucm_in_mask, copy * kPorts + i, 1, in_noise);
-      }
+      put_bits(dut_->cred_ucm_in_mask_next, i, 1, random_() & 1);
       put_bits(dut_->cred_all_out_mask, i, 1, random_() & 1);
     }
   }
@@ -387,12 +387,13 @@ class Bench {
 
     for (int cycle = 0; cycle < length; cycle++) {
       drive_ahead(cycle, length, true, (slot_number_ + 1) & 0xFFFF);
+      drive_noise();
       if (cycle == 0) {
-        drive_noise();
+        drive_in_mask(in_mask);
         drive_final(true);
       } else {
         drive_request(request);
-        drive_masks(in_mask, out_mask);
+        drive_out_mask(out_mask);
         drive_final(false);
       }
       dut_->eval();
