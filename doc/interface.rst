@@ -611,7 +611,7 @@ output is the exclusive OR of its six select bits.
 
 Each grant link carries the idle word 0x07070707 except while a grant message is sent. The grant
 message of M(m) for port p is sent as eight consecutive words, word 0 in cycle
-b(m + 1) + 2 + k(p, m) (GNT_LAUNCH_LATENCY = 2), where k(p, m) is the active launch offset of port
+b(m + 1) + 2 + k(p, m) (GRANT_LAUNCH_LATENCY = 2), where k(p, m) is the active launch offset of port
 p latched at b(m + 1). Every port gets one grant message for every matching M(m), m ≥ 0.
 
 The active offset follows LAUNCH_OFFSET[p] (0 to 2·S, larger values act as 2·S). It is computed

@@ -880,7 +880,7 @@ a slip, and a slot with no message that drains the buffer.
 The grant launch proof builds a matching at every boundary. The harness chooses in reset between
 the active offset of the rule of section 13.1, computed from a free LAUNCH_OFFSET value, and a free
 offset at every build, which the top never makes. Word 0 of each message must be on the pin
-GNT_LAUNCH_LATENCY + k cycles after its build or, where the link is still busy then, directly
+GRANT_LAUNCH_LATENCY + k cycles after its build or, where the link is still busy then, directly
 after the message before it, in build order, with idle words between messages and with its own
 offset, restart and unicast fields in word 1. LAUNCH_LATE must be raised for exactly the messages
 that start late, and under the rule no message may start late. No build may overwrite an entry

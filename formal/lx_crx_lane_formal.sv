@@ -32,14 +32,14 @@ module lx_crx_lane_formal
     input logic        quiet_end
 );
 
-  localparam int unsigned LAST_WORD = REQ_WORDS - 1;
+  localparam int unsigned LAST_WORD = REQUEST_WORDS - 1;
   localparam int unsigned HALF_W = WORD_W / 2;
   localparam int unsigned LANE_DROP = 2;
   localparam int unsigned LANE_SLIP = 3;
 
   typedef struct packed {
-    logic [REQ_SEQ_W-1:0] seq;
-    logic                 restart;
+    logic [REQUEST_SEQ_W-1:0] seq;
+    logic                     restart;
   } identity_t;
 
   logic               rst_n;
@@ -148,13 +148,13 @@ module lx_crx_lane_formal
   // Messages leave only while the scheduler runs, back to back or with idle
   // words between them. Payload words are free, a start code and the CRC
   // field included.
-  logic                 sending_q;
-  logic [          2:0] index_q;
-  logic                 message_start;
-  logic                 sending;
-  logic [          2:0] index;
-  logic [REQ_SEQ_W-1:0] seq_q;
-  logic                 restart_ack_q;
+  logic                     sending_q;
+  logic [              2:0] index_q;
+  logic                     message_start;
+  logic                     sending;
+  logic [              2:0] index;
+  logic [REQUEST_SEQ_W-1:0] seq_q;
+  logic                     restart_ack_q;
 
   assign message_start = send && timebase.running && (!sending_q || (index_q == 3'(LAST_WORD)));
   assign sending = message_start || (sending_q && (index_q != 3'(LAST_WORD)));
@@ -162,7 +162,7 @@ module lx_crx_lane_formal
 
   always_comb begin
     if (rst_n && !sending) begin
-      assume (idle_word[WORD_W-1:HALF_W] != REQ_START_CODE);
+      assume (idle_word[WORD_W-1:HALF_W] != REQUEST_START_CODE);
     end
   end
 
@@ -170,7 +170,7 @@ module lx_crx_lane_formal
     if (!sending) begin
       ctl_word = idle_word;
     end else if (index == '0) begin
-      ctl_word = {REQ_START_CODE, payload[HALF_W-1:0]};
+      ctl_word = {REQUEST_START_CODE, payload[HALF_W-1:0]};
     end else begin
       ctl_word = payload;
     end
@@ -188,10 +188,10 @@ module lx_crx_lane_formal
 
   always_ff @(posedge clk) begin
     if (sending && (index == '0)) begin
-      seq_q <= ctl_word[TAG_W+:REQ_SEQ_W];
+      seq_q <= ctl_word[TAG_W+:REQUEST_SEQ_W];
     end
     if (sending && (index == 3'd2)) begin
-      restart_ack_q <= ctl_word[RQ2_RESTART];
+      restart_ack_q <= ctl_word[REQUEST_WORD2_RESTART];
     end
   end
 
@@ -201,24 +201,24 @@ module lx_crx_lane_formal
   // A message whose last word is on the link in cycle t meets the buffer at
   // the edge that ends t + 1, after the pop of that edge. It is ignored when
   // cycle t is in a quiet slot.
-  logic                      arrival_q;
-  logic                      good;
-  logic      [REQ_SEQ_W-1:0] arrival_seq_q;
-  logic                      arrival_ack_q;
-  logic                      awaiting_q;
-  logic      [          1:0] count_q;
-  identity_t [          1:0] queue_q;
-  logic                      accept;
-  logic                      pop;
-  logic      [          1:0] held;
-  logic                      push;
-  logic                      drop;
-  logic                      slip;
-  identity_t                 arriving;
-  logic                      expected_valid_q;
-  identity_t                 expected_q;
-  logic                      drop_q;
-  logic                      slip_q;
+  logic                          arrival_q;
+  logic                          good;
+  logic      [REQUEST_SEQ_W-1:0] arrival_seq_q;
+  logic                          arrival_ack_q;
+  logic                          awaiting_q;
+  logic      [              1:0] count_q;
+  identity_t [              1:0] queue_q;
+  logic                          accept;
+  logic                          pop;
+  logic      [              1:0] held;
+  logic                          push;
+  logic                          drop;
+  logic                          slip;
+  identity_t                     arriving;
+  logic                          expected_valid_q;
+  identity_t                     expected_q;
+  logic                          drop_q;
+  logic                          slip_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -19,26 +19,26 @@
 module lx_ctx_port_formal
   import lx_pkg::*;
 (
-    input logic                                clk,
-    input logic                                free_choice,
-    input logic                                start_request,
-    input logic          [           1:0]      length_choice,
-    input offset_t                             offset_register,
-    input logic                                live,
-    input logic          [ REQ_SEQ_W-1:0]      echo_seq,
-    input lx_in_grant_t                        in_grant,
-    input lx_mc_status_t                       mc_status,
-    input tag_t          [GNT_BUFFER-1:0]      ring_slot_tag,
-    input tag_t          [GNT_BUFFER-1:0]      ring_data_tag,
-    input logic          [GNT_BUFFER-1:0][7:0] ring_ds_base
+    input logic                                   clk,
+    input logic                                   free_choice,
+    input logic                                   start_request,
+    input logic          [              1:0]      length_choice,
+    input offset_t                                offset_register,
+    input logic                                   live,
+    input logic          [REQUEST_SEQ_W-1:0]      echo_seq,
+    input lx_in_grant_t                           in_grant,
+    input lx_mc_status_t                          mc_status,
+    input tag_t          [ GRANT_BUFFER-1:0]      ring_slot_tag,
+    input tag_t          [ GRANT_BUFFER-1:0]      ring_data_tag,
+    input logic          [ GRANT_BUFFER-1:0][7:0] ring_ds_base
 );
 
-  localparam int unsigned ENTRY_W = GNT_ENTRY_W;
-  localparam int unsigned STAMP_W = GNT_STAMP_W;
+  localparam int unsigned ENTRY_W = GRANT_ENTRY_W;
+  localparam int unsigned STAMP_W = GRANT_STAMP_W;
   localparam int unsigned COUNTDOWN_W = STAMP_W + 1;
   localparam offset_t OFFSET_LIMIT = OFFSET_W'(OFFSET_MAX);
   localparam offset_t OFFSET_FALL = OFFSET_W'(OFFSET_STEP);
-  localparam logic [COUNTDOWN_W-1:0] LATEST_START = COUNTDOWN_W'(GNT_LAUNCH_LATENCY + OFFSET_MAX);
+  localparam logic [COUNTDOWN_W-1:0] LATEST_START = COUNTDOWN_W'(GRANT_LAUNCH_LATENCY + OFFSET_MAX);
   localparam logic [COUNTDOWN_W-1:0] BUILD_SPACING = COUNTDOWN_W'(SLOT_CYCLES - 1);
 
   typedef struct packed {
@@ -161,17 +161,17 @@ module lx_ctx_port_formal
   // ---------------------------------------------------------------------------
   // Expected launches
   // ---------------------------------------------------------------------------
-  // Word 0 of the message built at b(m + 1) is due on the pin GNT_LAUNCH_LATENCY
+  // Word 0 of the message built at b(m + 1) is due on the pin GRANT_LAUNCH_LATENCY
   // + k cycles later. It is sent then, or, where the pin was busy in the cycle
   // before, in the first cycle after a free one, and after every message built
   // before it. Each launch waits in the slot of the ring it was built in.
-  launch_t [GNT_BUFFER-1:0] launch_q;
-  logic    [   ENTRY_W-1:0] launch_head_q;
-  launch_t                  head;
-  logic                     head_due;
-  logic                     launch_start;
-  logic                     pin_free_q;
-  launch_t                  current_q;
+  launch_t [GRANT_BUFFER-1:0] launch_q;
+  logic    [     ENTRY_W-1:0] launch_head_q;
+  launch_t                    head;
+  logic                       head_due;
+  logic                       launch_start;
+  logic                       pin_free_q;
+  launch_t                    current_q;
 
   assign head         = launch_q[launch_head_q];
   assign head_due     = head.pending && (head.countdown == '0);
@@ -183,7 +183,7 @@ module lx_ctx_port_formal
       launch_head_q <= '0;
       current_q     <= '0;
     end else begin
-      for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+      for (int entry = 0; entry < GRANT_BUFFER; entry++) begin
         if (launch_q[entry].pending && (launch_q[entry].countdown != '0)) begin
           launch_q[entry].countdown <= launch_q[entry].countdown - 1'b1;
         end
@@ -207,7 +207,7 @@ module lx_ctx_port_formal
       if (build) begin
         launch_q[build_entry_q].pending <= 1'b1;
         launch_q[build_entry_q].waited <= 1'b0;
-        launch_q[build_entry_q].countdown <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1)
+        launch_q[build_entry_q].countdown <= COUNTDOWN_W'(GRANT_LAUNCH_LATENCY - 1)
                                            + COUNTDOWN_W'(offset);
         launch_q[build_entry_q].age <= COUNTDOWN_W'(1);
         launch_q[build_entry_q].offset <= offset;
@@ -223,7 +223,7 @@ module lx_ctx_port_formal
   logic [2:0] frame_q;
   logic       start_seen;
 
-  assign start_seen = (frame_q == '0) && (gnt_word[WORD_W-1:16] == GNT_START_CODE);
+  assign start_seen = (frame_q == '0) && (gnt_word[WORD_W-1:16] == GRANT_START_CODE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,12 +258,12 @@ module lx_ctx_port_formal
       end
       if (frame_q == 3'd1) begin
         message_in_order :
-        assert ((gnt_word[GT1_OFFSET+:OFFSET_W] == current_q.offset)
-                && (gnt_word[GT1_RESTART] == current_q.restart)
-                && (gnt_word[GT1_UC_VALID] == current_q.uc.valid)
+        assert ((gnt_word[GRANT_WORD1_OFFSET+:OFFSET_W] == current_q.offset)
+                && (gnt_word[GRANT_WORD1_RESTART] == current_q.restart)
+                && (gnt_word[GRANT_WORD1_UC_VALID] == current_q.uc.valid)
                 && (!current_q.uc.valid
-                    || ((gnt_word[GT1_UC_PORT+:WIRE_PORT_W] == WIRE_PORT_W'(current_q.uc.port))
-                        && (gnt_word[GT1_UC_CLASS+:WIRE_CLASS_W]
+                    || ((gnt_word[GRANT_WORD1_UC_PORT+:WIRE_PORT_W] == WIRE_PORT_W'(current_q.uc.port))
+                        && (gnt_word[GRANT_WORD1_UC_CLASS+:WIRE_CLASS_W]
                             == WIRE_CLASS_W'(current_q.uc.cls)))));
       end
       if (build) begin
@@ -309,7 +309,7 @@ module lx_ctx_port_formal
 
   always_comb begin
     pending_count = '0;
-    for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+    for (int entry = 0; entry < GRANT_BUFFER; entry++) begin
       pending_count = pending_count + (ENTRY_W + 1)'(launch_q[entry].pending);
     end
   end
@@ -333,17 +333,17 @@ module lx_ctx_port_formal
         last_launch_sending_age : assert (current_q.age == since_build_q);
         if (!free_offset_q) begin
           last_launch_sending :
-          assert (COUNTDOWN_W'(frame_q) + COUNTDOWN_W'(GNT_LAUNCH_LATENCY)
+          assert (COUNTDOWN_W'(frame_q) + COUNTDOWN_W'(GRANT_LAUNCH_LATENCY)
                   + COUNTDOWN_W'(offset_previous_q) == since_build_q);
         end
       end else begin
         last_launch_sent :
-        assert (since_build_q >= COUNTDOWN_W'(GNT_LAUNCH_LATENCY + GNT_WORDS)
+        assert (since_build_q >= COUNTDOWN_W'(GRANT_LAUNCH_LATENCY + GRANT_WORDS)
                                  + COUNTDOWN_W'(offset_previous_q));
       end
     end
 
-    // Builds are at least S - 1 > GNT_WORDS cycles apart, so a message held back
+    // Builds are at least S - 1 > GRANT_WORDS cycles apart, so a message held back
     // by the one before it still starts by LATEST_START cycles after its build.
     if (rst_n && (frame_q != '0)) begin
       current_started_in_time : assert (current_q.age <= COUNTDOWN_W'(frame_q) + LATEST_START);
@@ -351,13 +351,13 @@ module lx_ctx_port_formal
         current_built_before_head : assert (current_q.age >= head.age + BUILD_SPACING);
         if (!free_offset_q) begin
           after_current :
-          assert (head.countdown >= COUNTDOWN_W'(GNT_WORDS) - COUNTDOWN_W'(frame_q));
+          assert (head.countdown >= COUNTDOWN_W'(GRANT_WORDS) - COUNTDOWN_W'(frame_q));
         end
       end
     end
   end
 
-  for (genvar position = 1; position < GNT_BUFFER; position++) begin : g_position
+  for (genvar position = 1; position < GRANT_BUFFER; position++) begin : g_position
     launch_t earlier;
     launch_t later;
 
@@ -369,13 +369,14 @@ module lx_ctx_port_formal
         launches_in_order : assert (earlier.pending);
         launches_built_apart : assert (earlier.age >= later.age + BUILD_SPACING);
         if (!free_offset_q) begin
-          launches_spaced : assert (later.countdown >= earlier.countdown + COUNTDOWN_W'(GNT_WORDS));
+          launches_spaced :
+          assert (later.countdown >= earlier.countdown + COUNTDOWN_W'(GRANT_WORDS));
         end
       end
     end
   end
 
-  for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_entry
+  for (genvar entry = 0; entry < GRANT_BUFFER; entry++) begin : g_entry
     launch_t launch;
 
     assign launch = launch_q[entry];
@@ -392,7 +393,7 @@ module lx_ctx_port_formal
       end
       if (rst_n && launch.pending) begin
         countdown_bound :
-        assert (launch.countdown <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1 + OFFSET_MAX));
+        assert (launch.countdown <= COUNTDOWN_W'(GRANT_LAUNCH_LATENCY - 1 + OFFSET_MAX));
         age_bound : assert (launch.age <= LATEST_START);
         entry_offset_bound : assert (launch.offset <= OFFSET_LIMIT);
         due_flag_matches : assert (u_port.entry_due_q[entry] == (launch.countdown == '0));
@@ -413,11 +414,11 @@ module lx_ctx_port_formal
         assert (u_port.entry_q[entry].stamp == timer_q + STAMP_W'(launch.countdown - 1'b1));
         countdown_matches_age :
         assert (launch.countdown + launch.age
-                == COUNTDOWN_W'(GNT_LAUNCH_LATENCY) + COUNTDOWN_W'(launch.offset));
+                == COUNTDOWN_W'(GRANT_LAUNCH_LATENCY) + COUNTDOWN_W'(launch.offset));
       end
       if (rst_n && launch.pending && (launch.countdown == '0)) begin
         overdue_age :
-        assert (launch.age >= COUNTDOWN_W'(GNT_LAUNCH_LATENCY) + COUNTDOWN_W'(launch.offset));
+        assert (launch.age >= COUNTDOWN_W'(GRANT_LAUNCH_LATENCY) + COUNTDOWN_W'(launch.offset));
       end
     end
   end

@@ -23,14 +23,14 @@ module lx_crx_lane
   // ---------------------------------------------------------------------------
   // Wire formats
   // ---------------------------------------------------------------------------
-  localparam int unsigned WIRE_INC_W = WIRE_PORT_W + WIRE_CLASS_W + INC_W;
+  localparam int unsigned WIRE_INC_W = WIRE_PORT_W + WIRE_CLASS_W + INCREMENT_W;
   localparam int unsigned HALF_W = WORD_W / 2;
   localparam int unsigned BUFFER_DEPTH = 2;
 
   typedef struct packed {
     logic [WIRE_PORT_W-1:0]  port;
     logic [WIRE_CLASS_W-1:0] cls;
-    logic [INC_W-1:0]        count;
+    logic [INCREMENT_W-1:0]  count;
   } wire_inc_t;
 
   typedef struct packed {
@@ -140,7 +140,7 @@ module lx_crx_lane
   logic   message_end;
 
   assign start_word  = timebase_running_q && (frame_q == FRAME_HUNT) &&
-      (word_q[WORD_W-1:HALF_W] == REQ_START_CODE);
+      (word_q[WORD_W-1:HALF_W] == REQUEST_START_CODE);
   assign message_end = timebase_running_q && (frame_q == FRAME_WORD5);
 
   always_comb begin
@@ -193,27 +193,27 @@ module lx_crx_lane
   // ---------------------------------------------------------------------------
   // Field capture, words 0 to 4
   // ---------------------------------------------------------------------------
-  wire_inc_t     [          1:0] wire_inc;
-  logic          [          1:0] inc_good;
-  wire_refresh_t                 wire_refresh;
-  logic                          refresh_good;
-  logic                          load_word0;
-  logic                          load_word1;
-  logic                          load_word2;
-  logic                          load_word3;
-  logic                          load_word4;
+  wire_inc_t     [              1:0] wire_inc;
+  logic          [              1:0] inc_good;
+  wire_refresh_t                     wire_refresh;
+  logic                              refresh_good;
+  logic                              load_word0;
+  logic                              load_word1;
+  logic                              load_word2;
+  logic                              load_word3;
+  logic                              load_word4;
 
-  logic          [REQ_SEQ_W-1:0] seq_q;
-  tag_t                          ack_tag_q;
-  lx_inc_t       [          1:0] inc_q;
-  logic          [          1:0] inc_bad_q;
-  logic          [ CREDIT_W-1:0] credit_free_q;
-  lx_refresh_t                   refresh_q;
-  logic                          refresh_bad_q;
-  tag_t                          credit_tag_q;
-  logic                          restart_ack_q;
-  port_vec_t                     bitmap_q;
-  logic                          bitmap_any_q;
+  logic          [REQUEST_SEQ_W-1:0] seq_q;
+  tag_t                              ack_tag_q;
+  lx_increment_t [              1:0] inc_q;
+  logic          [              1:0] inc_bad_q;
+  logic          [     CREDIT_W-1:0] credit_free_q;
+  lx_refresh_t                       refresh_q;
+  logic                              refresh_bad_q;
+  tag_t                              credit_tag_q;
+  logic                              restart_ack_q;
+  port_vec_t                         bitmap_q;
+  logic                              bitmap_any_q;
 
   assign load_word0 = start_word;
   assign load_word1 = timebase_running_q && (frame_q == FRAME_WORD1);
@@ -221,13 +221,13 @@ module lx_crx_lane
   assign load_word3 = timebase_running_q && (frame_q == FRAME_WORD3);
   assign load_word4 = timebase_running_q && (frame_q == FRAME_WORD4);
 
-  assign wire_inc[0] = word_q[RQ1_INC0_LSB+:WIRE_INC_W];
-  assign wire_inc[1] = word_q[RQ1_INC1_LSB+:WIRE_INC_W];
+  assign wire_inc[0] = word_q[REQUEST_WORD1_INCREMENT0_LSB+:WIRE_INC_W];
+  assign wire_inc[1] = word_q[REQUEST_WORD1_INCREMENT1_LSB+:WIRE_INC_W];
 
-  assign wire_refresh.valid = word_q[RQ2_REF_VALID];
-  assign wire_refresh.port = word_q[RQ2_REF_PORT+:WIRE_PORT_W];
-  assign wire_refresh.cls = word_q[RQ2_REF_CLASS+:WIRE_CLASS_W];
-  assign wire_refresh.count = word_q[RQ2_REF_COUNT+:VOQ_COUNT_W];
+  assign wire_refresh.valid = word_q[REQUEST_WORD2_REFRESH_VALID];
+  assign wire_refresh.port = word_q[REQUEST_WORD2_REFRESH_PORT+:WIRE_PORT_W];
+  assign wire_refresh.cls = word_q[REQUEST_WORD2_REFRESH_CLASS+:WIRE_CLASS_W];
+  assign wire_refresh.count = word_q[REQUEST_WORD2_REFRESH_COUNT+:VOQ_COUNT_W];
 
   // Port and class checks
   for (genvar index = 0; index < 2; index++) begin : g_inc_good
@@ -239,7 +239,7 @@ module lx_crx_lane
   // Word 0
   always_ff @(posedge clk) begin
     if (load_word0) begin
-      seq_q     <= word_q[TAG_W+:REQ_SEQ_W];
+      seq_q     <= word_q[TAG_W+:REQUEST_SEQ_W];
       ack_tag_q <= word_q[TAG_W-1:0];
     end
   end
@@ -254,7 +254,7 @@ module lx_crx_lane
         inc_q[index].count <= inc_good[index] ? wire_inc[index].count : '0;
         inc_bad_q[index]   <= (wire_inc[index].count != '0) && !inc_good[index];
       end
-      credit_free_q <= word_q[RQ1_FREE_LSB+:CREDIT_W];
+      credit_free_q <= word_q[REQUEST_WORD1_FREE_LSB+:CREDIT_W];
     end
   end
 
@@ -266,8 +266,8 @@ module lx_crx_lane
       refresh_q.cls   <= class_t'(wire_refresh.cls);
       refresh_q.count <= wire_refresh.count;
       refresh_bad_q   <= wire_refresh.valid && !refresh_good;
-      credit_tag_q    <= word_q[RQ2_CRED_TAG+:TAG_W];
-      restart_ack_q   <= word_q[RQ2_RESTART];
+      credit_tag_q    <= word_q[REQUEST_WORD2_CREDIT_TAG+:TAG_W];
+      restart_ack_q   <= word_q[REQUEST_WORD2_RESTART];
     end
   end
 
@@ -291,16 +291,16 @@ module lx_crx_lane
   // ---------------------------------------------------------------------------
   // Message check, word 5
   // ---------------------------------------------------------------------------
-  logic       [         15:0] crc_half_d;
-  logic                       crc_good;
-  logic                       message_good;
-  logic                       message_accept;
-  logic                       announce_present;
-  logic                       announce_good;
-  logic                       field_bad;
-  logic                       awaiting_q;
-  logic       [REQ_SEQ_W-1:0] expected_q;
-  lx_update_t                 message;
+  logic       [             15:0] crc_half_d;
+  logic                           crc_good;
+  logic                           message_good;
+  logic                           message_accept;
+  logic                           announce_present;
+  logic                           announce_good;
+  logic                           field_bad;
+  logic                           awaiting_q;
+  logic       [REQUEST_SEQ_W-1:0] expected_q;
+  lx_update_t                     message;
 
   always_comb begin
     for (int crc_bit = 0; crc_bit < 16; crc_bit++) begin
@@ -313,9 +313,9 @@ module lx_crx_lane
   assign message_good = message_end && crc_good;
   assign message_accept = message_good && !timebase_quiet_q && (!awaiting_q || restart_ack_q);
 
-  assign announce_present = word_q[RQ5_MC_VALID];
+  assign announce_present = word_q[REQUEST_WORD5_MC_VALID];
   assign announce_good = announce_present && bitmap_any_q && class_good(
-      word_q[RQ5_MC_CLASS+:WIRE_CLASS_W]
+      word_q[REQUEST_WORD5_MC_CLASS+:WIRE_CLASS_W]
   );
   assign field_bad = (|inc_bad_q) || refresh_bad_q || (announce_present && !announce_good);
 
@@ -330,8 +330,8 @@ module lx_crx_lane
     message.credit.free     = credit_free_q;
     message.credit.tag      = credit_tag_q;
     message.announce.valid  = announce_good;
-    message.announce.seq    = word_q[RQ5_MC_SEQ+:MC_SEQ_W];
-    message.announce.cls    = class_t'(word_q[RQ5_MC_CLASS+:WIRE_CLASS_W]);
+    message.announce.seq    = word_q[REQUEST_WORD5_MC_SEQ+:MC_SEQ_W];
+    message.announce.cls    = class_t'(word_q[REQUEST_WORD5_MC_CLASS+:WIRE_CLASS_W]);
     message.announce.bitmap = bitmap_q;
   end
 
@@ -432,11 +432,11 @@ module lx_crx_lane
     if (!rst_n) begin
       lane_event_q <= '0;
     end else begin
-      lane_event_q[int'(EVT_CRC_ERROR)]   <= message_end && !crc_good;
-      lane_event_q[int'(EVT_SEQ_GAP)]     <= seq_gap;
-      lane_event_q[int'(EVT_LANE_DROP)]   <= buffer_drop;
-      lane_event_q[int'(EVT_LANE_SLIP)]   <= buffer_slip;
-      lane_event_q[int'(EVT_FIELD_ERROR)] <= buffer_push && field_bad;
+      lane_event_q[int'(CRC_ERROR_EVENT)]   <= message_end && !crc_good;
+      lane_event_q[int'(SEQ_GAP_EVENT)]     <= seq_gap;
+      lane_event_q[int'(LANE_DROP_EVENT)]   <= buffer_drop;
+      lane_event_q[int'(LANE_SLIP_EVENT)]   <= buffer_slip;
+      lane_event_q[int'(FIELD_ERROR_EVENT)] <= buffer_push && field_bad;
     end
   end
 

@@ -162,21 +162,21 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Staged registers
   // ---------------------------------------------------------------------------
-  logic                           stage_enable_q;
-  logic    [SYNC_TOLERANCE_W-1:0] stage_tolerance_q;
-  logic    [  SYNC_CONFIRM_W-1:0] stage_confirm_q;
-  logic    [     SYNC_LOSS_W-1:0] stage_loss_q;
-  logic    [         DELAY_W-1:0] stage_delay_q;
-  logic    [          LEAD_W-1:0] stage_lead_q;
-  logic    [          MC_J_W-1:0] stage_mc_j_q;
-  logic    [   WEIGHT_COEF_W-1:0] stage_weight_a_q;
-  logic    [   WEIGHT_COEF_W-1:0] stage_weight_f_q;
-  logic    [      MC_SLOTS_W-1:0] stage_mc_slots_q;
-  logic    [   QUIET_SLOTS_W-1:0] stage_quiet_slots_q;
-  logic    [                63:0] stage_in_enable_q;
-  logic    [                63:0] stage_out_enable_q;
-  offset_t [           PORTS-1:0] stage_offset_q;
-  logic    [                63:0] port_exists;
+  logic                               stage_enable_q;
+  logic    [    SYNC_TOLERANCE_W-1:0] stage_tolerance_q;
+  logic    [      SYNC_CONFIRM_W-1:0] stage_confirm_q;
+  logic    [         SYNC_LOSS_W-1:0] stage_loss_q;
+  logic    [             DELAY_W-1:0] stage_delay_q;
+  logic    [              LEAD_W-1:0] stage_lead_q;
+  logic    [              MC_J_W-1:0] stage_mc_j_q;
+  logic    [WEIGHT_COEFFICIENT_W-1:0] stage_weight_a_q;
+  logic    [WEIGHT_COEFFICIENT_W-1:0] stage_weight_f_q;
+  logic    [          MC_SLOTS_W-1:0] stage_mc_slots_q;
+  logic    [       QUIET_SLOTS_W-1:0] stage_quiet_slots_q;
+  logic    [                    63:0] stage_in_enable_q;
+  logic    [                    63:0] stage_out_enable_q;
+  offset_t [               PORTS-1:0] stage_offset_q;
+  logic    [                    63:0] port_exists;
 
   // Enable bits of existing ports
   always_comb begin
@@ -201,8 +201,8 @@ module lx_csr
 
     mc_ctrl_value                                              = '0;
     mc_ctrl_value[MC_CTRL_MC_J_LSB+:MC_J_W]                    = stage_mc_j_q;
-    mc_ctrl_value[MC_CTRL_WEIGHT_A_LSB+:WEIGHT_COEF_W]         = stage_weight_a_q;
-    mc_ctrl_value[MC_CTRL_WEIGHT_F_LSB+:WEIGHT_COEF_W]         = stage_weight_f_q;
+    mc_ctrl_value[MC_CTRL_WEIGHT_A_LSB+:WEIGHT_COEFFICIENT_W]  = stage_weight_a_q;
+    mc_ctrl_value[MC_CTRL_WEIGHT_F_LSB+:WEIGHT_COEFFICIENT_W]  = stage_weight_f_q;
     mc_ctrl_value[MC_CTRL_MC_SLOTS_LSB+:MC_SLOTS_W]            = stage_mc_slots_q;
   end
 
@@ -247,8 +247,8 @@ module lx_csr
       end
       if (is_mc_ctrl) begin
         stage_mc_j_q     <= mc_ctrl_next[MC_CTRL_MC_J_LSB+:MC_J_W];
-        stage_weight_a_q <= mc_ctrl_next[MC_CTRL_WEIGHT_A_LSB+:WEIGHT_COEF_W];
-        stage_weight_f_q <= mc_ctrl_next[MC_CTRL_WEIGHT_F_LSB+:WEIGHT_COEF_W];
+        stage_weight_a_q <= mc_ctrl_next[MC_CTRL_WEIGHT_A_LSB+:WEIGHT_COEFFICIENT_W];
+        stage_weight_f_q <= mc_ctrl_next[MC_CTRL_WEIGHT_F_LSB+:WEIGHT_COEFFICIENT_W];
         stage_mc_slots_q <= mc_ctrl_next[MC_CTRL_MC_SLOTS_LSB+:MC_SLOTS_W];
       end
       if (is_restart_ctrl && apb_pstrb_i[RESTART_CTRL_QUIET_LSB/8]) begin
@@ -393,20 +393,20 @@ module lx_csr
   logic [EVENTS-1:0]            int_enable_q;
 
   always_comb begin
-    event_vec                    = '0;
-    event_vec[EVT_CRC_ERROR]     = crx_csr_event[EVT_CRC_ERROR];
-    event_vec[EVT_SEQ_GAP]       = crx_csr_event[EVT_SEQ_GAP];
-    event_vec[EVT_LANE_DROP]     = crx_csr_event[EVT_LANE_DROP];
-    event_vec[EVT_LANE_SLIP]     = crx_csr_event[EVT_LANE_SLIP];
-    event_vec[EVT_FIELD_ERROR]   = crx_csr_event[EVT_FIELD_ERROR];
-    event_vec[EVT_REFRESH_DROP]  = voq_csr_event[0];
-    event_vec[EVT_VOQ_CLAMP]     = voq_csr_event[1];
-    event_vec[EVT_CREDIT_DROP]   = cred_csr_event[0];
-    event_vec[EVT_CREDIT_CLIP]   = cred_csr_event[1];
-    event_vec[EVT_ANNOUNCE_DROP] = mcib_csr_event;
-    event_vec[EVT_RESYNC][0]     = slot_csr_resync_event;
-    event_vec[EVT_SYNC_LOSS][0]  = slot_csr_sync_loss_event;
-    event_vec[EVT_LAUNCH_LATE]   = ctx_csr_event;
+    event_vec                      = '0;
+    event_vec[CRC_ERROR_EVENT]     = crx_csr_event[CRC_ERROR_EVENT];
+    event_vec[SEQ_GAP_EVENT]       = crx_csr_event[SEQ_GAP_EVENT];
+    event_vec[LANE_DROP_EVENT]     = crx_csr_event[LANE_DROP_EVENT];
+    event_vec[LANE_SLIP_EVENT]     = crx_csr_event[LANE_SLIP_EVENT];
+    event_vec[FIELD_ERROR_EVENT]   = crx_csr_event[FIELD_ERROR_EVENT];
+    event_vec[REFRESH_DROP_EVENT]  = voq_csr_event[0];
+    event_vec[VOQ_CLAMP_EVENT]     = voq_csr_event[1];
+    event_vec[CREDIT_DROP_EVENT]   = cred_csr_event[0];
+    event_vec[CREDIT_CLIP_EVENT]   = cred_csr_event[1];
+    event_vec[ANNOUNCE_DROP_EVENT] = mcib_csr_event;
+    event_vec[RESYNC_EVENT][0]     = slot_csr_resync_event;
+    event_vec[SYNC_LOSS_EVENT][0]  = slot_csr_sync_loss_event;
+    event_vec[LAUNCH_LATE_EVENT]   = ctx_csr_event;
   end
 
   for (genvar index = 0; index < EVENTS; index++) begin : g_counter

@@ -5,27 +5,27 @@
 module lx_ctx
   import lx_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // Only running and start are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_ahead,
+    input  lx_timebase_t                           slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  offset_t        [PORTS-1:0] slot_ctx_offset,
-    input  logic           [ DS_W-1:0] slot_ctx_ds_cycles,
+    input  offset_t        [            PORTS-1:0] slot_ctx_offset,
+    input  logic           [DATA_SLOT_DELAY_W-1:0] slot_ctx_ds_cycles,
     // Only valid and the low bits of the slot numbers are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t             merge_all_info,
+    input  lx_match_info_t                         merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_in_grant_t   [PORTS-1:0] merge_all_in_grant,
-    input  port_vec_t                  merge_all_live,
-    input  lx_mc_status_t  [PORTS-1:0] mcib_ctx_status,
+    input  lx_in_grant_t   [            PORTS-1:0] merge_all_in_grant,
+    input  port_vec_t                              merge_all_live,
+    input  lx_mc_status_t  [            PORTS-1:0] mcib_ctx_status,
     // Only valid and seq are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_update_t     [PORTS-1:0] crx_all_update,
+    input  lx_update_t     [            PORTS-1:0] crx_all_update,
     /* verilator lint_on UNUSEDSIGNAL */
-    output word_t          [PORTS-1:0] gnt_word_o,
-    output port_vec_t                  ctx_csr_event
+    output word_t          [            PORTS-1:0] gnt_word_o,
+    output port_vec_t                              ctx_csr_event
 );
 
   // ---------------------------------------------------------------------------
@@ -62,8 +62,8 @@ module lx_ctx
   // ---------------------------------------------------------------------------
   logic                     build;
   logic [STROBE_COPIES-1:0] group_build;
-  logic [  GNT_ENTRY_W-1:0] build_entry_q;
-  logic [  GNT_STAMP_W-1:0] timer_q;
+  logic [GRANT_ENTRY_W-1:0] build_entry_q;
+  logic [GRANT_STAMP_W-1:0] timer_q;
 
   assign build       = start_q && merge_all_info.valid;
   assign group_build = group_start_q & {STROBE_COPIES{merge_all_info.valid}};
@@ -87,9 +87,9 @@ module lx_ctx
   // ---------------------------------------------------------------------------
   // Shared ring of per-matching fields
   // ---------------------------------------------------------------------------
-  tag_t [GNT_BUFFER-1:0]           ring_slot_tag_q;
-  tag_t [GNT_BUFFER-1:0]           ring_data_tag_q;
-  logic [GNT_BUFFER-1:0][DS_W-1:0] ring_ds_base_q;
+  tag_t [GRANT_BUFFER-1:0]                        ring_slot_tag_q;
+  tag_t [GRANT_BUFFER-1:0]                        ring_data_tag_q;
+  logic [GRANT_BUFFER-1:0][DATA_SLOT_DELAY_W-1:0] ring_ds_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,7 +99,7 @@ module lx_ctx
     end else if (build) begin
       ring_slot_tag_q[build_entry_q] <= merge_all_info.slot[TAG_W-1:0];
       ring_data_tag_q[build_entry_q] <= merge_all_info.data_slot[TAG_W-1:0];
-      ring_ds_base_q[build_entry_q]  <= slot_ctx_ds_cycles - DS_W'(GNT_LAUNCH_LATENCY);
+      ring_ds_base_q[build_entry_q]  <= slot_ctx_ds_cycles - DATA_SLOT_DELAY_W'(GRANT_LAUNCH_LATENCY);
     end
   end
 
@@ -108,7 +108,7 @@ module lx_ctx
   // ---------------------------------------------------------------------------
   // Captured at b(m), so the start cycle b(m + 1) still sees the seq of slot m
   // while crx already shows the update of slot m + 1.
-  logic [PORTS-1:0][REQ_SEQ_W-1:0] echo_seq_q;
+  logic [PORTS-1:0][REQUEST_SEQ_W-1:0] echo_seq_q;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_echo
     always_ff @(posedge clk or negedge rst_n) begin

@@ -5,28 +5,28 @@
 module lx_ctx_port
   import lx_pkg::*;
 #(
-    parameter int unsigned ENTRY_W = GNT_ENTRY_W,
-    parameter int unsigned STAMP_W = GNT_STAMP_W
+    parameter int unsigned ENTRY_W = GRANT_ENTRY_W,
+    parameter int unsigned STAMP_W = GRANT_STAMP_W
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     build,
-    input  logic          [   ENTRY_W-1:0]           build_entry,
-    input  logic          [   STAMP_W-1:0]           timer,
-    input  offset_t                                  slot_ctx_offset,
-    input  logic                                     merge_all_live,
-    input  logic          [ REQ_SEQ_W-1:0]           echo_seq,
-    input  lx_in_grant_t                             merge_all_in_grant,
-    input  lx_mc_status_t                            mcib_ctx_status,
-    input  tag_t          [GNT_BUFFER-1:0]           ring_slot_tag,
-    input  tag_t          [GNT_BUFFER-1:0]           ring_data_tag,
-    input  logic          [GNT_BUFFER-1:0][DS_W-1:0] ring_ds_base,
-    output word_t                                    gnt_word_o,
-    output logic                                     late_event_q
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     build,
+    input  logic          [      ENTRY_W-1:0]                        build_entry,
+    input  logic          [      STAMP_W-1:0]                        timer,
+    input  offset_t                                                  slot_ctx_offset,
+    input  logic                                                     merge_all_live,
+    input  logic          [REQUEST_SEQ_W-1:0]                        echo_seq,
+    input  lx_in_grant_t                                             merge_all_in_grant,
+    input  lx_mc_status_t                                            mcib_ctx_status,
+    input  tag_t          [ GRANT_BUFFER-1:0]                        ring_slot_tag,
+    input  tag_t          [ GRANT_BUFFER-1:0]                        ring_data_tag,
+    input  logic          [ GRANT_BUFFER-1:0][DATA_SLOT_DELAY_W-1:0] ring_ds_base,
+    output word_t                                                    gnt_word_o,
+    output logic                                                     late_event_q
 );
 
   // Grant message words
-  localparam int unsigned INDEX_W = $clog2(GNT_WORDS);
+  localparam int unsigned INDEX_W = $clog2(GRANT_WORDS);
   localparam logic [INDEX_W-1:0] HEADER_INDEX = INDEX_W'(0);
   localparam logic [INDEX_W-1:0] GRANT_INDEX = INDEX_W'(1);
   localparam logic [INDEX_W-1:0] MULTICAST_INDEX = INDEX_W'(2);
@@ -34,33 +34,33 @@ module lx_ctx_port
   localparam logic [INDEX_W-1:0] SERVED_LOW_INDEX = INDEX_W'(4);
   localparam logic [INDEX_W-1:0] RESIDUE_HIGH_INDEX = INDEX_W'(5);
   localparam logic [INDEX_W-1:0] RESIDUE_LOW_INDEX = INDEX_W'(6);
-  localparam logic [INDEX_W-1:0] CRC_INDEX = INDEX_W'(GNT_WORDS - 1);
-  localparam logic [INDEX_W-1:0] LAST_DATA_INDEX = INDEX_W'(GNT_WORDS - 2);
+  localparam logic [INDEX_W-1:0] CRC_INDEX = INDEX_W'(GRANT_WORDS - 1);
+  localparam logic [INDEX_W-1:0] LAST_DATA_INDEX = INDEX_W'(GRANT_WORDS - 2);
 
   // ---------------------------------------------------------------------------
   // Message entry
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [STAMP_W-1:0]   stamp;
-    logic [REQ_SEQ_W-1:0] echo_seq;
-    logic                 restart;
-    logic                 uc_valid;
-    port_t                uc_port;
-    class_t               uc_class;
-    offset_t              offset;
-    logic                 mc_hol;
-    logic                 mc_retire;
-    class_t               mc_class;
-    logic [MC_SEQ_W-1:0]  mc_hol_seq;
-    logic [MC_SEQ_W-1:0]  mc_expected_seq;
-    port_vec_t            mc_served;
-    port_vec_t            mc_residue;
+    logic [STAMP_W-1:0]       stamp;
+    logic [REQUEST_SEQ_W-1:0] echo_seq;
+    logic                     restart;
+    logic                     uc_valid;
+    port_t                    uc_port;
+    class_t                   uc_class;
+    offset_t                  offset;
+    logic                     mc_hol;
+    logic                     mc_retire;
+    class_t                   mc_class;
+    logic [MC_SEQ_W-1:0]      mc_hol_seq;
+    logic [MC_SEQ_W-1:0]      mc_expected_seq;
+    port_vec_t                mc_served;
+    port_vec_t                mc_residue;
   } entry_t;
 
-  entry_t                  entry_d;
-  entry_t [GNT_BUFFER-1:0] entry_q;
-  logic   [GNT_BUFFER-1:0] entry_valid_q;
-  logic   [   ENTRY_W-1:0] head_q;
+  entry_t                    entry_d;
+  entry_t [GRANT_BUFFER-1:0] entry_q;
+  logic   [GRANT_BUFFER-1:0] entry_valid_q;
+  logic   [     ENTRY_W-1:0] head_q;
 
   // ---------------------------------------------------------------------------
   // Build
@@ -101,24 +101,24 @@ module lx_ctx_port
   // ---------------------------------------------------------------------------
   // The stamp of the head is compared in entry_stamp_hit
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                  head;
+  entry_t                    head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [GNT_BUFFER-1:0] entry_stamp_hit;
-  logic   [GNT_BUFFER-1:0] entry_due_q;
-  logic   [GNT_BUFFER-1:0] entry_due;
-  logic                    head_due;
-  logic                    send_active_q;
-  logic   [   INDEX_W-1:0] send_index_q;
-  logic                    send_continue;
-  logic                    send_start;
-  logic                    send_next_active;
-  logic   [   INDEX_W-1:0] send_next_index;
-  logic                    head_pop;
+  logic   [GRANT_BUFFER-1:0] entry_stamp_hit;
+  logic   [GRANT_BUFFER-1:0] entry_due_q;
+  logic   [GRANT_BUFFER-1:0] entry_due;
+  logic                      head_due;
+  logic                      send_active_q;
+  logic   [     INDEX_W-1:0] send_index_q;
+  logic                      send_continue;
+  logic                      send_start;
+  logic                      send_next_active;
+  logic   [     INDEX_W-1:0] send_next_index;
+  logic                      head_pop;
 
   // The timer equals a stamp in one cycle only. The due flag holds that cycle for an entry
   // whose sender is still busy, so the message starts late once instead of a timer wrap later.
   always_comb begin
-    for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+    for (int entry = 0; entry < GRANT_BUFFER; entry++) begin
       entry_stamp_hit[entry] = entry_valid_q[entry] && (entry_q[entry].stamp == timer);
     end
   end
@@ -153,7 +153,7 @@ module lx_ctx_port
     end
   end
 
-  for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_valid
+  for (genvar entry = 0; entry < GRANT_BUFFER; entry++) begin : g_valid
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_q[entry] <= 1'b0;
@@ -212,34 +212,34 @@ module lx_ctx_port
   // ---------------------------------------------------------------------------
   // Word mux
   // ---------------------------------------------------------------------------
-  logic  [DS_W-1:0] ds_delay;
-  word_t            word_next;
+  logic  [DATA_SLOT_DELAY_W-1:0] ds_delay;
+  word_t                         word_next;
 
-  assign ds_delay = ring_ds_base[head_q] - DS_W'(head.offset);
+  assign ds_delay = ring_ds_base[head_q] - DATA_SLOT_DELAY_W'(head.offset);
 
   always_comb begin
     word_next = IDLE_WORD;
     if (send_next_active) begin
       unique case (send_next_index)
-        HEADER_INDEX: word_next = {GNT_START_CODE, ring_slot_tag[head_q], ring_data_tag[head_q]};
+        HEADER_INDEX: word_next = {GRANT_START_CODE, ring_slot_tag[head_q], ring_data_tag[head_q]};
         GRANT_INDEX: begin
-          word_next                             = '0;
-          word_next[GT1_ECHO_SEQ+:REQ_SEQ_W]    = head.echo_seq;
-          word_next[GT1_RESTART]                = head.restart;
-          word_next[GT1_UC_VALID]               = head.uc_valid;
-          word_next[GT1_UC_PORT+:WIRE_PORT_W]   = WIRE_PORT_W'(head.uc_port);
-          word_next[GT1_UC_CLASS+:WIRE_CLASS_W] = WIRE_CLASS_W'(head.uc_class);
-          word_next[GT1_OFFSET+:OFFSET_W]       = head.offset;
-          word_next[GT1_DS_DELAY+:DS_W]         = ds_delay;
+          word_next                                                 = '0;
+          word_next[GRANT_WORD1_ECHO_SEQ+:REQUEST_SEQ_W]            = head.echo_seq;
+          word_next[GRANT_WORD1_RESTART]                            = head.restart;
+          word_next[GRANT_WORD1_UC_VALID]                           = head.uc_valid;
+          word_next[GRANT_WORD1_UC_PORT+:WIRE_PORT_W]               = WIRE_PORT_W'(head.uc_port);
+          word_next[GRANT_WORD1_UC_CLASS+:WIRE_CLASS_W]             = WIRE_CLASS_W'(head.uc_class);
+          word_next[GRANT_WORD1_OFFSET+:OFFSET_W]                   = head.offset;
+          word_next[GRANT_WORD1_DATA_SLOT_DELAY+:DATA_SLOT_DELAY_W] = ds_delay;
         end
         MULTICAST_INDEX: begin
-          word_next                             = '0;
-          word_next[GT2_MC_GRANT]               = |head.mc_served;
-          word_next[GT2_MC_RETIRE]              = head.mc_retire;
-          word_next[GT2_MC_HOL]                 = head.mc_hol;
-          word_next[GT2_MC_CLASS+:WIRE_CLASS_W] = WIRE_CLASS_W'(head.mc_class);
-          word_next[GT2_MC_HOL_SEQ+:MC_SEQ_W]   = head.mc_hol_seq;
-          word_next[GT2_MC_EXP_SEQ+:MC_SEQ_W]   = head.mc_expected_seq;
+          word_next                                        = '0;
+          word_next[GRANT_WORD2_MC_GRANT]                  = |head.mc_served;
+          word_next[GRANT_WORD2_MC_RETIRE]                 = head.mc_retire;
+          word_next[GRANT_WORD2_MC_HOL]                    = head.mc_hol;
+          word_next[GRANT_WORD2_MC_CLASS+:WIRE_CLASS_W]    = WIRE_CLASS_W'(head.mc_class);
+          word_next[GRANT_WORD2_MC_HOL_SEQ+:MC_SEQ_W]      = head.mc_hol_seq;
+          word_next[GRANT_WORD2_MC_EXPECTED_SEQ+:MC_SEQ_W] = head.mc_expected_seq;
         end
         SERVED_HIGH_INDEX: word_next = wire_bitmap(head.mc_served, 1'b1);
         SERVED_LOW_INDEX: word_next = wire_bitmap(head.mc_served, 1'b0);

@@ -58,9 +58,9 @@ module lx_mcib
   // ---------------------------------------------------------------------------
   // Each group of inputs reads its own copy of the active weights and
   // OUT_ENABLE, loaded every cycle from the next-cycle configuration.
-  logic      [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_a_copy_q;
-  logic      [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_f_copy_q;
-  port_vec_t [STROBE_COPIES-1:0]                    out_enable_copy_q;
+  logic      [STROBE_COPIES-1:0][WEIGHT_COEFFICIENT_W-1:0] weight_a_copy_q;
+  logic      [STROBE_COPIES-1:0][WEIGHT_COEFFICIENT_W-1:0] weight_f_copy_q;
+  port_vec_t [STROBE_COPIES-1:0]                           out_enable_copy_q;
 
   for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_cfg_copy
     (* keep *)
@@ -83,10 +83,10 @@ module lx_mcib
   // The update of slot m is taken at b(m + 1), when crx already shows the next
   // one, so the restart flag and announce are kept here for one slot. WEIGHT_A
   // is read from the copy in the boundary cycle, where the age term is formed.
-  port_vec_t    [STROBE_COPIES-1:0]                    out_enable_q;
-  logic         [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_f_q;
-  port_vec_t                                           restart_q;
-  lx_announce_t [        PORTS-1:0]                    announce_q;
+  port_vec_t    [STROBE_COPIES-1:0]                           out_enable_q;
+  logic         [STROBE_COPIES-1:0][WEIGHT_COEFFICIENT_W-1:0] weight_f_q;
+  port_vec_t                                                  restart_q;
+  lx_announce_t [        PORTS-1:0]                           announce_q;
 
   for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_group_latch
     always_ff @(posedge clk or negedge rst_n) begin

@@ -5,22 +5,22 @@
 module lx_mcib_input
   import lx_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               boundary_stage,
-    input  logic                               commit_stage,
-    input  logic                               weight_stage,
-    input  port_vec_t                          out_enable,
-    input  logic           [WEIGHT_COEF_W-1:0] weight_a,
-    input  logic           [WEIGHT_COEF_W-1:0] weight_f,
-    input  logic                               update_restart,
-    input  lx_announce_t                       update_announce,
-    input  port_vec_t                          served,
-    input  logic                               in_eligible,
-    input  port_vec_t                          out_mask,
-    output lx_mc_request_t                     request,
-    output lx_mc_status_t                      status,
-    output logic                               announce_drop
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      boundary_stage,
+    input  logic                                      commit_stage,
+    input  logic                                      weight_stage,
+    input  port_vec_t                                 out_enable,
+    input  logic           [WEIGHT_COEFFICIENT_W-1:0] weight_a,
+    input  logic           [WEIGHT_COEFFICIENT_W-1:0] weight_f,
+    input  logic                                      update_restart,
+    input  lx_announce_t                              update_announce,
+    input  port_vec_t                                 served,
+    input  logic                                      in_eligible,
+    input  port_vec_t                                 out_mask,
+    output lx_mc_request_t                            request,
+    output lx_mc_status_t                             status,
+    output logic                                      announce_drop
 );
 
   localparam int unsigned WAIT_DEPTH = MC_QUEUE_DEPTH - 1;
@@ -259,7 +259,7 @@ module lx_mcib_input
   // ---------------------------------------------------------------------------
   // The missing count of the HOL is held from c0, so the fanout term is a
   // short sum and one narrow product and needs no subtractor.
-  localparam int unsigned FANOUT_TERM_W = WEIGHT_COEF_W + FANOUT_W;
+  localparam int unsigned FANOUT_TERM_W = WEIGHT_COEFFICIENT_W + FANOUT_W;
 
   port_vec_t                     request_row;
   logic      [     FANOUT_W-1:0] missing_sum;

@@ -32,94 +32,94 @@ package lx_pkg;
   // ---------------------------------------------------------------------------
   // Scheduler constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned UC_ITERATIONS   = (SLOT_CYCLES - 3) / 2;
-  localparam int unsigned MERGE_CYCLE     = SLOT_CYCLES - 2;
-  localparam int unsigned VOQ_COUNT_W     = 12;
-  localparam int unsigned VOQ_COUNT_MAX   = (1 << VOQ_COUNT_W) - 1;
-  localparam int unsigned INC_W           = 4;
-  localparam int unsigned HISTORY_SLOTS   = 16;
-  localparam int unsigned CREDIT_W        = 8;
-  localparam int unsigned AGE_W           = 10;
-  localparam int unsigned AGE_MAX         = (1 << AGE_W) - 1;
-  localparam int unsigned WEIGHT_COEF_W   = 4;
-  localparam int unsigned WEIGHT_W        = 14;
-  localparam int unsigned FANOUT_W        = 7;
-  localparam int unsigned MC_SEQ_W        = 4;
-  localparam int unsigned MC_QUEUE_DEPTH  = 4;
-  localparam int unsigned REQ_SEQ_W       = 8;
-  localparam int unsigned MC_J_W          = 7;
-  localparam int unsigned MC_J_MAX        = 64;
-  localparam int unsigned MC_SLOTS_W      = 5;
-  localparam int unsigned MC_SLOTS_PERIOD = 16;
-  localparam int unsigned QUIET_SLOTS_W   = 8;
-  localparam int unsigned DELAY_W         = 3;
-  localparam int unsigned DELAY_MIN       = 1;
-  localparam int unsigned DELAY_MAX       = 7;
-  localparam int unsigned LEAD_W          = 4;
-  localparam int unsigned LEAD_MAX        = SLOT_CYCLES - 2;
-  localparam int unsigned OFFSET_W        = 6;
-  localparam int unsigned OFFSET_MAX      = 2 * SLOT_CYCLES;
-  localparam int unsigned LENGTH_PLAN     = 8;
-  localparam int unsigned GNT_BUFFER      = 4;
-  localparam int unsigned GNT_ENTRY_W     = $clog2(GNT_BUFFER);
-  localparam int unsigned DS_W            = 8;
-  localparam int unsigned STROBE_GROUP    = 8;
-  localparam int unsigned STROBE_COPIES   = (PORTS + STROBE_GROUP - 1) / STROBE_GROUP;
+  localparam int unsigned UC_ITERATIONS        = (SLOT_CYCLES - 3) / 2;
+  localparam int unsigned MERGE_CYCLE          = SLOT_CYCLES - 2;
+  localparam int unsigned VOQ_COUNT_W          = 12;
+  localparam int unsigned VOQ_COUNT_MAX        = (1 << VOQ_COUNT_W) - 1;
+  localparam int unsigned INCREMENT_W          = 4;
+  localparam int unsigned HISTORY_SLOTS        = 16;
+  localparam int unsigned CREDIT_W             = 8;
+  localparam int unsigned AGE_W                = 10;
+  localparam int unsigned AGE_MAX              = (1 << AGE_W) - 1;
+  localparam int unsigned WEIGHT_COEFFICIENT_W = 4;
+  localparam int unsigned WEIGHT_W             = 14;
+  localparam int unsigned FANOUT_W             = 7;
+  localparam int unsigned MC_SEQ_W             = 4;
+  localparam int unsigned MC_QUEUE_DEPTH       = 4;
+  localparam int unsigned REQUEST_SEQ_W        = 8;
+  localparam int unsigned MC_J_W               = 7;
+  localparam int unsigned MC_J_MAX             = 64;
+  localparam int unsigned MC_SLOTS_W           = 5;
+  localparam int unsigned MC_SLOTS_PERIOD      = 16;
+  localparam int unsigned QUIET_SLOTS_W        = 8;
+  localparam int unsigned DELAY_W              = 3;
+  localparam int unsigned DELAY_MIN            = 1;
+  localparam int unsigned DELAY_MAX            = 7;
+  localparam int unsigned LEAD_W               = 4;
+  localparam int unsigned LEAD_MAX             = SLOT_CYCLES - 2;
+  localparam int unsigned OFFSET_W             = 6;
+  localparam int unsigned OFFSET_MAX           = 2 * SLOT_CYCLES;
+  localparam int unsigned LENGTH_PLAN          = 8;
+  localparam int unsigned GRANT_BUFFER         = 4;
+  localparam int unsigned GRANT_ENTRY_W        = $clog2(GRANT_BUFFER);
+  localparam int unsigned DATA_SLOT_DELAY_W    = 8;
+  localparam int unsigned STROBE_GROUP         = 8;
+  localparam int unsigned STROBE_COPIES        = (PORTS + STROBE_GROUP - 1) / STROBE_GROUP;
 
   // ---------------------------------------------------------------------------
   // Link framing
   // ---------------------------------------------------------------------------
-  localparam int unsigned WORD_W             = 32;
-  localparam int unsigned WIRE_PORT_W        = 6;
-  localparam int unsigned WIRE_CLASS_W       = 2;
-  localparam int unsigned WIRE_BITMAP_W      = 64;
-  localparam int unsigned REQ_WORDS          = 6;
-  localparam int unsigned GNT_WORDS          = 8;
-  localparam logic [15:0] REQ_START_CODE     = 16'hFB5A;
-  localparam logic [15:0] GNT_START_CODE     = 16'hFB5C;
-  localparam logic [31:0] IDLE_WORD          = 32'h0707_0707;
-  localparam logic [15:0] CRC_POLY           = 16'h1021;
-  localparam logic [15:0] CRC_INIT           = 16'hFFFF;
-  localparam int unsigned CRX_CUTOFF         = 3;
-  localparam int unsigned GNT_LAUNCH_LATENCY = 2;
-  localparam int unsigned SYNC_LATENCY       = 2;
-  localparam int unsigned OFFSET_STEP        = SLOT_CYCLES - 1 - GNT_WORDS;
+  localparam int unsigned WORD_W               = 32;
+  localparam int unsigned WIRE_PORT_W          = 6;
+  localparam int unsigned WIRE_CLASS_W         = 2;
+  localparam int unsigned WIRE_BITMAP_W        = 64;
+  localparam int unsigned REQUEST_WORDS        = 6;
+  localparam int unsigned GRANT_WORDS          = 8;
+  localparam logic [15:0] REQUEST_START_CODE   = 16'hFB5A;
+  localparam logic [15:0] GRANT_START_CODE     = 16'hFB5C;
+  localparam logic [31:0] IDLE_WORD            = 32'h0707_0707;
+  localparam logic [15:0] CRC_POLY             = 16'h1021;
+  localparam logic [15:0] CRC_INIT             = 16'hFFFF;
+  localparam int unsigned CRX_CUTOFF           = 3;
+  localparam int unsigned GRANT_LAUNCH_LATENCY = 2;
+  localparam int unsigned SYNC_LATENCY         = 2;
+  localparam int unsigned OFFSET_STEP          = SLOT_CYCLES - 1 - GRANT_WORDS;
 
   // A launch stamp must not wrap between the build and word 0, which is at
   // most 1 + OFFSET_MAX cycles later.
-  localparam int unsigned GNT_STAMP_W        = $clog2(OFFSET_MAX + 2);
+  localparam int unsigned GRANT_STAMP_W        = $clog2(OFFSET_MAX + 2);
 
   // Request word 1
-  localparam int unsigned RQ1_INC0_LSB   = 20;
-  localparam int unsigned RQ1_INC1_LSB   = 8;
-  localparam int unsigned RQ1_FREE_LSB   = 0;
+  localparam int unsigned REQUEST_WORD1_INCREMENT0_LSB = 20;
+  localparam int unsigned REQUEST_WORD1_INCREMENT1_LSB = 8;
+  localparam int unsigned REQUEST_WORD1_FREE_LSB       = 0;
   // Request word 2
-  localparam int unsigned RQ2_REF_VALID  = 31;
-  localparam int unsigned RQ2_REF_PORT   = 25;
-  localparam int unsigned RQ2_REF_CLASS  = 23;
-  localparam int unsigned RQ2_REF_COUNT  = 11;
-  localparam int unsigned RQ2_CRED_TAG   = 3;
-  localparam int unsigned RQ2_RESTART    = 2;
+  localparam int unsigned REQUEST_WORD2_REFRESH_VALID  = 31;
+  localparam int unsigned REQUEST_WORD2_REFRESH_PORT   = 25;
+  localparam int unsigned REQUEST_WORD2_REFRESH_CLASS  = 23;
+  localparam int unsigned REQUEST_WORD2_REFRESH_COUNT  = 11;
+  localparam int unsigned REQUEST_WORD2_CREDIT_TAG     = 3;
+  localparam int unsigned REQUEST_WORD2_RESTART        = 2;
   // Request word 5
-  localparam int unsigned RQ5_MC_VALID   = 31;
-  localparam int unsigned RQ5_MC_SEQ     = 27;
-  localparam int unsigned RQ5_MC_CLASS   = 25;
+  localparam int unsigned REQUEST_WORD5_MC_VALID       = 31;
+  localparam int unsigned REQUEST_WORD5_MC_SEQ         = 27;
+  localparam int unsigned REQUEST_WORD5_MC_CLASS       = 25;
 
   // Grant word 1
-  localparam int unsigned GT1_ECHO_SEQ   = 24;
-  localparam int unsigned GT1_RESTART    = 23;
-  localparam int unsigned GT1_UC_VALID   = 22;
-  localparam int unsigned GT1_UC_PORT    = 16;
-  localparam int unsigned GT1_UC_CLASS   = 14;
-  localparam int unsigned GT1_OFFSET     = 8;
-  localparam int unsigned GT1_DS_DELAY   = 0;
+  localparam int unsigned GRANT_WORD1_ECHO_SEQ         = 24;
+  localparam int unsigned GRANT_WORD1_RESTART          = 23;
+  localparam int unsigned GRANT_WORD1_UC_VALID         = 22;
+  localparam int unsigned GRANT_WORD1_UC_PORT          = 16;
+  localparam int unsigned GRANT_WORD1_UC_CLASS         = 14;
+  localparam int unsigned GRANT_WORD1_OFFSET           = 8;
+  localparam int unsigned GRANT_WORD1_DATA_SLOT_DELAY  = 0;
   // Grant word 2
-  localparam int unsigned GT2_MC_GRANT   = 31;
-  localparam int unsigned GT2_MC_RETIRE  = 30;
-  localparam int unsigned GT2_MC_HOL     = 29;
-  localparam int unsigned GT2_MC_CLASS   = 27;
-  localparam int unsigned GT2_MC_HOL_SEQ = 23;
-  localparam int unsigned GT2_MC_EXP_SEQ = 19;
+  localparam int unsigned GRANT_WORD2_MC_GRANT         = 31;
+  localparam int unsigned GRANT_WORD2_MC_RETIRE        = 30;
+  localparam int unsigned GRANT_WORD2_MC_HOL           = 29;
+  localparam int unsigned GRANT_WORD2_MC_CLASS         = 27;
+  localparam int unsigned GRANT_WORD2_MC_HOL_SEQ       = 23;
+  localparam int unsigned GRANT_WORD2_MC_EXPECTED_SEQ  = 19;
 
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)
@@ -182,41 +182,41 @@ package lx_pkg;
   localparam int unsigned SYNC_CONFIRM_W   = 4;
   localparam int unsigned SYNC_LOSS_W      = 8;
 
-  localparam logic [DELAY_W-1:0]          RESET_CFG_DELAY      = 3'd2;
-  localparam logic [LEAD_W-1:0]           RESET_CFG_LEAD       = 4'd0;
-  localparam logic [SYNC_TOLERANCE_W-1:0] RESET_SYNC_TOLERANCE = 2'd1;
-  localparam logic [SYNC_CONFIRM_W-1:0]   RESET_SYNC_CONFIRM   = 4'd3;
-  localparam logic [SYNC_LOSS_W-1:0]      RESET_SYNC_LOSS      = 8'd16;
-  localparam logic [MC_J_W-1:0]           RESET_MC_J           = 7'd8;
-  localparam logic [WEIGHT_COEF_W-1:0]    RESET_WEIGHT_A       = 4'd15;
-  localparam logic [WEIGHT_COEF_W-1:0]    RESET_WEIGHT_F       = 4'd1;
-  localparam logic [MC_SLOTS_W-1:0]       RESET_MC_SLOTS       = 5'd8;
-  localparam logic [QUIET_SLOTS_W-1:0]    RESET_QUIET_SLOTS    = 8'd16;
+  localparam logic [DELAY_W-1:0]              RESET_CFG_DELAY      = 3'd2;
+  localparam logic [LEAD_W-1:0]               RESET_CFG_LEAD       = 4'd0;
+  localparam logic [SYNC_TOLERANCE_W-1:0]     RESET_SYNC_TOLERANCE = 2'd1;
+  localparam logic [SYNC_CONFIRM_W-1:0]       RESET_SYNC_CONFIRM   = 4'd3;
+  localparam logic [SYNC_LOSS_W-1:0]          RESET_SYNC_LOSS      = 8'd16;
+  localparam logic [MC_J_W-1:0]               RESET_MC_J           = 7'd8;
+  localparam logic [WEIGHT_COEFFICIENT_W-1:0] RESET_WEIGHT_A       = 4'd15;
+  localparam logic [WEIGHT_COEFFICIENT_W-1:0] RESET_WEIGHT_F       = 4'd1;
+  localparam logic [MC_SLOTS_W-1:0]           RESET_MC_SLOTS       = 5'd8;
+  localparam logic [QUIET_SLOTS_W-1:0]        RESET_QUIET_SLOTS    = 8'd16;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Events, one counter and one interrupt bit each
   // ---------------------------------------------------------------------------
   typedef enum logic [3:0] {
-    EVT_CRC_ERROR     = 4'd0,
-    EVT_SEQ_GAP       = 4'd1,
-    EVT_LANE_DROP     = 4'd2,
-    EVT_LANE_SLIP     = 4'd3,
-    EVT_FIELD_ERROR   = 4'd4,
-    EVT_REFRESH_DROP  = 4'd5,
-    EVT_VOQ_CLAMP     = 4'd6,
-    EVT_CREDIT_DROP   = 4'd7,
-    EVT_CREDIT_CLIP   = 4'd8,
-    EVT_ANNOUNCE_DROP = 4'd9,
-    EVT_RESYNC        = 4'd10,
-    EVT_SYNC_LOSS     = 4'd11,
-    EVT_LAUNCH_LATE   = 4'd12
+    CRC_ERROR_EVENT     = 4'd0,
+    SEQ_GAP_EVENT       = 4'd1,
+    LANE_DROP_EVENT     = 4'd2,
+    LANE_SLIP_EVENT     = 4'd3,
+    FIELD_ERROR_EVENT   = 4'd4,
+    REFRESH_DROP_EVENT  = 4'd5,
+    VOQ_CLAMP_EVENT     = 4'd6,
+    CREDIT_DROP_EVENT   = 4'd7,
+    CREDIT_CLIP_EVENT   = 4'd8,
+    ANNOUNCE_DROP_EVENT = 4'd9,
+    RESYNC_EVENT        = 4'd10,
+    SYNC_LOSS_EVENT     = 4'd11,
+    LAUNCH_LATE_EVENT   = 4'd12
   } lx_event_e;
 
   localparam int unsigned EVENTS = 13;
 
   // Lane events of lx_crx, CRC_ERROR to FIELD_ERROR
-  localparam int unsigned LANE_EVENTS = int'(EVT_FIELD_ERROR) + 1;
+  localparam int unsigned LANE_EVENTS = int'(FIELD_ERROR_EVENT) + 1;
 
   // ---------------------------------------------------------------------------
   // Common vector types
@@ -253,20 +253,20 @@ package lx_pkg;
   // Active configuration from lx_csr
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                        enable;
-    logic [SYNC_TOLERANCE_W-1:0] sync_tolerance;
-    logic [SYNC_CONFIRM_W-1:0]   sync_confirm;
-    logic [SYNC_LOSS_W-1:0]      sync_loss;
-    logic [DELAY_W-1:0]          cfg_delay;
-    logic [LEAD_W-1:0]           cfg_lead;
-    logic [MC_J_W-1:0]           mc_j;
-    logic [WEIGHT_COEF_W-1:0]    weight_a;
-    logic [WEIGHT_COEF_W-1:0]    weight_f;
-    logic [MC_SLOTS_W-1:0]       mc_slots;
-    logic [QUIET_SLOTS_W-1:0]    quiet_slots;
-    port_vec_t                   in_enable;
-    port_vec_t                   out_enable;
-    offset_t [PORTS-1:0]         launch_offset;
+    logic                            enable;
+    logic [SYNC_TOLERANCE_W-1:0]     sync_tolerance;
+    logic [SYNC_CONFIRM_W-1:0]       sync_confirm;
+    logic [SYNC_LOSS_W-1:0]          sync_loss;
+    logic [DELAY_W-1:0]              cfg_delay;
+    logic [LEAD_W-1:0]               cfg_lead;
+    logic [MC_J_W-1:0]               mc_j;
+    logic [WEIGHT_COEFFICIENT_W-1:0] weight_a;
+    logic [WEIGHT_COEFFICIENT_W-1:0] weight_f;
+    logic [MC_SLOTS_W-1:0]           mc_slots;
+    logic [QUIET_SLOTS_W-1:0]        quiet_slots;
+    port_vec_t                       in_enable;
+    port_vec_t                       out_enable;
+    offset_t [PORTS-1:0]             launch_offset;
   } lx_cfg_t;
 
   // Field order of lx_cfg_t. Icarus reads no named assignment pattern here.
@@ -291,11 +291,11 @@ package lx_pkg;
   // Decoded request message, one per lane and slot
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic             valid;
-    port_t            port;
-    class_t           cls;
-    logic [INC_W-1:0] count;
-  } lx_inc_t;
+    logic                   valid;
+    port_t                  port;
+    class_t                 cls;
+    logic [INCREMENT_W-1:0] count;
+  } lx_increment_t;
 
   typedef struct packed {
     logic                   valid;
@@ -317,14 +317,14 @@ package lx_pkg;
   } lx_announce_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 restart;
-    logic [REQ_SEQ_W-1:0] seq;
-    tag_t                 ack_tag;
-    lx_inc_t [1:0]        inc;
-    lx_refresh_t          refresh;
-    lx_credit_report_t    credit;
-    lx_announce_t         announce;
+    logic                     valid;
+    logic                     restart;
+    logic [REQUEST_SEQ_W-1:0] seq;
+    tag_t                     ack_tag;
+    lx_increment_t [1:0]      inc;
+    lx_refresh_t              refresh;
+    lx_credit_report_t        credit;
+    lx_announce_t             announce;
   } lx_update_t;
 
   // ---------------------------------------------------------------------------

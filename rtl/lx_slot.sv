@@ -5,25 +5,25 @@
 module lx_slot
   import lx_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       slot_sync_i,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 slot_sync_i,
     // Only the timing and sync fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_cfg_t                    csr_all_cfg_ahead,
+    input  lx_cfg_t                              csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lx_timebase_t               slot_all_timebase,
-    output lx_timebase_t               slot_all_ahead,
-    output logic         [DELAY_W-1:0] slot_all_delay,
-    output offset_t      [  PORTS-1:0] slot_ctx_offset,
-    output logic         [   DS_W-1:0] slot_ctx_ds_cycles,
-    output logic                       slot_xcfg_prelaunch,
-    output slot_t                      slot_xcfg_data_slot,
-    output logic                       slot_csr_wait_sync,
-    output logic                       slot_csr_sync_lost,
-    output logic                       slot_csr_slewing,
-    output logic                       slot_csr_resync_event,
-    output logic                       slot_csr_sync_loss_event
+    output lx_timebase_t                         slot_all_timebase,
+    output lx_timebase_t                         slot_all_ahead,
+    output logic         [          DELAY_W-1:0] slot_all_delay,
+    output offset_t      [            PORTS-1:0] slot_ctx_offset,
+    output logic         [DATA_SLOT_DELAY_W-1:0] slot_ctx_ds_cycles,
+    output logic                                 slot_xcfg_prelaunch,
+    output slot_t                                slot_xcfg_data_slot,
+    output logic                                 slot_csr_wait_sync,
+    output logic                                 slot_csr_sync_lost,
+    output logic                                 slot_csr_slewing,
+    output logic                                 slot_csr_resync_event,
+    output logic                                 slot_csr_sync_loss_event
 );
 
   // ---------------------------------------------------------------------------
@@ -373,11 +373,11 @@ module lx_slot
   // ---------------------------------------------------------------------------
   // Cycles to the data slot of the ending matching
   // ---------------------------------------------------------------------------
-  logic [LENGTH_PLAN-1:1] delay_window;
-  logic [    COUNT_W-1:0] long_count;
-  logic [    COUNT_W-1:0] short_count;
-  logic [       DS_W-1:0] ds_cycles_next;
-  logic [       DS_W-1:0] ds_cycles_q;
+  logic [      LENGTH_PLAN-1:1] delay_window;
+  logic [          COUNT_W-1:0] long_count;
+  logic [          COUNT_W-1:0] short_count;
+  logic [DATA_SLOT_DELAY_W-1:0] ds_cycles_next;
+  logic [DATA_SLOT_DELAY_W-1:0] ds_cycles_q;
 
   // Entries 1 to D(m) hold slots m + 1 to m + D(m) in the last cycle of slot m
   always_comb begin
@@ -388,7 +388,7 @@ module lx_slot
       long_count          = long_count + COUNT_W'(delay_window[entry] & plan_long_q[entry]);
       short_count         = short_count + COUNT_W'(delay_window[entry] & plan_short_q[entry]);
     end
-    ds_cycles_next = DS_W'(delay_q) * DS_W'(SLOT_CYCLES) + DS_W'(long_count) - DS_W'(short_count);
+    ds_cycles_next = DATA_SLOT_DELAY_W'(delay_q) * DATA_SLOT_DELAY_W'(SLOT_CYCLES) + DATA_SLOT_DELAY_W'(long_count) - DATA_SLOT_DELAY_W'(short_count);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -40,52 +40,52 @@ module lx_top
   // ---------------------------------------------------------------------------
   // Unit connections
   // ---------------------------------------------------------------------------
-  lx_cfg_t                                       csr_all_cfg_ahead;
-  logic                                          csr_merge_rise_ahead;
+  lx_cfg_t                                           csr_all_cfg_ahead;
+  logic                                              csr_merge_rise_ahead;
 
-  lx_timebase_t                                  slot_all_timebase;
-  lx_timebase_t                                  slot_all_ahead;
-  logic           [      DELAY_W-1:0]            slot_all_delay;
-  offset_t        [        PORTS-1:0]            slot_ctx_offset;
-  logic           [         DS_W-1:0]            slot_ctx_ds_cycles;
-  logic                                          slot_xcfg_prelaunch;
-  slot_t                                         slot_xcfg_data_slot;
-  logic                                          slot_csr_wait_sync;
-  logic                                          slot_csr_sync_lost;
-  logic                                          slot_csr_slewing;
-  logic                                          slot_csr_resync_event;
-  logic                                          slot_csr_sync_loss_event;
+  lx_timebase_t                                      slot_all_timebase;
+  lx_timebase_t                                      slot_all_ahead;
+  logic           [          DELAY_W-1:0]            slot_all_delay;
+  offset_t        [            PORTS-1:0]            slot_ctx_offset;
+  logic           [DATA_SLOT_DELAY_W-1:0]            slot_ctx_ds_cycles;
+  logic                                              slot_xcfg_prelaunch;
+  slot_t                                             slot_xcfg_data_slot;
+  logic                                              slot_csr_wait_sync;
+  logic                                              slot_csr_sync_lost;
+  logic                                              slot_csr_slewing;
+  logic                                              slot_csr_resync_event;
+  logic                                              slot_csr_sync_loss_event;
 
-  lx_update_t     [        PORTS-1:0]            crx_all_update;
-  port_vec_t                                     crx_all_live;
-  cycle_t         [        PORTS-1:0]            crx_csr_phase;
-  port_vec_t                                     crx_csr_phase_valid;
-  logic           [  LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event;
+  lx_update_t     [            PORTS-1:0]            crx_all_update;
+  port_vec_t                                         crx_all_live;
+  cycle_t         [            PORTS-1:0]            crx_csr_phase;
+  port_vec_t                                         crx_csr_phase_valid;
+  logic           [      LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event;
 
-  voq_row_t       [        PORTS-1:0]            voq_ucm_request;
-  logic                                          voq_csr_init_busy;
-  logic           [              1:0][PORTS-1:0] voq_csr_event;
+  voq_row_t       [            PORTS-1:0]            voq_ucm_request;
+  logic                                              voq_csr_init_busy;
+  logic           [                  1:0][PORTS-1:0] voq_csr_event;
 
-  port_vec_t                                     cred_all_in_mask;
-  port_vec_t      [STROBE_COPIES-1:0]            cred_ucm_in_mask;
-  port_vec_t                                     cred_all_out_mask;
-  logic           [              1:0][PORTS-1:0] cred_csr_event;
+  port_vec_t                                         cred_all_in_mask;
+  port_vec_t      [    STROBE_COPIES-1:0]            cred_ucm_in_mask;
+  port_vec_t                                         cred_all_out_mask;
+  logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
-  lx_mc_request_t [        PORTS-1:0]            mcib_mcsel_request;
-  lx_mc_status_t  [        PORTS-1:0]            mcib_ctx_status;
-  port_vec_t                                     mcib_csr_event;
+  lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
+  lx_mc_status_t  [            PORTS-1:0]            mcib_ctx_status;
+  port_vec_t                                         mcib_csr_event;
 
-  port_vec_t      [        PORTS-1:0]            mcsel_merge_grant;
-  lx_uc_match_t   [        PORTS-1:0]            ucm_merge_match;
+  port_vec_t      [            PORTS-1:0]            mcsel_merge_grant;
+  lx_uc_match_t   [            PORTS-1:0]            ucm_merge_match;
 
-  lx_match_info_t                                merge_all_info;
-  lx_in_grant_t   [        PORTS-1:0]            merge_all_in_grant;
-  lx_out_grant_t  [        PORTS-1:0]            merge_all_out_grant;
-  port_vec_t                                     merge_all_idle;
-  port_vec_t                                     merge_all_live;
-  slot_t                                         merge_csr_reserved;
+  lx_match_info_t                                    merge_all_info;
+  lx_in_grant_t   [            PORTS-1:0]            merge_all_in_grant;
+  lx_out_grant_t  [            PORTS-1:0]            merge_all_out_grant;
+  port_vec_t                                         merge_all_idle;
+  port_vec_t                                         merge_all_live;
+  slot_t                                             merge_csr_reserved;
 
-  port_vec_t                                     ctx_csr_event;
+  port_vec_t                                         ctx_csr_event;
 
   // ---------------------------------------------------------------------------
   // Slot timebase

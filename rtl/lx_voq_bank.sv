@@ -43,7 +43,7 @@ module lx_voq_bank
   localparam int unsigned OP_INC1 = 2;
   localparam int unsigned OP_REFRESH = 3;
   localparam int unsigned RMW_SLOTS = 2 * OPERATIONS;
-  localparam int unsigned DELTA_W = INC_W + 2;
+  localparam int unsigned DELTA_W = INCREMENT_W + 2;
   localparam int unsigned SUM_W = VOQ_COUNT_W + 2;
   localparam int unsigned WIDTH = CLASSES * VOQ_COUNT_W;
 
@@ -60,7 +60,7 @@ module lx_voq_bank
   // increment counts are kept with the operations.
   typedef struct packed {
     operation_t [OPERATIONS-1:0] op;
-    logic [1:0][INC_W-1:0]       count;
+    logic [1:0][INCREMENT_W-1:0] count;
   } member_ops_t;
 
   typedef struct packed {

@@ -92,8 +92,8 @@ if {$cfg_bits == 0} {
 }
 
 # Kept flop bits of each unit instance at this build. Fixed field widths are
-# those of lx_pkg (QUIET_SLOTS_W, WEIGHT_COEF_W, MC_J_W, MC_SLOTS_W). A strobe
-# with a single copy counts one bit: three in lx_voq and lx_cred, two in
+# those of lx_pkg (QUIET_SLOTS_W, WEIGHT_COEFFICIENT_W, MC_J_W, MC_SLOTS_W). A
+# strobe with a single copy counts one bit: three in lx_voq and lx_cred, two in
 # lx_merge and six in lx_mcsel. The pick strobe of lx_mcsel exists only in
 # slots of eleven cycles or more, and lx_mcsel keeps a PORTS-bit copy of its
 # threshold for every group of eight inputs. lx_ucm keeps one copy of its

@@ -126,22 +126,22 @@
 #define LX_LAUNCH_OFFSET_MAX(slot_cycles) (2u * (slot_cycles))
 
 /* ---- Events: counter index and INT_STATUS / INT_ENABLE bit ------------------- */
-#define LX_EVT_CRC_ERROR           0u
-#define LX_EVT_SEQ_GAP             1u
-#define LX_EVT_LANE_DROP           2u
-#define LX_EVT_LANE_SLIP           3u
-#define LX_EVT_FIELD_ERROR         4u
-#define LX_EVT_REFRESH_DROP        5u
-#define LX_EVT_VOQ_CLAMP           6u
-#define LX_EVT_CREDIT_DROP         7u
-#define LX_EVT_CREDIT_CLIP         8u
-#define LX_EVT_ANNOUNCE_DROP       9u
-#define LX_EVT_RESYNC              10u
-#define LX_EVT_SYNC_LOSS           11u
-#define LX_EVT_LAUNCH_LATE         12u
+#define LX_EVENT_CRC_ERROR           0u
+#define LX_EVENT_SEQ_GAP             1u
+#define LX_EVENT_LANE_DROP           2u
+#define LX_EVENT_LANE_SLIP           3u
+#define LX_EVENT_FIELD_ERROR         4u
+#define LX_EVENT_REFRESH_DROP        5u
+#define LX_EVENT_VOQ_CLAMP           6u
+#define LX_EVENT_CREDIT_DROP         7u
+#define LX_EVENT_CREDIT_CLIP         8u
+#define LX_EVENT_ANNOUNCE_DROP       9u
+#define LX_EVENT_RESYNC              10u
+#define LX_EVENT_SYNC_LOSS           11u
+#define LX_EVENT_LAUNCH_LATE         12u
 #define LX_EVENTS                  13u
 
-#define LX_EVT_BIT(event)          (1u << (unsigned)(event))
+#define LX_EVENT_BIT(event)          (1u << (unsigned)(event))
 #define LX_INT_ALL_MASK            0x00001FFFu
 
 #define LX_COUNTER_SATURATED       0xFFFFFFFFu

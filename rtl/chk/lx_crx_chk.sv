@@ -172,13 +172,13 @@ module lx_crx_chk
     // -------------------------------------------------------------------------
     crc_error_alone :
     assert property (@(posedge clk) disable iff (checks_off)
-        crx_csr_event[EVT_CRC_ERROR][port] |-> !crx_csr_event[EVT_SEQ_GAP][port] &&
-        !crx_csr_event[EVT_LANE_DROP][port] && !crx_csr_event[EVT_LANE_SLIP][port] &&
-        !crx_csr_event[EVT_FIELD_ERROR][port]);
+        crx_csr_event[CRC_ERROR_EVENT][port] |-> !crx_csr_event[SEQ_GAP_EVENT][port] &&
+        !crx_csr_event[LANE_DROP_EVENT][port] && !crx_csr_event[LANE_SLIP_EVENT][port] &&
+        !crx_csr_event[FIELD_ERROR_EVENT][port]);
 
     slip_and_drop_exclusive :
     assert property (@(posedge clk) disable iff (checks_off)
-        !(crx_csr_event[EVT_LANE_SLIP][port] && crx_csr_event[EVT_LANE_DROP][port]));
+        !(crx_csr_event[LANE_SLIP_EVENT][port] && crx_csr_event[LANE_DROP_EVENT][port]));
 
     phase_valid_never_falls :
     assert property (@(posedge clk) disable iff (checks_off)

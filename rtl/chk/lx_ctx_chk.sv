@@ -141,7 +141,7 @@ module lx_ctx_chk
 endmodule
 
 bind lx_ctx lx_ctx_chk #(
-    .ENTRY_W(GNT_ENTRY_W)
+    .ENTRY_W(GRANT_ENTRY_W)
 ) u_lx_ctx_chk (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -7,37 +7,37 @@ module lx_ctx_port_chk
 #(
     parameter int unsigned ENTRY_W = 2
 ) (
-    input logic                          clk,
+    input logic                            clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                          rst_n,
+    input logic                            rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                          build,
-    input logic         [   ENTRY_W-1:0] build_entry,
-    input offset_t                       slot_ctx_offset,
-    input logic                          merge_all_live,
+    input logic                            build,
+    input logic         [     ENTRY_W-1:0] build_entry,
+    input offset_t                         slot_ctx_offset,
+    input logic                            merge_all_live,
     // Only the unicast grant is checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_in_grant_t                  merge_all_in_grant,
+    input lx_in_grant_t                    merge_all_in_grant,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [GNT_BUFFER-1:0] entry_valid_q,
-    input logic         [GNT_BUFFER-1:0] entry_stamp_hit,
-    input logic         [GNT_BUFFER-1:0] entry_due_q,
-    input logic         [   ENTRY_W-1:0] head_q,
-    input logic                          head_pop,
-    input logic                          send_active_q,
-    input logic         [           2:0] send_index_q,
-    input logic                          send_continue,
-    input logic                          send_start,
-    input word_t                         gnt_word_o,
-    input logic                          late_event_q
+    input logic         [GRANT_BUFFER-1:0] entry_valid_q,
+    input logic         [GRANT_BUFFER-1:0] entry_stamp_hit,
+    input logic         [GRANT_BUFFER-1:0] entry_due_q,
+    input logic         [     ENTRY_W-1:0] head_q,
+    input logic                            head_pop,
+    input logic                            send_active_q,
+    input logic         [             2:0] send_index_q,
+    input logic                            send_continue,
+    input logic                            send_start,
+    input word_t                           gnt_word_o,
+    input logic                            late_event_q
 );
 
   // Build to last word, with the largest offset. A start held back by the message before it
-  // is no later, because builds are at least S - 1 > GNT_WORDS cycles apart.
-  localparam int unsigned LIFETIME_MAX = GNT_LAUNCH_LATENCY + OFFSET_MAX + GNT_WORDS;
+  // is no later, because builds are at least S - 1 > GRANT_WORDS cycles apart.
+  localparam int unsigned LIFETIME_MAX = GRANT_LAUNCH_LATENCY + OFFSET_MAX + GRANT_WORDS;
   localparam int unsigned ENTRY_AGE_W = $clog2(LIFETIME_MAX + 2);
-  localparam logic [2:0] CRC_INDEX = 3'(GNT_WORDS - 1);
+  localparam logic [2:0] CRC_INDEX = 3'(GRANT_WORDS - 1);
 
   // ---------------------------------------------------------------------------
   // Shadow CRC and fields of the message on the pin
@@ -72,8 +72,8 @@ module lx_ctx_port_chk
     end else if (send_active_q) begin
       shadow_crc_q <= shadow_crc_d;
       if (send_index_q == 3'd2) begin
-        shadow_hol_q   <= gnt_word_o[GT2_MC_HOL];
-        shadow_grant_q <= gnt_word_o[GT2_MC_GRANT];
+        shadow_hol_q   <= gnt_word_o[GRANT_WORD2_MC_HOL];
+        shadow_grant_q <= gnt_word_o[GRANT_WORD2_MC_GRANT];
       end
       if (send_index_q == 3'd3) begin
         shadow_served_q <= |gnt_word_o;
@@ -84,13 +84,13 @@ module lx_ctx_port_chk
   // ---------------------------------------------------------------------------
   // Entry ages
   // ---------------------------------------------------------------------------
-  logic [GNT_BUFFER-1:0][ENTRY_AGE_W-1:0] entry_age_q;
+  logic [GRANT_BUFFER-1:0][ENTRY_AGE_W-1:0] entry_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_age_q <= '0;
     end else begin
-      for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+      for (int entry = 0; entry < GRANT_BUFFER; entry++) begin
         if (!entry_valid_q[entry]) begin
           entry_age_q[entry] <= '0;
         end else if (entry_age_q[entry] != '1) begin
@@ -112,7 +112,7 @@ module lx_ctx_port_chk
   start_of_valid_head :
   assert property (@(posedge clk) disable iff (!rst_n) send_start |-> entry_valid_q[head_q]);
 
-  for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_entry
+  for (genvar entry = 0; entry < GRANT_BUFFER; entry++) begin : g_entry
     due_flag_of_valid_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_due_q[entry] |-> entry_valid_q[entry]);
@@ -134,7 +134,7 @@ module lx_ctx_port_chk
 
   start_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_active_q && (send_index_q == '0) |-> (gnt_word_o[31:16] == GNT_START_CODE));
+      send_active_q && (send_index_q == '0) |-> (gnt_word_o[31:16] == GRANT_START_CODE));
 
   eight_words :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,12 +142,12 @@ module lx_ctx_port_chk
 
   word2_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_active_q && (send_index_q == 3'd2) |-> (gnt_word_o[GT2_MC_EXP_SEQ-1:0] == '0));
+      send_active_q && (send_index_q == 3'd2) |-> (gnt_word_o[GRANT_WORD2_MC_EXPECTED_SEQ-1:0] == '0));
 
   no_mc_fields_without_hol :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_active_q && (send_index_q == 3'd2) && !gnt_word_o[GT2_MC_HOL] |->
-      (gnt_word_o[31:GT2_MC_EXP_SEQ+MC_SEQ_W] == '0));
+      send_active_q && (send_index_q == 3'd2) && !gnt_word_o[GRANT_WORD2_MC_HOL] |->
+      (gnt_word_o[31:GRANT_WORD2_MC_EXPECTED_SEQ+MC_SEQ_W] == '0));
 
   no_bitmaps_without_hol :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,7 +179,7 @@ module lx_ctx_port_chk
   // ---------------------------------------------------------------------------
   // Launch cycles
   // ---------------------------------------------------------------------------
-  // Word 0 of an entry is due GNT_LAUNCH_LATENCY + k cycles after its build.
+  // Word 0 of an entry is due GRANT_LAUNCH_LATENCY + k cycles after its build.
   // Entries start in build order, each in its due cycle or, where the pin was
   // still busy in the cycle before, in the first cycle after a free one. Word 1
   // carries the fields given at the build.
@@ -191,20 +191,20 @@ module lx_ctx_port_chk
     class_t cls;
   } unicast_t;
 
-  logic     [GNT_BUFFER-1:0]                  launch_pending_q;
-  logic     [GNT_BUFFER-1:0][COUNTDOWN_W-1:0] launch_countdown_q;
-  offset_t  [GNT_BUFFER-1:0]                  launch_offset_q;
-  logic     [   ENTRY_W-1:0]                  launch_head_q;
-  offset_t                                    launched_offset_q;
-  logic     [GNT_BUFFER-1:0]                  launch_restart_q;
-  unicast_t [GNT_BUFFER-1:0]                  launch_uc_q;
-  logic                                       launched_restart_q;
-  unicast_t                                   launched_uc_q;
-  logic     [GNT_BUFFER-1:0]                  launch_waited_q;
-  logic                                       pin_free_q;
-  logic                                       launch_due;
-  logic                                       launch_start;
-  logic                                       word0_on_pin;
+  logic     [GRANT_BUFFER-1:0]                  launch_pending_q;
+  logic     [GRANT_BUFFER-1:0][COUNTDOWN_W-1:0] launch_countdown_q;
+  offset_t  [GRANT_BUFFER-1:0]                  launch_offset_q;
+  logic     [     ENTRY_W-1:0]                  launch_head_q;
+  offset_t                                      launched_offset_q;
+  logic     [GRANT_BUFFER-1:0]                  launch_restart_q;
+  unicast_t [GRANT_BUFFER-1:0]                  launch_uc_q;
+  logic                                         launched_restart_q;
+  unicast_t                                     launched_uc_q;
+  logic     [GRANT_BUFFER-1:0]                  launch_waited_q;
+  logic                                         pin_free_q;
+  logic                                         launch_due;
+  logic                                         launch_start;
+  logic                                         word0_on_pin;
 
   assign launch_due = launch_pending_q[launch_head_q] && (launch_countdown_q[launch_head_q] == '0);
   assign launch_start = launch_due && pin_free_q;
@@ -232,7 +232,7 @@ module lx_ctx_port_chk
       launched_uc_q      <= '0;
       launch_waited_q    <= '0;
     end else begin
-      for (int entry = 0; entry < GNT_BUFFER; entry++) begin
+      for (int entry = 0; entry < GRANT_BUFFER; entry++) begin
         if (launch_pending_q[entry] && (launch_countdown_q[entry] != '0)) begin
           launch_countdown_q[entry] <= launch_countdown_q[entry] - 1'b1;
         end
@@ -251,7 +251,7 @@ module lx_ctx_port_chk
       if (build) begin
         launch_pending_q[build_entry] <= 1'b1;
         launch_waited_q[build_entry] <= 1'b0;
-        launch_countdown_q[build_entry] <= COUNTDOWN_W'(GNT_LAUNCH_LATENCY - 1)
+        launch_countdown_q[build_entry] <= COUNTDOWN_W'(GRANT_LAUNCH_LATENCY - 1)
                                          + COUNTDOWN_W'(slot_ctx_offset);
         launch_offset_q[build_entry] <= slot_ctx_offset;
         launch_restart_q[build_entry] <= !merge_all_live;
@@ -271,7 +271,7 @@ module lx_ctx_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       late_event_q == (launch_start && launch_waited_q[launch_head_q]));
 
-  for (genvar entry = 0; entry < GNT_BUFFER; entry++) begin : g_launch
+  for (genvar entry = 0; entry < GRANT_BUFFER; entry++) begin : g_launch
     stamp_at_countdown_one :
     assert property (@(posedge clk) disable iff (!rst_n)
         launch_pending_q[entry] |->
@@ -285,12 +285,12 @@ module lx_ctx_port_chk
   message_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_active_q && (send_index_q == 3'd1) |->
-      (gnt_word_o[GT1_OFFSET+:OFFSET_W] == launched_offset_q)
-      && (gnt_word_o[GT1_RESTART] == launched_restart_q)
-      && (gnt_word_o[GT1_UC_VALID] == launched_uc_q.valid)
+      (gnt_word_o[GRANT_WORD1_OFFSET+:OFFSET_W] == launched_offset_q)
+      && (gnt_word_o[GRANT_WORD1_RESTART] == launched_restart_q)
+      && (gnt_word_o[GRANT_WORD1_UC_VALID] == launched_uc_q.valid)
       && (!launched_uc_q.valid
-          || ((gnt_word_o[GT1_UC_PORT+:WIRE_PORT_W] == WIRE_PORT_W'(launched_uc_q.port))
-              && (gnt_word_o[GT1_UC_CLASS+:WIRE_CLASS_W] == WIRE_CLASS_W'(launched_uc_q.cls)))));
+          || ((gnt_word_o[GRANT_WORD1_UC_PORT+:WIRE_PORT_W] == WIRE_PORT_W'(launched_uc_q.port))
+              && (gnt_word_o[GRANT_WORD1_UC_CLASS+:WIRE_CLASS_W] == WIRE_CLASS_W'(launched_uc_q.cls)))));
 
 endmodule
 

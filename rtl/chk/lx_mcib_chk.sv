@@ -5,28 +5,28 @@
 module lx_mcib_chk
   import lx_pkg::*;
 (
-    input logic                                                  clk,
+    input logic                                                         clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                                  rst_n,
+    input logic                                                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Only running, start, last, cycle and the copied fields are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                                          slot_all_ahead,
-    input lx_cfg_t                                               csr_all_cfg_ahead,
+    input lx_timebase_t                                                 slot_all_ahead,
+    input lx_cfg_t                                                      csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                  merge_all_info_valid,
-    input port_vec_t                                             cred_all_in_mask,
-    input port_vec_t                                             cred_all_out_mask,
-    input lx_mc_request_t [        PORTS-1:0]                    mcib_mcsel_request,
-    input lx_mc_status_t  [        PORTS-1:0]                    mcib_ctx_status,
-    input port_vec_t                                             mcib_csr_event,
-    input port_vec_t                                             restart_q,
-    input logic           [STROBE_COPIES-1:0]                    boundary_stage_q,
-    input logic           [STROBE_COPIES-1:0]                    weight_stage_q,
-    input logic           [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_a_copy_q,
-    input logic           [STROBE_COPIES-1:0][WEIGHT_COEF_W-1:0] weight_f_copy_q,
-    input port_vec_t      [STROBE_COPIES-1:0]                    out_enable_copy_q
+    input logic                                                         merge_all_info_valid,
+    input port_vec_t                                                    cred_all_in_mask,
+    input port_vec_t                                                    cred_all_out_mask,
+    input lx_mc_request_t [        PORTS-1:0]                           mcib_mcsel_request,
+    input lx_mc_status_t  [        PORTS-1:0]                           mcib_ctx_status,
+    input port_vec_t                                                    mcib_csr_event,
+    input port_vec_t                                                    restart_q,
+    input logic           [STROBE_COPIES-1:0]                           boundary_stage_q,
+    input logic           [STROBE_COPIES-1:0]                           weight_stage_q,
+    input logic           [STROBE_COPIES-1:0][WEIGHT_COEFFICIENT_W-1:0] weight_a_copy_q,
+    input logic           [STROBE_COPIES-1:0][WEIGHT_COEFFICIENT_W-1:0] weight_f_copy_q,
+    input port_vec_t      [STROBE_COPIES-1:0]                           out_enable_copy_q
 );
 
   // ---------------------------------------------------------------------------
@@ -90,10 +90,10 @@ module lx_mcib_chk
     hol_bound_enable = $test$plusargs("lx_hol_bound") != 0;
   end
 
-  logic                     commit_stage;
-  logic                     request_window;
-  logic [WEIGHT_COEF_W-1:0] weight_a_q;
-  logic [WEIGHT_COEF_W-1:0] weight_f_q;
+  logic                            commit_stage;
+  logic                            request_window;
+  logic [WEIGHT_COEFFICIENT_W-1:0] weight_a_q;
+  logic [WEIGHT_COEFFICIENT_W-1:0] weight_f_q;
 
   assign commit_stage   = timebase_q.running && timebase_q.start && merge_all_info_valid;
   assign request_window = timebase_q.running && (timebase_q.cycle >= CYCLE_W'(2));

@@ -5,29 +5,29 @@
 module lx_mcib_input_chk
   import lx_pkg::*;
 (
-    input logic                          clk,
+    input logic                                 clk,
     // The disable condition samples the asynchronous reset of the design
     /* verilator lint_off SYNCASYNCNET */
-    input logic                          rst_n,
+    input logic                                 rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                          boundary_stage,
-    input logic                          commit_stage,
-    input logic                          update_restart,
-    input logic                          announce_valid,
-    input logic      [     MC_SEQ_W-1:0] announce_seq,
-    input logic                          hol_valid_q,
-    input logic      [     MC_SEQ_W-1:0] hol_seq_q,
-    input port_vec_t                     residue_q,
-    input logic      [     FANOUT_W-1:0] missing_sum,
-    input logic      [        AGE_W-1:0] age_q,
-    input logic      [WEIGHT_COEF_W-1:0] weight_a,
-    input logic      [     WEIGHT_W-1:0] age_term_q,
-    input logic      [              1:0] wait_count_q,
-    input logic      [     MC_SEQ_W-1:0] expected_seq_q,
-    input port_vec_t                     residue_left,
-    input logic                          retire,
-    input logic                          accept,
-    input logic                          announce_drop
+    input logic                                 boundary_stage,
+    input logic                                 commit_stage,
+    input logic                                 update_restart,
+    input logic                                 announce_valid,
+    input logic      [            MC_SEQ_W-1:0] announce_seq,
+    input logic                                 hol_valid_q,
+    input logic      [            MC_SEQ_W-1:0] hol_seq_q,
+    input port_vec_t                            residue_q,
+    input logic      [            FANOUT_W-1:0] missing_sum,
+    input logic      [               AGE_W-1:0] age_q,
+    input logic      [WEIGHT_COEFFICIENT_W-1:0] weight_a,
+    input logic      [            WEIGHT_W-1:0] age_term_q,
+    input logic      [                     1:0] wait_count_q,
+    input logic      [            MC_SEQ_W-1:0] expected_seq_q,
+    input port_vec_t                            residue_left,
+    input logic                                 retire,
+    input logic                                 accept,
+    input logic                                 announce_drop
 );
 
   logic                       stays;

@@ -134,12 +134,12 @@ module lx_voq_bank_chk
   typedef logic signed [SUM_W-1:0] sum_t;
 
   typedef struct packed {
-    logic             valid;
-    port_t            port;
-    class_t           cls;
-    logic [INC_W-1:0] count;
-    logic             grant;
-    logic             refresh;
+    logic                   valid;
+    port_t                  port;
+    class_t                 cls;
+    logic [INCREMENT_W-1:0] count;
+    logic                   grant;
+    logic                   refresh;
   } operation_t;
 
   operation_t [MEMBERS-1:0][OPERATIONS-1:0] operation_d;

@@ -19,31 +19,31 @@ module tb_lx_ctx_port;
   // ---------------------------------------------------------------------------
   // DUT: one sender per port and the register block
   // ---------------------------------------------------------------------------
-  logic                                      clk;
-  logic                                      rst_n;
-  logic                                      build;
-  logic          [GNT_ENTRY_W-1:0]           build_entry_q;
-  logic          [GNT_STAMP_W-1:0]           timer_q;
-  offset_t       [      PORTS-1:0]           offset;
-  lx_in_grant_t  [      PORTS-1:0]           in_grant;
-  lx_mc_status_t [      PORTS-1:0]           mc_status;
-  tag_t          [ GNT_BUFFER-1:0]           ring_slot_tag;
-  tag_t          [ GNT_BUFFER-1:0]           ring_data_tag;
-  logic          [ GNT_BUFFER-1:0][DS_W-1:0] ring_ds_base;
-  word_t         [      PORTS-1:0]           gnt_word;
-  port_vec_t                                 late_event;
+  logic                                                     clk;
+  logic                                                     rst_n;
+  logic                                                     build;
+  logic          [GRANT_ENTRY_W-1:0]                        build_entry_q;
+  logic          [GRANT_STAMP_W-1:0]                        timer_q;
+  offset_t       [        PORTS-1:0]                        offset;
+  lx_in_grant_t  [        PORTS-1:0]                        in_grant;
+  lx_mc_status_t [        PORTS-1:0]                        mc_status;
+  tag_t          [ GRANT_BUFFER-1:0]                        ring_slot_tag;
+  tag_t          [ GRANT_BUFFER-1:0]                        ring_data_tag;
+  logic          [ GRANT_BUFFER-1:0][DATA_SLOT_DELAY_W-1:0] ring_ds_base;
+  word_t         [        PORTS-1:0]                        gnt_word;
+  port_vec_t                                                late_event;
 
-  lx_timebase_t                              timebase;
-  logic                                      apb_psel;
-  logic                                      apb_penable;
-  logic                                      apb_pwrite;
-  logic          [ APB_ADDR_W-1:0]           apb_paddr;
-  logic          [           31:0]           apb_pwdata;
-  logic          [           31:0]           apb_prdata;
-  logic                                      apb_pready;
-  logic                                      apb_pslverr;
-  logic                                      irq;
-  lx_cfg_t                                   cfg_ahead;
+  lx_timebase_t                                             timebase;
+  logic                                                     apb_psel;
+  logic                                                     apb_penable;
+  logic                                                     apb_pwrite;
+  logic          [   APB_ADDR_W-1:0]                        apb_paddr;
+  logic          [             31:0]                        apb_pwdata;
+  logic          [             31:0]                        apb_prdata;
+  logic                                                     apb_pready;
+  logic                                                     apb_pslverr;
+  logic                                                     irq;
+  lx_cfg_t                                                  cfg_ahead;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     lx_ctx_port u_port (
@@ -54,7 +54,7 @@ module tb_lx_ctx_port;
         .timer             (timer_q),
         .slot_ctx_offset   (offset[port]),
         .merge_all_live    (1'b1),
-        .echo_seq          (REQ_SEQ_W'(port)),
+        .echo_seq          (REQUEST_SEQ_W'(port)),
         .merge_all_in_grant(in_grant[port]),
         .mcib_ctx_status   (mc_status[port]),
         .ring_slot_tag     (ring_slot_tag),
@@ -171,7 +171,7 @@ module tb_lx_ctx_port;
   // ---------------------------------------------------------------------------
   // Launch model
   // ---------------------------------------------------------------------------
-  // Word 0 is due GNT_LAUNCH_LATENCY + k cycles after the build, and no sooner
+  // Word 0 is due GRANT_LAUNCH_LATENCY + k cycles after the build, and no sooner
   // than one message after the previous word 0 of the port.
   longint expected_start[PORTS] [QUEUE_DEPTH];
   bit     expected_late [PORTS] [QUEUE_DEPTH];
@@ -197,10 +197,10 @@ module tb_lx_ctx_port;
       for (int port = 0; port < PORTS; port++) begin
         longint due;
         longint start;
-        due   = now + GNT_LAUNCH_LATENCY + longint'(offset[port]);
+        due   = now + GRANT_LAUNCH_LATENCY + longint'(offset[port]);
         start = due;
-        if (last_start[port] >= 0 && last_start[port] + GNT_WORDS > start) begin
-          start = last_start[port] + GNT_WORDS;
+        if (last_start[port] >= 0 && last_start[port] + GRANT_WORDS > start) begin
+          start = last_start[port] + GRANT_WORDS;
         end
         last_start[port] = start;
         expected_start[port][queue_tail[port]%QUEUE_DEPTH] = start;
@@ -219,7 +219,7 @@ module tb_lx_ctx_port;
       for (int port = 0; port < PORTS; port++) begin
         logic start_seen;
         logic late_now;
-        start_seen = (frame[port] == 0) && (gnt_word[port][31:16] == GNT_START_CODE);
+        start_seen = (frame[port] == 0) && (gnt_word[port][31:16] == GRANT_START_CODE);
         late_now   = 1'b0;
         if (start_seen) begin
           messages_seen++;
@@ -254,7 +254,7 @@ module tb_lx_ctx_port;
         if (late_event[port]) begin
           late_seen++;
         end
-        frame[port] = (start_seen || frame[port] != 0) ? (frame[port] + 1) % GNT_WORDS : 0;
+        frame[port] = (start_seen || frame[port] != 0) ? (frame[port] + 1) % GRANT_WORDS : 0;
       end
     end
   end
@@ -273,11 +273,12 @@ module tb_lx_ctx_port;
       end
       raised_history[0] = raised;
       counted += raised_history[COUNT_LATENCY];
-      if (u_csr.counter_value[EVT_LAUNCH_LATE] != 32'(counted)) begin
+      if (u_csr.counter_value[LAUNCH_LATE_EVENT] != 32'(counted)) begin
         fail($sformatf(
-             "COUNTER[12] holds %0d, expected %0d", u_csr.counter_value[EVT_LAUNCH_LATE], counted));
+             "COUNTER[12] holds %0d, expected %0d", u_csr.counter_value[LAUNCH_LATE_EVENT], counted
+             ));
       end
-      if (raised_history[COUNT_LATENCY] != 0 && !u_csr.int_status_q[EVT_LAUNCH_LATE]) begin
+      if (raised_history[COUNT_LATENCY] != 0 && !u_csr.int_status_q[LAUNCH_LATE_EVENT]) begin
         fail("INT_STATUS bit 12 clear three cycles after LAUNCH_LATE");
       end
     end
@@ -318,8 +319,8 @@ module tb_lx_ctx_port;
   endtask
 
   localparam logic [APB_ADDR_W-1:0] LATE_COUNTER = REG_COUNTER_BASE
-                                                  + APB_ADDR_W'(4 * int'(EVT_LAUNCH_LATE));
-  localparam logic [31:0] LATE_BIT = 32'(1) << int'(EVT_LAUNCH_LATE);
+                                                  + APB_ADDR_W'(4 * int'(LAUNCH_LATE_EVENT));
+  localparam logic [31:0] LATE_BIT = 32'(1) << int'(LAUNCH_LATE_EVENT);
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -383,7 +384,7 @@ module tb_lx_ctx_port;
     end
     expect_read(LATE_COUNTER, 32'(late_expected), "COUNTER[12]");
     expect_read(REG_INT_STATUS, LATE_BIT, "INT_STATUS");
-    for (int event_index = 0; event_index < int'(EVT_LAUNCH_LATE); event_index++) begin
+    for (int event_index = 0; event_index < int'(LAUNCH_LATE_EVENT); event_index++) begin
       expect_read(REG_COUNTER_BASE + APB_ADDR_W'(4 * event_index), '0, $sformatf(
                   "COUNTER[%0d]", event_index));
     end

@@ -203,7 +203,7 @@ module tb_lx_voq;
       value.inc[k].valid = ($urandom_range(0, 2) != 0);
       value.inc[k].port  = port_t'(pick_output());
       value.inc[k].cls   = class_t'($urandom_range(0, CLASSES - 1));
-      value.inc[k].count = INC_W'($urandom_range(1, 15));
+      value.inc[k].count = INCREMENT_W'($urandom_range(1, 15));
     end
     if ($urandom_range(0, 3) == 0) begin
       value.inc[1].port = value.inc[0].port;
