@@ -6,10 +6,7 @@ module lx_cred
   import lx_pkg::*;
 (
     input  logic                                          clk,
-    // The bound checker samples the reset in its disable condition.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  lx_timebase_t                                  slot_all_ahead,
     // Only the enables of the configuration are read.
     /* verilator lint_off UNUSEDSIGNAL */

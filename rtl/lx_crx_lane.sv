@@ -125,6 +125,7 @@ module lx_crx_lane
   // ---------------------------------------------------------------------------
   word_t word_q;
 
+  // Not reset, because the deframer reads it only while timebase_running_q is set
   always_ff @(posedge clk) begin
     if (timebase_running) begin
       word_q <= ctl_word_i;
@@ -184,6 +185,7 @@ module lx_crx_lane
     end
   end
 
+  // Not reset, because the start word seeds it before any other word reads it
   always_ff @(posedge clk) begin
     if (crc_load) begin
       crc_q <= crc_word_d;
@@ -236,6 +238,9 @@ module lx_crx_lane
 
   assign refresh_good = port_good(wire_refresh.port) && class_good(wire_refresh.cls);
 
+  // Message fields are not reset, because the frame passes words 0 to 4 before
+  // message_end reads them.
+
   // Word 0
   always_ff @(posedge clk) begin
     if (load_word0) begin
@@ -252,9 +257,18 @@ module lx_crx_lane
         inc_q[index].port  <= port_t'(wire_inc[index].port);
         inc_q[index].cls   <= class_t'(wire_inc[index].cls);
         inc_q[index].count <= inc_good[index] ? wire_inc[index].count : '0;
-        inc_bad_q[index]   <= (wire_inc[index].count != '0) && !inc_good[index];
       end
       credit_free_q <= word_q[REQUEST_WORD1_FREE_LSB+:CREDIT_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_bad_q <= '0;
+    end else if (load_word1) begin
+      for (int index = 0; index < 2; index++) begin
+        inc_bad_q[index] <= (wire_inc[index].count != '0) && !inc_good[index];
+      end
     end
   end
 
@@ -265,9 +279,17 @@ module lx_crx_lane
       refresh_q.port  <= port_t'(wire_refresh.port);
       refresh_q.cls   <= class_t'(wire_refresh.cls);
       refresh_q.count <= wire_refresh.count;
-      refresh_bad_q   <= wire_refresh.valid && !refresh_good;
       credit_tag_q    <= word_q[REQUEST_WORD2_CREDIT_TAG+:TAG_W];
-      restart_ack_q   <= word_q[REQUEST_WORD2_RESTART];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_bad_q <= 1'b0;
+      restart_ack_q <= 1'b0;
+    end else if (load_word2) begin
+      refresh_bad_q <= wire_refresh.valid && !refresh_good;
+      restart_ack_q <= word_q[REQUEST_WORD2_RESTART];
     end
   end
 
@@ -280,8 +302,10 @@ module lx_crx_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_word3) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bitmap_any_q <= 1'b0;
+    end else if (load_word3) begin
       bitmap_any_q <= |(word_q & BITMAP_HIGH_MASK);
     end else if (load_word4) begin
       bitmap_any_q <= bitmap_any_q || (|(word_q & BITMAP_LOW_MASK));
@@ -379,6 +403,7 @@ module lx_crx_lane
     end
   end
 
+  // Entries are not reset, because buffer_count_q qualifies them
   always_ff @(posedge clk) begin
     if (buffer_pop && (buffer_count_q == 2'd2)) begin
       entry_q[0] <= entry_q[1];

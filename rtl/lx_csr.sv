@@ -5,80 +5,94 @@
 module lx_csr
   import lx_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // Only last, running and slot are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                              slot_all_timebase,
+    input  lx_timebase_t                                slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      slot_csr_wait_sync,
-    input  logic                                      slot_csr_sync_lost,
-    input  logic                                      slot_csr_slewing,
-    input  slot_t                                     merge_csr_reserved,
-    input  logic                                      voq_csr_init_busy,
-    input  logic                                      apb_psel_i,
-    input  logic                                      apb_penable_i,
-    input  logic                                      apb_pwrite_i,
+    input  logic                                        slot_csr_wait_sync,
+    input  logic                                        slot_csr_sync_lost,
+    input  logic                                        slot_csr_slewing,
+    input  slot_t                                       merge_csr_reserved,
+    input  logic                                        voq_csr_init_busy,
+    input  logic                                        apb_psel_i,
+    input  logic                                        apb_penable_i,
+    input  logic                                        apb_pwrite_i,
     // PADDR 1:0 is ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [ APB_ADDR_W-1:0]            apb_paddr_i,
+    input  logic         [   APB_ADDR_W-1:0]            apb_paddr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [           31:0]            apb_pwdata_i,
-    input  logic         [            3:0]            apb_pstrb_i,
-    input  logic         [            2:0]            apb_pprot_i,
-    input  logic         [LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event,
-    input  logic         [            1:0][PORTS-1:0] voq_csr_event,
-    input  logic         [            1:0][PORTS-1:0] cred_csr_event,
-    input  port_vec_t                                 mcib_csr_event,
-    input  logic                                      slot_csr_resync_event,
-    input  logic                                      slot_csr_sync_loss_event,
-    input  port_vec_t                                 ctx_csr_event,
-    input  cycle_t       [      PORTS-1:0]            crx_csr_phase,
-    input  port_vec_t                                 crx_csr_phase_valid,
-    output lx_cfg_t                                   csr_all_cfg_ahead,
-    output logic                                      csr_merge_rise_ahead,
-    output logic         [           31:0]            apb_prdata_o,
-    output logic                                      apb_pready_o,
-    output logic                                      apb_pslverr_o,
-    output logic                                      irq_o
+    input  word_t                                       apb_pwdata_i,
+    input  logic         [ APB_STROBE_W-1:0]            apb_pstrb_i,
+    input  logic         [   APB_PROT_W-1:0]            apb_pprot_i,
+    input  logic         [  LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event,
+    input  logic         [   VOQ_EVENTS-1:0][PORTS-1:0] voq_csr_event,
+    input  logic         [CREDIT_EVENTS-1:0][PORTS-1:0] cred_csr_event,
+    input  port_vec_t                                   mcib_csr_event,
+    input  logic                                        slot_csr_resync_event,
+    input  logic                                        slot_csr_sync_loss_event,
+    input  port_vec_t                                   ctx_csr_event,
+    input  cycle_t       [        PORTS-1:0]            crx_csr_phase,
+    input  port_vec_t                                   crx_csr_phase_valid,
+    output lx_cfg_t                                     csr_all_cfg_ahead,
+    output logic                                        csr_merge_rise_ahead,
+    output word_t                                       apb_prdata_o,
+    output logic                                        apb_pready_o,
+    output logic                                        apb_pslverr_o,
+    output logic                                        irq_o
 );
 
-  localparam int unsigned WORD_INDEX_W = APB_ADDR_W - 2;
+  // ---------------------------------------------------------------------------
+  // Local constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BYTE_OFFSET_W = $clog2(APB_STROBE_W);
+  localparam int unsigned WORD_INDEX_W = APB_ADDR_W - BYTE_OFFSET_W;
+  localparam int unsigned COUNTER_INDEX_W = $clog2(EVENTS);
+  localparam int unsigned COUNTER_BLOCK_LSB = BYTE_OFFSET_W + COUNTER_INDEX_W;
+  localparam int unsigned PORT_BLOCK_LSB = BYTE_OFFSET_W + WIRE_PORT_W;
+  localparam int unsigned ENABLE_W = 2 * WORD_W;
+
+  // Event order of lx_voq and lx_cred
+  localparam int unsigned VOQ_REFRESH_DROP = 0;
+  localparam int unsigned VOQ_CLAMP = 1;
+  localparam int unsigned CREDIT_DROP = 0;
+  localparam int unsigned CREDIT_CLIP = 1;
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic [WORD_INDEX_W-1:0] word_index;
-  logic                    is_ctrl;
-  logic                    is_commit;
-  logic                    is_sync_ctrl;
-  logic                    is_timing;
-  logic                    is_mc_ctrl;
-  logic                    is_restart_ctrl;
-  logic                    is_in_enable_lo;
-  logic                    is_in_enable_hi;
-  logic                    is_out_enable_lo;
-  logic                    is_out_enable_hi;
-  logic                    is_int_status;
-  logic                    is_int_enable;
-  logic [             3:0] counter_index;
-  logic [             7:0] port_index;
+  logic [   WORD_INDEX_W-1:0] word_index;
+  logic                       is_ctrl;
+  logic                       is_commit;
+  logic                       is_sync_ctrl;
+  logic                       is_timing;
+  logic                       is_mc_ctrl;
+  logic                       is_restart_ctrl;
+  logic                       is_in_enable_lo;
+  logic                       is_in_enable_hi;
+  logic                       is_out_enable_lo;
+  logic                       is_out_enable_hi;
+  logic                       is_int_status;
+  logic                       is_int_enable;
+  logic [COUNTER_INDEX_W-1:0] counter_index;
+  logic [    WIRE_PORT_W-1:0] port_index;
 
-  assign word_index       = apb_paddr_i[APB_ADDR_W-1:2];
-  assign is_ctrl          = (word_index == REG_CTRL[APB_ADDR_W-1:2]);
-  assign is_commit        = (word_index == REG_COMMIT[APB_ADDR_W-1:2]);
-  assign is_sync_ctrl     = (word_index == REG_SYNC_CTRL[APB_ADDR_W-1:2]);
-  assign is_timing        = (word_index == REG_TIMING[APB_ADDR_W-1:2]);
-  assign is_mc_ctrl       = (word_index == REG_MC_CTRL[APB_ADDR_W-1:2]);
-  assign is_restart_ctrl  = (word_index == REG_RESTART_CTRL[APB_ADDR_W-1:2]);
-  assign is_in_enable_lo  = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:2]);
-  assign is_in_enable_hi  = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:2]);
-  assign is_out_enable_lo = (word_index == REG_OUT_ENABLE_LO[APB_ADDR_W-1:2]);
-  assign is_out_enable_hi = (word_index == REG_OUT_ENABLE_HI[APB_ADDR_W-1:2]);
-  assign is_int_status    = (word_index == REG_INT_STATUS[APB_ADDR_W-1:2]);
-  assign is_int_enable    = (word_index == REG_INT_ENABLE[APB_ADDR_W-1:2]);
-  assign counter_index    = apb_paddr_i[5:2];
-  assign port_index       = {2'b00, apb_paddr_i[7:2]};
+  assign word_index       = apb_paddr_i[APB_ADDR_W-1:BYTE_OFFSET_W];
+  assign is_ctrl          = (word_index == REG_CTRL[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_commit        = (word_index == REG_COMMIT[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_sync_ctrl     = (word_index == REG_SYNC_CTRL[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_timing        = (word_index == REG_TIMING[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_mc_ctrl       = (word_index == REG_MC_CTRL[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_restart_ctrl  = (word_index == REG_RESTART_CTRL[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_in_enable_lo  = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_in_enable_hi  = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_out_enable_lo = (word_index == REG_OUT_ENABLE_LO[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_out_enable_hi = (word_index == REG_OUT_ENABLE_HI[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_int_status    = (word_index == REG_INT_STATUS[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_int_enable    = (word_index == REG_INT_ENABLE[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign counter_index    = apb_paddr_i[BYTE_OFFSET_W+:COUNTER_INDEX_W];
+  assign port_index       = apb_paddr_i[BYTE_OFFSET_W+:WIRE_PORT_W];
 
   // Arrays and register groups
   logic is_counter;
@@ -88,16 +102,19 @@ module lx_csr
   logic is_staged;
   logic is_mapped;
 
-  assign is_counter = (apb_paddr_i[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6])
-                    && (counter_index < 4'(EVENTS));
-  assign is_offset  = (apb_paddr_i[APB_ADDR_W-1:8] == REG_OFFSET_BASE[APB_ADDR_W-1:8])
-                    && (port_index < 8'(PORTS));
-  assign is_phase   = (apb_paddr_i[APB_ADDR_W-1:8] == REG_PHASE_BASE[APB_ADDR_W-1:8])
-                    && (port_index < 8'(PORTS));
-  assign is_fixed   = (word_index == REG_ID[APB_ADDR_W-1:2])
-                    || (word_index == REG_BUILD[APB_ADDR_W-1:2])
-                    || (word_index == REG_STATUS[APB_ADDR_W-1:2])
-                    || (word_index == REG_SLOT[APB_ADDR_W-1:2]);
+  assign is_counter = (apb_paddr_i[APB_ADDR_W-1:COUNTER_BLOCK_LSB]
+                       == REG_COUNTER_BASE[APB_ADDR_W-1:COUNTER_BLOCK_LSB])
+                    && (counter_index < COUNTER_INDEX_W'(EVENTS));
+  assign is_offset  = (apb_paddr_i[APB_ADDR_W-1:PORT_BLOCK_LSB]
+                       == REG_OFFSET_BASE[APB_ADDR_W-1:PORT_BLOCK_LSB])
+                    && (int'(port_index) < PORTS);
+  assign is_phase   = (apb_paddr_i[APB_ADDR_W-1:PORT_BLOCK_LSB]
+                       == REG_PHASE_BASE[APB_ADDR_W-1:PORT_BLOCK_LSB])
+                    && (int'(port_index) < PORTS);
+  assign is_fixed   = (word_index == REG_ID[APB_ADDR_W-1:BYTE_OFFSET_W])
+                    || (word_index == REG_BUILD[APB_ADDR_W-1:BYTE_OFFSET_W])
+                    || (word_index == REG_STATUS[APB_ADDR_W-1:BYTE_OFFSET_W])
+                    || (word_index == REG_SLOT[APB_ADDR_W-1:BYTE_OFFSET_W]);
   assign is_staged  = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_restart_ctrl
                     || is_in_enable_lo || is_in_enable_hi || is_out_enable_lo
                     || is_out_enable_hi || is_offset;
@@ -107,15 +124,15 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
-  logic        ready_q;
-  logic        ready_d;
-  logic        error_q;
-  logic [31:0] read_data_q;
-  logic [31:0] read_value;
-  logic        commit_pending_q;
-  logic        commit_pending_d;
-  logic        complete;
-  logic        write_done;
+  logic  ready_q;
+  logic  ready_d;
+  logic  error_q;
+  word_t read_data_q;
+  word_t read_value;
+  logic  commit_pending_q;
+  logic  commit_pending_d;
+  logic  complete;
+  logic  write_done;
 
   assign complete   = apb_psel_i && apb_penable_i && ready_q;
   assign write_done = complete && apb_pwrite_i;
@@ -147,15 +164,15 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Byte-strobe merge
   // ---------------------------------------------------------------------------
-  logic [31:0] strobe_mask;
+  word_t strobe_mask;
 
   always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      strobe_mask[lane*8+:8] = {8{apb_pstrb_i[lane]}};
+    for (int lane = 0; lane < APB_STROBE_W; lane++) begin
+      strobe_mask[lane*BYTE_W+:BYTE_W] = {BYTE_W{apb_pstrb_i[lane]}};
     end
   end
 
-  function automatic logic [31:0] merge_write(input logic [31:0] old_value);
+  function automatic word_t merge_write(input word_t old_value);
     return (old_value & ~strobe_mask) | (apb_pwdata_i & strobe_mask);
   endfunction
 
@@ -173,10 +190,10 @@ module lx_csr
   logic    [WEIGHT_COEFFICIENT_W-1:0] stage_weight_f_q;
   logic    [          MC_SLOTS_W-1:0] stage_mc_slots_q;
   logic    [       QUIET_SLOTS_W-1:0] stage_quiet_slots_q;
-  logic    [                    63:0] stage_in_enable_q;
-  logic    [                    63:0] stage_out_enable_q;
+  logic    [            ENABLE_W-1:0] stage_in_enable_q;
+  logic    [            ENABLE_W-1:0] stage_out_enable_q;
   offset_t [               PORTS-1:0] stage_offset_q;
-  logic    [                    63:0] port_exists;
+  logic    [            ENABLE_W-1:0] port_exists;
 
   // Enable bits of existing ports
   always_comb begin
@@ -184,9 +201,9 @@ module lx_csr
     port_exists[PORTS-1:0] = '1;
   end
 
-  logic [31:0] sync_ctrl_value;
-  logic [31:0] timing_value;
-  logic [31:0] mc_ctrl_value;
+  word_t sync_ctrl_value;
+  word_t timing_value;
+  word_t mc_ctrl_value;
 
   // Register words
   always_comb begin
@@ -208,9 +225,9 @@ module lx_csr
 
   // Only the field bits of the merged words are stored
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] sync_ctrl_next;
-  logic [31:0] timing_next;
-  logic [31:0] mc_ctrl_next;
+  word_t sync_ctrl_next;
+  word_t timing_next;
+  word_t mc_ctrl_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sync_ctrl_next = merge_write(sync_ctrl_value);
@@ -233,7 +250,7 @@ module lx_csr
       stage_in_enable_q   <= port_exists;
       stage_out_enable_q  <= port_exists;
     end else if (write_done) begin
-      if (is_ctrl && apb_pstrb_i[CTRL_ENABLE_BIT/8]) begin
+      if (is_ctrl && apb_pstrb_i[CTRL_ENABLE_BIT/BYTE_W]) begin
         stage_enable_q <= apb_pwdata_i[CTRL_ENABLE_BIT];
       end
       if (is_sync_ctrl) begin
@@ -251,20 +268,24 @@ module lx_csr
         stage_weight_f_q <= mc_ctrl_next[MC_CTRL_WEIGHT_F_LSB+:WEIGHT_COEFFICIENT_W];
         stage_mc_slots_q <= mc_ctrl_next[MC_CTRL_MC_SLOTS_LSB+:MC_SLOTS_W];
       end
-      if (is_restart_ctrl && apb_pstrb_i[RESTART_CTRL_QUIET_LSB/8]) begin
+      if (is_restart_ctrl && apb_pstrb_i[RESTART_CTRL_QUIET_LSB/BYTE_W]) begin
         stage_quiet_slots_q <= apb_pwdata_i[RESTART_CTRL_QUIET_LSB+:QUIET_SLOTS_W];
       end
       if (is_in_enable_lo) begin
-        stage_in_enable_q[31:0] <= merge_write(stage_in_enable_q[31:0]) & port_exists[31:0];
+        stage_in_enable_q[WORD_W-1:0] <= merge_write(stage_in_enable_q[WORD_W-1:0]) &
+            port_exists[WORD_W-1:0];
       end
       if (is_in_enable_hi) begin
-        stage_in_enable_q[63:32] <= merge_write(stage_in_enable_q[63:32]) & port_exists[63:32];
+        stage_in_enable_q[ENABLE_W-1:WORD_W] <= merge_write(stage_in_enable_q[ENABLE_W-1:WORD_W]) &
+            port_exists[ENABLE_W-1:WORD_W];
       end
       if (is_out_enable_lo) begin
-        stage_out_enable_q[31:0] <= merge_write(stage_out_enable_q[31:0]) & port_exists[31:0];
+        stage_out_enable_q[WORD_W-1:0] <= merge_write(stage_out_enable_q[WORD_W-1:0]) &
+            port_exists[WORD_W-1:0];
       end
       if (is_out_enable_hi) begin
-        stage_out_enable_q[63:32] <= merge_write(stage_out_enable_q[63:32]) & port_exists[63:32];
+        stage_out_enable_q[ENABLE_W-1:WORD_W] <=
+            merge_write(stage_out_enable_q[ENABLE_W-1:WORD_W]) & port_exists[ENABLE_W-1:WORD_W];
       end
     end
   end
@@ -273,7 +294,8 @@ module lx_csr
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         stage_offset_q[port] <= '0;
-      end else if (write_done && is_offset && (port_index == 8'(port)) && apb_pstrb_i[0]) begin
+      end else if (write_done && is_offset && (port_index == WIRE_PORT_W'(port))
+                   && apb_pstrb_i[LAUNCH_OFFSET_LSB/BYTE_W]) begin
         stage_offset_q[port] <= apb_pwdata_i[LAUNCH_OFFSET_LSB+:OFFSET_W];
       end
     end
@@ -293,7 +315,7 @@ module lx_csr
   lx_cfg_t              active_next;
   lx_cfg_t              active_q;
 
-  assign commit_write = write_done && is_commit && apb_pstrb_i[COMMIT_COMMIT_BIT/8]
+  assign commit_write = write_done && is_commit && apb_pstrb_i[COMMIT_COMMIT_BIT/BYTE_W]
                       && apb_pwdata_i[COMMIT_COMMIT_BIT];
 
   // A commit waits while a CFG_LEAD rise is pending, which is from the boundary
@@ -385,12 +407,12 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Counters and interrupt status
   // ---------------------------------------------------------------------------
-  logic [EVENTS-1:0][PORTS-1:0] event_vec;
-  logic [EVENTS-1:0][     31:0] counter_value;
-  logic [EVENTS-1:0]            counter_seen;
-  logic [EVENTS-1:0]            counter_clear;
-  logic [EVENTS-1:0]            int_status_q;
-  logic [EVENTS-1:0]            int_enable_q;
+  logic  [EVENTS-1:0][PORTS-1:0] event_vec;
+  word_t [EVENTS-1:0]            counter_value;
+  logic  [EVENTS-1:0]            counter_seen;
+  logic  [EVENTS-1:0]            counter_clear;
+  logic  [EVENTS-1:0]            int_status_q;
+  logic  [EVENTS-1:0]            int_enable_q;
 
   always_comb begin
     event_vec                      = '0;
@@ -399,10 +421,10 @@ module lx_csr
     event_vec[LANE_DROP_EVENT]     = crx_csr_event[LANE_DROP_EVENT];
     event_vec[LANE_SLIP_EVENT]     = crx_csr_event[LANE_SLIP_EVENT];
     event_vec[FIELD_ERROR_EVENT]   = crx_csr_event[FIELD_ERROR_EVENT];
-    event_vec[REFRESH_DROP_EVENT]  = voq_csr_event[0];
-    event_vec[VOQ_CLAMP_EVENT]     = voq_csr_event[1];
-    event_vec[CREDIT_DROP_EVENT]   = cred_csr_event[0];
-    event_vec[CREDIT_CLIP_EVENT]   = cred_csr_event[1];
+    event_vec[REFRESH_DROP_EVENT]  = voq_csr_event[VOQ_REFRESH_DROP];
+    event_vec[VOQ_CLAMP_EVENT]     = voq_csr_event[VOQ_CLAMP];
+    event_vec[CREDIT_DROP_EVENT]   = cred_csr_event[CREDIT_DROP];
+    event_vec[CREDIT_CLIP_EVENT]   = cred_csr_event[CREDIT_CLIP];
     event_vec[ANNOUNCE_DROP_EVENT] = mcib_csr_event;
     event_vec[RESYNC_EVENT][0]     = slot_csr_resync_event;
     event_vec[SYNC_LOSS_EVENT][0]  = slot_csr_sync_loss_event;
@@ -410,7 +432,8 @@ module lx_csr
   end
 
   for (genvar index = 0; index < EVENTS; index++) begin : g_counter
-    assign counter_clear[index] = write_done && is_counter && (counter_index == 4'(index))
+    assign counter_clear[index] = write_done && is_counter
+                                && (counter_index == COUNTER_INDEX_W'(index))
                                 && (apb_pstrb_i != '0);
 
     lx_csr_counter #(
@@ -427,13 +450,13 @@ module lx_csr
 
   // Only the event bits of these words are stored
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [      31:0] status_written;
-  logic [      31:0] enable_written;
+  word_t              status_written;
+  word_t              enable_written;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [EVENTS-1:0] status_clear;
+  logic  [EVENTS-1:0] status_clear;
 
   assign status_written = apb_pwdata_i & strobe_mask;
-  assign enable_written = merge_write(32'(int_enable_q));
+  assign enable_written = merge_write(WORD_W'(int_enable_q));
   assign status_clear   = (write_done && is_int_status) ? status_written[EVENTS-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,11 +476,11 @@ module lx_csr
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  logic  [31:0] ctrl_value;
-  logic  [31:0] status_value;
-  logic  [31:0] build_value;
-  logic  [31:0] phase_value;
-  port_t        indexed_port;
+  word_t ctrl_value;
+  word_t status_value;
+  word_t build_value;
+  word_t phase_value;
+  port_t indexed_port;
 
   assign indexed_port = port_index[PORT_W-1:0];
 
@@ -487,23 +510,24 @@ module lx_csr
   always_comb begin
     read_value = '0;
     unique case (1'b1)
-      (word_index == REG_ID[APB_ADDR_W-1:2]): read_value = ID_VALUE;
-      (word_index == REG_BUILD[APB_ADDR_W-1:2]): read_value = build_value;
-      (word_index == REG_STATUS[APB_ADDR_W-1:2]): read_value = status_value;
-      (word_index == REG_SLOT[APB_ADDR_W-1:2]): read_value = {16'd0, slot_all_timebase.slot};
+      (word_index == REG_ID[APB_ADDR_W-1:BYTE_OFFSET_W]): read_value = ID_VALUE;
+      (word_index == REG_BUILD[APB_ADDR_W-1:BYTE_OFFSET_W]): read_value = build_value;
+      (word_index == REG_STATUS[APB_ADDR_W-1:BYTE_OFFSET_W]): read_value = status_value;
+      (word_index == REG_SLOT[APB_ADDR_W-1:BYTE_OFFSET_W]):
+      read_value = WORD_W'(slot_all_timebase.slot);
       is_ctrl: read_value = ctrl_value;
       is_sync_ctrl: read_value = sync_ctrl_value;
       is_timing: read_value = timing_value;
       is_mc_ctrl: read_value = mc_ctrl_value;
-      is_restart_ctrl: read_value = 32'(stage_quiet_slots_q) << RESTART_CTRL_QUIET_LSB;
-      is_in_enable_lo: read_value = stage_in_enable_q[31:0];
-      is_in_enable_hi: read_value = stage_in_enable_q[63:32];
-      is_out_enable_lo: read_value = stage_out_enable_q[31:0];
-      is_out_enable_hi: read_value = stage_out_enable_q[63:32];
-      is_int_status: read_value = 32'(int_status_q);
-      is_int_enable: read_value = 32'(int_enable_q);
+      is_restart_ctrl: read_value = WORD_W'(stage_quiet_slots_q) << RESTART_CTRL_QUIET_LSB;
+      is_in_enable_lo: read_value = stage_in_enable_q[WORD_W-1:0];
+      is_in_enable_hi: read_value = stage_in_enable_q[ENABLE_W-1:WORD_W];
+      is_out_enable_lo: read_value = stage_out_enable_q[WORD_W-1:0];
+      is_out_enable_hi: read_value = stage_out_enable_q[ENABLE_W-1:WORD_W];
+      is_int_status: read_value = WORD_W'(int_status_q);
+      is_int_enable: read_value = WORD_W'(int_enable_q);
       is_counter: read_value = counter_value[counter_index];
-      is_offset: read_value = 32'(stage_offset_q[indexed_port]) << LAUNCH_OFFSET_LSB;
+      is_offset: read_value = WORD_W'(stage_offset_q[indexed_port]) << LAUNCH_OFFSET_LSB;
       is_phase: read_value = phase_value;
       default: read_value = '0;
     endcase

@@ -7,12 +7,12 @@ module lx_csr_counter
 #(
     parameter int unsigned EVENT_W = PORTS
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic [EVENT_W-1:0] event_vec,
-    input  logic               clear,
-    output logic [       31:0] count,
-    output logic               seen
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic  [EVENT_W-1:0] event_vec,
+    input  logic                clear,
+    output word_t               count,
+    output logic                seen
 );
 
   localparam int unsigned SUM_W = $clog2(EVENT_W + 1);
@@ -54,9 +54,9 @@ module lx_csr_counter
   // ---------------------------------------------------------------------------
   // Stage 3: saturating accumulate
   // ---------------------------------------------------------------------------
-  logic [32:0] total;
+  logic [WORD_W:0] total;
 
-  assign total = {1'b0, count} + 33'(sum_q);
+  assign total = {1'b0, count} + (WORD_W + 1)'(sum_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +64,7 @@ module lx_csr_counter
     end else if (clear) begin
       count <= '0;
     end else if (sum_q != '0) begin
-      count <= total[32] ? 32'hFFFF_FFFF : total[31:0];
+      count <= total[WORD_W] ? '1 : total[WORD_W-1:0];
     end
   end
 

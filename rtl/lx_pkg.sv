@@ -124,7 +124,10 @@ package lx_pkg;
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)
   // ---------------------------------------------------------------------------
-  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_ADDR_W   = 12;
+  localparam int unsigned APB_PROT_W   = 3;
+  localparam int unsigned BYTE_W       = 8;
+  localparam int unsigned APB_STROBE_W = WORD_W / BYTE_W;
 
   localparam logic [APB_ADDR_W-1:0] REG_ID            = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD         = 12'h004;
@@ -182,16 +185,16 @@ package lx_pkg;
   localparam int unsigned SYNC_CONFIRM_W   = 4;
   localparam int unsigned SYNC_LOSS_W      = 8;
 
-  localparam logic [DELAY_W-1:0]              RESET_CFG_DELAY      = 3'd2;
-  localparam logic [LEAD_W-1:0]               RESET_CFG_LEAD       = 4'd0;
-  localparam logic [SYNC_TOLERANCE_W-1:0]     RESET_SYNC_TOLERANCE = 2'd1;
-  localparam logic [SYNC_CONFIRM_W-1:0]       RESET_SYNC_CONFIRM   = 4'd3;
-  localparam logic [SYNC_LOSS_W-1:0]          RESET_SYNC_LOSS      = 8'd16;
-  localparam logic [MC_J_W-1:0]               RESET_MC_J           = 7'd8;
-  localparam logic [WEIGHT_COEFFICIENT_W-1:0] RESET_WEIGHT_A       = 4'd15;
-  localparam logic [WEIGHT_COEFFICIENT_W-1:0] RESET_WEIGHT_F       = 4'd1;
-  localparam logic [MC_SLOTS_W-1:0]           RESET_MC_SLOTS       = 5'd8;
-  localparam logic [QUIET_SLOTS_W-1:0]        RESET_QUIET_SLOTS    = 8'd16;
+  localparam logic [DELAY_W-1:0]              RESET_CFG_DELAY      = DELAY_W'(2);
+  localparam logic [LEAD_W-1:0]               RESET_CFG_LEAD       = LEAD_W'(0);
+  localparam logic [SYNC_TOLERANCE_W-1:0]     RESET_SYNC_TOLERANCE = SYNC_TOLERANCE_W'(1);
+  localparam logic [SYNC_CONFIRM_W-1:0]       RESET_SYNC_CONFIRM   = SYNC_CONFIRM_W'(3);
+  localparam logic [SYNC_LOSS_W-1:0]          RESET_SYNC_LOSS      = SYNC_LOSS_W'(16);
+  localparam logic [MC_J_W-1:0]               RESET_MC_J           = MC_J_W'(8);
+  localparam logic [WEIGHT_COEFFICIENT_W-1:0] RESET_WEIGHT_A       = WEIGHT_COEFFICIENT_W'(15);
+  localparam logic [WEIGHT_COEFFICIENT_W-1:0] RESET_WEIGHT_F       = WEIGHT_COEFFICIENT_W'(1);
+  localparam logic [MC_SLOTS_W-1:0]           RESET_MC_SLOTS       = MC_SLOTS_W'(8);
+  localparam logic [QUIET_SLOTS_W-1:0]        RESET_QUIET_SLOTS    = QUIET_SLOTS_W'(16);
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -217,6 +220,10 @@ package lx_pkg;
 
   // Lane events of lx_crx, CRC_ERROR to FIELD_ERROR
   localparam int unsigned LANE_EVENTS = int'(FIELD_ERROR_EVENT) + 1;
+
+  // Event outputs of lx_voq and lx_cred
+  localparam int unsigned VOQ_EVENTS = 2;
+  localparam int unsigned CREDIT_EVENTS = 2;
 
   // ---------------------------------------------------------------------------
   // Common vector types

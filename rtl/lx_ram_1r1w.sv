@@ -38,6 +38,7 @@ module lx_ram_1r1w #(
     logic [WIDTH-1:0] memory_q   [DEPTH];
     logic [WIDTH-1:0] read_data_q;
 
+    // Neither the array nor the read register is reset, like the macro tiles
     always_ff @(posedge clk) begin
       if (write_enable) begin
         memory_q[write_address] <= write_data;
@@ -62,7 +63,7 @@ module lx_ram_1r1w #(
   if (MACRO_SELECTED) begin : g_macro
     localparam int unsigned MACRO_DEPTH = 128;
     localparam int unsigned MACRO_WIDTH = 64;
-    localparam int unsigned MACRO_ADDRESS_W = 7;
+    localparam int unsigned MACRO_ADDRESS_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -107,7 +108,7 @@ module lx_ram_1r1w #(
       end
     end
 
-    // Read row select
+    // Read row select, not reset because it steers only data
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_row_q <= read_row;
@@ -118,8 +119,9 @@ module lx_ram_1r1w #(
 
     // Output hold
     // The macro output is not specified to hold after a cycle without a read,
-    // so the last read word is kept in flops. The valid flop needs no reset
-    // because it is loaded on every edge.
+    // so the last read word is kept in flops. The wrapper has no reset input.
+    // The valid flop is loaded on every edge, so it is known from the first
+    // clock of reset, and the held word is data.
     always_ff @(posedge clk) begin
       read_valid_q <= read_enable;
     end

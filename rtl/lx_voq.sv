@@ -6,10 +6,7 @@ module lx_voq
   import lx_pkg::*;
 (
     input  logic                                  clk,
-    // The bound checker samples the reset in its disable condition.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                  rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  lx_timebase_t                          slot_all_timebase,
     input  lx_timebase_t                          slot_all_ahead,
     input  lx_update_t     [PORTS-1:0]            crx_all_update,

@@ -5,23 +5,23 @@
 module lx_xcfg
   import lx_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // Only start is read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                    slot_all_ahead,
+    input  lx_timebase_t                                slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            slot_xcfg_prelaunch,
-    input  slot_t                           slot_xcfg_data_slot,
+    input  logic                                        slot_xcfg_prelaunch,
+    input  slot_t                                       slot_xcfg_data_slot,
     // Only the valid flag, ownership and data slot of the matching are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t                  merge_all_info,
+    input  lx_match_info_t                              merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_out_grant_t  [PORTS-1:0]      merge_all_out_grant,
-    input  port_vec_t                       merge_all_idle,
-    output logic           [PORTS-1:0][5:0] xcfg_select_o,
-    output port_vec_t                       xcfg_parity_o,
-    output logic                            xcfg_valid_o
+    input  lx_out_grant_t  [PORTS-1:0]                  merge_all_out_grant,
+    input  port_vec_t                                   merge_all_idle,
+    output logic           [PORTS-1:0][WIRE_PORT_W-1:0] xcfg_select_o,
+    output port_vec_t                                   xcfg_parity_o,
+    output logic                                        xcfg_valid_o
 );
 
   // ---------------------------------------------------------------------------

@@ -6,6 +6,8 @@
 lint_off -rule UNUSEDPARAM -file "*/lx_pkg.sv"
 
 // ---- Reset synchronizer ------------------------------------------------------
-// The synchronized reset also disables the assertions of the bound checkers,
-// which Verilator counts as a synchronous use of an asynchronous reset.
+// The synchronized reset also enters the disable conditions of the bound
+// checkers, which Verilator counts as a synchronous use of an asynchronous
+// reset. It reports every such use on the synchronizer output, so this one
+// waiver covers the units and checkers as well.
 lint_off -rule SYNCASYNCNET -file "*/lx_rst_sync.sv"

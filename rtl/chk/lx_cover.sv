@@ -6,10 +6,7 @@ module lx_cover
   import lx_pkg::*;
 (
     input logic                                     clk,
-    // The disable condition samples the asynchronous reset of the design
-    /* verilator lint_off SYNCASYNCNET */
     input logic                                     rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     // Only a few fields of the timebase, the configuration and the updates are covered
     /* verilator lint_off UNUSEDSIGNAL */
     input lx_timebase_t                             slot_all_timebase,

@@ -8,10 +8,7 @@ module lx_ctx_port_chk
     parameter int unsigned ENTRY_W = 2
 ) (
     input logic                            clk,
-    // The disable condition samples the asynchronous reset of the design
-    /* verilator lint_off SYNCASYNCNET */
     input logic                            rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input logic                            build,
     input logic         [     ENTRY_W-1:0] build_entry,
     input offset_t                         slot_ctx_offset,

@@ -6,10 +6,7 @@ module lx_mcib_input_chk
   import lx_pkg::*;
 (
     input logic                                 clk,
-    // The disable condition samples the asynchronous reset of the design
-    /* verilator lint_off SYNCASYNCNET */
     input logic                                 rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input logic                                 boundary_stage,
     input logic                                 commit_stage,
     input logic                                 update_restart,

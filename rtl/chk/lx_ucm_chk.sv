@@ -6,10 +6,7 @@ module lx_ucm_chk
   import lx_pkg::*;
 (
     input logic                                          clk,
-    // The disable condition samples the asynchronous reset of the design
-    /* verilator lint_off SYNCASYNCNET */
     input logic                                          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input lx_timebase_t                                  slot_all_ahead,
     input voq_row_t     [        PORTS-1:0]              voq_ucm_request,
     input port_vec_t                                     cred_all_in_mask,

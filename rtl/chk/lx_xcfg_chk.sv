@@ -9,10 +9,7 @@ module lx_xcfg_chk
     parameter int unsigned HISTORY_W = 3
 ) (
     input logic                                        clk,
-    // The disable condition samples the asynchronous reset of the design
-    /* verilator lint_off SYNCASYNCNET */
     input logic                                        rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input lx_timebase_t                                slot_all_ahead,
     input logic                                        slot_xcfg_prelaunch,
     input slot_t                                       slot_xcfg_data_slot,
