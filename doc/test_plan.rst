@@ -896,7 +896,7 @@ harness: the pairwise compares and ranks, the per-output roots, the effective ra
 T, the OPI window and every grant of the weighted and round-robin stages, together with one input
 per output, no grant without a request and no requested output left free. MC_J is a free input over
 its whole field, so every j from 0 to the port count is covered, as are larger values, which weigh
-every effective input, and the clamp at 64.
+every effective input. The limit of 64 is applied by lx_csr and is not part of this proof.
 
 The prove task runs at 4_1_10 in CI. The rule is the same logic at every size, and four inputs
 already meet j below, at and above the number of effective inputs, ties broken by the rotating
@@ -953,7 +953,7 @@ Mutant   Unit      Build     Also unmatched                                     
 =======  ========  ========  ===================================================  ==========
 m06      lx_cred   8_1_10    none, miter at depth 12                              smtbmc
 m25      lx_xcfg   8_1_10    history_valid_q, history_idle_q, history_link_q      eqy, PDR
-m28      lx_mcsel  8_1_10    rank, the stage strobes, the timebase                eqy, PDR
+m28      lx_mcsel  8_1_10    rank_q, the stage strobes, the timebase              eqy, PDR
 m36      lx_slot   8_1_10    loaded_q of the environment                          eqy, PDR
 =======  ========  ========  ===================================================  ==========
 

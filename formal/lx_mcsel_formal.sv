@@ -112,6 +112,8 @@ module lx_mcsel_formal
   // Rotating pointer and j of the matching
   // ---------------------------------------------------------------------------
   // rp is 0 for the first running slot and steps once per later boundary.
+  // j is taken as driven. lx_csr limits MC_J to 64, so larger values reach
+  // lx_mcsel only in this harness, where they weigh every effective input.
   logic               rotate_started_q;
   port_t              rotate_q;
   logic  [MC_J_W-1:0] iterations_q;
@@ -126,7 +128,7 @@ module lx_mcsel_formal
       if (rotate_started_q) begin
         rotate_q <= (rotate_q == port_t'(PORTS - 1)) ? '0 : rotate_q + 1'b1;
       end
-      iterations_q <= (cfg_q.mc_j > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : cfg_q.mc_j;
+      iterations_q <= cfg_q.mc_j;
     end
   end
 
@@ -224,7 +226,7 @@ module lx_mcsel_formal
   port_vec_t                         threshold_reference;
   port_vec_t                         window_reference;
 
-  assign rank_seen = u_mcsel.rank;
+  assign rank_seen = u_mcsel.rank_q;
 
   always_comb begin
     logic [MC_J_W-1:0] effective_count;
@@ -303,12 +305,12 @@ module lx_mcsel_formal
       effective_is_reference : assert (u_mcsel.u_threshold.effective_q == rank_effective);
     end
     if (rst_n && counted) begin
-      weighted_ranks_are_reference : assert (u_mcsel.rank_weighted == rank_weighted_reference);
+      weighted_ranks_are_reference : assert (u_mcsel.rank_weighted_q == rank_weighted_reference);
       threshold_is_reference :
       assert (u_mcsel.u_threshold.threshold_q == {STROBE_COPIES{threshold_reference}});
     end
     if (rst_n && merge_cycle) begin
-      window_is_reference : assert (u_mcsel.opi_after == window_reference);
+      window_is_reference : assert (u_mcsel.opi_after_q == window_reference);
     end
   end
 

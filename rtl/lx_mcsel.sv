@@ -138,6 +138,8 @@ module lx_mcsel
   // ---------------------------------------------------------------------------
   logic [MC_J_W-1:0] mc_j_q;
 
+  // Kept apart from the active register of lx_csr, which has the same next
+  // value. lx_csr has already limited MC_J to 64.
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +168,7 @@ module lx_mcsel
       if (started_q) begin
         rotate_q <= (rotate_q == port_t'(PORTS - 1)) ? '0 : rotate_q + 1'b1;
       end
-      iterations_q <= (mc_j_q > MC_J_W'(MC_J_MAX)) ? MC_J_W'(MC_J_MAX) : mc_j_q;
+      iterations_q <= mc_j_q;
     end
   end
 
@@ -186,7 +188,7 @@ module lx_mcsel
   // ---------------------------------------------------------------------------
   // Compare and rank (c2, c3)
   // ---------------------------------------------------------------------------
-  logic [PORTS-1:0][PORT_W-1:0] rank;
+  logic [PORTS-1:0][PORT_W-1:0] rank_q;
 
   lx_mcsel_rank u_rank (
       .clk          (clk),
@@ -195,7 +197,7 @@ module lx_mcsel
       .rank_stage   (rank_stage_q),
       .request      (mcib_mcsel_request),
       .pointer_above(rotate_above_q),
-      .rank         (rank)
+      .rank_q       (rank_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -204,8 +206,8 @@ module lx_mcsel
   port_vec_t                         request_valid;
   port_vec_t                         root_valid;
   logic      [PORTS-1:0][PORT_W-1:0] root_rank;
-  port_vec_t                         rank_weighted;
-  port_vec_t                         opi_after;
+  port_vec_t                         rank_weighted_q;
+  port_vec_t                         opi_after_q;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -235,9 +237,9 @@ module lx_mcsel
         .weighted_stage(window_stage_q),
         .pick_stage    (pick_stage_q[GROUP]),
         .column        (column),
-        .rank          (rank),
-        .rank_weighted (rank_weighted),
-        .pointer_after (opi_after),
+        .rank          (rank_q),
+        .rank_weighted (rank_weighted_q),
+        .pointer_after (opi_after_q),
         .root_valid    (root_valid[output_port]),
         .root_rank     (root_rank[output_port]),
         .grant         (mcsel_merge_grant[output_port])
@@ -256,11 +258,11 @@ module lx_mcsel
       .root_valid     (root_valid),
       .root_rank      (root_rank),
       .request_valid  (request_valid),
-      .rank           (rank),
+      .rank           (rank_q),
       .iterations     (iterations_q),
       .rotate_after   (rotate_after_q),
-      .rank_weighted  (rank_weighted),
-      .pointer_after  (opi_after)
+      .rank_weighted_q(rank_weighted_q),
+      .pointer_after_q(opi_after_q)
   );
 
 endmodule

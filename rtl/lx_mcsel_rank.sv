@@ -11,7 +11,7 @@ module lx_mcsel_rank
     input  logic                                           rank_stage,
     input  lx_mc_request_t [        PORTS-1:0]             request,
     input  port_vec_t                                      pointer_above,
-    output logic           [        PORTS-1:0][PORT_W-1:0] rank
+    output logic           [        PORTS-1:0][PORT_W-1:0] rank_q
 );
 
   localparam int unsigned PAIRS = (PORTS * (PORTS - 1)) / 2;
@@ -107,9 +107,9 @@ module lx_mcsel_rank
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rank[port] <= '0;
+        rank_q[port] <= '0;
       end else if (rank_stage) begin
-        rank[port] <= compared_valid_q[port] ? rank_d : '0;
+        rank_q[port] <= compared_valid_q[port] ? rank_d : '0;
       end
     end
   end

@@ -16,8 +16,8 @@ module lx_mcsel_threshold
     input  logic      [ PORTS-1:0][PORT_W-1:0] rank,
     input  logic      [MC_J_W-1:0]             iterations,
     input  port_vec_t                          rotate_after,
-    output port_vec_t                          rank_weighted,
-    output port_vec_t                          pointer_after
+    output port_vec_t                          rank_weighted_q,
+    output port_vec_t                          pointer_after_q
 );
 
   localparam int unsigned BLOCK = 8;
@@ -134,9 +134,9 @@ module lx_mcsel_threshold
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rank_weighted <= '0;
+      rank_weighted_q <= '0;
     end else if (count_stage) begin
-      rank_weighted <= weighted_d;
+      rank_weighted_q <= weighted_d;
     end
   end
 
@@ -188,9 +188,9 @@ module lx_mcsel_threshold
   // Window after the OPI or rp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_after <= '0;
+      pointer_after_q <= '0;
     end else if (window_stage) begin
-      pointer_after <= (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
+      pointer_after_q <= (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
     end
   end
 

@@ -89,7 +89,7 @@ module lx_merge
   logic [ACC_SUM_W-1:0] accumulator_sum;
   logic                 mc_first_d;
 
-  // lx_csr limits MC_SLOTS to the specification's 16, and the sum has no room for more.
+  // lx_csr applies the specification's limit of 16 to MC_SLOTS. The sum has no room for more.
   assign accumulator_sum = ACC_SUM_W'(accumulator_q) + ACC_SUM_W'(mc_slots_q);
   assign mc_first_d      = accumulator_sum[ACC_W];
 

@@ -41,17 +41,47 @@ module lx_slot
   // ---------------------------------------------------------------------------
   // Configuration copy
   // ---------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  lx_cfg_t cfg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef struct packed {
+    logic                        enable;
+    logic [SYNC_TOLERANCE_W-1:0] sync_tolerance;
+    logic [SYNC_CONFIRM_W-1:0]   sync_confirm;
+    logic [SYNC_LOSS_W-1:0]      sync_loss;
+    logic [DELAY_W-1:0]          cfg_delay;
+    logic [LEAD_W-1:0]           cfg_lead;
+    offset_t [PORTS-1:0]         launch_offset;
+  } slot_cfg_t;
 
-  // Kept apart from the active register of lx_csr, which has the same next value
+  localparam slot_cfg_t SLOT_CFG_RESET = {
+    CFG_RESET.enable,
+    CFG_RESET.sync_tolerance,
+    CFG_RESET.sync_confirm,
+    CFG_RESET.sync_loss,
+    CFG_RESET.cfg_delay,
+    CFG_RESET.cfg_lead,
+    CFG_RESET.launch_offset
+  };
+
+  slot_cfg_t cfg_d;
+  slot_cfg_t cfg_q;
+
+  assign cfg_d = {
+    csr_all_cfg_ahead.enable,
+    csr_all_cfg_ahead.sync_tolerance,
+    csr_all_cfg_ahead.sync_confirm,
+    csr_all_cfg_ahead.sync_loss,
+    csr_all_cfg_ahead.cfg_delay,
+    csr_all_cfg_ahead.cfg_lead,
+    csr_all_cfg_ahead.launch_offset
+  };
+
+  // Only the fields read here are copied. The copy is kept apart from the
+  // active register of lx_csr, which has the same next value.
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_q <= CFG_RESET;
+      cfg_q <= SLOT_CFG_RESET;
     end else begin
-      cfg_q <= csr_all_cfg_ahead;
+      cfg_q <= cfg_d;
     end
   end
 

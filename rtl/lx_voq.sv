@@ -111,32 +111,38 @@ module lx_voq
   logic         [PORTS-1:0]                  refresh_clamp;
   port_vec_t                                 refresh_drop;
   port_vec_t                                 clamp_event;
+  port_vec_t                                 history_grant_valid;
+  port_vec_t                                 history_refresh_valid;
 
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
     assign grant_valid[input_port] = merge_all_info.valid;
     assign grant_match[input_port] = merge_all_in_grant[input_port].uc;
 
+    assign history_grant_valid[input_port] = merge_all_info.valid
+        && merge_all_in_grant[input_port].uc.valid;
+    assign history_refresh_valid[input_port] = crx_all_update[input_port].valid
+        && crx_all_update[input_port].refresh.valid;
+
     lx_voq_hist u_hist (
-        .clk(clk),
-        .rst_n(rst_n),
+        .clk              (clk),
+        .rst_n            (rst_n),
         .slot_all_timebase(slot_all_timebase),
-        .capture_enable(history_capture_q[input_port/STROBE_GROUP]),
-        .match_enable(history_match_q),
-        .count_enable(history_count_q),
-        .value_enable(history_value_q),
-        .grant_valid(merge_all_info.valid && merge_all_in_grant[input_port].uc.valid),
-        .grant_port(merge_all_in_grant[input_port].uc.port),
-        .grant_class(merge_all_in_grant[input_port].uc.cls),
-        .refresh_valid    (crx_all_update[input_port].valid
-                           && crx_all_update[input_port].refresh.valid),
-        .refresh_port(crx_all_update[input_port].refresh.port),
-        .refresh_class(crx_all_update[input_port].refresh.cls),
-        .refresh_count(crx_all_update[input_port].refresh.count),
-        .refresh_ack_tag(crx_all_update[input_port].ack_tag),
-        .refresh_accept(refresh_accept[input_port]),
-        .refresh_value_q(refresh_value[input_port]),
-        .refresh_clamp_q(refresh_clamp[input_port]),
-        .refresh_drop_q(refresh_drop[input_port])
+        .capture_enable   (history_capture_q[input_port/STROBE_GROUP]),
+        .match_enable     (history_match_q),
+        .count_enable     (history_count_q),
+        .value_enable     (history_value_q),
+        .grant_valid      (history_grant_valid[input_port]),
+        .grant_port       (merge_all_in_grant[input_port].uc.port),
+        .grant_class      (merge_all_in_grant[input_port].uc.cls),
+        .refresh_valid    (history_refresh_valid[input_port]),
+        .refresh_port     (crx_all_update[input_port].refresh.port),
+        .refresh_class    (crx_all_update[input_port].refresh.cls),
+        .refresh_count    (crx_all_update[input_port].refresh.count),
+        .refresh_ack_tag  (crx_all_update[input_port].ack_tag),
+        .refresh_accept   (refresh_accept[input_port]),
+        .refresh_value_q  (refresh_value[input_port]),
+        .refresh_clamp_q  (refresh_clamp[input_port]),
+        .refresh_drop_q   (refresh_drop[input_port])
     );
   end
 

@@ -19,7 +19,7 @@ chformal -remove
 # stay unmatched, so each output partition holds both copies from reset.
 [match *]
 nodefault
-gold-nomatch rst_n,/u_timebase\..*/,/u_unit\..*rst_n/,/u_unit\..*stage_q/
+gold-nomatch rst_n,/u_timebase\..*/,/u_unit\..*rst_n/,/u_unit\..*stage_q/,/u_unit\.(u_rank\.)?rank_q/
 gold-match /.*_q/
 gold-match grant
 

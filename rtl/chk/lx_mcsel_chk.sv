@@ -17,14 +17,14 @@ module lx_mcsel_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input lx_mc_request_t [        PORTS-1:0]             mcib_mcsel_request,
     input port_vec_t      [        PORTS-1:0]             mcsel_merge_grant,
-    input logic           [        PORTS-1:0][PORT_W-1:0] rank,
+    input logic           [        PORTS-1:0][PORT_W-1:0] rank_q,
     input port_t                                          rotate_q,
     input logic           [       MC_J_W-1:0]             iterations_q,
     input port_vec_t                                      effective_q,
     input port_vec_t      [STROBE_COPIES-1:0]             threshold_q,
-    input port_vec_t                                      rank_weighted,
+    input port_vec_t                                      rank_weighted_q,
     input logic           [        PORTS-1:0][PORT_W-1:0] window_rank_q,
-    input port_vec_t                                      opi_after,
+    input port_vec_t                                      opi_after_q,
     input logic                                           boundary_stage_q,
     input logic                                           pointer_stage_q,
     input logic           [STROBE_COPIES-1:0]             compare_stage_q,
@@ -243,7 +243,7 @@ module lx_mcsel_chk
     rank_follows_weight :
     assert property (@(posedge clk) disable iff (!rst_n)
         merge_cycle && request_valid[input_port] |->
-        int'(rank[input_port]) == rank_expected[input_port]);
+        int'(rank_q[input_port]) == rank_expected[input_port]);
   end
 
   // ---------------------------------------------------------------------------
@@ -256,14 +256,14 @@ module lx_mcsel_chk
   threshold_at_jth_effective_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_cycle |-> (threshold_q == {STROBE_COPIES{threshold_expected}}) &&
-      (rank_weighted == rank_weighted_expected));
+      (rank_weighted_q == rank_weighted_expected));
 
   window_ranks_match_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) window_cycle |-> window_rank_q == rank);
+  assert property (@(posedge clk) disable iff (!rst_n) window_cycle |-> window_rank_q == rank_q);
 
   window_after_opi :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_cycle |-> opi_after == window_expected);
+      merge_cycle |-> opi_after_q == window_expected);
 
   // ---------------------------------------------------------------------------
   // Grants per output
@@ -316,14 +316,14 @@ bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
     .csr_all_cfg_ahead (csr_all_cfg_ahead),
     .mcib_mcsel_request(mcib_mcsel_request),
     .mcsel_merge_grant (mcsel_merge_grant),
-    .rank              (rank),
+    .rank_q            (rank_q),
     .rotate_q          (rotate_q),
     .iterations_q      (iterations_q),
     .effective_q       (u_threshold.effective_q),
     .threshold_q       (u_threshold.threshold_q),
-    .rank_weighted     (rank_weighted),
+    .rank_weighted_q   (rank_weighted_q),
     .window_rank_q     (u_threshold.window_rank_q),
-    .opi_after         (opi_after),
+    .opi_after_q       (opi_after_q),
     .boundary_stage_q  (boundary_stage_q),
     .pointer_stage_q   (pointer_stage_q),
     .compare_stage_q   (compare_stage_q),
