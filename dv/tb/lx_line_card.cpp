@@ -95,6 +95,11 @@ void LineCard::add_unicast(int output, int cls) {
   mark_unreported(index);
 }
 
+void LineCard::add_unicast_lost(int output, int cls) {
+  add_unicast(output, cls);
+  ++reported_[voq_index(output, cls)];
+}
+
 void LineCard::add_multicast(uint64_t bitmap, int cls) {
   MulticastCell cell;
   cell.origin  = context_.next_cell_id++;
@@ -251,6 +256,9 @@ void LineCard::apply_faults(RequestMessage& message, int64_t slot) {
     message.credit_tag = static_cast<uint8_t>(slot + 2 + last_delay_ - faults.credit_distances.front());
     faults.credit_distances.pop_front();
   }
+  if (faults.credit_lag >= 0) {
+    message.credit_tag = static_cast<uint8_t>(slot + 2 + last_delay_ - faults.credit_lag);
+  }
   if (faults.filler) apply_filler(message);
   if (faults.bad_kinds > 0 && apply_bad_kind(message)) {
     --faults.bad_kinds;
@@ -278,6 +286,22 @@ void LineCard::apply_faults(RequestMessage& message, int64_t slot) {
     faults.zero_refresh   = -1;
   }
   if (message.announce_valid) message.announce_bitmap |= faults.high_bits;
+
+  // Fields set for this slot alone
+  auto forced = faults.overrides.find(slot);
+  if (forced != faults.overrides.end()) {
+    const MessageOverride& fields = forced->second;
+    if (fields.refresh >= 0) {
+      message.refresh_valid = true;
+      message.refresh_port  = static_cast<uint8_t>(fields.refresh / classes);
+      message.refresh_class = static_cast<uint8_t>(fields.refresh % classes);
+      message.refresh_count = static_cast<uint16_t>(fields.refresh_count);
+    }
+    if (fields.ack_tag >= 0) message.ack_tag = static_cast<uint8_t>(fields.ack_tag);
+    if (fields.credit_free >= 0) message.credit_free = static_cast<uint8_t>(fields.credit_free);
+    if (fields.credit_tag >= 0) message.credit_tag = static_cast<uint8_t>(fields.credit_tag);
+    faults.overrides.erase(forced);
+  }
 
   // An announce with no bit below PORTS, numbered as the next cell so that only the field check
   // can discard it

@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <vector>
 
 #include "lx_context.h"
@@ -27,6 +28,16 @@ struct MulticastCell {
   uint8_t cls         = 0;
   int64_t sent_slot   = -1;  // slot of its latest announce
   int64_t arrival     = -1;  // slot of the request message built at its arrival
+};
+
+// Fields that a directed test sets in the request message of one slot. A field left at -1 keeps
+// the value that the line card would send.
+struct MessageOverride {
+  int refresh       = -1;  // VOQ (output * CLASSES + class) refreshed instead of the rotation
+  int refresh_count = 0;
+  int ack_tag       = -1;
+  int credit_free   = -1;
+  int credit_tag    = -1;
 };
 
 // Faults put into the next request messages by directed tests. Each count is used up one
@@ -51,6 +62,8 @@ struct MessageFaults {
   int64_t restart_burst_from  = -1;  // first acknowledging message from this slot on gets a second one and a gap
   int64_t zero_credit_until   = 0;   // messages of earlier slots report no free cell
   int64_t extra_announce_slot = -1;  // the message of this slot announces one cell past the window
+  int credit_lag     = -1;     // credit tags this many data slots below the highest owned one, while 0 or more
+  std::map<int64_t, MessageOverride> overrides;  // by the slot of the request message
 };
 
 // Line-card faults injected by a test.
@@ -72,6 +85,9 @@ class LineCard {
   // Arrivals placed by directed tests.
   void add_unicast(int output, int cls);
   void add_multicast(uint64_t bitmap, int cls);
+  // A cell whose increment never reaches the block, as if its message were lost. Only a refresh
+  // of its VOQ tells the block of it.
+  void add_unicast_lost(int output, int cls);
   int64_t current_slot() const { return last_sent_; }
 
   bool empty() const { return unicast_cells_ == 0 && multicast_.empty(); }

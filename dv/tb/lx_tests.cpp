@@ -4214,6 +4214,865 @@ bool lead_resync(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents | kLaunchLateBit);
 }
 
+// ---- Directed spots of the specification ---------------------------------------------------------
+
+namespace {
+
+// Grant messages of chosen ports as the DUT sends them, by slot, and the boundaries that they give.
+// No test of this group slews the timebase, so a boundary not yet seen is S cycles per slot on from
+// the latest one.
+class GrantLog {
+ public:
+  GrantLog(Bench& bench, std::initializer_list<int> ports) : bench_(bench) {
+    for (int port : ports) watch(port);
+  }
+  ~GrantLog() {
+    for (auto& entry : messages_) bench_.cards[entry.first].on_message = nullptr;
+  }
+  GrantLog(const GrantLog&) = delete;
+  GrantLog& operator=(const GrantLog&) = delete;
+
+  void watch(int port) {
+    messages_[port];
+    bench_.cards[port].on_message = [this, port](const GrantMessage& message) {
+      if (!message.crc_good) return;
+      const int64_t now  = bench_.slot();
+      const int64_t slot = now - ((now - message.slot_tag) & 0xFF);
+      messages_[port][slot]  = message;
+      boundaries_[slot + 1] = message.start_cycle - kLaunchLatency - message.offset;
+    };
+  }
+
+  // A reset numbers the slots anew
+  void clear() {
+    for (auto& entry : messages_) entry.second.clear();
+    boundaries_.clear();
+  }
+
+  const GrantMessage* find(int port, int64_t slot) const {
+    auto messages = messages_.find(port);
+    if (messages == messages_.end()) return nullptr;
+    auto found = messages->second.find(slot);
+    return found == messages->second.end() ? nullptr : &found->second;
+  }
+  const std::map<int64_t, GrantMessage>& messages(int port) const { return messages_.at(port); }
+
+  bool wait(int port, int64_t slot, const std::string& what) {
+    return bench_.run_until([&] { return find(port, slot) != nullptr; },
+                            (slot - bench_.slot() + 8) * (bench_.params.slot_cycles + 1), what);
+  }
+
+  int64_t boundary(int64_t slot) const {
+    if (boundaries_.empty()) return -1;
+    auto found = boundaries_.find(slot);
+    if (found != boundaries_.end()) return found->second;
+    const auto& latest = *boundaries_.rbegin();
+    return latest.second + (slot - latest.first) * bench_.params.slot_cycles;
+  }
+  bool seen_boundary(int64_t slot) const { return boundaries_.count(slot) != 0; }
+
+  // Slot whose boundary is the first at or after 'cycle'
+  int64_t slot_from(int64_t cycle) const {
+    if (boundaries_.empty()) return -1;
+    int64_t slot = boundaries_.begin()->first;
+    while (boundary(slot) < cycle) ++slot;
+    return slot;
+  }
+
+ private:
+  Bench& bench_;
+  std::map<int, std::map<int64_t, GrantMessage>> messages_;
+  std::map<int64_t, int64_t> boundaries_;
+};
+
+// Data slot of the matching that a grant message belongs to
+int64_t data_slot_of(int64_t slot, const GrantMessage& message) {
+  return slot + 1 + ((message.data_tag - message.slot_tag - 1) & 0xFF);
+}
+
+uint64_t output_bit(int output) { return 1ull << output; }
+
+// irq_o of each cycle that a timed access runs through
+using IrqTrace = std::map<int64_t, bool>;
+
+void step_traced(Bench& bench, IrqTrace* trace) {
+  const int64_t cycle = bench.context.cycle;
+  bench.run_cycles(1);
+  if (trace != nullptr) (*trace)[cycle] = bench.irq;
+}
+
+// Places one APB transfer so that a write completes in 'cycle' or a read returns the contents of
+// 'cycle', its wait state. A transfer that does not complete in its cycle fails the test.
+bool access_at(Bench& bench, const ApbTransfer& transfer, int64_t cycle, ApbTransfer& done,
+               IrqTrace* trace = nullptr) {
+  const int64_t setup = cycle - 1;
+  if (!bench.apb.idle() || bench.context.cycle > setup) {
+    bench.context.fail(strf("an APB transfer of 0x%03x cannot be placed in cycle %lld", transfer.addr,
+                            static_cast<long long>(cycle)));
+    return false;
+  }
+  while (bench.ok() && bench.context.cycle < setup) step_traced(bench, trace);
+  const uint64_t handle = bench.apb.issue(transfer);
+  while (bench.ok() && bench.apb.completed_count() <= handle && bench.context.cycle < setup + 8) {
+    step_traced(bench, trace);
+  }
+  if (!bench.ok()) return false;
+  done = bench.last_transfer();
+  const int64_t expected = transfer.write ? cycle : cycle + 1;
+  if (bench.apb.completed_count() <= handle || done.completed != expected) {
+    bench.context.fail(strf("APB %s of 0x%03x completed in cycle %lld, placed to complete in %lld",
+                            transfer.write ? "write" : "read", transfer.addr, static_cast<long long>(done.completed),
+                            static_cast<long long>(expected)));
+    return false;
+  }
+  return true;
+}
+
+ApbTransfer transfer_of(bool write, uint16_t addr, uint32_t data = 0) {
+  ApbTransfer transfer;
+  transfer.write = write;
+  transfer.addr  = addr;
+  transfer.wdata = data;
+  return transfer;
+}
+
+// Unicast grants of one VOQ in M(first) to M(last), from the DUT's grant messages of its input
+bool count_grants(Bench& bench, GrantLog& log, int input, int output, int cls, int64_t first, int64_t last,
+                  int& count, int64_t& earliest) {
+  if (!log.wait(input, last, strf("the grant message of M(%lld)", static_cast<long long>(last)))) return false;
+  count    = 0;
+  earliest = -1;
+  for (int64_t slot = first; slot <= last; ++slot) {
+    const GrantMessage* message = log.find(input, slot);
+    if (message == nullptr) {
+      bench.context.fail(strf("input %d has no grant message of M(%lld)", input, static_cast<long long>(slot)));
+      return false;
+    }
+    if (message->uc_valid && message->uc_port == output && message->uc_class == cls) {
+      ++count;
+      if (earliest < 0) earliest = slot;
+    }
+  }
+  return true;
+}
+
+// Slot of the next unicast grant of one VOQ from 'from' on
+bool next_grant(Bench& bench, GrantLog& log, int input, int output, int cls, int64_t from, int64_t& slot) {
+  slot = -1;
+  auto found = [&] {
+    for (auto it = log.messages(input).lower_bound(from); it != log.messages(input).end(); ++it) {
+      const GrantMessage& message = it->second;
+      if (message.uc_valid && message.uc_port == output && message.uc_class == cls) {
+        slot = it->first;
+        return true;
+      }
+    }
+    return false;
+  };
+  return bench.run_until(found, 40 * (bench.params.slot_cycles + 1),
+                         strf("a grant of VOQ %d->%d class %d", input, output, cls));
+}
+
+bool stage_enables(Bench& bench, uint16_t low, uint64_t mask) {
+  return bench.write_enables(low, mask & bench.context.all_ports());
+}
+
+bool wait_commit(Bench& bench) {
+  return wait_status(bench, kStatusCommitPending, false, 16, "the commit to take effect");
+}
+
+}  // namespace
+
+// ---- Refresh history edge ---------------------------------------------------------------------
+
+// Section 6.2: a refresh applied in slot m with ack tag A is used when d = (m - 1 - A) mod 256 is
+// at most 16 and sets the counter to R - G, G counting the grants of M(A + 1) to M(m - 1).
+// One cell is granted in M(g), then the line card holds cells whose increment is lost, so only the
+// refresh tells the block of them. The refresh carries what the line card knew at A. Expected:
+// d = 16 with the grant in M(A + 1) is used and counts it, d = 16 with the grant in M(A) is used
+// and does not count it, d = 17 is dropped with REFRESH_DROP. A used refresh gives exactly the
+// hidden cells, granted in M(m + 1) onwards, and a dropped one gives none.
+bool refresh_window(Bench& bench, const Args& args) {
+  const int ports   = bench.params.ports;
+  const int classes = bench.params.classes;
+  const int input   = 1;
+  const int output  = 2;
+  const int cls     = classes - 1;
+  const int hidden  = static_cast<int>(args.integer("hidden-cells", 3));
+  Setup setup       = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+
+  // Rotation refreshes pinned to a VOQ that never holds a cell
+  LineCard& card    = bench.cards[input];
+  const int voq     = output * classes + cls;
+  const int spare   = ((output + 3) % ports) * classes;
+  card.faults.pinned_refresh = spare;
+  GrantLog log(bench, {input});
+  if (!bench.run_slots(20)) return false;
+
+  struct Case {
+    int distance;
+    bool oldest;  // the grant sits in M(A + 1), otherwise in M(A)
+  };
+  const std::vector<Case> cases = {{16, true}, {16, false}, {17, true}, {15, true}, {17, false}};
+  int drops_expected = 0;
+  for (const Case& item : cases) {
+    // One reported cell and its grant
+    const int64_t start = bench.slot();
+    card.add_unicast(output, cls);
+    int64_t granted = -1;
+    if (!next_grant(bench, log, input, output, cls, start, granted)) return false;
+    if (!bench.run_until([&] { return card.voq_cells(output, cls) == 0; }, 8 * (bench.params.slot_cycles + 1),
+                         "the line card to apply the grant")) {
+      return false;
+    }
+    for (int cell = 0; cell < hidden; ++cell) card.add_unicast_lost(output, cls);
+
+    // Refresh of slot m - 1, applied in slot m
+    const int64_t ack     = item.oldest ? granted - 1 : granted;
+    const int64_t applied = ack + 1 + item.distance;
+    if (card.current_slot() >= applied - 1) {
+      bench.context.fail("the line card has passed the slot of the directed refresh");
+      return false;
+    }
+    MessageOverride fields;
+    fields.refresh       = voq;
+    fields.refresh_count = hidden + (ack < granted ? 1 : 0);
+    fields.ack_tag       = static_cast<int>(ack & 0xFF);
+    card.faults.overrides[applied - 1] = fields;
+    const bool used = item.distance <= kHistorySlots;
+    if (!used) ++drops_expected;
+
+    int count       = 0;
+    int64_t earliest = -1;
+    if (!count_grants(bench, log, input, output, cls, applied, applied + hidden + 6, count, earliest)) return false;
+    printf("figure refresh_d%-2d_%-8s grant in M(%lld), refresh in slot %lld, %d grants from M(%lld)\n",
+           item.distance, item.oldest ? "oldest" : "outside", static_cast<long long>(granted),
+           static_cast<long long>(applied), count, static_cast<long long>(earliest));
+    const int expected = used ? hidden : 0;
+    if (count != expected || (used && earliest != applied + 1)) {
+      bench.context.fail(strf("refresh at d = %d with the grant in M(A%s): %d grants of the hidden cells from M(%lld), "
+                              "expected %d from M(%lld)", item.distance, item.oldest ? " + 1" : "", count,
+                              static_cast<long long>(earliest), expected, static_cast<long long>(applied + 1)));
+      return false;
+    }
+
+    // Honest refreshes heal a dropped one
+    card.faults.pinned_refresh = voq;
+    if (!bench.run_until([&] { return card.voq_cells(output, cls) == 0; }, 60 * (bench.params.slot_cycles + 1),
+                         "the hidden cells to drain")) {
+      return false;
+    }
+    card.faults.pinned_refresh = spare;
+    if (!bench.run_slots(4)) return false;
+  }
+
+  const uint32_t drops = bench.read_counter(lx::kRefreshDrop);
+  if (!bench.ok()) return false;
+  printf("figure REFRESH_DROP           %u\n", drops);
+  if (drops != static_cast<uint32_t>(drops_expected)) {
+    bench.context.fail(strf("REFRESH_DROP counted %u, expected %d", drops, drops_expected));
+    return false;
+  }
+  card.faults.pinned_refresh = -1;
+  if (!finish(bench, args, kCleanEvents & ~bit(lx::kRefreshDrop))) return false;
+  return check_healed(bench);
+}
+
+// ---- Credit history edge ----------------------------------------------------------------------
+
+// Section 7.1: a credit report applied in slot m with free count F and tag T is used when
+// d = (H - T) mod 256 is at most 15, H being the highest data slot owned by M(m), and sets the
+// credit to F less the grants in data slots T + 1 to H. Every other report of the output's line
+// card is 40 data slots old and dropped, so the credit only falls by grants. A report with d = 0
+// and F = 1 lets exactly one cell through, into data slot g. Expected, with F = 3: d = 15 and
+// T = g - 1 gives a credit of 2, d = 15 and T = g gives 3, d = 16 is dropped and leaves 0. The
+// credit after M(m) is spent by M(m + 1) onwards, one grant per matching.
+bool credit_window(Bench& bench, const Args& args) {
+  const int classes = bench.params.classes;
+  const int output  = 3;
+  const int input   = 4;
+  const int cls     = classes - 1;
+  const int free    = static_cast<int>(args.integer("report-free", 3));
+  Setup setup       = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  const int delay   = std::max(1, setup.cfg_delay);
+  LineCard& egress  = bench.cards[output];
+  LineCard& card    = bench.cards[input];
+  GrantLog log(bench, {input});
+
+  // No free cell, then reports that are always dropped
+  egress.faults.zero_credit_until = INT64_MAX;
+  if (!bench.run_slots(12)) return false;
+  for (int cell = 0; cell < 8; ++cell) card.add_unicast(output, cls);
+  if (!bench.run_slots(6)) return false;
+  egress.faults.zero_credit_until = 0;
+  egress.faults.credit_lag        = 40;
+  if (!bench.run_slots(4)) return false;
+
+  struct Case {
+    int distance;
+    bool oldest;  // the grant sits in data slot T + 1, otherwise in T
+  };
+  const std::vector<Case> cases = {{15, true}, {15, false}, {16, true}, {14, true}, {16, false}};
+  for (const Case& item : cases) {
+    while (card.voq_cells(output, cls) < static_cast<uint64_t>(free + 2)) card.add_unicast(output, cls);
+    if (!bench.run_slots(4)) return false;
+
+    // One credit, granted in M(m1 + 1)
+    const int64_t first = egress.current_slot() + 2;
+    MessageOverride one;
+    one.credit_free = 1;
+    one.credit_tag  = static_cast<int>((first + 2 + delay) & 0xFF);
+    egress.faults.overrides[first] = one;
+    const int64_t expected_grant = first + 2;
+    int64_t granted = -1;
+    if (!next_grant(bench, log, input, output, cls, first - 2, granted)) return false;
+    if (granted != expected_grant) {
+      bench.context.fail(strf("a credit of 1 after M(%lld) was granted in M(%lld), expected M(%lld)",
+                              static_cast<long long>(first + 1), static_cast<long long>(granted),
+                              static_cast<long long>(expected_grant)));
+      return false;
+    }
+    const int64_t data_slot = data_slot_of(granted, *log.find(input, granted));
+
+    // Report of slot m - 1 at distance d from H = m + 1 + D
+    const int64_t tag     = item.oldest ? data_slot - 1 : data_slot;
+    const int64_t highest = tag + item.distance;
+    const int64_t applied = highest - 1 - delay;
+    if (egress.current_slot() >= applied - 1) {
+      bench.context.fail("the line card has passed the slot of the directed credit report");
+      return false;
+    }
+    MessageOverride report;
+    report.credit_free = free;
+    report.credit_tag  = static_cast<int>(tag & 0xFF);
+    egress.faults.overrides[applied - 1] = report;
+
+    int between      = 0;
+    int count        = 0;
+    int64_t earliest = -1;
+    int64_t ignored  = -1;
+    if (!count_grants(bench, log, input, output, cls, granted + 1, applied, between, ignored) ||
+        !count_grants(bench, log, input, output, cls, applied + 1, applied + free + 6, count, earliest)) {
+      return false;
+    }
+    const bool used    = item.distance <= kHistorySlots - 1;
+    const int expected = used ? free - (item.oldest ? 1 : 0) : 0;
+    printf("figure credit_d%-2d_%-8s grant in data slot %lld, report in slot %lld, %d grants from M(%lld)\n",
+           item.distance, item.oldest ? "oldest" : "outside", static_cast<long long>(data_slot),
+           static_cast<long long>(applied), count, static_cast<long long>(earliest));
+    if (between != 0 || count != expected || (expected > 0 && earliest != applied + 1)) {
+      bench.context.fail(strf("credit report at d = %d with the grant in data slot T%s: %d grants before M(%lld) "
+                              "and %d from M(%lld), expected 0 and %d from M(%lld)", item.distance,
+                              item.oldest ? " + 1" : "", between, static_cast<long long>(applied + 1), count,
+                              static_cast<long long>(earliest), expected, static_cast<long long>(applied + 1)));
+      return false;
+    }
+  }
+
+  egress.faults.credit_lag = -1;
+  const uint32_t drops = bench.read_counter(lx::kCreditDrop);
+  if (!bench.ok()) return false;
+  printf("figure CREDIT_DROP            %u\n", drops);
+  if (!finish(bench, args, kCleanEvents & ~bit(lx::kCreditDrop))) return false;
+  return check_healed(bench);
+}
+
+// ---- Multicast threshold against the effective inputs -------------------------------------------
+
+// Section 9.2: T is the rank of the j-th effective input, and unlimited when fewer than j inputs
+// are effective. Five inputs are held by IN_ENABLE while their cells reach HOL six slots apart,
+// so with WEIGHT_A 15 the oldest ranks first. Ranks 0 to 4 are inputs 1 {0, 1}, 2 {1}, 3 {0},
+// 6 {2} and 4 {0, 2}, of which only 1 and 6 are effective. One commit enables them and sets MC_J.
+// Expected in that matching: with j of 2 or more, pure WBA, so input 1 takes outputs 0 and 1 and
+// input 6 output 2. With j = 1, T is rank 0 and output 2 goes round-robin from input 2 to input 4.
+// A threshold taken from the j-th valid input instead gives output 2 to input 4 at j = 2 and 3.
+bool mc_threshold(Bench& bench, const Args& args) {
+  const int64_t spacing = args.integer("spacing", 6);
+  Setup setup           = setup_from(args);
+  if (setup.weight_a * spacing <= setup.weight_f * bench.params.ports) {
+    bench.context.fail("WEIGHT_A times the spacing must exceed WEIGHT_F times PORTS so that age decides every rank");
+    return false;
+  }
+  if (!bench.bring_up(setup)) return false;
+
+  const std::vector<std::pair<int, uint64_t>> cells = {
+      {1, output_bit(0) | output_bit(1)}, {2, output_bit(1)}, {3, output_bit(0)},
+      {6, output_bit(2)}, {4, output_bit(0) | output_bit(2)},
+  };
+  uint64_t held = 0;
+  for (const auto& cell : cells) held |= 1ull << cell.first;
+  GrantLog log(bench, {1, 2, 3, 4, 6});
+
+  for (int j : list_argument(args, "j-values", "2,3,8,1,64")) {
+    if (!stage_enables(bench, kRegInEnableLo, ~held) || !bench.commit() || !wait_commit(bench)) return false;
+    for (const auto& cell : cells) {
+      bench.cards[cell.first].add_multicast(cell.second, 0);
+      if (!bench.run_slots(spacing)) return false;
+    }
+    if (!bench.run_slots(2)) return false;
+
+    // One commit releases the inputs at MC_J = j
+    if (!bench.write(kRegMcCtrl, mc_ctrl_value(j, setup.weight_a, setup.weight_f, setup.mc_slots)) ||
+        !stage_enables(bench, kRegInEnableLo, ~0ull) || !bench.commit()) {
+      return false;
+    }
+    const int64_t committed = bench.last_transfer().completed;
+    if (!wait_commit(bench) || !bench.run_slots(4)) return false;
+    const int64_t first = log.slot_from(committed + 2);
+    if (!log.wait(4, first, "the grant messages of the released matching")) return false;
+
+    std::map<int, uint64_t> expected = {{1, output_bit(0) | output_bit(1)}};
+    expected[j >= 2 ? 6 : 4] = output_bit(2);
+    std::string seen;
+    bool match = true;
+    for (const auto& cell : cells) {
+      const GrantMessage* before  = log.find(cell.first, first - 1);
+      const GrantMessage* message = log.find(cell.first, first);
+      if (before == nullptr || message == nullptr) {
+        bench.context.fail(strf("input %d has no grant message of M(%lld) or M(%lld)", cell.first,
+                                static_cast<long long>(first - 1), static_cast<long long>(first)));
+        return false;
+      }
+      if (!before->mc_hol || before->mc_served != 0 || !message->mc_hol) {
+        bench.context.fail(strf("input %d: its cell is not HOL and held in M(%lld) and HOL in M(%lld)", cell.first,
+                                static_cast<long long>(first - 1), static_cast<long long>(first)));
+        return false;
+      }
+      const uint64_t want = expected.count(cell.first) ? expected[cell.first] : 0;
+      match = match && message->mc_served == want;
+      seen += strf(" %d:%llx", cell.first, static_cast<unsigned long long>(message->mc_served));
+    }
+    printf("figure mc_threshold_j%-2d       M(%lld) served%s\n", j, static_cast<long long>(first), seen.c_str());
+    if (!match) {
+      bench.context.fail(strf("MC_J %d: M(%lld) serves%s (input:outputs), expected input 1 outputs 0 and 1 and input "
+                              "%d output 2", j, static_cast<long long>(first), seen.c_str(), j >= 2 ? 6 : 4));
+      return false;
+    }
+    if (!bench.run_until(
+            [&] {
+              for (const auto& cell : cells) {
+                if (bench.cards[cell.first].multicast_cells() != 0) return false;
+              }
+              return true;
+            },
+            40 * (bench.params.slot_cycles + 1), "the held cells to drain")) {
+      return false;
+    }
+  }
+  if (!bench.write(kRegMcCtrl, mc_ctrl_value(setup.mc_j, setup.weight_a, setup.weight_f, setup.mc_slots)) ||
+      !bench.commit()) {
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Pruning by OUT_ENABLE under a held HOL cell ----------------------------------------------
+
+// Section 8.2: the residue left after M(m) is residue & ~served & OUT_ENABLE, with OUT_ENABLE
+// latched at b(m). Input 1 holds cell X {2, 3} at HOL, served on output 2 and waiting on output 3,
+// which has no credit, with cell Y {3} queued behind it. Output 3 is disabled by a commit that
+// takes effect at b(e) and enabled again by the next one, at b(e2). Expected: M(e - 1) shows X
+// with residue {3}, M(e) retires X with nothing served, and in M(e + 1) Y keeps residue {3} when
+// e2 = e + 1 and is retired by pruning when e2 > e + 1. Y is served once output 3 has credit.
+bool mc_prune(Bench& bench, const Args& args) {
+  const int input   = 1;
+  const int served  = 2;
+  const int waiting = 3;
+  Setup setup       = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  LineCard& card   = bench.cards[input];
+  LineCard& egress = bench.cards[waiting];
+  const uint64_t all = bench.context.all_ports();
+  GrantLog log(bench, {input});
+
+  for (int late : list_argument(args, "late-slots", "0,2,0,1")) {
+    egress.faults.zero_credit_until = INT64_MAX;
+    if (!bench.run_slots(10)) return false;
+    const int64_t start = bench.slot();
+    card.add_multicast(output_bit(served) | output_bit(waiting), 0);
+    card.add_multicast(output_bit(waiting), 0);
+    uint8_t held_seq = 0;
+    auto held = [&] {
+      auto& messages = log.messages(input);
+      if (messages.empty() || messages.rbegin()->first < start) return false;
+      const GrantMessage& message = messages.rbegin()->second;
+      held_seq = message.mc_hol_seq;
+      return message.mc_hol && message.mc_residue == output_bit(waiting) &&
+             ((message.mc_expected_seq - message.mc_hol_seq) & 15) == 2;
+    };
+    if (!bench.run_until(held, 20 * (bench.params.slot_cycles + 1), "the HOL cell to wait on its output")) {
+      return false;
+    }
+
+    // Disable, then enable after 'late' slots
+    bench.context.out_enable = all & ~output_bit(waiting);
+    if (!stage_enables(bench, kRegOutEnableLo, all & ~output_bit(waiting)) || !bench.commit()) return false;
+    const int64_t disabled = bench.last_transfer().completed;
+    if (!bench.run_slots(late) || !stage_enables(bench, kRegOutEnableLo, all) || !bench.commit()) return false;
+    const int64_t enabled = bench.last_transfer().completed;
+    if (!wait_commit(bench) || !bench.run_slots(2)) return false;
+    const int64_t first  = log.slot_from(disabled + 2);
+    const int64_t second = log.slot_from(enabled + 2);
+    if (!log.wait(input, first + 1, "the grant messages after the commits")) return false;
+    bench.context.out_enable = all;
+
+    const GrantMessage* before = log.find(input, first - 1);
+    const GrantMessage* pruned = log.find(input, first);
+    const GrantMessage* next   = log.find(input, first + 1);
+    if (before == nullptr || pruned == nullptr || next == nullptr) {
+      bench.context.fail("input 1 is missing a grant message around the commit");
+      return false;
+    }
+    const bool kept = second == first + 1;
+    printf("figure mc_prune_late_%d        disabled at b(%lld), enabled at b(%lld): retire %d, %d, %d residue %llx\n",
+           late, static_cast<long long>(first), static_cast<long long>(second), before->mc_retire, pruned->mc_retire,
+           next->mc_retire, static_cast<unsigned long long>(next->mc_residue));
+    const uint8_t next_seq = static_cast<uint8_t>((held_seq + 1) & 15);
+    bool good = before->mc_hol && before->mc_hol_seq == held_seq && before->mc_residue == output_bit(waiting) &&
+                !before->mc_retire;
+    good = good && pruned->mc_hol && pruned->mc_hol_seq == held_seq && pruned->mc_served == 0 &&
+           pruned->mc_residue == 0 && pruned->mc_retire;
+    good = good && next->mc_hol && next->mc_hol_seq == next_seq && next->mc_served == 0 &&
+           next->mc_residue == (kept ? output_bit(waiting) : 0) && next->mc_retire == !kept;
+    if (!good) {
+      bench.context.fail(strf("output %d disabled for M(%lld) to M(%lld): M(%lld) cell %u residue %llx retire %d, "
+                              "M(%lld) cell %u residue %llx retire %d, M(%lld) cell %u residue %llx retire %d; "
+                              "expected cell %u pruned and retired in M(%lld) and cell %u %s in M(%lld)",
+                              waiting, static_cast<long long>(first), static_cast<long long>(second - 1),
+                              static_cast<long long>(first - 1), before->mc_hol_seq,
+                              static_cast<unsigned long long>(before->mc_residue), before->mc_retire,
+                              static_cast<long long>(first), pruned->mc_hol_seq,
+                              static_cast<unsigned long long>(pruned->mc_residue), pruned->mc_retire,
+                              static_cast<long long>(first + 1), next->mc_hol_seq,
+                              static_cast<unsigned long long>(next->mc_residue), next->mc_retire, held_seq,
+                              static_cast<long long>(first), next_seq, kept ? "kept" : "pruned",
+                              static_cast<long long>(first + 1)));
+      return false;
+    }
+
+    // Credit back, Y served when kept
+    egress.faults.zero_credit_until = 0;
+    if (!bench.run_until([&] { return card.multicast_cells() == 0; }, 40 * (bench.params.slot_cycles + 1),
+                         "the queued cell to drain")) {
+      return false;
+    }
+    if (!bench.run_slots(8)) return false;
+  }
+  egress.faults.zero_credit_until = 0;
+  return finish(bench, args, kCleanEvents);
+}
+
+// ---- Cycle of VOQ_CLAMP -------------------------------------------------------------------------
+
+// Section 15.1: VOQ_CLAMP of input i is raised in E = b(m) + 2 + 2k + (i mod 2), k being the last
+// operation of slot m on the clamped pair, and section 15.2 makes it seen in the counter and
+// INT_STATUS from E + 3 and on irq_o from E + 4. Clamps are made by a refresh below zero (k = 3),
+// and by increment 0 or 1 (k = 1 or 2) onto a counter refreshed to 4095 while its output has no
+// credit. Each clamp is read back twice, with the read's wait state in E + 2, which must return 0,
+// and in E + 3, which must return 1, and irq_o must be low in E + 3 and high in E + 4.
+bool voq_clamp_cycle(Bench& bench, const Args& args) {
+  const int ports   = bench.params.ports;
+  const int classes = bench.params.classes;
+  const int output  = 5;
+  const int other   = 6;
+  const int cls     = classes - 1;
+  Setup setup       = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  bench.readback_every = 0;
+  const int spare = (7 % ports) * classes;
+  const int voq   = output * classes + cls;
+  for (int input : {1, 2}) bench.cards[input].faults.pinned_refresh = spare;
+  LineCard& egress = bench.cards[output];
+  GrantLog log(bench, {1, 2});
+  if (!bench.write(kRegIntEnable, bit(lx::kVoqClamp)) || !bench.run_slots(8)) return false;
+
+  struct Case {
+    int input;
+    int operation;  // k
+  };
+  const std::vector<Case> cases = {{1, 3}, {2, 3}, {1, 1}, {2, 1}, {1, 2}, {2, 2}};
+  for (const Case& item : cases) {
+    for (int offset : {2, 3}) {
+      LineCard& card = bench.cards[item.input];
+      if (!bench.write(kRegIntStatus, kAllEvents) || !bench.clear_counter(lx::kVoqClamp)) return false;
+
+      int64_t applied = -1;
+      if (item.operation == 3) {
+        // A refresh of no cell against an ack tag before the grant of the VOQ's only cell
+        const int64_t start = bench.slot();
+        card.add_unicast(output, cls);
+        int64_t granted = -1;
+        if (!next_grant(bench, log, item.input, output, cls, start, granted)) return false;
+        const int64_t request = std::max(card.current_slot(), granted) + 2;
+        MessageOverride fields;
+        fields.refresh       = voq;
+        fields.refresh_count = 0;
+        fields.ack_tag       = static_cast<int>((granted - 1) & 0xFF);
+        card.faults.overrides[request] = fields;
+        applied = request + 1;
+      } else {
+        // Counter at 4095 with no credit, then one cell in the next message
+        egress.faults.zero_credit_until = INT64_MAX;
+        if (!bench.run_slots(8)) return false;
+        const int64_t request = card.current_slot() + 2;
+        MessageOverride fields;
+        fields.refresh       = voq;
+        fields.refresh_count = 4095;
+        card.faults.overrides[request] = fields;
+        if (!bench.run_until([&] { return card.current_slot() >= request; }, 4 * (bench.params.slot_cycles + 1),
+                             "the message of the refresh to 4095")) {
+          return false;
+        }
+        if (item.operation == 2) card.add_unicast(other, cls);
+        card.add_unicast(output, cls);
+        applied = request + 2;
+      }
+
+      // Read placed against the predicted boundary
+      const int64_t boundary = log.boundary(applied);
+      const int64_t event    = boundary + 2 + 2 * item.operation + (item.input % 2);
+      IrqTrace trace;
+      ApbTransfer done;
+      if (!access_at(bench, transfer_of(false, uint16_t(kRegCounterBase + 4 * lx::kVoqClamp)), event + offset, done,
+                     &trace)) {
+        return false;
+      }
+      while (bench.ok() && bench.context.cycle <= event + 4) step_traced(bench, &trace);
+      if (!log.wait(item.input, applied, "the grant message of the clamp's slot")) return false;
+      if (!log.seen_boundary(applied) || log.boundary(applied) != boundary) {
+        bench.context.fail(strf("b(%lld) was predicted in cycle %lld and seen in %lld", static_cast<long long>(applied),
+                                static_cast<long long>(boundary), static_cast<long long>(log.boundary(applied))));
+        return false;
+      }
+      const uint32_t status = bench.read(kRegIntStatus);
+      const uint32_t count  = bench.read_counter(lx::kVoqClamp);
+      if (!bench.ok()) return false;
+      const uint32_t expected = offset >= 3 ? 1 : 0;
+      printf("figure voq_clamp_k%d_input%d_%d  E = b(%lld) + %lld, read %u, irq %d %d, counter %u\n", item.operation,
+             item.input, offset, static_cast<long long>(applied), static_cast<long long>(event - boundary), done.rdata,
+             trace[event + 3], trace[event + 4], count);
+      if (done.rdata != expected || trace[event + 3] || !trace[event + 4] || count != 1 ||
+          !(status & bit(lx::kVoqClamp))) {
+        bench.context.fail(strf("VOQ_CLAMP of input %d, k = %d, in E = b(%lld) + %lld: read with its wait state in "
+                                "E + %d returned %u (expected %u), irq_o %d in E + 3 and %d in E + 4 (expected 0 and "
+                                "1), counter %u and INT_STATUS %08x after (expected 1 and the bit set)",
+                                item.input, item.operation, static_cast<long long>(applied),
+                                static_cast<long long>(event - boundary), offset, done.rdata, expected,
+                                trace[event + 3], trace[event + 4], count, status));
+        return false;
+      }
+
+      // Honest refreshes heal the counter, then the output takes the cells
+      card.faults.pinned_refresh = voq;
+      if (!bench.run_slots(4)) return false;
+      egress.faults.zero_credit_until = 0;
+      if (!bench.run_until([&] { return card.unicast_cells() == 0; }, 40 * (bench.params.slot_cycles + 1),
+                           "the clamped VOQ to drain")) {
+        return false;
+      }
+      card.faults.pinned_refresh = spare;
+      if (!bench.run_slots(8)) return false;
+    }
+  }
+  for (int input : {1, 2}) bench.cards[input].faults.pinned_refresh = -1;
+  bench.readback_every = 16;
+  if (!bench.write(kRegIntEnable, 0) || !bench.write(kRegIntStatus, kAllEvents)) return false;
+  if (!bench.clear_counter(lx::kVoqClamp)) return false;
+  if (!finish(bench, args, kCleanEvents)) return false;
+  return check_healed(bench);
+}
+
+// ---- An event against the write that clears it -------------------------------------------------
+
+// Section 15.2: a count first seen in W + 1 meets the write that completes in W. It is lost when
+// the write clears its counter, and it sets its INT_STATUS bit whatever a W1C write of that bit
+// does. A message with a bad CRC raises CRC_ERROR in E = t + 2 (section 15.1), t being the cycle of
+// its last word. The clear is placed to complete in W = E + delta. Expected: the counter keeps the
+// count for delta 0 and 1 and loses it from delta 2 on, and the INT_STATUS bit stays set up to
+// delta 2 and is cleared from delta 3 on. The register not written keeps the count.
+bool clear_meets_event(Bench& bench, const Args& args) {
+  const int port = 1;
+  Setup setup    = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  bench.readback_every = 0;
+  PcsLink& link = bench.links[port];
+  if (!bench.run_slots(8)) return false;
+
+  const uint16_t counter = uint16_t(kRegCounterBase + 4 * lx::kCrcError);
+  for (bool status_write : {false, true}) {
+    for (int delta : list_argument(args, "deltas", "0,1,2,3,4")) {
+      if (!bench.write(kRegIntStatus, kAllEvents) || !bench.clear_counter(lx::kCrcError) || !bench.run_slots(3)) {
+        return false;
+      }
+
+      // Cycle in which the corrupted message starts on the link
+      const uint64_t before = link.corrupted;
+      link.force_crc_error  = true;
+      int64_t start = -1;
+      for (int64_t cycle = 0; cycle < 4 * (bench.params.slot_cycles + 1) && start < 0 && bench.ok(); ++cycle) {
+        const int64_t now = bench.context.cycle;
+        bench.run_cycles(1);
+        if (link.corrupted != before) start = now;
+      }
+      if (start < 0) {
+        if (bench.ok()) bench.context.fail("no message with a bad CRC was sent");
+        return false;
+      }
+      const int64_t event = start + kRequestWords - 1 + 2;
+
+      ApbTransfer done;
+      const ApbTransfer clear = status_write ? transfer_of(true, kRegIntStatus, bit(lx::kCrcError))
+                                             : transfer_of(true, counter, 0);
+      if (!access_at(bench, clear, event + delta, done) || !bench.run_slots(2)) return false;
+      const uint32_t count  = bench.read_counter(lx::kCrcError);
+      const uint32_t status = bench.read(kRegIntStatus) & bit(lx::kCrcError) ? 1 : 0;
+      if (!bench.ok()) return false;
+      const uint32_t count_expected  = status_write || delta <= 1 ? 1 : 0;
+      const uint32_t status_expected = !status_write || delta <= 2 ? 1 : 0;
+      const std::string label = strf("clear_%s_w_e%+d", status_write ? "status" : "counter", delta);
+      printf("figure %-22s counter %u, INT_STATUS bit %u\n", label.c_str(), count, status);
+      if (count != count_expected || status != status_expected) {
+        bench.context.fail(strf("%s write completing in E + %d: CRC_ERROR counter %u and INT_STATUS bit %u, "
+                                "expected %u and %u", status_write ? "INT_STATUS" : "counter", delta, count, status,
+                                count_expected, status_expected));
+        return false;
+      }
+    }
+  }
+  bench.readback_every = 16;
+  if (!bench.write(kRegIntStatus, kAllEvents) || !bench.clear_counter(lx::kCrcError) ||
+      !bench.clear_counter(lx::kSeqGap)) {
+    return false;
+  }
+  if (!finish(bench, args, kCleanEvents)) return false;
+  return check_healed(bench);
+}
+
+// ---- Reset with a full multicast queue, and the restart -----------------------------------------
+
+// Sections 5.7 and 8.1: the block is reset while input 1 holds MC_QUEUE_DEPTH = 4 cells, numbered
+// 3 to 6, behind a HOL cell that waits on an output without credit, and its line card holds two
+// more. A fifth announce to the full queue is dropped before the reset. After it, the restart
+// message applied in slot s empties the queue and sets E to 0 before its own announce. Expected:
+// M(s) still shows restart with no HOL cell and E of 0 or 1, M(s + 1) is live, the first HOL cell
+// is number 0, E runs 4 ahead of it and no further, a fifth announce is dropped again, and once
+// the output has credit the six cells retire one by one with numbers 0 to 5.
+bool restart_full_queue(Bench& bench, const Args& args) {
+  const int input  = 1;
+  const int output = 3;
+  const int cells  = kMcQueueDepth + 2;
+  Setup setup      = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  LineCard& card   = bench.cards[input];
+  LineCard& egress = bench.cards[output];
+  GrantLog log(bench, {input});
+
+  auto queue_depth = [&](const GrantMessage& message) { return (message.mc_expected_seq - message.mc_hol_seq) & 15; };
+  auto full_queue = [&](int64_t after) {
+    return [&, after] {
+      const auto& messages = log.messages(input);
+      if (messages.empty() || messages.rbegin()->first < after) return false;
+      const GrantMessage& message = messages.rbegin()->second;
+      return !message.restart && message.mc_hol && queue_depth(message) == kMcQueueDepth;
+    };
+  };
+  auto extra_announce = [&](const std::string& when) {
+    const uint32_t before = bench.read_counter(lx::kAnnounceDrop);
+    const int64_t slot    = card.current_slot() + 2;
+    card.faults.extra_announce_slot = slot;
+    if (!bench.run_slots(6)) return false;
+    const uint32_t drops = bench.read_counter(lx::kAnnounceDrop) - before;
+    const GrantMessage& last = log.messages(input).rbegin()->second;
+    if (!bench.ok()) return false;
+    if (drops != 1 || queue_depth(last) != kMcQueueDepth) {
+      bench.context.fail(strf("a fifth announce %s counted ANNOUNCE_DROP %u times and left %d cells, expected once "
+                              "and 4", when.c_str(), drops, queue_depth(last)));
+      return false;
+    }
+    return true;
+  };
+
+  // Numbers moved past 0, then a full queue behind a HOL cell that waits
+  for (int cell = 0; cell < 3; ++cell) card.add_multicast(output_bit(output - 1), 0);
+  if (!bench.run_until([&] { return card.multicast_cells() == 0; }, 20 * (bench.params.slot_cycles + 1),
+                       "the first cells to retire")) {
+    return false;
+  }
+  egress.faults.zero_credit_until = INT64_MAX;
+  if (!bench.run_slots(8)) return false;
+  for (int cell = 0; cell < cells; ++cell) card.add_multicast(output_bit(output), cell % bench.params.classes);
+  if (!bench.run_until(full_queue(bench.slot()), 20 * (bench.params.slot_cycles + 1), "a full multicast queue") ||
+      !extra_announce("before the reset")) {
+    return false;
+  }
+
+  // Reset and restart
+  log.clear();
+  bench.assert_reset(static_cast<int>(args.integer("reset-cycles", 5)));
+  if (!restart(bench, setup)) return false;
+  if (!bench.run_until(full_queue(0), 30 * (bench.params.slot_cycles + 1), "the queue to fill after the restart")) {
+    return false;
+  }
+
+  int64_t restarted = -1;
+  int64_t first_hol = -1;
+  for (const auto& entry : log.messages(input)) {
+    if (entry.second.restart) restarted = entry.first;
+    if (!entry.second.restart && entry.second.mc_hol && first_hol < 0) first_hol = entry.first;
+  }
+  const GrantMessage* last_restart = log.find(input, restarted);
+  const GrantMessage* first_live   = log.find(input, restarted + 1);
+  const GrantMessage* hol          = log.find(input, first_hol);
+  if (last_restart == nullptr || first_live == nullptr || hol == nullptr) {
+    bench.context.fail("input 1 has no grant message with restart, none after it or no HOL cell");
+    return false;
+  }
+  printf("figure restart_m%-3lld           E %u, live in M(%lld), first HOL cell %u in M(%lld)\n",
+         static_cast<long long>(restarted), last_restart->mc_expected_seq, static_cast<long long>(restarted + 1),
+         hol->mc_hol_seq, static_cast<long long>(first_hol));
+  if (last_restart->mc_hol || last_restart->mc_expected_seq > 1 || first_live->restart || hol->mc_hol_seq != 0) {
+    bench.context.fail(strf("restart in slot %lld: M(s) shows hol %d and E %u, expected 0 and 0 or 1, M(s + 1) "
+                            "restart %d, expected 0, and the first HOL cell is %u, expected 0",
+                            static_cast<long long>(restarted), last_restart->mc_hol, last_restart->mc_expected_seq,
+                            first_live->restart, hol->mc_hol_seq));
+    return false;
+  }
+  for (const auto& entry : log.messages(input)) {
+    if (entry.second.mc_hol && queue_depth(entry.second) > kMcQueueDepth) {
+      bench.context.fail(strf("M(%lld) shows %d queued cells", static_cast<long long>(entry.first),
+                              queue_depth(entry.second)));
+      return false;
+    }
+  }
+  if (!extra_announce("after the restart")) return false;
+
+  // Credit back, cells retire in order
+  const int64_t released = bench.slot();
+  egress.faults.zero_credit_until = 0;
+  if (!bench.run_until([&] { return card.multicast_cells() == 0; }, 60 * (bench.params.slot_cycles + 1),
+                       "the queue to drain") ||
+      !bench.run_slots(4)) {
+    return false;
+  }
+  std::vector<int> retired;
+  for (auto it = log.messages(input).lower_bound(released); it != log.messages(input).end(); ++it) {
+    if (it->second.mc_hol && it->second.mc_retire) retired.push_back(it->second.mc_hol_seq);
+  }
+  std::string order;
+  for (int seq : retired) order += strf(" %d", seq);
+  printf("figure restart_retires        %s\n", order.c_str());
+  bool in_order = retired.size() == size_t(cells);
+  for (size_t index = 0; in_order && index < retired.size(); ++index) in_order = retired[index] == int(index);
+  if (!in_order) {
+    bench.context.fail("after the restart the cells retired as" + order + ", expected 0 to 5 in order");
+    return false;
+  }
+  if (!finish(bench, args, kCleanEvents & ~bit(lx::kAnnounceDrop))) return false;
+  return check_healed(bench);
+}
+
 const std::map<std::string, ScenarioEntry>& scenarios() {
   static const std::map<std::string, ScenarioEntry> table = {
       {"unicast", {unicast, options(kSetup | kTraffic | kDrain, {"backlog-bound", "min-accept", "slots", "warmup"})}},
@@ -4273,6 +5132,13 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
       {"lead_with_changes", {lead_with_changes, options(kSetup | kTraffic | kDrain, {
                 "changes", "hold-slots", "rise"})}},
       {"lead_resync", {lead_resync, options(kSetup | kTraffic | kDrain, {"cases", "hold-slots", "rise"})}},
+      {"refresh_window", {refresh_window, options(kSetup | kDrain, {"hidden-cells"})}},
+      {"credit_window", {credit_window, options(kSetup | kDrain, {"report-free"})}},
+      {"mc_threshold", {mc_threshold, options(kSetup | kDrain, {"j-values", "spacing"})}},
+      {"mc_prune", {mc_prune, options(kSetup | kDrain, {"late-slots"})}},
+      {"voq_clamp_cycle", {voq_clamp_cycle, options(kSetup | kDrain, {})}},
+      {"clear_meets_event", {clear_meets_event, options(kSetup | kDrain, {"deltas"})}},
+      {"restart_full_queue", {restart_full_queue, options(kSetup | kDrain, {})}},
   };
   return table;
 }
