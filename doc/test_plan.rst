@@ -108,12 +108,13 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``latency_fixed_three_slots_37_3_13``
      -
    * - Egress credits
-     - ``credits_exhausted_slow_egress``, ``mc_credits_exhausted_mid_residue``
+     - ``credits_exhausted_slow_egress``, ``mc_credits_exhausted_mid_residue``,
+       ``credit_history_edge_8_1_10``, ``credit_history_edge_24_4_16``
      -
    * - Control link errors and refresh
      - ``crc_errors_lost_requests_healed``, ``crc_errors_lost_requests_healed_64``,
        ``crc_errors_lost_requests_healed_8_1_10``, ``crc_errors_lost_requests_long`` (long),
-       ``history_edges_13_2_11``
+       ``history_edges_13_2_11``, ``refresh_history_edge_8_1_10``, ``refresh_history_edge_24_4_16``
      - lx_crx and lx_voq testbenches
    * - VOQ counter and request fields at their limits
      - ``voq_counter_limit_16_4_14``, ``voq_counter_exact_limit_8_1_10``,
@@ -123,7 +124,9 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
    * - Error events, counters and interrupt
      - ``error_events_counted_8_1_10``, ``error_events_counted_24_4_16``,
        ``irq_each_event_8_1_10``, ``irq_each_event_24_4_16``, ``counter_clears_under_errors_13_2_11``,
-       ``counter_clear_meets_count_8_1_10``
+       ``counter_clear_meets_count_8_1_10``, ``voq_clamp_cycle_8_1_10``, ``voq_clamp_cycle_24_4_16``,
+       ``voq_clamp_cycle_16_4_12``, ``clear_meets_event_8_1_10``, ``clear_meets_event_24_4_16``,
+       ``clear_meets_event_16_4_12``
      - lx_crx and lx_voq testbenches, model self-test
    * - Lost grant messages
      - ``lost_grant_messages_healed``, ``lost_grant_messages_healed_8_1_10``,
@@ -135,7 +138,8 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``reset_first_events_8_1_10``, ``reset_first_events_traffic_8_1_10``,
        ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``,
        ``reset_mid_traffic_link_errors_16_4_12``, ``lane_phase_quiet_slots_8_1_10``,
-       ``restart_message_burst_8_1_10``, ``restart_message_burst_13_2_11``
+       ``restart_message_burst_8_1_10``, ``restart_message_burst_13_2_11``,
+       ``restart_full_mc_queue_8_1_10``, ``restart_full_mc_queue_24_4_16``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -208,13 +212,15 @@ named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
        ``mc_bernoulli_fanout4_mixed_16_4_14``, ``mc_bernoulli_fanout4_mixed_37_3_13``,
        ``mc_broadcast_all_outputs``, ``mc_all_equal_weights``, ``mc_j_changed_under_traffic``,
        ``mc_j_zero_8_1_10``, ``mc_collide_top_ranked_j2_24_4_16``,
-       ``mc_collide_j_above_effective_24_4_16``, ``mc_collide_top_ranked_j3_8_1_10``
+       ``mc_collide_j_above_effective_24_4_16``, ``mc_collide_top_ranked_j3_8_1_10``,
+       ``mc_threshold_effective_8_1_10``, ``mc_threshold_effective_24_4_16``
      - lx_mcsel testbench and proof
    * - Multicast queue, age and HOL bound
      - ``mc_age_saturation``, ``mc_hol_bound_classes_r1_24_4_16``, ``mc_hol_bound_64_ports``,
        ``mc_hol_bound_64_ports_long`` (long), ``mc_weight_top_range_16_4_12``,
        ``mc_hol_bound_broadcast_a1_f4_13_2_11``, ``announce_full_queue_at_retire_8_1_10``,
-       ``announce_full_queue_at_retire_13_2_11``
+       ``announce_full_queue_at_retire_13_2_11``, ``mc_prune_held_hol_8_1_10``,
+       ``mc_prune_held_hol_24_4_16``
      -
    * - Multicast and unicast merge
      - ``mc_slots_0_mixed_traffic``, ``mc_slots_8_mixed_traffic``, ``mc_slots_16_mixed_traffic``
@@ -638,6 +644,100 @@ of the list, the four unit testbenches and the match-size report of
 at 64_4_12 with 15,419 request checks, 32,796 refreshes used, 7,649 dropped and 23,327 merged
 operations. The re-sync run passed with 1,536 matchings checked over 1,539 running slots, 10
 resync events and one sync loss.
+
+2.1 Edges of the Specification
+------------------------------
+
+Most tests compare the block with the reference model in every cycle, which cannot find a rule
+that both read the same wrong way. The tests below place one case on an edge of a rule and check
+the outcome on the block's own outputs (grant messages, register reads and ``irq_o``) against a
+value worked out from the specification, besides the model comparison. They carry no random
+traffic. Each runs at 8_1_10 and 24_4_16, and the two timed counter tests also at 16_4_12. The
+line cards set chosen fields of the request message of a chosen slot (ack tag, refresh, free count
+and credit tag), and can hold cells whose increment never reaches the block, as if lost on the
+link. Boundaries b(m) are taken from the grant messages (word 0 in b(m + 1) + 2 + k). A read is
+placed so that its wait state falls in a chosen cycle, and a write so that it completes in one.
+
+The tests and their expected outcomes are listed in the table below, with the section of the
+specification that each comes from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 40 12
+
+   * - Test
+     - Spot
+     - Expected outcome
+     - Section
+   * - ``refresh_history_edge_*``
+     - Refresh at d = 15, 16 and 17, with the only grant of its VOQ in M(A + 1) or M(A). The
+       refresh reports the count that the line card had at A, plus three cells whose
+       increment was lost.
+     - Used up to d = 16, counting a grant in M(A + 1) but not one in M(A). Exactly the three
+       cells are then granted, from M(m + 1) on. At d = 17 the refresh is dropped, REFRESH_DROP
+       counts it and no cell is granted.
+     - 6.2
+   * - ``credit_history_edge_*``
+     - Credit report with F = 3 at d = 14, 15 and 16, with one grant in data slot T + 1 or T.
+       Every other report is 40 data slots old and dropped.
+     - Used up to d = 15, giving a credit of 2 for a grant in T + 1 and 3 for one in T, spent
+       one grant per matching from M(m + 1). At d = 16 the credit stays 0.
+     - 7.1
+   * - ``mc_threshold_effective_*``
+     - Five inputs released at once, ranked by age, of which two are effective: inputs 1
+       {0, 1}, 2 {1}, 3 {0}, 6 {2} and 4 {0, 2}, at j = 1, 2, 3, 8 and 64.
+     - With j = 2 (exactly j effective) and above, pure WBA: input 1 takes outputs 0 and 1,
+       input 6 output 2. With j = 1, output 2 goes round-robin after input 1, to input 4.
+     - 9.2, 9.3
+   * - ``mc_prune_held_hol_*``
+     - HOL cell X {2, 3} waits on output 3 without credit, with cell Y {3} behind it. Output 3
+       is disabled by a commit at b(e) and enabled again at b(e + 1), b(e + 2) or later.
+     - M(e − 1) shows X with residue {3}. M(e) retires X with nothing served. In M(e + 1) Y keeps
+       residue {3} when output 3 is enabled again at b(e + 1), and is retired by pruning
+       otherwise.
+     - 8.2, 4.5
+   * - ``voq_clamp_cycle_*``
+     - VOQ_CLAMP by a refresh below zero (k = 3), and by increment 0 or 1 (k = 1, 2) onto a
+       counter refreshed to 4095, on an odd and an even input.
+     - Raised in E = b(m) + 2 + 2·k + (i mod 2). A counter read whose wait state is in E + 2
+       returns 0 and one in E + 3 returns 1. ``irq_o`` is low in E + 3 and high in E + 4.
+     - 15.1, 15.2
+   * - ``clear_meets_event_*``
+     - CRC_ERROR raised in E = t + 2, against a counter clear or an INT_STATUS W1C that
+       completes in W = E to E + 4.
+     - The counter keeps the count for W ≤ E + 1 and loses it from W = E + 2. The INT_STATUS bit
+       stays set for W ≤ E + 2, where the event wins over the clear, and is cleared from
+       W = E + 3.
+     - 15.1, 15.2
+   * - ``restart_full_mc_queue_*``
+     - Reset while input 1 holds four cells (numbers 3 to 6) behind a HOL cell waiting for
+       credit, with two more in its line card. A fifth announce is sent before the reset and
+       after the restart.
+     - The fifth announce is dropped with ANNOUNCE_DROP each time. After the restart the first
+       HOL cell is number 0, at most four cells are queued, and the six cells retire in order
+       0 to 5.
+     - 5.7, 8.1
+
+Messages are ignored until the restart message is applied (section 5.7 of the specification), so
+the multicast queue is already empty when the restart empties it. The queue of four cells is lost
+to the reset, and ``restart_full_mc_queue_*`` checks the numbering and the queue depth that
+follow.
+
+Each test was also run with one of the misreadings listed in the table below put into the
+reference model, which then stood for both the device under test and the reference, so that the
+comparison could not see it. Every such run failed, on the test's own check, or for the refresh
+window without M(A + 1) on the line card's check of a grant without a cell.
+
+==========================  ================================================================
+Test                        Misreading
+==========================  ================================================================
+refresh_history_edge        refresh window of 15 matchings, or G without M(A + 1)
+credit_history_edge         credit window of 16 data slots, or G with data slot T
+mc_threshold_effective      T taken as the rank of the j-th valid input
+mc_prune_held_hol           residue not masked by OUT_ENABLE
+voq_clamp_cycle             VOQ_CLAMP without the (i mod 2) cycle
+clear_meets_event           counter clear applied before the count of the same cycle
+==========================  ================================================================
 
 3 Cover Points
 ==============
