@@ -4292,6 +4292,10 @@ int64_t data_slot_of(int64_t slot, const GrantMessage& message) {
 
 uint64_t output_bit(int output) { return 1ull << output; }
 
+std::string matching_name(int64_t slot) {
+  return slot < 0 ? std::string("none") : strf("M(%lld)", static_cast<long long>(slot));
+}
+
 // irq_o of each cycle that a timed access runs through
 using IrqTrace = std::map<int64_t, bool>;
 
@@ -4446,14 +4450,14 @@ bool refresh_window(Bench& bench, const Args& args) {
     int count       = 0;
     int64_t earliest = -1;
     if (!count_grants(bench, log, input, output, cls, applied, applied + hidden + 6, count, earliest)) return false;
-    printf("figure refresh_d%-2d_%-8s grant in M(%lld), refresh in slot %lld, %d grants from M(%lld)\n",
+    printf("figure refresh_d%-2d_%-8s grant in M(%lld), refresh in slot %lld, %d grants, first %s\n",
            item.distance, item.oldest ? "oldest" : "outside", static_cast<long long>(granted),
-           static_cast<long long>(applied), count, static_cast<long long>(earliest));
+           static_cast<long long>(applied), count, matching_name(earliest).c_str());
     const int expected = used ? hidden : 0;
     if (count != expected || (used && earliest != applied + 1)) {
-      bench.context.fail(strf("refresh at d = %d with the grant in M(A%s): %d grants of the hidden cells from M(%lld), "
+      bench.context.fail(strf("refresh at d = %d with the grant in M(A%s): %d grants of the hidden cells, first %s, "
                               "expected %d from M(%lld)", item.distance, item.oldest ? " + 1" : "", count,
-                              static_cast<long long>(earliest), expected, static_cast<long long>(applied + 1)));
+                              matching_name(earliest).c_str(), expected, static_cast<long long>(applied + 1)));
       return false;
     }
 
@@ -4559,14 +4563,14 @@ bool credit_window(Bench& bench, const Args& args) {
     }
     const bool used    = item.distance <= kHistorySlots - 1;
     const int expected = used ? free - (item.oldest ? 1 : 0) : 0;
-    printf("figure credit_d%-2d_%-8s grant in data slot %lld, report in slot %lld, %d grants from M(%lld)\n",
+    printf("figure credit_d%-2d_%-8s grant in data slot %lld, report in slot %lld, %d grants, first %s\n",
            item.distance, item.oldest ? "oldest" : "outside", static_cast<long long>(data_slot),
-           static_cast<long long>(applied), count, static_cast<long long>(earliest));
+           static_cast<long long>(applied), count, matching_name(earliest).c_str());
     if (between != 0 || count != expected || (expected > 0 && earliest != applied + 1)) {
       bench.context.fail(strf("credit report at d = %d with the grant in data slot T%s: %d grants before M(%lld) "
-                              "and %d from M(%lld), expected 0 and %d from M(%lld)", item.distance,
+                              "and %d after, first %s, expected 0 and %d from M(%lld)", item.distance,
                               item.oldest ? " + 1" : "", between, static_cast<long long>(applied + 1), count,
-                              static_cast<long long>(earliest), expected, static_cast<long long>(applied + 1)));
+                              matching_name(earliest).c_str(), expected, static_cast<long long>(applied + 1)));
       return false;
     }
   }
