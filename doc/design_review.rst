@@ -109,12 +109,10 @@ target is named.
      - medium
      - ``make pnr`` runs at 16 ports unit by unit from one configuration and SDC, and 64 ports is
        synthesized unit by unit by ``make synth-units``. The estimate of about 700,000 cells at
-       64 ports was exceeded (1,954,596 cells with buffers in ``make synth-units`` on the RTL of
-       commit cfbabd9), which stays a known issue.
-     - ``make synth-units`` and ``make pnr`` (Landler-XBS crossbar scheduler, section 3, Measured
-       results). ``make pnr`` has laid out lx_voq by its bank and history and every other unit
-       but lx_ctx whole. The run of lx_ctx stopped in clock-tree synthesis, which stays a known
-       issue.
+       64 ports was exceeded, which stays a known issue.
+     - ``make synth-units`` and ``make pnr`` (Landler-XBS Crossbar Scheduler Implementation,
+       sections 3.1 and 6.2). ``make pnr`` lays out lx_voq by its bank and history and every
+       other unit whole.
    * - F1
      - A far port with two slots of fiber each way predicts the data-slot boundary four slots
        ahead. A slew shortens the slots under it, and its cells reach the crossbar about four
@@ -197,13 +195,12 @@ target is named.
        the count is kept with the residue as four slice counts, formed at c0 and summed at c1.
        The compare, rank, roots, threshold and OPI take c2 to c7, and the round-robin pick and
        the merge share c8, with the unicast result used as a mask beside the pick.
-     - The lx_mcsel proof at 4_1_10 (``make formal``). The 8_1_10 proof of ``make formal-long``
-       passed on commit 105d954 in 669 s, outside CI. The
-       reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
+     - The lx_mcsel proof at 4_1_10 (``make formal``) and the 8_1_10 proof of
+       ``make formal-long``, outside CI (Landler-XBS Crossbar Scheduler Test Plan, section 5).
+       The reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
        8_1_10 and 64_4_10 (S = 10) included, and in the lx_mcsel testbench.
-       ``resync_steps_drift_loss_64_4_10`` (``make -C dv test-long``) passed on the RTL of commit
-       07928e3 and again on ebb07e4, each with 1,536 matchings checked over 1,539 slots, 10
-       resync events and one sync loss.
+       ``resync_steps_drift_loss_64_4_10`` (``make -C dv test-long``) slews the timebase at S = 10
+       (Test Plan, section 2).
        Before the multicast grant register of rows R12 to R15, ``make synth-units`` at 64/4/12
        timed the c8 path from lx_mcib through the lx_mcsel pick into lx_merge whole, and it missed
        by 310 ps. The register splits it at S ≥ 11, and ``make synth-units`` at 64/4/12 with every
@@ -222,11 +219,11 @@ target is named.
        the edge of the 15 % limit.
      - medium
      - The study sweeps a and f for both runs together over enough slots and seeds to give the
-       ratio to two digits. No pair reaches 1.15 (the lowest is 1.19), so the reset values
+       ratio to two digits. No pair reaches 1.15 (specification, section 9.4), so the reset values
        (WEIGHT_A 15, WEIGHT_F 1) are those of the lowest ratio and the target is a known issue.
      - The WBA study of the model (``make -C dv study-grid``). ``mc_target_cell_delay_j8_long``
-       (``make -C dv test-long``) gave a same-arrival ratio of 1.17 over 20,000 slots on the RTL
-       of commits 07928e3 and ebb07e4.
+       (``make -C dv test-long``) compares the RTL with pure WBA on the same arrivals over 20,000
+       slots and fails as a listed known issue.
    * - R12
      - The requirements give one clock at 585.9375 MHz. At S = 10 the pick and the merge share
        c8, no cycle of the nine-cycle loop is free, and the shared path is about 2.05 ns at
@@ -237,18 +234,19 @@ target is named.
        table and the slot schedule of the specification give both clocks. Timing sign-off is the
        default build.
      - ``syn/constraints.sdc`` sets the period from the build. ``make synth-units-ten`` at
-       64/4/10 (commit 664f70b) links lx_mcib, lx_mcsel and lx_merge, each buffered by
-       ``repair_design``, and meets 2,048 ps with no failing endpoint (worst +131.5 ps).
+       64/4/10 links lx_mcib, lx_mcsel and lx_merge, each buffered by ``repair_design``, and
+       meets 2,048 ps with no failing endpoint (Landler-XBS Crossbar Scheduler Implementation,
+       section 4).
    * - R13
      - No run times the S = 10 variant. ``make synth`` and ``make pnr`` take S = 12, so a
        claim that the shared c8 path meets 2,048 ps at 64 ports would stand unchecked.
      - medium
      - ``make synth-units-ten`` synthesizes lx_mcib, lx_mcsel and lx_merge at 64/4/10 and times
        them linked under lx_top at 2,048 ps, the shared path through the three included.
-     - ``make synth-units-ten SYNTH_PORTS=64`` on commit 664f70b has no failing endpoint at
-       2,048 ps. The ten worst paths, +131.5 ps to +136.7 ps, run from a request flop of lx_mcib
-       through the pick of lx_mcsel into the final matching of lx_merge. The other eight units
-       are black boxes in that link.
+     - ``make synth-units-ten SYNTH_PORTS=64`` has no failing endpoint at 2,048 ps. Its worst
+       paths run from a request flop of lx_mcib through the pick of lx_mcsel into the final
+       matching of lx_merge (Landler-XBS Crossbar Scheduler Implementation, section 4). The
+       other eight units are black boxes in that link.
    * - R14
      - Forming the unwindowed lowest-set search at c7 takes only a parallel leg out of c8. The
        windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
@@ -258,8 +256,8 @@ target is named.
        multicast-first slot are formed side by side from the multicast rows and columns, and
        both source encodes sit beside the conflict logic. The run of row R13 measures the
        remaining margin.
-     - The linked run of row R13 meets the shared path by +131.5 ps at 64/4/10, before
-       placement and with cell delays only.
+     - The linked run of row R13 meets the shared path at 64/4/10, before placement and with
+       cell delays only.
    * - R15
      - With the multicast grant registered at the end of c8, masking the multicast grants of a
        unicast-first slot at the register input would use an unfinished unicast match at
@@ -289,7 +287,8 @@ target is named.
        copy its source of the cycle before, in every top-level test at the eight sets of the list.
        The commit tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and
        ``start_near_sync_*`` exercise them. ``make synth-units`` at 64/4/12, with the units
-       buffered and linked, has no failing endpoint (worst +54.6 ps inside lx_mcib).
+       buffered and linked, has no failing endpoint (Landler-XBS Crossbar Scheduler
+       Implementation, sections 2 and 3.1).
    * - R17
      - A configuration copy loads ``commit_apply ? active_d : active_q`` and resets to the same
        value as lx_csr's active register, so after the enable becomes a multiplexer both have the

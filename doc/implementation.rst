@@ -124,10 +124,10 @@ lx_top glue, reset synchronizer                    +1,311.9           synchroniz
 Whole top                                          none fails
 ===============================  ================  =================  ==========================================
 
-The whole top is about 2.08 million cells, against the estimate of about 700,000 cells at 64 ports
-in row R8 of the Landler-XBS Crossbar Scheduler Design Review. The largest structures (the minimum
-trees and pairwise rank of lx_mcsel, the request flags of lx_voq, the grant message buffers of
-lx_ctx and the 64 x 64 masks of lx_ucm) were not reduced.
+The whole top exceeds the cell estimate of row R8 of the Landler-XBS Crossbar Scheduler Design
+Review, because the largest structures (the minimum trees and pairwise rank of lx_mcsel, the
+request flags of lx_voq, the grant message buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were
+not reduced. An earlier link, on the RTL of commit cfbabd9, had 1,954,596 cells with buffers.
 
 3.2 Paths fixed for the allowance
 ---------------------------------
@@ -156,7 +156,9 @@ lx_ucm                                               endpoints in the      group
 
 The last fix came from the first full link with the allowance (commit 600971a), in which the
 single mask flop of each input reached all 256 class requests of the grant arbiters through three
-buffer levels. It leaves +10.8 ps, the thinnest margin of the block.
+buffer levels. That path still has the worst slack of the link (section 3.1), the thinnest margin
+of the block. The fixes of this section added about 127,000 cells, most of them in lx_ucm and
+lx_mcib.
 
 4 Ten-Cycle Path at 64/4/10
 ===========================
@@ -190,7 +192,7 @@ Linked                           791,591  96,636                                
 The worst path inside lx_mcsel runs from the pair sums of the effective ranks to the threshold,
 and that inside lx_mcib from the announce queue to the missing-output count. Yosys took
 20 minutes and 3.5 GB for lx_mcsel. On commit 664f70b, before the release changes of lx_mcib and
-lx_mcsel, the same link gave +131.5 ps on the same path.
+lx_mcsel, the ten worst paths of the same link ran +131.5 ps to +136.7 ps along the same route.
 
 5 Whole Top at 16/4/12
 ======================
@@ -319,28 +321,27 @@ lx_voq_bank (one of 8)              3,898 / 4,786     2,236      +464.2 / +858.9
 lx_slot                             2,173 / 3,059     740        +472.9 / +866.1  +75.5 / +38.5  59.9 to 69.6    22       4 min     2.0 GB   clean
 ==================================  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
 
-Every clean row passes ``scripts/pnr_check.py``. lx_ctx, which stopped in CTS at the buffer
-limit under the earlier budgets (section 6.4), is laid out whole with 201 hold buffers, and
-lx_crx needs 441 where it needed 6,133. Setup at WC is tighter than in section 6.4 wherever an
-input path is long, because the input budget now starts at the tree's insertion delay (lx_mcib
-+49.1 ps, lx_xcfg +53.1 ps). lx_voq_hist was also run clean on commit da150bd, whose SDC and
-design files equal those of fbc8faa (setup +259.5 / +488.0 ps, hold +82.5 / +38.3 ps, 2.8
-minutes), but its build was not kept, so it has no row. lx_mcsel, lx_cred, lx_csr and
-lx_voq_bank were laid out on commit 105d954, whose design files and SDC equal those of fbc8faa,
-two runs at a time on four cores each. lx_csr keeps the least setup margin of the clean units
-(+31.9 ps at WC).
+Every clean row passes ``scripts/pnr_check.py``. lx_ctx, which stopped in CTS at the buffer limit
+under the earlier budgets (section 6.4), is laid out whole, and lx_crx needed 6,133 hold buffers
+under those budgets. Setup at WC is tighter than in section 6.4 wherever an input path is long
+(lx_mcib and lx_xcfg), because the input budget now starts at the tree's insertion delay.
+lx_voq_hist was also run clean on commit da150bd, whose SDC and design files equal those of fbc8faa
+(setup +259.5 / +488.0 ps, hold +82.5 / +38.3 ps, 2.8 minutes), but its build was not kept, so it
+has no row. lx_mcsel, lx_cred, lx_csr and lx_voq_bank were laid out on commit 105d954, whose design
+files and SDC equal those of fbc8faa, two runs at a time on four cores each. lx_csr keeps the least
+setup margin of the clean units at WC.
 
 6.3 lx_ucm
 ----------
 
-lx_ucm misses setup at WC in both attempts on the release RTL, by 9.7 ps with the latency taken
-from its own tree after CTS, which lay about 40 ps below the tree's WC insertion delay, and by
-36.1 ps with the final port budgets, on four endpoints (TNS −43.9 ps). Every failing path starts at an
-input bit of ``cred_ucm_in_mask`` and runs through the first grant and accept iteration into the
-accept flops. The SDC leaves 30 % of the cycle to the driving unit, but in the block that input
-comes straight from the mask-copy flops of lx_cred, whose path into lx_ucm is the worst of the
-linked top at 64/4/12 (+10.8 ps with the 256 ps allowance, section 3). The flow repaired it to
-+0.9 ps after global routing and detailed routing took the rest. No third attempt was made.
+lx_ucm misses setup at WC in both attempts on the release RTL. The first took the port latency from
+its own tree after CTS (section 6.1), which lay about 40 ps below the tree's WC insertion delay.
+The second used the final port budgets (section 6.2) and failed on four endpoints (TNS −43.9 ps).
+Every failing path starts at an input bit of ``cred_ucm_in_mask`` and runs through the first grant
+and accept iteration into the accept flops. The SDC leaves 30 % of the cycle to the driving unit,
+but in the block that input comes straight from the mask-copy flops of lx_cred, whose path into
+lx_ucm is the worst of the linked top at 64/4/12 (section 3.1). The flow repaired it to +0.9 ps
+after global routing and detailed routing took the rest. No third attempt was made.
 
 6.4 Earlier Runs
 ----------------
@@ -437,33 +438,19 @@ was not changed for speed, and lower utilization and density (for example 45 % a
 would lower the track usage of the dense units, were not run.
 
 The runs of section 6.2 were made the same way, two at a time on four cores each, with no other
-load beyond short timing scripts. They are two to three times faster: lx_ctx took 47.2 minutes for
-39,024 cells (49,600 an hour), lx_crx 45.5 minutes for 42,090 (55,500 an hour), lx_mcib 53.7
-minutes for 42,571 (47,600 an hour) and the dense lx_ucm 28.5 minutes for 16,604 (35,000 an hour),
+load beyond short timing scripts. They are two to three times faster. For the final cells of
+section 6.2, lx_ctx took 47.2 minutes (49,600 cells an hour), lx_crx 45.5 minutes (55,500 an
+hour), lx_mcib 53.7 minutes (47,600 an hour) and the dense lx_ucm 28.5 minutes (35,000 an hour),
 so the goal of one hour for 30,000 cells is met by these units. The runs of section 6.4 carried
-thousands of hold buffers on the input paths (6,133 in lx_crx), while the port budgets of section
-6.1 leave lx_crx 441. The step times of the new runs were not broken down as in the tables above.
+thousands more hold buffers on the input paths than the port budgets of section 6.1 leave. The
+step times of the new runs were not broken down as in the tables above.
 
 8 Gate Netlist Checks
 =====================
 
 ``make netlist-sim`` runs the reset check from X in Icarus and one top-level test on the netlist
-that ``make synth`` leaves. Its method and the runs on earlier commits are given in section 6 of
-the Landler-XBS Crossbar Scheduler Test Plan. The reset check requires every output to be known
-from the second clock edge through reset, the VOQ clear and eight slots after it, and the
-top-level test on the netlist must equal the model on every cycle. The last run, on the netlist
-of section 5, is given in the table below.
-
-===================================  =================================================  ======
-Command                              Check                                              Result
-===================================  =================================================  ======
-``make netlist-sim SYNTH_PORTS=16``  reset from X                                       PASS
-``make netlist-sim SYNTH_PORTS=16``  ``mc_bernoulli_fanout4_mixed_24_4_16`` at 16/4/12  PASS
-===================================  =================================================  ======
-
-The run ended with 2 passed and 0 failed. The netlist was made by ``make synth SYNTH_PORTS=16``
-on commit d55752a (section 5). Every output was known from cycle 1, the reset check took 63 s
-and the netlist test 351 s. The netlist of commit 9a648cb had passed both checks as well.
+that ``make synth`` leaves. Its method and results are given in section 6 of the Landler-XBS
+Crossbar Scheduler Test Plan.
 
 9 CI Cost
 =========
@@ -539,8 +526,9 @@ heavily loaded machine had taken 6,480 s. The run of commit d55752a shared the m
 On all eight cores (clean clone, empty HOME) ``.ci/run`` of commit 90198e4 passed every target in
 1,290 s, under the half hour that CI aims at. ``make synth`` and ``make netlist-sim`` shared four
 of the cores for most of that time. The run of commit 6b4de81 passed every target in 630 s, with
-the 64-port sizing run of lx_ucm (three threads) beside it. The spans of the targets are given in
-the table below.
+the 64-port sizing run of lx_ucm (three threads) beside it, and the run of commit 56e1f7c in
+560 s, with one niced simulation build beside it. The spans of the targets of the first two are
+given in the table below.
 
 ====================  =========  ===================  ========  =======  ============================  =====  ================
 Commit                Wall time  test                 coverage  lint     mutants                       elab   formal
@@ -552,10 +540,9 @@ Commit                Wall time  test                 coverage  lint     mutants
 9.3 Runs Outside CI
 -------------------
 
-The 20,000-slot runs of ``make -C dv test-long`` on commit ebb07e4 took 2,427 s of wall time on
-four cores shared with other work. They gave 13 passed and 0 failed, with
-``mc_target_cell_delay_j8_long`` failing as a listed known issue. On commit 105d954 ``make -C dv test-long`` gave 17 passed and 0 failed in 4.5 minutes
-on four cores, with its builds made by an earlier run, and the eight-port lx_mcsel proof of
-``make formal-long`` passed in 669 s of wall time on one core. The link protocol model of
-``make model`` takes about four minutes. The times of synthesis and layout are given with their
-runs in sections 3 to 7.
+The 20,000-slot runs of ``make -C dv test-long`` took 2,427 s of wall time on commit ebb07e4, on
+four cores shared with other work. On commit 105d954 they took 4.5 minutes on four cores, with
+their builds made by an earlier run. Their results, and the result and time of the eight-port
+lx_mcsel proof of ``make formal-long``, are given in sections 2 and 5 of the Landler-XBS Crossbar
+Scheduler Test Plan. The link protocol model of ``make model`` takes about four minutes. The times
+of synthesis and layout are given with their runs in sections 3 to 7.

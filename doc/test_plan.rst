@@ -626,6 +626,10 @@ Rounds   Case and check
          reaches M(0), a later one M(1).
 =======  ===================================================================================
 
+On commit fbc8faa ``make test`` gave 237 passed and 0 failed: the 161 top-level tests of
+``top.list`` that are not known issues, at all nine sets, the match-size report of
+``unicast_bernoulli_64_4_12`` and the checks of the five unit testbenches.
+
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
 ways at S = 10 with the bound checkers on. It ran on the RTL of commit 07928e3, before the stage
@@ -637,7 +641,8 @@ of the list, the four unit testbenches and the match-size report of
 ``unicast_bernoulli_90_64_4_10``. The lx_voq testbench passed
 at 64_4_12 with 15,419 request checks, 32,796 refreshes used, 7,649 dropped and 23,327 merged
 operations. The re-sync run passed with 1,536 matchings checked over 1,539 running slots, 10
-resync events and one sync loss.
+resync events and one sync loss. On commit 105d954 the whole list gave 17 passed and 0 failed,
+``mc_target_cell_delay_j8_long`` again failing as listed.
 
 3 Cover Points
 ==============
@@ -758,8 +763,8 @@ never excluded to reach the figure.
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
 on the RTL and harness of commit 5b8bffe, restricted to two cores shared with the other five
-targets and with two layouts, and it took 4,692 s. Every test of the list at 8_1_10 and 24_4_16 passed and was
-merged.
+targets and with two layouts. Its time is given in section 9.2 of the Landler-XBS Crossbar
+Scheduler Implementation. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
@@ -820,8 +825,8 @@ give the reason for each.
 
 The task times of the run of ``make formal`` on commit c14ae24 are given in the table below.
 ``.ci/run`` ran it restricted to two cores and beside the other five targets, with FORMAL_JOBS at
-its default. The run on commit 5b8bffe also passed all ten tasks, in 988 s for the target, and its
-task times are not given here.
+its default. The run on commit 5b8bffe also passed all ten tasks, and its task times are not
+given here (the span of the target is in section 9.2 of the Implementation).
 
 ===================  ======  ========  ======================
 Task                 Result  Time (s)  Target
@@ -903,7 +908,7 @@ already meet j below, at and above the number of effective inputs, ties broken b
 pointer and outputs split between the two stages, so four ports is used although it lies below the
 shipped range. The prove8 task runs the same harness at 8_1_10. In its last pass, on the RTL
 before the stage strobes, the induction step passed after six minutes and the base case after
-29 minutes, so it runs in ``make formal-long``. On the current RTL it passed in 669 s (section 5).
+29 minutes, so it runs in ``make formal-long``. It also passes on the current RTL (section 5).
 The cover task reaches a merge in which the first and the last output take different inputs.
 
 The harness drives the ports of lx_mcsel and reads, inside it, the pointer and j registers, the
@@ -980,7 +985,9 @@ m36      proved      39              46
 =======  ==========  ==============  ==========
 
 m16 has since left the table, because lx_ucm now registers its unicast grants one-hot per output
-and the mutated line is gone. Its proof and environment were removed with it.
+and the mutated line is gone. Its proof and environment were removed with it. Rows m02, m12, m19,
+m21, m22 and m27 also left the table with their lines, and m31 to m37 were drawn in place of the
+seven rows.
 
 6 Gate-Level Checks
 ===================
@@ -1059,6 +1066,8 @@ known from cycle 1, and their test times include the harness build. In the run o
 whose design is the current one, every output was known from cycle 1. With ``NETLIST_TEST``
 empty the script takes the first fanout-four mixed test of the list, so the 16-port netlist ran
 ``mc_bernoulli_fanout4_mixed_24_4_16`` with its seed and options. The run of ``mc_j_zero_8_1_10``
-on the netlist ends with the same output digest as its RTL run. The reset check fails as it should on a copy of the 8-port
+on the netlist ends with the same output digest as its RTL run. The netlist of commit 9a648cb
+passed both checks as well, and so did that of commit 105d954 at 16_4_12 (2 passed and 0 failed).
+The reset check fails as it should on a copy of the 8-port
 netlist in which the flop of ``irq_o`` has no reset and holds its own value, with ``irq_o``
 unknown from cycle 2 on.
