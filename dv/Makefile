@@ -67,7 +67,7 @@ MODEL_RESULTS := $(TB_BUILD)/results
 LONG_RESULTS  := $(ROOT)/build/dv/results-long
 
 .PHONY: all build run test test-model-only test-long model-only study study-grid determinism summary \
-        clean FORCE
+        sweep clean FORCE
 
 all: test
 
@@ -249,6 +249,64 @@ summary:
 	     { if ($$1 == "PASS") passed++; \
 	       else if ($$2 in known) { known_failed++; printf "known issue: %s\n", $$2 } \
 	       else failed++ } \
+	     END { printf "%d known issues failed as listed\n", known_failed; \
+	           printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' \
+	  $(KNOWN_ISSUES) "$${results[@]}"
+
+# ---- Seed sweep, outside CI ---------------------------------------------------------------
+# Each set of SWEEP_SETS runs the list lines of every set mapped to it (listed:run), once for each
+# seed of SWEEP_SEEDS. Tests of SWEEP_EXCLUDE are left out. The lists with the seed column
+# replaced are written under the build folder.
+SWEEP_SEEDS   ?=
+SWEEP_SETS    ?= 8_1_10 16_4_12 64_4_12
+SWEEP_MAP     ?= 8_1_10:8_1_10 16_4_12:16_4_12 16_4_14:16_4_12 24_4_16:16_4_12 64_4_12:64_4_12
+SWEEP_EXCLUDE ?= $(DV_DIR)/tests/cases/sweep_exclude.list
+SWEEP_JOBS    ?= 3
+SWEEP_DIR     := $(DV_BUILD)/sweep
+
+sweep:
+	@test -n "$(SWEEP_SEEDS)" || { echo "sweep: set SWEEP_SEEDS"; exit 2; }
+	@for set in $(SWEEP_SETS); do \
+	  rm -rf $(SWEEP_DIR)/$$set; \
+	  mkdir -p $(SWEEP_DIR)/$$set; \
+	  awk -v target=$$set -v seeds="$(SWEEP_SEEDS)" -v map="$(SWEEP_MAP)" ' \
+	    BEGIN { pairs = split(map, pair, " "); \
+	            for (i = 1; i <= pairs; i++) { split(pair[i], sets, ":"); if (sets[2] == target) from[sets[1]] = 1 } \
+	            count = split(seeds, seed, " ") } \
+	    /^[[:space:]]*(#|$$)/ { next } \
+	    FILENAME == ARGV[1] { skip[$$1] = 1; next } \
+	    !($$2 in from) || ($$1 in skip) { next } \
+	    { options = $$0; \
+	      sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+/, "", options); \
+	      for (i = 1; i <= count; i++) printf "%s_seed%s %s %s %s\n", $$1, seed[i], target, seed[i], options }' \
+	    $(SWEEP_EXCLUDE) $(LIST) > $(SWEEP_DIR)/$$set/sweep.list; \
+	  $(MAKE) --no-print-directory -f $(DV_DIR)/Makefile $(DV_BUILD)/$$set/lx_tb \
+	    > $(DV_BUILD)/build-$$set.log 2>&1 || echo "build of $$set failed"; \
+	done
+
+# A test that compares against the WBA study needs its output first
+	@if cat $(addsuffix /sweep.list,$(addprefix $(SWEEP_DIR)/,$(SWEEP_SETS))) | grep -q STUDY; then \
+	  $(MAKE) --no-print-directory -f $(DV_DIR)/Makefile study > $(DV_BUILD)/study.log 2>&1 || echo "study failed"; \
+	fi
+
+# Runs
+	@for set in $(SWEEP_SETS); do \
+	  awk -v set=$$set '{ print set, $$1 }' $(SWEEP_DIR)/$$set/sweep.list; \
+	done | xargs -r -P $(SWEEP_JOBS) -L 1 sh -c \
+	  '$(DV_DIR)/tb/run_test.sh $(SWEEP_DIR)/$$0/sweep.list $$1 $(DV_BUILD)/$$0/lx_tb $(SWEEP_DIR)/$$0'
+
+# Count
+	@shopt -s nullglob; \
+	results=($(addsuffix /*.result,$(addprefix $(SWEEP_DIR)/,$(SWEEP_SETS)))); \
+	for result in "$${results[@]}"; do \
+	  read -r status name log < $$result; \
+	  if [ $$status != PASS ]; then echo "---- $$name ----"; tail -n 12 $$log; fi; \
+	done; \
+	awk 'FILENAME == ARGV[1] { if ($$0 !~ /^[[:space:]]*(#|$$)/) known[$$1] = 1; next } \
+	     { base = $$2; sub(/_seed[0-9]+$$/, "", base); \
+	       if ($$1 == "PASS") passed++; \
+	       else if (base in known) { known_failed++; printf "known issue: %s\n", $$2 } \
+	       else { failed++; printf "failed: %s\n", $$2 } } \
 	     END { printf "%d known issues failed as listed\n", known_failed; \
 	           printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }' \
 	  $(KNOWN_ISSUES) "$${results[@]}"
