@@ -67,7 +67,7 @@ MODEL_RESULTS := $(TB_BUILD)/results
 LONG_RESULTS  := $(ROOT)/build/dv/results-long
 
 .PHONY: all build run test test-model-only test-long model-only study study-grid determinism summary \
-        sweep clean FORCE
+        sweep sweep-summary clean FORCE
 
 all: test
 
@@ -296,7 +296,18 @@ sweep:
 	  '$(DV_DIR)/tb/run_test.sh $(SWEEP_DIR)/$$0/sweep.list $$1 $(DV_BUILD)/$$0/lx_tb $(SWEEP_DIR)/$$0'
 
 # Count
+	@$(MAKE) --no-print-directory -f $(DV_DIR)/Makefile sweep-summary SWEEP_SETS="$(SWEEP_SETS)"
+
+# Matching reports of the dumps, then the count over every set of SWEEP_SETS
+sweep-summary:
 	@shopt -s nullglob; \
+	for dump in $(addsuffix /*.match,$(addprefix $(SWEEP_DIR)/,$(SWEEP_SETS))); do \
+	  name=$$(basename $$dump .match); \
+	  log=$${dump%.match}.report; \
+	  if python3 $(DV_DIR)/scripts/match_report.py $$dump > $$log 2>&1; then status=PASS; else status=FAIL; fi; \
+	  echo "$$status match_report_$$name $$log" > $$(dirname $$dump)/match_report_$$name.result; \
+	  printf '%-4s %s\n' $$status match_report_$$name; \
+	done; \
 	results=($(addsuffix /*.result,$(addprefix $(SWEEP_DIR)/,$(SWEEP_SETS)))); \
 	for result in "$${results[@]}"; do \
 	  read -r status name log < $$result; \
