@@ -262,7 +262,7 @@ SWEEP_SETS    ?= 8_1_10 16_4_12 64_4_12
 SWEEP_MAP     ?= 8_1_10:8_1_10 16_4_12:16_4_12 16_4_14:16_4_12 24_4_16:16_4_12 64_4_12:64_4_12
 SWEEP_EXCLUDE ?= $(DV_DIR)/tests/cases/sweep_exclude.list
 SWEEP_JOBS    ?= 3
-SWEEP_DIR     := $(DV_BUILD)/sweep
+SWEEP_DIR     ?= $(DV_BUILD)/sweep
 
 sweep:
 	@test -n "$(SWEEP_SEEDS)" || { echo "sweep: set SWEEP_SEEDS"; exit 2; }
