@@ -639,6 +639,70 @@ at 64_4_12 with 15,419 request checks, 32,796 refreshes used, 7,649 dropped and 
 operations. The re-sync run passed with 1,536 matchings checked over 1,539 running slots, 10
 resync events and one sync loss.
 
+2.1 Seed Sweep
+--------------
+
+``make -C dv sweep`` runs the random tests of ``dv/tests/cases/top.list`` on other seeds, outside
+CI. For each set of SWEEP_SETS it writes the list lines of the sets mapped to it (SWEEP_MAP) under
+the build folder, one line for every seed of SWEEP_SEEDS with the seed column replaced, and runs
+them SWEEP_JOBS at a time on the harness of that set with the bound checkers on.
+``make -C dv sweep-summary`` then runs the match-size report of every dump, as ``make test`` does,
+and ends with the count of passed and failed runs. A failed run of a test named in
+``dv/tests/cases/known_issues.list`` is counted apart.
+
+A test listed at 8_1_10 or 64_4_12 runs at its own set, and the tests listed at 16_4_12, 16_4_14
+and 24_4_16 run at 16_4_12. The tests at 11_3_15, 13_2_11, 37_3_13 and 8_1_16 are not swept. A
+test is swept when its scenario draws traffic, errors, events or register data from the seed.
+``register_map_sweep_*`` are swept because the data and strobes of their second pass come from
+the seed and every read is compared with the model, although their output digest does not change
+with it. The tests left out are named in ``dv/tests/cases/sweep_exclude.list`` and in the table
+below.
+
+=======================================  ===========================================================
+Test                                     Reason
+=======================================  ===========================================================
+``mc_all_equal_weights``                 Directed. Every input is given a class 0 broadcast cell
+                                         every 2·PORTS slots, and nothing is drawn from the seed.
+                                         Seeds 1001 and 1002 gave the same output digest at 16_4_12.
+``fibers_skew_cancelled_reset_24_4_16``  Its grant fibers of 7 to 39 cycles skew the ports by 32
+                                         cycles, beyond the launch offset range of 2·S (24 cycles at
+                                         S = 12). The harness stops it at cycle 0 at 16_4_12.
+=======================================  ===========================================================
+
+The last sweep ran on the RTL and harness of commit 6ff2771 with seeds 1001 to 1020, which no list
+had used before, in two batches of ten. The machine was shared with layouts, and three runs went
+at a time. The second batch was run with the command below, and the first in the same way set by
+set with SWEEP_SEEDS of 1001 to 1010::
+
+   make -C dv sweep SWEEP_SEEDS="1011 1012 1013 1014 1015 1016 1017 1018 1019 1020" \
+     SWEEP_DIR=$PWD/build/dv/sweep-1011
+
+The results are given in the table below. The runs count the match-size reports of
+``unicast_bernoulli_64_4_12``, one per seed.
+
+========  =====  ==================  ====  ======  ======  ============
+Set       Tests  Seeds               Runs  Passed  Failed  Known issues
+========  =====  ==================  ====  ======  ======  ============
+8_1_10    55     1001 to 1010        550   550     0       0
+8_1_10    55     1011 to 1020        550   550     0       0
+16_4_12   53     1001 to 1010        530   530     0       0
+16_4_12   53     1011 to 1020        530   530     0       0
+64_4_12   21     1001 to 1010        220   201     0       19
+64_4_12   21     1011 to 1020        220   200     0       20
+========  =====  ==================  ====  ======  ======  ============
+
+Every run passed except the listed known issues. ``mc_target_hol_latency_j8`` fails at cycle 0 on
+every seed, because the study names no load at which pure WBA reaches a mean HOL time of ten
+slots. ``mc_target_cell_delay_j8`` failed on 19 of the 20 seeds. On those seeds its mean cell delay
+at j = 8 was 1.155 to 1.237 times that of pure WBA on the same arrivals. Over all 20 seeds the
+ratio averaged 1.188, close to the study's 1.19, and seed 1010 passed at 1.137.
+``throughput_uniform_95_load_short`` accepted 0.9983 to 0.9992 of the offered cells, and the
+unicast match size of ``unicast_bernoulli_64_4_12`` was 0.866 to 0.869 of the maximum.
+
+A first run at 16_4_12 with ``fibers_skew_cancelled_reset_24_4_16`` still included gave 530
+passed and 10 failed, the ten being that test on seeds 1001 to 1010, each stopped at cycle 0 by its
+fiber skew.
+
 3 Cover Points
 ==============
 
