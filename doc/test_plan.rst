@@ -744,7 +744,7 @@ voq_clamp_cycle             VOQ_CLAMP without the (i mod 2) cycle
 clear_meets_event           counter clear applied before the count of the same cycle
 ==========================  ================================================================
 
-2.1 Seed Sweep
+2.2 Seed Sweep
 --------------
 
 ``make -C dv sweep`` runs the random tests of ``dv/tests/cases/top.list`` on other seeds, outside
