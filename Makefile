@@ -127,7 +127,8 @@ synth_key       = $(shell { echo $1 $(UNITS_SET); cat $(call key_sources,$1) $(F
                     | sha256sum | cut -c1-16)
 
 .PHONY: all lint lint-wrappers elab test formal-long test-results test-summary test-one \
-        test-list check-flow synth synth-units synth-units-ten synth-glue pnr netlist-sim coverage formal mutants model clean FORCE
+        test-list check-flow synth synth-units synth-units-ten synth-glue pnr netlist-sim equiv \
+        coverage formal mutants model clean FORCE
 
 all: lint elab test
 
@@ -438,6 +439,79 @@ NETLIST_TEST ?=
 netlist-sim: check-flow
 	@dv/gate/netlist_checks.sh $(NETLIST) $(NETLIST_SET) $(BUILD_ROOT)/netlist-sim/$(NETLIST_SET) \
 	  "$(NETLIST_TEST)" $(COMPILE_JOBS)
+
+# ---- Equivalence (outside CI) ------------------------------------------------
+# make equiv EQUIV_REF=COMMIT proves each unit of EQUIV_UNITS unchanged between
+# the RTL of COMMIT and the working tree, at the layout build and with the
+# defines, slang options and macro black boxes of the flow. A unit that is not
+# proved equivalent fails in the summary, whether a counterexample was found or
+# not, so that every unit is reported.
+# EQUIV_MAP may name a file of renamed wires, one "unit gold_name gate_name" a
+# line, for renames that the _q suffix rule of scripts/equiv.tcl does not pair.
+EQUIV_REF            ?=
+EQUIV_UNITS          ?= $(PNR_UNITS)
+EQUIV_PORTS          ?= $(PNR_PORTS)
+EQUIV_CLASSES        ?= $(PNR_CLASSES)
+EQUIV_SLOT_CYCLES    ?= $(PNR_SLOT_CYCLES)
+EQUIV_MAP            ?=
+EQUIV_SEQ            ?= 2
+EQUIV_DEPTH          ?= 40
+EQUIV_TIMEOUT        ?= 1800
+EQUIV_SEARCH_TIMEOUT ?= 300
+EQUIV_DIR            ?= $(BUILD_ROOT)/equiv
+EQUIV_ABS             = $(abspath $(EQUIV_DIR))
+
+# A value of syn/config.mk at the equivalence build
+equiv_flow_value = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -s -f syn/config.mk \
+                     LX_PORTS=$(EQUIV_PORTS) LX_CLASSES=$(EQUIV_CLASSES) \
+                     LX_SLOT_CYCLES=$(EQUIV_SLOT_CYCLES) --eval='equiv-value: ; @echo $$($1)' equiv-value
+
+# The flow's synthesis script adds SYNTHESIS, the VCS compatibility mode and
+# --ignore-assertions to the options of config.mk.
+equiv:
+	@$(if $(EQUIV_REF),,echo "equiv: EQUIV_REF must name the reference commit"; exit 2)
+	@commit=$$(git rev-parse --verify --quiet '$(EQUIV_REF)^{commit}') \
+	  || { echo "equiv: $(EQUIV_REF) is not a commit"; exit 2; }; \
+	rm -rf $(EQUIV_DIR); \
+	mkdir -p $(EQUIV_DIR)/gold; \
+	git archive $$commit rtl | tar -x -C $(EQUIV_DIR)/gold; \
+	echo "-D SYNTHESIS --compat=vcs --ignore-assertions $$($(call equiv_flow_value,VERILOG_DEFINES)) \
+	  $$($(call equiv_flow_value,SYNTH_SLANG_ARGS))" > $(EQUIV_DIR)/slang_args; \
+	basename -s .lib $$($(call equiv_flow_value,ADDITIONAL_LIBS)) > $(EQUIV_DIR)/macros; \
+	echo "equiv: $(words $(EQUIV_UNITS)) units at $(EQUIV_PORTS)/$(EQUIV_CLASSES)/$(EQUIV_SLOT_CYCLES)" \
+	  "against $$(git rev-parse --short $$commit)"
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix equiv-unit-,$(EQUIV_UNITS))
+	@failed=0; \
+	for unit in $(EQUIV_UNITS); do \
+	  read -r seconds status < $(EQUIV_DIR)/$$unit/summary; \
+	  printf '%-12s %6s s  %s\n' $$unit $$seconds "$$status"; \
+	  [ "$${status%%,*}" = equivalent ] || failed=$$((failed + 1)); \
+	done; \
+	echo "equiv: $$(( $(words $(EQUIV_UNITS)) - failed )) equivalent, $$failed not proved"; \
+	[ $$failed -eq 0 ]
+
+equiv-unit-%: FORCE
+	@mkdir -p $(EQUIV_DIR)/$*
+	@rm -f $(EQUIV_DIR)/$*/result $(EQUIV_DIR)/$*/summary
+	@export TMPDIR=/tmp EQUIV_UNIT=$* EQUIV_WORK=$(EQUIV_ABS)/$* EQUIV_RESULT=$(EQUIV_ABS)/$*/result \
+	  EQUIV_GOLD_RTL=$(EQUIV_ABS)/gold/rtl EQUIV_GATE_RTL=$(abspath $(RTL_DIR)) \
+	  EQUIV_SLANG_ARGS="$$(cat $(EQUIV_DIR)/slang_args)" EQUIV_MACROS="$$(cat $(EQUIV_DIR)/macros)" \
+	  EQUIV_MAP=$(if $(EQUIV_MAP),$(abspath $(EQUIV_MAP))) EQUIV_SEQ=$(EQUIV_SEQ) \
+	  EQUIV_DEPTH=$(EQUIV_DEPTH) EQUIV_SEARCH_TIMEOUT=$(EQUIV_SEARCH_TIMEOUT); \
+	start=$$SECONDS; \
+	code=0; \
+	timeout -k 10 $(EQUIV_TIMEOUT) yosys -q -l $(EQUIV_DIR)/$*/yosys.log -c scripts/equiv.tcl \
+	  > /dev/null 2>&1 < /dev/null || code=$$?; \
+	seconds=$$((SECONDS - start)); \
+	if [ -s $(EQUIV_DIR)/$*/result ]; then \
+	  status=$$(cat $(EQUIV_DIR)/$*/result); \
+	elif [ $$code -eq 124 ]; then \
+	  status="undecided, timed out after $(EQUIV_TIMEOUT) s"; \
+	else \
+	  status="undecided, Yosys stopped with code $$code (see $(EQUIV_DIR)/$*/yosys.log)"; \
+	fi; \
+	echo "$$seconds $$status" > $(EQUIV_DIR)/$*/summary; \
+	echo "equiv $*: $$status in $$seconds s"
 
 # ---- Mutants -----------------------------------------------------------------
 # Every row of the mutant table is applied to its own copy of rtl/ and run
