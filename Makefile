@@ -461,6 +461,9 @@ EQUIV_SEARCH_TIMEOUT ?= 300
 EQUIV_DIR            ?= $(BUILD_ROOT)/equiv
 EQUIV_ABS             = $(abspath $(EQUIV_DIR))
 
+# PNR_UNITS lists the smallest unit first, so make -j takes the list reversed.
+reverse = $(if $1,$(call reverse,$(wordlist 2,$(words $1),$1)) $(firstword $1))
+
 # A value of syn/config.mk at the equivalence build
 equiv_flow_value = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -s -f syn/config.mk \
                      LX_PORTS=$(EQUIV_PORTS) LX_CLASSES=$(EQUIV_CLASSES) \
@@ -480,7 +483,7 @@ equiv:
 	basename -s .lib $$($(call equiv_flow_value,ADDITIONAL_LIBS)) > $(EQUIV_DIR)/macros; \
 	echo "equiv: $(words $(EQUIV_UNITS)) units at $(EQUIV_PORTS)/$(EQUIV_CLASSES)/$(EQUIV_SLOT_CYCLES)" \
 	  "against $$(git rev-parse --short $$commit)"
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix equiv-unit-,$(EQUIV_UNITS))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix equiv-unit-,$(call reverse,$(EQUIV_UNITS)))
 	@failed=0; \
 	for unit in $(EQUIV_UNITS); do \
 	  read -r seconds status < $(EQUIV_DIR)/$$unit/summary; \

@@ -40,7 +40,7 @@ proc read_side {side rtl_dir with_models} {
   flatten
   memory -nomap
   memory_map
-  opt_dff
+  opt_dff -nodffe -nosdff
   async2sync
   if {!$with_models} {
     foreach macro $::macros {
@@ -139,7 +139,8 @@ if {$open == 0} {
 # ---- Counterexample search ---------------------------------------------------
 # ABC runs a bounded search on the miter from an all-zero power-up state, with
 # every input free, reset included. A mismatch shows a real difference, while
-# none leaves the check undecided. X values are tied to zero on both sides.
+# none leaves the check undecided. X values are tied to zero after techmap,
+# which adds some of its own.
 read_side gold $::env(EQUIV_GOLD_RTL) 1
 design -stash gold_model
 read_side gate $::env(EQUIV_GATE_RTL) 1
@@ -148,9 +149,9 @@ design -copy-from gold_model -as gold gold
 design -copy-from gate_model -as gate gate
 miter -equiv -flatten gold gate miter
 hierarchy -top miter
-setundef -zero
 techmap
 opt -fast
+setundef -zero
 zinit -all
 dffunmap
 aigmap
