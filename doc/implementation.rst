@@ -198,32 +198,32 @@ lx_mcsel, the ten worst paths of the same link ran +131.5 ps to +136.7 ps along 
 ======================
 
 ``make synth SYNTH_PORTS=16`` synthesizes the whole top flat and times it with the allowance of
-section 2. The run on commit d55752a, whose design equals that of 6b4de81, made in a clean build
-folder on six cores of a machine that ran ``.ci/run`` on the other two, is summed up in the table
-below.
+section 2. The run on the release RTL of commit 735f1ec, made in a clean build folder beside two
+layouts, is summed up in the table below.
 
 =========================  =================================================
 Quantity                   Value
 =========================  =================================================
-Cells as synthesized       212,574
+Cells as synthesized       211,001
 Port buffers               1,212
-``repair_design`` buffers  14,594
-Cells after buffering      228,380
-Flops                      30,677
+``repair_design`` buffers  15,133
+Cells after buffering      227,346
+Flops                      30,695
 Register-file tiles        8 (one 128 x 64 tile for each VOQ bank)
 Setup allowance            256 ps
-Worst setup slack          +312.4 ps, data slot of lx_slot to parity of lx_xcfg
+Worst setup slack          +229.0 ps, missing-output count to request in lx_mcib
 Reset recovery / removal   +1,381.4 ps / +38.0 ps, reset net ideal
 Failing endpoints          none
-Yosys run time             7 minutes, peak 0.9 GB
+Yosys run time             7.4 minutes, peak 0.9 GB
 =========================  =================================================
 
-Every array over 1,024 bits maps to register-file tiles. The next worst paths run from the APB
-address into the event counters of lx_csr (+343.0 ps) and from the running flop of lx_slot to its
-configuration prelaunch flop (+345.8 ps). On commit 90198e4, before the allowance and the release
-changes, the same run gave 221,658 cells, 29,489 flops and a worst slack of +424.6 ps in lx_mcib.
-On commit 9a648cb, before the input-mask copies of lx_cred, it gave 228,107 cells and the same
-worst path.
+Every array over 1,024 bits maps to register-file tiles. The worst endpoints of the other units
+are in lx_csr (+290.6 ps, from the APB address into an event counter) and lx_slot (+346.0 ps,
+from its running flop to the configuration prelaunch flop). lx_mcib is unchanged by the release
+(section 6.4), but its worst path came out 83 ps tighter than in the run of commit d55752a, whose
+worst path ran from lx_slot to the parity of lx_xcfg at +312.4 ps, because the flat synthesis
+maps the renamed top differently. On commit 90198e4, before the allowance and the release changes,
+the same run gave 221,658 cells, 29,489 flops and a worst slack of +424.6 ps in lx_mcib.
 
 6 Layout at 16/4/12
 ===================
@@ -308,42 +308,61 @@ that the flow inserted after CTS and after global routing.
 Unit at 16/4/12                     Cells, synthesis  Die (um2)  Setup WC / BC    Hold WC / BC   BC insertion    Hold     Run time  Peak     Check
                                     / final                      (ps)             (ps)           (ps)            buffers            memory
 ==================================  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
-lx_crx                              34,796 / 42,090   11,196     +587.6 / +891.4  +71.5 / +32.9  122.4 to 148.5  441      46 min    11.5 GB  clean
+lx_crx                              36,354 / 43,819   11,206     +573.9 / +888.7  +67.3 / +34.2  125.5 to 149.1  527      59 min    11.6 GB  clean
 lx_mcib                             34,002 / 42,571   8,889      +49.1 / +393.4   +82.6 / +37.1  106.2 to 133.9  1,146    54 min    10.8 GB  clean
 lx_ctx                              33,784 / 39,024   9,492      +588.8 / +898.7  +95.9 / +34.3  107.5 to 133.4  201      47 min    10.9 GB  clean
-lx_mcsel                            23,828 / 26,286   5,554      +369.4 / +787.0  +84.1 / +34.5  83.6 to 105.6   89       32 min    7.4 GB   clean
-lx_ucm                              13,445 / 16,604   3,365      −36.1 / +645.8   +79.9 / +37.8  73.7 to 96.6    3        28 min    5.5 GB   fails
-lx_cred                             12,239 / 13,814   3,108      +237.7 / +754.3  +73.3 / +35.4  69.5 to 86.0    261      17 min    4.5 GB   clean
+lx_mcsel                            23,091 / 27,268   5,641      +364.5 / +793.9  +84.1 / +36.6  88.9 to 108.0   362      35 min    7.6 GB   clean
+lx_ucm                              14,103 / 17,338   3,502      +3.1 / +653.8    +84.4 / +35.8  85.3 to 98.3    16       51 min    9.5 GB   clean
+lx_cred                             10,631 / 13,559   3,070      +244.0 / +621.7  +76.6 / +35.7  68.7 to 83.8    232      19 min    4.6 GB   clean
 lx_csr                              7,544 / 8,735     2,056      +31.9 / +381.4   +75.7 / +39.3  68.2 to 79.0    25       9 min     3.7 GB   clean
 lx_merge (with the grant register)  5,913 / 8,188     1,636      +138.2 / +715.6  +77.9 / +36.0  68.4 to 81.8    167      48 min    6.2 GB   clean
 lx_xcfg                             6,099 / 6,897     1,799      +53.1 / +668.5   +69.1 / +38.6  72.2 to 84.2    2        10 min    3.1 GB   clean
 lx_voq_bank (one of 8)              3,898 / 4,786     2,236      +464.2 / +858.9  +72.4 / +36.1  71.3 to 90.4    136      6 min     2.8 GB   clean
-lx_slot                             2,173 / 3,059     740        +472.9 / +866.1  +75.5 / +38.5  59.9 to 69.6    22       4 min     2.0 GB   clean
+lx_slot                             2,210 / 3,088     755        +480.3 / +871.0  +77.6 / +36.9  59.7 to 68.2    15       4 min     2.2 GB   clean
 ==================================  ================  =========  ===============  =============  ==============  =======  ========  =======  =====
 
-Every clean row passes ``scripts/pnr_check.py``. lx_ctx, which stopped in CTS at the buffer limit
-under the earlier budgets (section 6.4), is laid out whole, and lx_crx needed 6,133 hold buffers
-under those budgets. Setup at WC is tighter than in section 6.4 wherever an input path is long
-(lx_mcib and lx_xcfg), because the input budget now starts at the tree's insertion delay.
-lx_voq_hist was also run clean on commit da150bd, whose SDC and design files equal those of fbc8faa
-(setup +259.5 / +488.0 ps, hold +82.5 / +38.3 ps, 2.8 minutes), but its build was not kept, so it
-has no row. lx_mcsel, lx_cred, lx_csr and lx_voq_bank were laid out on commit 105d954, whose design
-files and SDC equal those of fbc8faa, two runs at a time on four cores each. lx_csr keeps the least
-setup margin of the clean units at WC.
+Every row passes ``scripts/pnr_check.py``. lx_crx, lx_mcsel, lx_ucm, lx_cred and lx_slot were laid
+out on commit 735f1ec, two runs at a time on four cores each beside lighter simulation and
+synthesis jobs, because the release changed their logic (section 6.3). The other rows ran on
+commits fbc8faa and 105d954, whose design files and SDC are the same, and ``make equiv`` shows each
+of those units unchanged since then (section 6.4). lx_voq_hist was run clean on commit da150bd,
+whose design files and SDC are also the same (setup +259.5 / +488.0 ps, hold +82.5 / +38.3 ps,
+2.8 minutes), but its build was not kept, so it has no row. lx_ucm keeps the least setup margin at
+WC, and lx_csr the next least.
 
-6.3 lx_ucm
-----------
+6.3 Release Changes
+-------------------
 
-lx_ucm misses setup at WC in both attempts on the release RTL. The first took the port latency from
-its own tree after CTS (section 6.1), which lay about 40 ps below the tree's WC insertion delay.
-The second used the final port budgets (section 6.2) and failed on four endpoints (TNS −43.9 ps).
-Every failing path starts at an input bit of ``cred_ucm_in_mask`` and runs through the first grant
-and accept iteration into the accept flops. The SDC leaves 30 % of the cycle to the driving unit,
-but in the block that input comes straight from the mask-copy flops of lx_cred, whose path into
-lx_ucm is the worst of the linked top at 64/4/12 (section 3.1). The flow repaired it to +0.9 ps
-after global routing and detailed routing took the rest. No third attempt was made.
+lx_ucm missed setup at WC in two attempts on the RTL before the release. The second, with the
+final port budgets, failed by 36.1 ps on four endpoints (TNS −43.9 ps), every one on a path from
+the input port that carried the mask-copy flops of lx_cred through the first grant and accept
+iteration. The SDC leaves only 70 % of the cycle to such an input, although in the block it comes
+straight from flops. The copies therefore moved into lx_ucm, which loads them from the next value
+of the mask that lx_cred gives (``cred_ucm_in_mask_next``, an AND of three flops), so the port path
+now ends at a flop and the path from the copies to the grants stays inside the unit. No cycle at
+the ports of lx_top moved. lx_ucm then met timing at WC by +3.1 ps, and lx_cred shrank by the
+copies.
 
-6.4 Earlier Runs
+The other changes of the release are a rename of abbreviated identifiers of lx_pkg, flop names
+with a stage suffix in lx_mcsel, named widths in lx_csr, lx_xcfg and lx_ram_1r1w, and comments.
+Three units changed logic as well and were laid out again. lx_crx_lane resets four flops that steer
+its message checks, lx_slot keeps copies of only the configuration fields that it reads, and
+lx_mcsel no longer limits MC_J, which lx_csr already limits.
+
+6.4 Equivalence of the Kept Rows
+--------------------------------
+
+``make equiv EQUIV_REF=COMMIT`` reads each unit from the RTL of a commit and from the working tree
+at 16/4/12, with the defines, slang options and macro black boxes of the flow, and proves the two
+equal with the Yosys passes ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Internal wires
+that differ only by a ``_q`` suffix are paired before the proof. A unit that is not proved gets a
+bounded search for a counterexample, and only a proved unit passes. On the RTL of commit 735f1ec
+against that of 6ff2771, whose design files equal those of fbc8faa, the target proved every
+equivalence of lx_voq_hist (213), lx_voq_bank (1,498), lx_csr (3,755), lx_xcfg (1,461), lx_merge
+(3,032), lx_mcib (14,056) and lx_ctx (12,782) in 91 s on three jobs. lx_mcsel and lx_crx were not
+proved, as their logic changed (section 6.3).
+
+6.5 Earlier Runs
 ----------------
 
 The layouts of the RTL before the release changes, with every port timed from the ideal clock
@@ -387,7 +406,7 @@ those few cells. lx_cred changed only in comments and lint waivers. No layout wa
 7 Flow Speed
 ============
 
-The runs of lx_merge, lx_ucm, lx_mcsel, lx_mcib and lx_crx in section 6.4 were made two at a
+The runs of lx_merge, lx_ucm, lx_mcsel, lx_mcib and lx_crx in section 6.5 were made two at a
 time, each pinned to four of the eight cores with ``PNR_CORES=4``, with niced simulations on the
 same cores. The table below gives the wall and CPU minutes per 1,000 final cells of each step,
 read from the flow's step logs.
@@ -437,13 +456,16 @@ four cores. No run had all eight cores, because two layouts ran side by side. ``
 was not changed for speed, and lower utilization and density (for example 45 % and 0.60), which
 would lower the track usage of the dense units, were not run.
 
-The runs of section 6.2 were made the same way, two at a time on four cores each, with no other
-load beyond short timing scripts. They are two to three times faster. For the final cells of
-section 6.2, lx_ctx took 47.2 minutes (49,600 cells an hour), lx_crx 45.5 minutes (55,500 an
-hour), lx_mcib 53.7 minutes (47,600 an hour) and the dense lx_ucm 28.5 minutes (35,000 an hour),
-so the goal of one hour for 30,000 cells is met by these units. The runs of section 6.4 carried
-thousands more hold buffers on the input paths than the port budgets of section 6.1 leave. The
-step times of the new runs were not broken down as in the tables above.
+The runs of commit fbc8faa in section 6.2 were made the same way, two at a time on four cores
+each, with no other load beyond short timing scripts. They are two to three times faster. lx_ctx
+took 47.2 minutes for 39,024 final cells (49,600 cells an hour), and on the RTL of that commit
+lx_crx took 45.5 minutes for 42,090 (55,500 an hour), lx_mcib 53.7 minutes for 42,571 (47,600 an
+hour) and the dense lx_ucm 28.5 minutes for 16,604 (35,000 an hour), so the goal of one hour for
+30,000 cells is met by these units. The runs of commit 735f1ec shared the machine with simulation,
+a 16-port synthesis and equivalence checks, and took longer (lx_crx 58.8 minutes for 43,819 cells,
+lx_ucm 51.1 minutes for 17,338). The runs of section 6.5 carried thousands more hold buffers on
+the input paths than the port budgets of section 6.1 leave. The step times of the new runs were
+not broken down as in the tables above.
 
 8 Gate Netlist Checks
 =====================

@@ -1221,13 +1221,16 @@ Commit   Set       Check             Test                                      R
 90198e4  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    746
 d55752a  16_4_12   reset from X                                                PASS    63
 d55752a  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    351
+735f1ec  16_4_12   reset from X                                                PASS    113
+735f1ec  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    1078
 =======  ========  ================  ========================================  ======  ========
 
 In the runs up to commit 3dd8591 every output was known from the first rising edge after time 0,
 one edge earlier than the check of section 6.1 requires. For commit 0d1e7d7 only the pass of the
 check was recorded, not the first edge. In the runs of commits 27e7cbf and 90198e4 every output was
-known from cycle 1, and their test times include the harness build. In the run of commit d55752a,
-whose design is the current one, every output was known from cycle 1. With ``NETLIST_TEST``
+known from cycle 1, and their test times include the harness build. In the runs of commits d55752a and
+735f1ec every output was known from cycle 1. The run of 735f1ec, the release RTL, shared the
+machine with two layouts, and its test time includes the harness build. With ``NETLIST_TEST``
 empty the script takes the first fanout-four mixed test of the list, so the 16-port netlist ran
 ``mc_bernoulli_fanout4_mixed_24_4_16`` with its seed and options. The run of ``mc_j_zero_8_1_10``
 on the netlist ends with the same output digest as its RTL run. The netlist of commit 9a648cb
