@@ -564,7 +564,8 @@ Commit                Wall time  test                 coverage  lint     mutants
 
 The 20,000-slot runs of ``make -C dv test-long`` took 2,427 s of wall time on commit ebb07e4, on
 four cores shared with other work. On commit 105d954 they took 4.5 minutes on four cores, with
-their builds made by an earlier run. Their results, and the result and time of the eight-port
+their builds made by an earlier run. On commit 735f1ec they took about 45 minutes with two niced
+jobs, builds and the WBA study included, beside layouts and a 64-port synthesis. Their results, and the result and time of the eight-port
 lx_mcsel proof of ``make formal-long``, are given in sections 2 and 5 of the Landler-XBS Crossbar
 Scheduler Test Plan. The link protocol model of ``make model`` takes about four minutes. The times
 of synthesis and layout are given with their runs in sections 3 to 7.

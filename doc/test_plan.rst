@@ -647,8 +647,9 @@ of the list, the four unit testbenches and the match-size report of
 ``unicast_bernoulli_90_64_4_10``. The lx_voq testbench passed
 at 64_4_12 with 15,419 request checks, 32,796 refreshes used, 7,649 dropped and 23,327 merged
 operations. The re-sync run passed with 1,536 matchings checked over 1,539 running slots, 10
-resync events and one sync loss. On commit 105d954 the whole list gave 17 passed and 0 failed,
-``mc_target_cell_delay_j8_long`` again failing as listed.
+resync events and one sync loss. On commits 105d954 and 735f1ec (the release RTL) the whole list gave 17 passed and 0
+failed, ``mc_target_cell_delay_j8_long`` again failing as listed (1.166 times pure WBA on
+735f1ec).
 
 2.1 Edges of the Specification
 ------------------------------
