@@ -40,9 +40,16 @@ foreach cell [get_cells *] {
   }
 }
 puts $checks "black boxes: [llength $black_boxes]"
-# The SDC leaves its setup allowance in a global variable
-if {[info exists ::wire_allowance]} {
-  puts $checks [format "setup allowance: %.1f" $::wire_allowance]
+# The allowance is read back from the timer as the setup uncertainty of the
+# worst path, so the report states what was applied, not what was asked for.
+# A report without a path leaves the line out, and units_report.py fails.
+with_output_to_variable worst_report {
+  report_checks -path_delay max -group_path_count 1 -format full_clock
+}
+if {[regexp {slack} $worst_report]} {
+  set allowance 0.0
+  regexp {(-?[0-9.]+)\s+-?[0-9.]+\s+clock uncertainty} $worst_report -> allowance
+  puts $checks [format "setup allowance: %.1f" [expr {abs($allowance)}]]
 }
 foreach name [lsort $black_boxes] {
   puts $checks "black box: $name"
