@@ -64,17 +64,19 @@ sources (lx_pkg and the wrappers) and the flow files, and a unit whose key is un
 3.1 Results
 -----------
 
-The run below is that of the target itself on the RTL of commit 8560210, whose design equals that
-of 6b4de81, with the allowance of section 2. Its units were sized as their RTL became final, on a
-machine of eight cores shared with simulation, and taken in by their keys. The last step
-(``make synth-units SYNTH_PORTS=64`` with every unit reused) linked and timed the top in about
-five minutes. The figures are those of ``syn/units_report.py``, which states the allowance of the
-link (256.0 ps).
+The run below is that of the target on the release RTL of commit 735f1ec, with the allowance of
+section 2, from a clean build folder on a machine of eight cores. Every unit was synthesized and
+sized again, because the rename of lx_pkg and the SDC of section 6.1 changed every key. The units
+took about 30 minutes with seven jobs, lx_mcsel last, and the link and its timing about
+20 minutes. The figures are those of ``syn/units_report.py``, which states the allowance of the
+link as read back from the timer (256.0 ps). An earlier link, on the RTL of commit 8560210 and the
+SDC before section 6.1, had its worst path at +10.8 ps, from the input-mask copies then kept in
+lx_cred into the unicast grants of lx_ucm.
 
-The whole top links with no failing endpoint at the slow corner. The ten worst paths, +10.8 ps to
-+10.9 ps, all run from one bit of the input-mask copies of lx_cred into the unicast grant flops of
-lx_ucm. Reset recovery is +1,368.3 ps and removal +47.8 ps from the reset synchronizer with an
-ideal reset net, which is the only net left over the limit of 32 loads (152,245 loads). Only
+The whole top links with no failing endpoint at the slow corner. The ten worst paths, all at
++3.6 ps, run inside lx_ucm from the match valid copies through one grant iteration into the grant
+flops. Reset recovery is +1,368.3 ps and removal +47.8 ps from the reset synchronizer with an
+ideal reset net, which is the only net left over the limit of 32 loads (152,445 loads). Only
 ``rst_n`` into the synchronizer is a false path.
 
 The size of each unit is given in the table below. The row of the whole top gives the buffers of
@@ -83,19 +85,19 @@ both kinds together.
 ===============================  =========  ============  =========================  =======  ======
 Unit at 64/4/12                  Cells      Port buffers  ``repair_design`` buffers  Flops    Macros
 ===============================  =========  ============  =========================  =======  ======
-lx_mcsel                         415,183    8,701         34,960                     12,235   0
-lx_voq                           377,402    20,687        21,873                     68,051   32
+lx_mcsel                         415,938    8,656         32,527                     12,235   0
+lx_voq                           379,644    20,688        22,729                     68,051   32
 lx_mcib                          303,638    18,959        17,928                     33,904   0
 lx_ctx                           300,822    12,570        19,891                     47,919   0
-lx_ucm                           269,257    18,411        14,624                     8,332    0
-lx_crx                           220,180    12,575        14,933                     43,132   0
+lx_ucm                           276,843    17,991        15,966                     8,852    0
+lx_crx                           214,381    12,575        13,054                     43,132   0
 lx_merge                         86,730     10,227        6,542                      5,499    0
-lx_cred                          47,247     2,129         2,889                      5,923    0
+lx_cred                          44,956     1,666         2,747                      5,475    0
 lx_xcfg                          38,160     601           2,985                      4,625    0
-lx_csr                           16,032     1,763         708                        2,392    0
-lx_slot                          6,758      872           382                        905      0
+lx_csr                           16,067     1,762         736                        2,392    0
+lx_slot                          6,635      872           255                        905      0
 lx_top glue, reset synchronizer  5                                                   2        0
-Whole top                        2,081,414  245,210                                  232,919  32
+Whole top                        2,083,819  241,927                                  232,991  32
 ===============================  =========  ============  =========================  =======  ======
 
 The worst endpoint in each unit, from any start, is given in the table below, both with the
@@ -105,21 +107,20 @@ budgets.
 ===============================  ================  =================  ==========================================
 Unit at 64/4/12                  Slack alone (ps)  Slack linked (ps)  Worst path linked
 ===============================  ================  =================  ==========================================
-lx_mcsel                         +195.6            +195.6             valid flag copy to rank
-lx_voq                           +385.0            +385.0             register-file read to two-or-more flag
+lx_mcsel                         +213.8            +213.8             pair sums to threshold
+lx_voq                           +368.6            +368.6             register-file read to nonzero flag
 lx_mcib                          +269.9            +269.9             announce queue to missing-output count
 lx_ctx                           +654.0            +526.3             final matching of lx_merge to message
                                                                       entry
-lx_ucm                           +78.4             +10.8              input-mask copy of lx_cred to unicast
-                                                                      grant
-lx_crx                           +655.3            +560.8             running of lx_slot to the QUIET_SLOTS
+lx_ucm                           +3.6              +3.6               match valid copy to unicast grant
+lx_crx                           +656.0            +477.6             running of lx_slot to the QUIET_SLOTS
                                                                       copy
-lx_merge                         +314.8            +171.5             start of lx_slot to the reserved data
+lx_merge                         +314.8            +164.9             start of lx_slot to the reserved data
                                                                       slot
-lx_cred                          +526.4            +411.7             final matching to output mask
+lx_cred                          +452.3            +339.2             final matching to credit
 lx_xcfg                          +263.3            +103.8             data slot of lx_slot to parity
-lx_csr                           +272.4            +272.4             event counter carry
-lx_slot                          +700.3            +301.5             running to configuration prelaunch
+lx_csr                           +223.5            +223.5             event counter carry
+lx_slot                          +726.7            +291.5             running to configuration prelaunch
 lx_top glue, reset synchronizer                    +1,311.9           synchronizer
 Whole top                                          none fails
 ===============================  ================  =================  ==========================================
@@ -127,7 +128,10 @@ Whole top                                          none fails
 The whole top exceeds the cell estimate of row R8 of the Landler-XBS Crossbar Scheduler Design
 Review, because the largest structures (the minimum trees and pairwise rank of lx_mcsel, the
 request flags of lx_voq, the grant message buffers of lx_ctx and the 64 x 64 masks of lx_ucm) were
-not reduced. An earlier link, on the RTL of commit cfbabd9, had 1,954,596 cells with buffers.
+not reduced. Earlier links had 1,954,596 cells with buffers (commit cfbabd9) and 2,081,414 cells
+(commit 8560210). With the input-mask copies and their capture strobes, lx_ucm gained 520 flops
+and lx_cred lost 448. The worst path of the link is now inside lx_ucm, whose layout at 16/4/12
+meets timing (section 6.2).
 
 3.2 Paths fixed for the allowance
 ---------------------------------
