@@ -927,17 +927,17 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
-on the RTL and harness of commit 5b8bffe, restricted to two cores shared with the other five
-targets and with two layouts. Its time is given in section 9.2 of the Landler-XBS Crossbar
-Scheduler Implementation. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
+on commit af11c37, whose RTL is the release RTL of 735f1ec, from a clean clone on eight cores
+shared with the other five targets. Every test of the list at 8_1_10 and 24_4_16 passed and was
+merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               418          418         100.0%
-Branches            440          440         100.0%
-Excluded points     34
-Cover points hit    31           31
+Lines               465          465         100.0%
+Branches            468          468         100.0%
+Excluded points     18
+Cover points hit    34           34
 ==================  ===========  ==========  ========
 
 Every line and branch is covered after exclusions. The line of lx_voq_bank.sv that a VOQ
@@ -1013,7 +1013,9 @@ of the current RTL, beside other builds on a machine at a load of 20 to 30 on ei
 induction step passed after four and a half minutes, but its base case was still at step 11 of 14
 when the limit of 3,600 s stopped it, so the task failed undecided. On commit 105d954, with the
 same lx_mcsel, it passed in 669 s of wall time on a core of its own, while simulation and
-synthesis ran on the other seven cores.
+synthesis ran on the other seven cores. On commit 735f1ec, the release RTL, whose lx_mcsel no
+longer limits MC_J (the harness takes every 7-bit j as driven), it passed in 603 s on
+an otherwise idle machine.
 
 5.1 VOQ Bank, Lane Buffer and Grant Launch
 ------------------------------------------

@@ -59,17 +59,16 @@ Crossbar Scheduler Test Plan.
 
 ## 3 Measured results
 
-The results are given in the table below, each with the make target that measured it and the
-commit of the RTL it ran on. Runs on the default build are at 64/4/12. The current design is that
-of commit fbc8faa, and where a figure has not been read again since an earlier commit, that
-commit is named. Commits 6b4de81, 8560210 and d55752a differ from fbc8faa only in lx_cred, which
-now forms its input mask once for the mask and for the copies kept for lx_ucm. A Yosys
-equivalence check found the two forms of lx_cred equal at 8/1/10 and 16/4/12. Commit 9d742f4
-also lacks those copies.
+This is release 1.0. Its design is that of commit 735f1ec, on which the release runs of the
+table below were made. Later commits change only documents and the timing report of
+`make synth-units`. Each figure names the make target that measured it and the commit of the RTL
+it ran on. Runs on the default build are at 64/4/12. Figures of earlier commits were not measured
+again, and the design changes since them leave every cycle at the ports of lx_top unchanged.
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
-| Grant words, configuration bus and `irq_o` equal to the reference model on every cycle | 237 passed, 0 failed | `make test` | fbc8faa |
+| Grant words, configuration bus and `irq_o` equal to the reference model on every cycle | 253 passed, 0 failed (178 top-level, the match-size report and the unit testbenches), the two listed known issues failing as listed | `make test` | af11c37 |
+| Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
 | Request-to-earliest-grant latency fixed, at most three slots | three slots for every isolated request | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
 | No word that carries cells held short across CFG_LEAD rises | none in any top-level test | `make test` (`lead_*` and the harness word check) | 6b4de81 |
 | Unicast at 95 % load, 4,000 slots, accepted ≥ 94 % of offered | 0.9986, mean VOQ occupancy 23.8 and 26.7 cells per input (first and second half) | `make test` (`throughput_uniform_95_load_short`) | 6b4de81 |
@@ -81,49 +80,49 @@ also lacks those copies.
 | Highest multicast load at which pure WBA keeps mean cell delay under ten slots | 0.748, 9.76 slots | `make -C dv study` | ef74056 |
 | j = 8 within 15 % of pure WBA at that load, model | 11.60 slots, 1.19 times pure WBA, missed | `make -C dv study`, `make -C dv study-grid` | ef74056 |
 | The same on the RTL, same arrivals, 3,000 slots | 1.208, missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 |
-| The same over 20,000 slots | 1.166, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | ebb07e4, 9d742f4, 105d954 |
-| Runs of `dv/tests/cases/long.list` and the 64-port unit testbenches | 17 passed, 0 failed | `make -C dv test-long` | 105d954 |
-| Line and branch coverage after exclusions | 100.0 % of 459 lines, 100.0 % of 466 branches, 34 of 34 cover points | `make coverage` | fbc8faa |
-| Formal proofs, k-induction with a cover task each | 10 of 10 tasks passed | `make formal` | fbc8faa |
-| Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 669 s | `make formal-long` | 105d954 |
-| 30 one-line RTL mutants | 26 killed, 4 proved equivalent, none waived | `make mutants` | fbc8faa |
+| The same over 20,000 slots | 1.166, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 735f1ec |
+| Runs of `dv/tests/cases/long.list` and the 64-port unit testbenches | 17 passed, 0 failed | `make -C dv test-long` | 735f1ec |
+| Line and branch coverage after exclusions | 100.0 % of 465 lines, 100.0 % of 468 branches, 34 of 34 cover points | `make coverage` | af11c37 |
+| Formal proofs, k-induction with a cover task each | 10 of 10 tasks passed | `make formal` | af11c37 |
+| Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 603 s on an idle machine | `make formal-long` | 735f1ec |
+| 30 one-line RTL mutants | 26 killed, 4 proved equivalent, none waived | `make mutants` | af11c37 |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
-| CI on eight cores, within half an hour | 560 s | `.ci/run` | 56e1f7c |
+| CI on eight cores, within half an hour | 533 s (clean clone, empty HOME) | `.ci/run` | af11c37 |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
-| Gate netlist of the whole top at 16/4/12 | 2 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 105d954 |
-| Whole top at 16/4/12, slow corner, before placement, 256 ps allowance | worst setup slack +312.4 ps | `make synth SYNTH_PORTS=16` | 105d954 |
-| Whole top at 64/4/12, slow corner, before placement, 256 ps allowance | worst setup slack +10.8 ps, 2,081,414 cells | `make synth-units` | 8560210 |
+| Gate netlist of the whole top at 16/4/12 | 2 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 735f1ec |
+| Whole top at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +229.0 ps | `make synth SYNTH_PORTS=16` | 735f1ec |
+| Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement | worst setup slack +160.3 ps | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
-| Layout at 16/4/12, unit by unit, final port budgets | every unit clean but lx_ucm, which misses setup at WC by 36.1 ps | `make pnr` | fbc8faa, 105d954 |
-| Layout speed on four cores, two runs side by side | 47,600 to 55,500 cells an hour (lx_ctx, lx_crx, lx_mcib), 35,000 (lx_ucm) | `make pnr` | fbc8faa |
+| Layout at 16/4/12, unit by unit, final port budgets | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
 Landler-XBS Crossbar Scheduler Test Plan, and every synthesis, layout and CI run in sections 3 to
-9 of the Landler-XBS Crossbar Scheduler Implementation.
+9 of the Landler-XBS Crossbar Scheduler Implementation. The layout rows of units that the release
+did not change were kept after `make equiv` proved those units unchanged (implementation,
+section 6.4).
 
 ## 4 Known issues
 
-This is not release 1.0. Every feature of the requirements is built and tested at the top level,
-but lx_ucm is not yet laid out clean at 16/4/12 with the final port budgets. The first three
-items below are failing tests that `dv/tests/cases/known_issues.list` also names, so
-`make test` and `make -C dv test-long` report them apart and do not fail on them.
+The items below hold no data corruption or hang. The first three are failing tests that
+`dv/tests/cases/known_issues.list` also names, so `make test` and `make -C dv test-long` report
+them apart and do not fail on them.
 
 - `mc_target_cell_delay_j8` fails because the RTL at j = 8 misses the 15 % limit against pure WBA
-  (section 3), and no a, f pair of the model's grid meets it (specification, section 9.4).
-- `mc_target_cell_delay_j8_long` fails for the same reason over 20,000 slots.
+  (1.21 at WEIGHT_A 15, WEIGHT_F 1 and load 0.748, section 3), and no a, f pair of the model's
+  grid meets it (specification, section 9.4).
+- `mc_target_cell_delay_j8_long` fails for the same reason over 20,000 slots (1.17).
 - `mc_target_hol_latency_j8` fails because the mean HOL time alone (first HOL matching to retire)
   never reaches ten slots at any load, so that reading of the target names no load.
-- lx_ucm misses setup at WC after two attempts. Every failing path starts at the input mask from
-  lx_cred, which the SDC budgets like every other input (implementation document, section 6.3).
 - Timing at 64 ports is met only before placement, with cell delays, an ideal clock and reset and
-  the setup allowance for wires and skew. The path from lx_cred into the unicast grants of lx_ucm
-  keeps the least of it. No unit is placed at 64 ports.
+  the setup allowance for wires and skew. The grant iteration of lx_ucm keeps the least of it
+  (+3.6 ps), and so does its layout at 16/4/12 (+3.1 ps at WC). No unit is placed at 64 ports.
 - The ten-cycle build is timed at 64 ports only on the path of the pick and the merge (design
   review rows R12 to R14), because the other eight units are black boxes in that link.
 - The block at 64 ports exceeds the cell estimate of row R8 of the design review, because its
   largest structures were not reduced.
 - The line cards of the harness are given their own fiber delays, so the way a line card learns
-  them is not modelled.
+  them is not modelled. While it acknowledges a restart, a line card sends its first four
+  announces in turn rather than one announce in every message.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2). The
@@ -172,7 +171,9 @@ Outside CI run the 20,000-slot runs, the 64/4/10 runs and the 64-port unit testb
 (`make -C dv study-grid`), the link protocol model (`make model`, which needs the Debian package
 rumur), synthesis (`make synth` flat, `make synth-units` unit by unit and linked, and
 `make synth-units-ten` for lx_mcib, lx_mcsel and lx_merge at ten-cycle slots), layout
-(`make pnr`) and the gate netlist checks (`make netlist-sim`, on the netlist of `make synth`).
+(`make pnr`), the per-unit equivalence against an earlier commit (`make equiv EQUIV_REF=COMMIT`),
+the seed sweep (`make -C dv sweep SWEEP_SEEDS=...`) and the gate netlist checks
+(`make netlist-sim`, on the netlist of `make synth`).
 
 The whole top is over 40,000 cells, so layout runs at 16 ports, unit by unit, from one config
 (`syn/config.mk`) and one SDC (`syn/constraints.sdc`), with lx_voq laid out by its bank and its
