@@ -51,28 +51,27 @@ module lx_slot
     offset_t [PORTS-1:0]         launch_offset;
   } slot_cfg_t;
 
-  localparam slot_cfg_t SLOT_CFG_RESET = {
-    CFG_RESET.enable,
-    CFG_RESET.sync_tolerance,
-    CFG_RESET.sync_confirm,
-    CFG_RESET.sync_loss,
-    CFG_RESET.cfg_delay,
-    CFG_RESET.cfg_lead,
-    CFG_RESET.launch_offset
-  };
+  // The fields that lx_slot does not read are dropped here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_cfg_t slot_fields(input lx_cfg_t cfg);
+    return {
+      cfg.enable,
+      cfg.sync_tolerance,
+      cfg.sync_confirm,
+      cfg.sync_loss,
+      cfg.cfg_delay,
+      cfg.cfg_lead,
+      cfg.launch_offset
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam slot_cfg_t SLOT_CFG_RESET = slot_fields(CFG_RESET);
 
   slot_cfg_t cfg_d;
   slot_cfg_t cfg_q;
 
-  assign cfg_d = {
-    csr_all_cfg_ahead.enable,
-    csr_all_cfg_ahead.sync_tolerance,
-    csr_all_cfg_ahead.sync_confirm,
-    csr_all_cfg_ahead.sync_loss,
-    csr_all_cfg_ahead.cfg_delay,
-    csr_all_cfg_ahead.cfg_lead,
-    csr_all_cfg_ahead.launch_offset
-  };
+  assign cfg_d = slot_fields(csr_all_cfg_ahead);
 
   // Only the fields read here are copied. The copy is kept apart from the
   // active register of lx_csr, which has the same next value.
