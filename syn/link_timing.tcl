@@ -42,14 +42,16 @@ foreach cell [get_cells *] {
 puts $checks "black boxes: [llength $black_boxes]"
 # The allowance is read back from the timer as the setup uncertainty of the
 # worst path, so the report states what was applied, not what was asked for.
-# A report without a path leaves the line out, and units_report.py fails.
+# The timer prints no uncertainty line when none is set, so a missing line
+# counts as zero only where the SDC sets none. Otherwise the line is left out,
+# and units_report.py fails.
 with_output_to_variable worst_report {
   report_checks -path_delay max -group_path_count 1 -format full_clock
 }
-if {[regexp {slack} $worst_report]} {
-  set allowance 0.0
-  regexp {(-?[0-9.]+)\s+-?[0-9.]+\s+clock uncertainty} $worst_report -> allowance
+if {[regexp {(-?[0-9.]+)\s+-?[0-9.]+\s+clock uncertainty} $worst_report -> allowance]} {
   puts $checks [format "setup allowance: %.1f" [expr {abs($allowance)}]]
+} elseif {[regexp {slack} $worst_report] && !($::before_placement && $::slot_cycles != 10)} {
+  puts $checks "setup allowance: 0.0"
 }
 foreach name [lsort $black_boxes] {
   puts $checks "black box: $name"
