@@ -68,7 +68,7 @@ The run below is that of the target on the release RTL of commit 735f1ec, with t
 section 2, from a clean build folder on a machine of eight cores. Every unit was synthesized and
 sized again, because the rename of lx_pkg and the SDC of section 6.1 changed every key. The units
 took about 30 minutes with seven jobs, lx_mcsel last, and the link and its timing about
-20 minutes. The figures are those of ``syn/units_report.py``, which states the allowance of the
+four minutes when run again with every unit reused. The figures are those of ``syn/units_report.py``, which states the allowance of the
 link as read back from the timer (256.0 ps). An earlier link, on the RTL of commit 8560210 and the
 SDC before section 6.1, had its worst path at +10.8 ps, from the input-mask copies then kept in
 lx_cred into the unicast grants of lx_ucm.
@@ -365,6 +365,10 @@ against that of 6ff2771, whose design files equal those of fbc8faa, the target p
 equivalence of lx_voq_hist (213), lx_voq_bank (1,498), lx_csr (3,755), lx_xcfg (1,461), lx_merge
 (3,032), lx_mcib (14,056) and lx_ctx (12,782) in 91 s on three jobs. lx_mcsel and lx_crx were not
 proved, as their logic changed (section 6.3).
+
+After its layout, lx_slot took the fields of its configuration copy through one function instead
+of two lists. ``make equiv EQUIV_REF=735f1ec`` proved lx_slot unchanged (831 of 831), so its row
+of section 6.2 stands.
 
 6.5 Earlier Runs
 ----------------

@@ -60,8 +60,8 @@ Crossbar Scheduler Test Plan.
 ## 3 Measured results
 
 This is release 1.0. Its design is that of commit 735f1ec, on which the release runs of the
-table below were made. Later commits change only documents and the timing report of
-`make synth-units`. Each figure names the make target that measured it and the commit of the RTL
+table below were made. Later commits change documents, the timing report of
+`make synth-units` and one form of lx_slot that `make equiv` proves unchanged. Each figure names the make target that measured it and the commit of the RTL
 it ran on. Runs on the default build are at 64/4/12. Figures of earlier commits were not measured
 again, and the design changes since them leave every cycle at the ports of lx_top unchanged.
 
