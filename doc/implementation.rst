@@ -67,9 +67,9 @@ sources (lx_pkg and the wrappers) and the flow files, and a unit whose key is un
 The run below is that of the target on the release RTL of commit 735f1ec, with the allowance of
 section 2, from a clean build folder on a machine of eight cores. Every unit was synthesized and
 sized again, because the rename of lx_pkg and the SDC of section 6.1 changed every key. The units
-took about 30 minutes with seven jobs, lx_mcsel last, and the link and its timing about
-four minutes when run again with every unit reused. The figures are those of ``syn/units_report.py``, which states the allowance of the
-link as read back from the timer (256.0 ps). An earlier link, on the RTL of commit 8560210 and the
+took about 30 minutes with seven jobs, lx_mcsel last, and the link and its timing about four
+minutes when run again with every unit reused. The figures are those of ``syn/units_report.py``,
+which states the allowance of the link as read back from the timer (256.0 ps). An earlier link, on the RTL of commit 8560210 and the
 SDC before section 6.1, had its worst path at +10.8 ps, from the input-mask copies then kept in
 lx_cred into the unicast grants of lx_ucm.
 
