@@ -211,7 +211,7 @@ module lx_ctx_port_formal
                                            + COUNTDOWN_W'(offset);
         launch_q[build_entry_q].age <= COUNTDOWN_W'(1);
         launch_q[build_entry_q].offset <= offset;
-        launch_q[build_entry_q].uc <= in_grant.uc;
+        launch_q[build_entry_q].uc <= in_grant.uc[0];
         launch_q[build_entry_q].restart <= !live;
       end
     end

@@ -128,8 +128,8 @@ module lx_merge_formal
     for (int output_port = 0; output_port < PORTS; output_port++) begin
       for (int input_port = 0; input_port < PORTS; input_port++) begin
         claims[output_port][input_port] = in_grant[input_port].mc_served[output_port]
-            || (in_grant[input_port].uc.valid
-                && (in_grant[input_port].uc.port == PORT_W'(output_port)));
+            || (in_grant[input_port].uc[0].valid
+                && (in_grant[input_port].uc[0].port == PORT_W'(output_port)));
       end
     end
   end
@@ -138,7 +138,7 @@ module lx_merge_formal
     always_comb begin
       if (rst_n) begin
         output_one_source : assert ((claims[port] & (claims[port] - 1'b1)) == '0);
-        input_one_kind : assert (!(in_grant[port].uc.valid && (in_grant[port].mc_served != '0)));
+        input_one_kind : assert (!(in_grant[port].uc[0].valid && (in_grant[port].mc_served != '0)));
       end
     end
   end
@@ -207,7 +207,7 @@ module lx_merge_formal
   // proof is not vacuous.
   always_comb begin
     if (rst_n && info.valid) begin
-      mixed_matching : cover (in_grant[0].uc.valid && (in_grant[1].mc_served != '0));
+      mixed_matching : cover (in_grant[0].uc[0].valid && (in_grant[1].mc_served != '0));
     end
     if (rst_n && merge_cycle) begin
       reserve_above_meant : cover (u_merge.reserve_q && !meant_above);

@@ -72,12 +72,12 @@ module lx_ctx_port
     entry_d.stamp           = timer + STAMP_W'(1) + STAMP_W'(slot_ctx_offset);
     entry_d.echo_seq        = echo_seq;
     entry_d.restart         = ~merge_all_live;
-    entry_d.uc_valid        = merge_all_in_grant.uc.valid;
+    entry_d.uc_valid        = merge_all_in_grant.uc[0].valid;
     entry_d.offset          = slot_ctx_offset;
     entry_d.mc_expected_seq = mcib_ctx_status.expected_seq;
-    if (merge_all_in_grant.uc.valid) begin
-      entry_d.uc_port  = merge_all_in_grant.uc.port;
-      entry_d.uc_class = merge_all_in_grant.uc.cls;
+    if (merge_all_in_grant.uc[0].valid) begin
+      entry_d.uc_port  = merge_all_in_grant.uc[0].port;
+      entry_d.uc_class = merge_all_in_grant.uc[0].cls;
     end
     if (mcib_ctx_status.hol_valid) begin
       entry_d.mc_hol     = 1'b1;

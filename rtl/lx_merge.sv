@@ -275,10 +275,12 @@ module lx_merge
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         in_grant_d[input_port].mc_served[output_port] = mc_keep[output_port][input_port];
       end
+      in_grant_d[input_port].mc_subslot = '0;
+      in_grant_d[input_port].uc[1] = '0;
       if (uc_keep[input_port]) begin
-        in_grant_d[input_port].uc = ucm_merge_match[input_port];
+        in_grant_d[input_port].uc[0] = ucm_merge_match[input_port];
       end else begin
-        in_grant_d[input_port].uc = '0;
+        in_grant_d[input_port].uc[0] = '0;
       end
       idle_d[input_port] = !uc_keep[input_port] && !(|in_grant_d[input_port].mc_served);
     end

@@ -33,9 +33,12 @@ package lx_pkg;
   // Scheduler constants
   // ---------------------------------------------------------------------------
   localparam int unsigned UC_ITERATIONS        = (SLOT_CYCLES - 3) / 2;
+  localparam int unsigned UC_ITERATIONS_FIRST  = (UC_ITERATIONS + 1) / 2;
   localparam int unsigned MERGE_CYCLE          = SLOT_CYCLES - 2;
   localparam int unsigned VOQ_COUNT_W          = 12;
   localparam int unsigned VOQ_COUNT_MAX        = (1 << VOQ_COUNT_W) - 1;
+  localparam int unsigned VOQ_LEVEL_W          = 3;
+  localparam int unsigned VOQ_LEVEL_MAX        = 4;
   localparam int unsigned INCREMENT_W          = 4;
   localparam int unsigned HISTORY_SLOTS        = 16;
   localparam int unsigned CREDIT_W             = 8;
@@ -57,6 +60,10 @@ package lx_pkg;
   localparam int unsigned DELAY_MAX            = 7;
   localparam int unsigned LEAD_W               = 4;
   localparam int unsigned LEAD_MAX             = SLOT_CYCLES - 2;
+  localparam int unsigned SUBSLOTS             = 2;
+  localparam bit          SPEEDUP_AVAILABLE    = (SLOT_CYCLES >= 12);
+  localparam int unsigned HALF_SLOT_CYCLES     = SLOT_CYCLES / 2;
+  localparam int unsigned SPEEDUP_LEAD_MAX     = HALF_SLOT_CYCLES - 2;
   localparam int unsigned OFFSET_W             = 6;
   localparam int unsigned OFFSET_MAX           = 2 * SLOT_CYCLES;
   localparam int unsigned LENGTH_PLAN          = 8;
@@ -120,6 +127,10 @@ package lx_pkg;
   localparam int unsigned GRANT_WORD2_MC_CLASS         = 27;
   localparam int unsigned GRANT_WORD2_MC_HOL_SEQ       = 23;
   localparam int unsigned GRANT_WORD2_MC_EXPECTED_SEQ  = 19;
+  localparam int unsigned GRANT_WORD2_UC_SECOND_VALID  = 18;
+  localparam int unsigned GRANT_WORD2_UC_SECOND_PORT   = 12;
+  localparam int unsigned GRANT_WORD2_UC_SECOND_CLASS  = 10;
+  localparam int unsigned GRANT_WORD2_MC_SUBSLOT       = 8;
 
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)
@@ -139,6 +150,7 @@ package lx_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TIMING        = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_MC_CTRL       = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_RESTART_CTRL  = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_MODE          = 12'h028;
   localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_LO  = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_HI  = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_ENABLE_LO = 12'h038;
@@ -158,6 +170,7 @@ package lx_pkg;
   localparam int unsigned BUILD_CLASSES_W           = 3;
   localparam int unsigned BUILD_SLOT_CYCLES_LSB     = 16;
   localparam int unsigned BUILD_SLOT_CYCLES_W       = 5;
+  localparam int unsigned BUILD_SPEEDUP_BIT         = 24;
   localparam int unsigned CTRL_ENABLE_BIT           = 0;
   localparam int unsigned COMMIT_COMMIT_BIT         = 0;
   localparam int unsigned STATUS_COMMIT_PENDING_BIT = 0;
@@ -176,6 +189,7 @@ package lx_pkg;
   localparam int unsigned MC_CTRL_WEIGHT_F_LSB      = 12;
   localparam int unsigned MC_CTRL_MC_SLOTS_LSB      = 16;
   localparam int unsigned RESTART_CTRL_QUIET_LSB    = 0;
+  localparam int unsigned MODE_SPEEDUP_BIT          = 0;
   localparam int unsigned LAUNCH_OFFSET_LSB         = 0;
   localparam int unsigned LANE_PHASE_PHASE_LSB      = 0;
   localparam int unsigned LANE_PHASE_VALID_BIT      = 8;
@@ -261,6 +275,7 @@ package lx_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                            enable;
+    logic                            speedup;
     logic [SYNC_TOLERANCE_W-1:0]     sync_tolerance;
     logic [SYNC_CONFIRM_W-1:0]       sync_confirm;
     logic [SYNC_LOSS_W-1:0]          sync_loss;
@@ -278,6 +293,7 @@ package lx_pkg;
 
   // Field order of lx_cfg_t. Icarus reads no named assignment pattern here.
   localparam lx_cfg_t CFG_RESET = {
+    1'b0,
     1'b0,
     RESET_SYNC_TOLERANCE,
     RESET_SYNC_CONFIRM,
@@ -350,9 +366,12 @@ package lx_pkg;
     port_t source;
   } lx_out_grant_t;
 
+  // Unicast pair and multicast sub-slots per sub-slot, mc_served over both.
+  // Sub-slot 1 stays empty in normal mode.
   typedef struct packed {
-    port_vec_t    mc_served;
-    lx_uc_match_t uc;
+    port_vec_t                   mc_served;
+    logic [SUBSLOTS-1:0]         mc_subslot;
+    lx_uc_match_t [SUBSLOTS-1:0] uc;
   } lx_in_grant_t;
 
   typedef struct packed {

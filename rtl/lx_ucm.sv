@@ -266,7 +266,7 @@ module lx_ucm
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept_pointer
     lx_uc_match_t final_match;
 
-    assign final_match = merge_all_in_grant[input_port].uc;
+    assign final_match = merge_all_in_grant[input_port].uc[0];
 
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       logic update;
@@ -292,9 +292,9 @@ module lx_ucm
     class_t        source_class;
 
     assign out_grant    = merge_all_out_grant[output_port];
-    assign source_valid = merge_all_in_grant[out_grant.source].uc.valid;
-    assign source_first = merge_all_in_grant[out_grant.source].uc.first;
-    assign source_class = merge_all_in_grant[out_grant.source].uc.cls;
+    assign source_valid = merge_all_in_grant[out_grant.source].uc[0].valid;
+    assign source_first = merge_all_in_grant[out_grant.source].uc[0].first;
+    assign source_class = merge_all_in_grant[out_grant.source].uc[0].cls;
 
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       logic update;

@@ -113,10 +113,10 @@ module lx_voq
 
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
     assign grant_valid[input_port] = merge_all_info.valid;
-    assign grant_match[input_port] = merge_all_in_grant[input_port].uc;
+    assign grant_match[input_port] = merge_all_in_grant[input_port].uc[0];
 
     assign history_grant_valid[input_port] = merge_all_info.valid
-        && merge_all_in_grant[input_port].uc.valid;
+        && merge_all_in_grant[input_port].uc[0].valid;
     assign history_refresh_valid[input_port] = crx_all_update[input_port].valid
         && crx_all_update[input_port].refresh.valid;
 
@@ -129,8 +129,8 @@ module lx_voq
         .count_enable     (history_count_q),
         .value_enable     (history_value_q),
         .grant_valid      (history_grant_valid[input_port]),
-        .grant_port       (merge_all_in_grant[input_port].uc.port),
-        .grant_class      (merge_all_in_grant[input_port].uc.cls),
+        .grant_port       (merge_all_in_grant[input_port].uc[0].port),
+        .grant_class      (merge_all_in_grant[input_port].uc[0].cls),
         .refresh_valid    (history_refresh_valid[input_port]),
         .refresh_port     (crx_all_update[input_port].refresh.port),
         .refresh_class    (crx_all_update[input_port].refresh.cls),

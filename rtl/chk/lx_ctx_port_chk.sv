@@ -253,9 +253,9 @@ module lx_ctx_port_chk
         launch_offset_q[build_entry] <= slot_ctx_offset;
         launch_restart_q[build_entry] <= !merge_all_live;
         launch_uc_q[build_entry] <= '{
-            valid: merge_all_in_grant.uc.valid,
-            port: merge_all_in_grant.uc.port,
-            cls: merge_all_in_grant.uc.cls
+            valid: merge_all_in_grant.uc[0].valid,
+            port: merge_all_in_grant.uc[0].port,
+            cls: merge_all_in_grant.uc[0].cls
         };
       end
     end

@@ -73,8 +73,8 @@ module lx_merge_chk
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       lx_in_grant_t grant;
       grant                  = merge_all_in_grant[input_port];
-      in_granted[input_port] = grant.uc.valid || (grant.mc_served != '0);
-      if (grant.uc.valid && (grant.mc_served != '0)) begin
+      in_granted[input_port] = grant.uc[0].valid || (grant.mc_served != '0);
+      if (grant.uc[0].valid && (grant.mc_served != '0)) begin
         input_both = 1'b1;
       end
       if (merge_all_idle[input_port] == in_granted[input_port]) begin
@@ -83,7 +83,7 @@ module lx_merge_chk
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         logic claims;
         claims = grant.mc_served[output_port]
-                 || (grant.uc.valid && (grant.uc.port == PORT_W'(output_port)));
+                 || (grant.uc[0].valid && (grant.uc[0].port == PORT_W'(output_port)));
         if (claims) begin
           if (out_granted[output_port]) begin
             output_twice = 1'b1;
@@ -91,7 +91,7 @@ module lx_merge_chk
           out_granted[output_port] = 1'b1;
         end
       end
-      if (grant.uc.valid && (32'(grant.uc.port) >= PORTS)) begin
+      if (grant.uc[0].valid && (32'(grant.uc[0].port) >= PORTS)) begin
         views_differ = 1'b1;
       end
     end
@@ -110,8 +110,8 @@ module lx_merge_chk
           views_differ = 1'b1;
         end else if (out_grant.mc && !source_grant.mc_served[output_port]) begin
           views_differ = 1'b1;
-        end else if (!out_grant.mc && !(source_grant.uc.valid
-                                        && (source_grant.uc.port == PORT_W'(output_port)))) begin
+        end else if (!out_grant.mc && !(source_grant.uc[0].valid
+                                        && (source_grant.uc[0].port == PORT_W'(output_port)))) begin
           views_differ = 1'b1;
         end
       end
@@ -177,7 +177,9 @@ module lx_merge_chk
       logic uc_stands;
       uc_stands = uc_eligible[input_port] && (!mc_first || (!mc_input_used[input_port]
           && !mc_output_used[ucm_merge_match[input_port].port]));
-      in_grant_expected[input_port].uc = uc_stands ? ucm_merge_match[input_port] : '0;
+      in_grant_expected[input_port].mc_subslot = '0;
+      in_grant_expected[input_port].uc[1] = '0;
+      in_grant_expected[input_port].uc[0] = uc_stands ? ucm_merge_match[input_port] : '0;
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         in_grant_expected[input_port].mc_served[output_port] =
             mc_eligible[output_port][input_port] && (mc_first

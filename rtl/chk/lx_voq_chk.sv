@@ -48,9 +48,9 @@ module lx_voq_chk
           field_error[port] = 1'b1;
         end
       end
-      if (merge_all_info.valid && merge_all_in_grant[port].uc.valid
-          && ((32'(merge_all_in_grant[port].uc.port) >= PORTS)
-              || (32'(merge_all_in_grant[port].uc.cls) >= CLASSES))) begin
+      if (merge_all_info.valid && merge_all_in_grant[port].uc[0].valid
+          && ((32'(merge_all_in_grant[port].uc[0].port) >= PORTS)
+              || (32'(merge_all_in_grant[port].uc[0].cls) >= CLASSES))) begin
         field_error[port] = 1'b1;
       end
     end

@@ -161,8 +161,8 @@ module tb_lx_ctx_port;
     for (int port = 0; port < PORTS; port++) begin
       offset[port]                 = planned_offset(port, slot_index);
       in_grant[port]               = '0;
-      in_grant[port].uc.valid      = slot_index[0];
-      in_grant[port].uc.port       = port_t'((port + slot_index) % PORTS);
+      in_grant[port].uc[0].valid      = slot_index[0];
+      in_grant[port].uc[0].port       = port_t'((port + slot_index) % PORTS);
       mc_status[port]              = '0;
       mc_status[port].expected_seq = MC_SEQ_W'(slot_index);
     end

@@ -82,8 +82,8 @@ module tb_lx_voq;
       for (int o = 0; o < PORTS; o++) begin
         for (int c = 0; c < CLASSES; c++) begin
           int granted;
-          granted = (info.valid && in_grant[i].uc.valid && (int'(in_grant[i].uc.port) == o)
-                     && (int'(in_grant[i].uc.cls) == c)) ? 1 : 0;
+          granted = (info.valid && in_grant[i].uc[0].valid && (int'(in_grant[i].uc[0].port) == o)
+                     && (int'(in_grant[i].uc[0].cls) == c)) ? 1 : 0;
           expect_request[i][o][c] = (count_model[i][o][c] - granted) > 0;
         end
       end
@@ -105,7 +105,7 @@ module tb_lx_voq;
       if (debug_input == i) begin
         $display(
             "DBG slot %0d in %0d: g v%0d %0d/%0d uv%0d inc0 %0d %0d/%0d +%0d inc1 %0d %0d/%0d +%0d ref %0d %0d/%0d =%0d ack %0d | o2: %0d %0d %0d %0d",
-            slot, i, info.valid && in_grant[i].uc.valid, in_grant[i].uc.port, in_grant[i].uc.cls,
+            slot, i, info.valid && in_grant[i].uc[0].valid, in_grant[i].uc[0].port, in_grant[i].uc[0].cls,
             update[i].valid, update[i].inc[0].valid, update[i].inc[0].port, update[i].inc[0].cls,
             update[i].inc[0].count, update[i].inc[1].valid, update[i].inc[1].port,
             update[i].inc[1].cls, update[i].inc[1].count, update[i].refresh.valid,
@@ -113,9 +113,9 @@ module tb_lx_voq;
             update[i].ack_tag, count_model[i][2][0], count_model[i][2][1], count_model[i][2][2],
             count_model[i][2][3]);
       end
-      if (info.valid && in_grant[i].uc.valid) begin
-        delta[in_grant[i].uc.port][in_grant[i].uc.cls] -= 1;
-        touched[in_grant[i].uc.port] = 1;
+      if (info.valid && in_grant[i].uc[0].valid) begin
+        delta[in_grant[i].uc[0].port][in_grant[i].uc[0].cls] -= 1;
+        touched[in_grant[i].uc[0].port] = 1;
         operations++;
       end
       if (update[i].valid) begin
@@ -354,10 +354,10 @@ module tb_lx_voq;
                 end
               end
               if (chosen_output >= 0) begin
-                next_grant[i].uc.valid = 1'b1;
-                next_grant[i].uc.port = port_t'(chosen_output);
-                next_grant[i].uc.cls = class_t'(chosen_class);
-                next_grant[i].uc.first = 1'($urandom);
+                next_grant[i].uc[0].valid = 1'b1;
+                next_grant[i].uc[0].port = port_t'(chosen_output);
+                next_grant[i].uc[0].cls = class_t'(chosen_class);
+                next_grant[i].uc[0].first = 1'($urandom);
                 history_valid[slot&8'hFF][i] = 1;
                 history_output[slot&8'hFF][i] = chosen_output;
                 history_class[slot&8'hFF][i] = chosen_class;
