@@ -9,7 +9,9 @@ Landler-XBS is the central scheduler of a cell-switched optical crossbar with PO
 per slot it reads one request message from every control link, updates the request state of every
 virtual output queue (VOQ), every egress credit and every multicast head-of-line (HOL) cell,
 computes one matching that combines unicast and multicast, and sends one grant message on every
-grant link and one configuration word on the crossbar configuration bus.
+grant link and one configuration word on the crossbar configuration bus. In speedup-two mode
+(section 20) the crossbar runs at twice the port rate, and each slot yields two matchings and two
+configuration words.
 
 The build is set by three package parameters in ``lx_pkg``, given as the defines ``LX_PORTS``,
 ``LX_CLASSES`` and ``LX_SLOT_CYCLES``. They are listed in the table below.
@@ -168,6 +170,7 @@ CFG_LEAD                   at b(x − 1), for the configuration word of data slo
                            a rise later (section 12.1)
 LAUNCH_OFFSET              at b(m + 1), for the grant messages of M(m)
 SYNC_CTRL                  at every boundary
+MODE.SPEEDUP               at b(0), for the whole run (section 20.2)
 =========================  ==========================================================
 
 5 Control Links
@@ -715,7 +718,8 @@ The registers are listed in the table below. "S" marks a staged register.
 Offset   Name              Type  Fields
 =======  ================  ====  ======================================================
 0x000    ID                RO    0x4C580100
-0x004    BUILD             RO    6:0 PORTS, 10:8 CLASSES, 20:16 SLOT_CYCLES
+0x004    BUILD             RO    6:0 PORTS, 10:8 CLASSES, 20:16 SLOT_CYCLES,
+                                 24 SPEEDUP_AVAILABLE
 0x008    CTRL              RW S  0 ENABLE (0)
 0x00C    COMMIT            WO    0 COMMIT, reads 0
 0x010    STATUS            RO    0 COMMIT_PENDING, 1 RUNNING, 2 WAIT_SYNC, 3 SYNC_LOST,
@@ -726,6 +730,7 @@ Offset   Name              Type  Fields
 0x020    MC_CTRL           RW S  6:0 MC_J (8), 11:8 WEIGHT_A (15), 15:12 WEIGHT_F (1),
                                  20:16 MC_SLOTS (8)
 0x024    RESTART_CTRL      RW S  7:0 QUIET_SLOTS (16), latched at b(0) (section 5.7)
+0x028    MODE              RW    0 SPEEDUP (0), written only while stopped (section 20.2)
 0x030    IN_ENABLE_LO      RW S  31:0 inputs 31 to 0 (all ports 1)
 0x034    IN_ENABLE_HI      RW S  31:0 inputs 63 to 32 (all ports 1)
 0x038    OUT_ENABLE_LO     RW S  31:0 outputs 31 to 0 (all ports 1)
@@ -740,7 +745,7 @@ Offset   Name              Type  Fields
 Reset values are in parentheses. Enable bits of ports at PORTS or above read 0 and cannot be set.
 LAUNCH_OFFSET and LANE_PHASE of a port at PORTS or above are unmapped. Out-of-range values are
 stored as written and act as the limits stated in this document: CFG_DELAY 0 acts as 1, CFG_LEAD
-above S − 2 as S − 2, MC_J above 64 as 64, MC_SLOTS above 16 as 16, LAUNCH_OFFSET above 2·S as 2·S,
+above S − 2 as S − 2 (above H − 2 as H − 2 in speedup mode), MC_J above 64 as 64, MC_SLOTS above 16 as 16, LAUNCH_OFFSET above 2·S as 2·S,
 CONFIRM 0 as 1 and LOSS 0 as 1. A counter ("RC") saturates at 0xFFFFFFFF. A read leaves it
 unchanged, and a write of any value with at least one strobe set clears it (section 15.2).
 
@@ -1083,3 +1088,178 @@ commit on ``slot_all_timebase.last``, because a commit must also apply while the
 stopped. The first cycle after reset shows the reset state of the timebase (running 0, start 1,
 cycle 0, last 0, slot 0) and the reset configuration, and every local strobe and copy resets to
 the value that its source has in that state.
+
+20 Speedup-Two Mode
+===================
+
+20.1 Sub-slots
+--------------
+
+In speedup-two mode the crossbar runs at twice the port rate. Every data slot is split into two
+sub-slots, and every matching M(m) is a pair of matchings, M(m,0) and M(m,1), one for each
+sub-slot of the data slot that M(m) owns. Each sub-slot is a full crossbar configuration. An output
+receives at most one input in a sub-slot, and an input sends at most one cell in a sub-slot, either
+one unicast cell or its multicast HOL cell to a set of outputs. An output can therefore receive two
+cells per slot into its egress buffer, and the egress credits pace them.
+
+Both matchings of slot m are computed in slot m from the same state, which includes every grant of
+both matchings of M(m − 1), and both are registered at the merge in c(S − 2). The request-to-grant
+latency stays three slots, to the earliest grant in either sub-slot. Control links, request
+messages, lane buffers, CRC, sequence and restart handling, the slot timebase, the grant message
+timing and every error action are the same in both modes. Every rule of sections 4 to 19 holds in
+speedup mode except where this section changes it, and a rule stated for "the matching" holds per
+sub-slot.
+
+20.2 Mode selection
+-------------------
+
+The mode is set by MODE.SPEEDUP (register MODE at 0x028, bit 0, reset 0), which is not staged. A
+write of MODE completes with no wait state and is never held by COMMIT_PENDING. A write while
+STATUS.RUNNING is 1 is ignored without error, so MODE always reads back the acting mode. The mode
+of a run is the value of MODE in cycle b(0): a write that completes in the cycle before b(0) sets
+the mode of the run, and a write that completes in b(0) or later is ignored. The scheduler stops
+only by reset, which returns MODE to 0.
+
+The mode exists in builds with S ≥ 12, and BUILD bit 24 (SPEEDUP_AVAILABLE) is 1 in them. In
+builds with S < 12 MODE reads 0 and cannot be set, because the VOQ bank operations and the longer
+multicast selection do not fit their slots. Normal mode is the same in every build, cycle for
+cycle.
+
+While the mode is active CFG_LEAD acts as at most H − 2, where H = floor(S / 2), because the word
+of sub-slot 1 is launched H cycles after the word of sub-slot 0 and must follow the merge. TIMING
+still reads back the value written. The rise and fall rules of section 12.1 compare the values that
+act.
+
+20.3 Eligibility and credits
+----------------------------
+
+For M(m), input eligibility is that of section 7.2 in both sub-slots. Output o is eligible in
+sub-slot 0 as in section 7.2, with a credit after M(m − 1) of at least 1, and in sub-slot 1 when it
+is also eligible in sub-slot 0 and its credit after M(m − 1) is at least 2.
+
+Every grant in either sub-slot takes one credit, so an output granted in both sub-slots of M(m)
+takes two. The credit history of section 7.1 keeps, per output and data slot, the number of grants
+(0, 1 or 2) of the matching that owns it, and a report sets the credit to F less the sum of those
+numbers over the data slots after T up to H. Without a report the credit falls by the number of
+grants to o in M(m). An output is therefore never granted more cells than its credit, and the merge
+needs no credit count.
+
+20.4 VOQ state and requests
+---------------------------
+
+Each input can get one unicast grant per sub-slot, to one VOQ or to two. In slot m every counter
+subtracts every unicast grant of M(m − 1) to its VOQ, one or two, and otherwise takes the updates
+of section 6.1. A refresh subtracts, as G of section 6.2, every unicast grant to its VOQ in both
+sub-slots of the matchings after its ack tag.
+
+Let n be the counter after the updates of slot m − 1, less the unicast grants of M(m − 1) to that
+VOQ, and let g be 1 when M(m,0) grants that VOQ and 0 otherwise. Input i requests output o in class
+c in M(m,0) when n ≥ 1, and in M(m,1) when n − g ≥ 1. A VOQ that holds two cells can therefore be
+granted in both sub-slots, and a VOQ that holds one cell only once. In normal mode the requests
+are those of section 6.3.
+
+The operations of one input in slot m are those of section 15.1 with a fifth, numbered k = 4, for
+the unicast grant of sub-slot 1 when it names another output than the grant of sub-slot 0. The
+operation k = 0 applies every grant of M(m − 1) to the output of sub-slot 0's grant, or of sub-slot
+1's grant when sub-slot 0 has none. VOQ_CLAMP of an operation k is raised in cycle
+b(m) + 2 + 2·k + (i mod 2).
+
+20.5 Unicast matching
+---------------------
+
+The UC_ITERATIONS iterations of the slot are split between the two matchings. M(m,0) runs the
+first ceil(UC_ITERATIONS / 2) iterations with the requests and eligibility of sub-slot 0, and
+M(m,1) runs the rest with those of sub-slot 1, two and two at S = 12. M(m,1) starts with every
+input and output unmatched again. Each iteration follows section 10.1, so strict class priority
+holds in each sub-slot. A grant of M(m,0) that the merge drops still counts as taken in the
+requests of M(m,1).
+
+Each sub-slot has its own grant pointers g[k][o][c] and accept pointers a[k][i][c], 0 after
+reset. The pointers of sub-slot k move as in section 10.2, for the unicast pairs of M(m,k) that
+were matched in the first iteration of M(m,k) and stand in the final matching. In normal mode the
+pointers of sub-slot 1 never move.
+
+20.6 Multicast selection with capacity
+--------------------------------------
+
+Valid inputs, their request rows, weights and ranks follow section 9.1, with the outputs eligible
+in sub-slot 0. The capacity cap(o) of output o is the number of sub-slots in which it is eligible.
+
+Valid input i is effective when it is among the cap(o) valid requesters of least rank of at least
+one output o. The threshold T is formed from the effective inputs as in section 9.2, and each
+output grants its cap(o) valid requesters of least rank whose rank is at most T. This is the result
+of j iterations of the sequential arbiter in which the heaviest remaining input takes one place at
+every requested output that has a place left. With j at least the number of effective inputs it is
+pure weight-based arbitration with capacity, so the HOL bound holds.
+
+OPI follows section 9.3. Each output then fills its places left with the first requesting valid
+inputs, in the order OPI + 1, OPI + 2, ... modulo PORTS, that it has not already granted. An
+output's grants fill sub-slot 0 first: the weighted grant of least rank, then the weighted grant of
+second-least rank, then the round-robin grants in their order. An input served by outputs in both
+sub-slots sends its HOL cell in each of them, to disjoint sets of outputs. In normal mode every
+capacity is 1 and the selection is that of section 9.
+
+The served set of section 8.2 is the union of the outputs that serve the input in either sub-slot
+of the final matching. The residue shrinks by it once per slot, and the cell retires as in section
+8.2.
+
+20.7 Merge
+----------
+
+The slot ratio of section 11.1 decides whether M(m) is multicast-first or unicast-first, for both
+sub-slots together.
+
+In a multicast-first matching every multicast grant keeps its sub-slot, and the unicast pair
+(i, o) of M(m,k) stands only when input i and output o have no multicast grant in sub-slot k.
+
+In a unicast-first matching every unicast pair stands. The multicast grants of each output o are
+then placed. Let a be the grant that the selection put into sub-slot 0 and b the one in sub-slot
+1, if any. Grant x from input i can take sub-slot k when o is eligible in k and neither o nor i has
+a unicast pair in k. The first feasible placement of the list below is taken, and a grant left out
+of it is dropped.
+
+#. a in sub-slot 0 and b in sub-slot 1
+#. a in sub-slot 1 and b in sub-slot 0
+#. a alone in sub-slot 0
+#. a alone in sub-slot 1
+#. b alone in sub-slot 0
+#. b alone in sub-slot 1
+
+The placements of each output are independent, because one input can send its HOL cell to several
+outputs in one sub-slot. Section 11.2 applies to both sub-slots: a matching that owns no data slot
+is empty in both, and a reserved data slot carries two empty words.
+
+20.8 Configuration bus
+----------------------
+
+Data slot x carries two configuration words. The word of sub-slot 0 is launched in cycle
+b(x) − L(x), as in section 12.1, and the word of sub-slot 1 exactly H cycles later, in cycle
+b(x) + H − L(x). ``xcfg_valid_o`` is 1 in both launch cycles. Each word is held until the next
+launch, so a slewed slot lengthens or shortens the word of sub-slot 1.
+
+Word k carries the grants of sub-slot k of the matching that owns x. A data slot that no matching
+owns carries two empty words. The selects of section 12.2 apply to each word, and the previous
+word of the word of sub-slot 1 is the word of sub-slot 0 of the same data slot.
+
+20.9 Grant message
+------------------
+
+Every port still gets one grant message per slot, with the layout and timing of section 13. The
+unicast field of word 1 is the grant of sub-slot 0, mc.served is the union over both sub-slots,
+mc.grant is 1 when that union is not empty and mc.residue is the residue left after the slot. The
+bits of word 2 that speedup mode uses are given in the table below. They are 0 in normal mode.
+
+=====  ======  ================  ==============================================================
+Word   Bits    Field             Meaning
+=====  ======  ================  ==============================================================
+2      18      uc_second.valid   input p has a unicast grant in sub-slot 1
+2      17:12   uc_second.port    its output
+2      11:10   uc_second.class   its class
+2      9       mc.subslot1       input p sends its HOL cell in sub-slot 1
+2      8       mc.subslot0       input p sends its HOL cell in sub-slot 0
+2      7:0     reserved
+=====  ======  ================  ==============================================================
+
+A line card sends in sub-slot k the unicast cell of the grant of sub-slot k, or its HOL cell when
+the multicast bit of sub-slot k is 1. The crossbar copies the HOL cell to every output whose word k
+selects port p.
