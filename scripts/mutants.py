@@ -49,6 +49,7 @@ SKIPPED = re.compile(
 CONTROL = re.compile(r"\b(if|case|casez|unique|priority)\b|state|enable|valid", re.I)
 MACRO_START = re.compile(r"^\s*`ifdef\s+LX_RAM_MACRO\b")
 MACRO_END = re.compile(r"^\s*`(else|endif)\b")
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
 
 
 # ---- Fault operators ---------------------------------------------------------
@@ -155,11 +156,34 @@ def faults(line):
     return result
 
 
-def candidate_lines():
+def changed_lines(revision):
+    result = subprocess.run(
+        ["git", "-C", str(ROOT), "diff", "--unified=0", revision, "--", "rtl"],
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    changed = {}
+    path = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = HUNK.match(line)
+            first = int(match.group(1))
+            count = int(match.group(2)) if match.group(2) is not None else 1
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
+def candidate_lines(since=None):
     control = []
     data = []
+    changed = changed_lines(since) if since else None
     for path in sorted(RTL.glob("lx_*.sv")):
         if path.name == "lx_pkg.sv":
+            continue
+        if changed is not None and str(path.relative_to(ROOT)) not in changed:
             continue
         in_macro = False
         for number, line in enumerate(path.read_text().splitlines(), start=1):
@@ -172,6 +196,8 @@ def candidate_lines():
             if in_macro or not code.strip() or SKIPPED.match(code) or '"' in code:
                 continue
             if not faults(line):
+                continue
+            if changed is not None and number not in changed[str(path.relative_to(ROOT))]:
                 continue
             key = f"{path.relative_to(ROOT)}:{number}"
             (control if CONTROL.search(code) else data).append(key)
@@ -242,7 +268,7 @@ def shuffle_pick(keys, count, seed, label, work):
 def draw(arguments):
     rows = read_table()
     taken = {f"{row['file']}:{row['line']}" for row in rows}
-    control, data = candidate_lines()
+    control, data = candidate_lines(arguments.since)
     control = [key for key in control if key not in taken]
     data = [key for key in data if key not in taken]
 
@@ -641,6 +667,7 @@ def main():
     draw_parser = commands.add_parser("draw", help="append newly drawn rows to the table")
     draw_parser.add_argument("--count", type=int, default=30, help="rows the table should hold")
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--since", help="draw only from lines changed since this commit")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--id", nargs="*", help="row ids to run, all by default")
     run_parser.add_argument("--jobs", type=int, default=default_jobs())
