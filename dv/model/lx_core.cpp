@@ -14,8 +14,8 @@ const SlotUpdate kEmptyUpdate{};
 
 // ---- Multicast selection, rank form -----------------------------------------
 struct WrrmResult {
-  std::vector<int> grant;      // [output] input, -1 if none
-  std::vector<uint32_t> rank;  // [input]
+  SlotCore::SubSlotGrant grant;  // [sub-slot][output] input, -1 if none
+  std::vector<uint32_t> rank;    // [input]
   int opi = 0;
 };
 
@@ -27,10 +27,13 @@ inline bool beats(int first, int second, const std::vector<uint32_t>& weight, ui
   return first_distance < second_distance;
 }
 
+// Outputs in 'second' have two places, filled in sub-slot order: weighted least rank, weighted
+// second-least rank, then round-robin order.
 WrrmResult wrrm_by_rank(int ports, const std::vector<uint64_t>& request,
-                        const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j) {
+                        const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j,
+                        uint64_t second) {
   WrrmResult result;
-  result.grant.assign(ports, -1);
+  for (auto& grant : result.grant) grant.assign(ports, -1);
   result.rank.assign(ports, 0);
   j = std::min(j, kMcJMax);
 
@@ -54,21 +57,28 @@ WrrmResult wrrm_by_rank(int ports, const std::vector<uint64_t>& request,
     result.rank[input] = rank;
   }
 
-  // least-rank valid requester of every output
+  // least and second-least rank valid requesters of every output
   std::vector<uint64_t> column(ports, 0);
   for (int input = 0; input < ports; ++input) {
     for (uint64_t bits = request[input]; bits; bits &= bits - 1) {
       column[__builtin_ctzll(bits)] |= 1ull << input;
     }
   }
-  std::vector<int> root(ports, -1);
+  std::vector<int> root(ports, -1), runner(ports, -1);
   std::vector<bool> effective(ports, false);
   for (int output = 0; output < ports; ++output) {
     for (uint64_t bits = column[output]; bits; bits &= bits - 1) {
       int input = __builtin_ctzll(bits);
-      if (root[output] < 0 || result.rank[input] < result.rank[root[output]]) root[output] = input;
+      if (root[output] < 0 || result.rank[input] < result.rank[root[output]]) {
+        runner[output] = root[output];
+        root[output]   = input;
+      } else if (runner[output] < 0 || result.rank[input] < result.rank[runner[output]]) {
+        runner[output] = input;
+      }
     }
+    if (!((second >> output) & 1)) runner[output] = -1;
     if (root[output] >= 0) effective[root[output]] = true;
+    if (runner[output] >= 0) effective[runner[output]] = true;
   }
 
   // threshold: rank of the j-th effective input
@@ -90,21 +100,27 @@ WrrmResult wrrm_by_rank(int ports, const std::vector<uint64_t>& request,
   }
 
   // weighted stage
+  auto within = [&](int input) {
+    return input >= 0 && (unlimited || static_cast<int>(result.rank[input]) <= threshold);
+  };
   for (int output = 0; output < ports; ++output) {
-    if (root[output] < 0) continue;
-    if (unlimited || static_cast<int>(result.rank[root[output]]) <= threshold) {
-      result.grant[output] = root[output];
-    }
+    if (within(root[output])) result.grant[0][output] = root[output];
+    if (within(runner[output])) result.grant[1][output] = runner[output];
   }
 
   // output pointer index
   result.opi = threshold >= 0 ? by_rank[threshold] : static_cast<int>(rp);
 
-  // round-robin completion
+  // round-robin completion of the places left
   int start = (result.opi + 1) % ports;
   for (int output = 0; output < ports; ++output) {
-    if (result.grant[output] >= 0 || !column[output]) continue;
-    result.grant[output] = first_from(column[output], start);
+    uint64_t candidates = column[output];
+    if (!candidates) continue;
+    int& first_place = result.grant[0][output];
+    if (first_place < 0) first_place = first_from(candidates, start);
+    candidates &= ~(1ull << first_place);
+    if (!((second >> output) & 1) || result.grant[1][output] >= 0 || !candidates) continue;
+    result.grant[1][output] = first_from(candidates, start);
   }
   return result;
 }
@@ -114,7 +130,13 @@ WrrmResult wrrm_by_rank(int ports, const std::vector<uint64_t>& request,
 // ---- Static selection entry points ------------------------------------------
 std::vector<int> SlotCore::rank_wrrm(int ports, const std::vector<uint64_t>& request,
                                      const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j) {
-  return wrrm_by_rank(ports, request, weight, rp, j).grant;
+  return wrrm_by_rank(ports, request, weight, rp, j, 0).grant[0];
+}
+
+SlotCore::SubSlotGrant SlotCore::rank_wrrm(int ports, const std::vector<uint64_t>& request,
+                                           const std::vector<uint32_t>& weight, uint32_t rp,
+                                           uint32_t j, uint64_t second) {
+  return wrrm_by_rank(ports, request, weight, rp, j, second).grant;
 }
 
 // Independent form: j iterations with the granted outputs masked out of the requests. An input
@@ -161,6 +183,64 @@ std::vector<int> SlotCore::sequential_wrrm(int ports, const std::vector<uint64_t
   return grant;
 }
 
+// Independent form with capacity: each iteration gives the heaviest input not yet taken that has
+// a requested output with a place left one place at every such output.
+SlotCore::SubSlotGrant SlotCore::sequential_wrrm(int ports, const std::vector<uint64_t>& request,
+                                                 const std::vector<uint32_t>& weight, uint32_t rp,
+                                                 uint32_t j, uint64_t second) {
+  SubSlotGrant grant;
+  for (auto& places : grant) places.assign(ports, -1);
+  j = std::min(j, kMcJMax);
+
+  std::vector<int> places_left(ports, 0);
+  for (int input = 0; input < ports; ++input) {
+    for (uint64_t bits = request[input]; bits; bits &= bits - 1) {
+      int output          = __builtin_ctzll(bits);
+      places_left[output] = 1 + static_cast<int>((second >> output) & 1);
+    }
+  }
+  auto open_outputs = [&]() {
+    uint64_t open = 0;
+    for (int output = 0; output < ports; ++output) {
+      if (places_left[output] > 0) open |= 1ull << output;
+    }
+    return open;
+  };
+  auto take = [&](int output, int input) {
+    grant[grant[0][output] < 0 ? 0 : 1][output] = input;
+    --places_left[output];
+  };
+
+  uint64_t taken = 0;
+  int last       = -1;
+  uint32_t used  = 0;
+  while (used < j) {
+    uint64_t open = open_outputs();
+    int heaviest  = -1;
+    for (int input = 0; input < ports; ++input) {
+      if (((taken >> input) & 1) || !(request[input] & open)) continue;
+      if (heaviest < 0 || beats(input, heaviest, weight, rp, ports)) heaviest = input;
+    }
+    if (heaviest < 0) break;
+    for (uint64_t bits = request[heaviest] & open; bits; bits &= bits - 1) {
+      take(__builtin_ctzll(bits), heaviest);
+    }
+    taken |= 1ull << heaviest;
+    last = heaviest;
+    ++used;
+  }
+
+  int opi = (used == j && last >= 0) ? last : static_cast<int>(rp);
+  for (int output = 0; output < ports; ++output) {
+    for (int step = 1; step <= ports && places_left[output] > 0; ++step) {
+      int input = (opi + step) % ports;
+      if (!((request[input] >> output) & 1) || grant[0][output] == input) continue;
+      take(output, input);
+    }
+  }
+  return grant;
+}
+
 // ---- State ------------------------------------------------------------------
 void SlotCore::Impl::reset() {
   ports         = params.ports;
@@ -169,8 +249,13 @@ void SlotCore::Impl::reset() {
   slot          = 0;
   voq.assign(static_cast<size_t>(kMaxPorts) * kMaxPorts * kMaxClasses, 0);
   nonzero.assign(ports, {});
-  last_uc_port.assign(ports, -1);
-  last_uc_class.assign(ports, -1);
+  two_or_more.assign(ports, {});
+  for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+    last_uc_port[sub_slot].assign(ports, -1);
+    last_uc_class[sub_slot].assign(ports, -1);
+    grant_pointer[sub_slot].assign(ports, {});
+    accept_pointer[sub_slot].assign(ports, {});
+  }
   for (auto& entry : uc_history) entry = UcHistory{};
   credit.assign(ports, 0);
   for (auto& entry : ds_history) entry = DataSlotHistory{};
@@ -185,9 +270,7 @@ void SlotCore::Impl::reset() {
   mc.assign(ports, McInput{});
   rp          = 0;
   accumulator = 0;
-  grant_pointer.assign(ports, {});
-  accept_pointer.assign(ports, {});
-  events = SlotEvents{};
+  events      = SlotEvents{};
 }
 
 void SlotCore::Impl::set_count(int input, int output, int cls, uint32_t value) {
@@ -197,6 +280,11 @@ void SlotCore::Impl::set_count(int input, int output, int cls, uint32_t value) {
     nonzero[input][cls] |= 1ull << output;
   } else {
     nonzero[input][cls] &= ~(1ull << output);
+  }
+  if (value >= 2) {
+    two_or_more[input][cls] |= 1ull << output;
+  } else {
+    two_or_more[input][cls] &= ~(1ull << output);
   }
 }
 
@@ -213,7 +301,7 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
   for (int input = 0; input < ports; ++input) {
     const SlotUpdate& update =
         input < static_cast<int>(updates.size()) ? updates[input] : kEmptyUpdate;
-    Touch touched[4];
+    Touch touched[6];
     int touch_count = 0;
     int last_operation[kMaxPorts];
     std::fill(last_operation, last_operation + ports, -1);
@@ -242,9 +330,12 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
           for (uint32_t back = 1; back <= distance; ++back) {
             uint32_t past          = (slot - back) & 0xFFFFu;
             const UcHistory& entry = uc_history[past % kHistorySlots];
-            if (entry.valid && entry.slot == past && entry.port[input] == update.refresh.port &&
-                entry.cls[input] == update.refresh.cls) {
-              ++in_flight;
+            if (!entry.valid || entry.slot != past) continue;
+            for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+              if (entry.port[sub_slot][input] == update.refresh.port &&
+                  entry.cls[sub_slot][input] == update.refresh.cls) {
+                ++in_flight;
+              }
             }
           }
           Touch& touch    = find(update.refresh.port, update.refresh.cls);
@@ -257,10 +348,14 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
       }
     }
 
-    // grant of the previous matching
-    if (last_uc_port[input] >= 0) {
-      find(last_uc_port[input], last_uc_class[input]).delta -= 1;
-      last_operation[last_uc_port[input]] = std::max(last_operation[last_uc_port[input]], 0);
+    // grants of the previous matching; a second grant to another output is operation 4
+    const int first_port = last_uc_port[0][input];
+    for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+      const int output = last_uc_port[sub_slot][input];
+      if (output < 0) continue;
+      find(output, last_uc_class[sub_slot][input]).delta -= 1;
+      const int operation = (sub_slot == 1 && first_port >= 0 && first_port != output) ? 4 : 0;
+      last_operation[output] = std::max(last_operation[output], operation);
     }
 
     // write back with clamp, one event per (input, output) entry
@@ -287,8 +382,11 @@ void SlotCore::Impl::apply_voq_updates(const std::vector<SlotUpdate>& updates) {
 
 // ---- Unicast request-grant-accept -------------------------------------------
 void SlotCore::Impl::unicast_match(const std::vector<std::array<uint64_t, kMaxClasses>>& rows,
-                                   uint64_t in_mask, uint64_t out_mask, std::vector<int>& port,
-                                   std::vector<int>& cls, std::vector<bool>& first) const {
+                                   uint64_t in_mask, uint64_t out_mask, int iterations,
+                                   int pointer_set, std::vector<int>& port, std::vector<int>& cls,
+                                   std::vector<bool>& first) const {
+  const PointerSet& grant_pointers  = grant_pointer[pointer_set];
+  const PointerSet& accept_pointers = accept_pointer[pointer_set];
   port.assign(ports, -1);
   cls.assign(ports, -1);
   first.assign(ports, false);
@@ -311,7 +409,7 @@ void SlotCore::Impl::unicast_match(const std::vector<std::array<uint64_t, kMaxCl
   uint64_t free_inputs  = in_mask;
   uint64_t free_outputs = out_mask;
   std::vector<std::array<uint64_t, kMaxClasses>> granted(ports);
-  for (int iteration = 0; iteration < uc_iterations; ++iteration) {
+  for (int iteration = 0; iteration < iterations; ++iteration) {
     // grant
     for (auto& entry : granted) entry.fill(0);
     uint64_t granted_inputs = 0;
@@ -320,7 +418,7 @@ void SlotCore::Impl::unicast_match(const std::vector<std::array<uint64_t, kMaxCl
       for (int level = classes - 1; level >= 0; --level) {
         uint64_t candidates = column[output][level] & free_inputs;
         if (!candidates) continue;
-        int input = first_from(candidates, grant_pointer[output][level]);
+        int input = first_from(candidates, grant_pointers[output][level]);
         granted[input][level] |= 1ull << output;
         granted_inputs |= 1ull << input;
         break;
@@ -333,7 +431,7 @@ void SlotCore::Impl::unicast_match(const std::vector<std::array<uint64_t, kMaxCl
       int input = __builtin_ctzll(inputs);
       for (int level = classes - 1; level >= 0; --level) {
         if (!granted[input][level]) continue;
-        int output   = first_from(granted[input][level], accept_pointer[input][level]);
+        int output   = first_from(granted[input][level], accept_pointers[input][level]);
         port[input]  = output;
         cls[input]   = level;
         first[input] = iteration == 0;
@@ -345,6 +443,89 @@ void SlotCore::Impl::unicast_match(const std::vector<std::array<uint64_t, kMaxCl
   }
 }
 
+// ---- Speedup merge ----------------------------------------------------------
+void SlotCore::Impl::merge_speedup(MatchRecord& record, const SubSlotGrant& selection) const {
+  std::array<SubSlotRecord, kSubSlots>& sub = record.sub;
+  uint64_t uc_inputs[kSubSlots] = {}, uc_outputs[kSubSlots] = {};
+  uint64_t mc_inputs[kSubSlots] = {}, mc_outputs[kSubSlots] = {};
+  for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+    for (int input = 0; input < ports; ++input) {
+      const int output = sub[sub_slot].uc_match_port[input];
+      if (output < 0) continue;
+      uc_inputs[sub_slot] |= 1ull << input;
+      uc_outputs[sub_slot] |= 1ull << output;
+    }
+    for (int output = 0; output < ports; ++output) {
+      const int input = selection[sub_slot][output];
+      if (input < 0) continue;
+      mc_inputs[sub_slot] |= 1ull << input;
+      mc_outputs[sub_slot] |= 1ull << output;
+    }
+  }
+  auto place_mc = [&](int sub_slot, int output, int input) {
+    SubSlotRecord& view     = sub[sub_slot];
+    view.out_source[output] = input;
+    view.out_mc[output]     = true;
+    view.mc_served[input] |= 1ull << output;
+  };
+  auto place_uc = [&](int sub_slot, int input) {
+    SubSlotRecord& view     = sub[sub_slot];
+    const int output        = view.uc_match_port[input];
+    view.out_source[output] = input;
+    view.out_mc[output]     = false;
+    view.uc_port[input]     = output;
+    view.uc_class[input]    = view.uc_match_class[input];
+    view.uc_first[input]    = view.uc_match_first[input];
+  };
+
+  // multicast-first: sub-slots as selected
+  if (record.mc_first) {
+    for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+      for (int output = 0; output < ports; ++output) {
+        const int input = selection[sub_slot][output];
+        if (input >= 0) place_mc(sub_slot, output, input);
+      }
+      for (int input = 0; input < ports; ++input) {
+        const int output = sub[sub_slot].uc_match_port[input];
+        if (output < 0) continue;
+        const bool taken = ((mc_inputs[sub_slot] >> input) & 1) || ((mc_outputs[sub_slot] >> output) & 1);
+        if (!taken) place_uc(sub_slot, input);
+      }
+    }
+    return;
+  }
+
+  // unicast-first: multicast grants placed around the unicast pairs
+  for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+    for (int input = 0; input < ports; ++input) {
+      if (sub[sub_slot].uc_match_port[input] >= 0) place_uc(sub_slot, input);
+    }
+  }
+  for (int output = 0; output < ports; ++output) {
+    const int heavier = selection[0][output];
+    const int lighter = selection[1][output];
+    auto fits         = [&](int sub_slot, int input) {
+      return input >= 0 && ((sub[sub_slot].out_mask >> output) & 1) &&
+             !((uc_outputs[sub_slot] >> output) & 1) && !((uc_inputs[sub_slot] >> input) & 1);
+    };
+    if (fits(0, heavier) && fits(1, lighter)) {
+      place_mc(0, output, heavier);
+      place_mc(1, output, lighter);
+    } else if (fits(1, heavier) && fits(0, lighter)) {
+      place_mc(1, output, heavier);
+      place_mc(0, output, lighter);
+    } else if (fits(0, heavier)) {
+      place_mc(0, output, heavier);
+    } else if (fits(1, heavier)) {
+      place_mc(1, output, heavier);
+    } else if (fits(0, lighter)) {
+      place_mc(0, output, lighter);
+    } else if (fits(1, lighter)) {
+      place_mc(1, output, lighter);
+    }
+  }
+}
+
 // ---- One slot ---------------------------------------------------------------
 MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   const uint64_t all_ports = port_mask(ports);
@@ -352,6 +533,7 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     return port < static_cast<int>(updates.size()) ? updates[port] : kEmptyUpdate;
   };
   events = SlotEvents{};
+  const bool speedup = config.speedup && params.slot_cycles >= kSpeedupCycles;
 
   MatchRecord record;
   uint32_t delay   = std::clamp<uint32_t>(config.cfg_delay, 1, 7);
@@ -362,39 +544,58 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   record.mc_j      = mc_j;
   record.rp        = rp;
   record.live_mask = live;
+  record.speedup   = speedup;
+
+  SubSlotRecord& zero = record.sub[0];
+  SubSlotRecord& one  = record.sub[1];
 
   // echo of the latest applied request
   for (int port = 0; port < ports; ++port) {
     if (update_of(port).valid) echo_seq[port] = update_of(port).seq;
   }
 
-  // eligibility
-  uint64_t credit_ok = 0;
+  // eligibility; sub-slot 1 needs a second credit
+  uint64_t credit_ok = 0, credit_two = 0;
   for (int output = 0; output < ports; ++output) {
     if (credit[output] >= 1) credit_ok |= 1ull << output;
+    if (credit[output] >= 2) credit_two |= 1ull << output;
   }
   uint64_t in_mask  = config.enable ? (config.in_enable & live & all_ports) : 0;
   uint64_t out_mask = config.enable ? (config.out_enable & live & credit_ok & all_ports) : 0;
   record.in_mask    = in_mask;
   record.out_mask   = out_mask;
+  zero.out_mask     = out_mask;
+  one.out_mask      = speedup ? out_mask & credit_two : 0;
 
-  // unicast requests, less the last grant where the counter was 1
+  // unicast requests, less the grants of M(m - 1)
   record.uc_request.assign(ports, {});
-  std::vector<std::array<uint64_t, kMaxClasses>> rows(ports);
+  std::vector<std::array<uint64_t, kMaxClasses>> rows(ports), rows_two(ports);
   for (int input = 0; input < ports; ++input) {
     rows[input].fill(0);
+    rows_two[input].fill(0);
     for (int level = 0; level < classes; ++level) {
-      uint64_t row = nonzero[input][level];
-      if (last_uc_port[input] >= 0 && last_uc_class[input] == level &&
-          count(input, last_uc_port[input], level) <= 1) {
-        row &= ~(1ull << last_uc_port[input]);
+      rows[input][level]     = nonzero[input][level];
+      rows_two[input][level] = two_or_more[input][level];
+    }
+    for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+      const int output = last_uc_port[sub_slot][input];
+      if (output < 0) continue;
+      const int level  = last_uc_class[sub_slot][input];
+      uint32_t granted = 0;
+      for (int other = 0; other < kSubSlots; ++other) {
+        granted += last_uc_port[other][input] == output && last_uc_class[other][input] == level;
       }
-      rows[input][level] = row;
-      for (uint64_t bits = row; bits; bits &= bits - 1) {
+      const uint32_t value = count(input, output, level);
+      if (value < granted + 1) rows[input][level] &= ~(1ull << output);
+      if (value < granted + 2) rows_two[input][level] &= ~(1ull << output);
+    }
+    for (int level = 0; level < classes; ++level) {
+      for (uint64_t bits = rows[input][level]; bits; bits &= bits - 1) {
         record.uc_request[input][__builtin_ctzll(bits)] |= static_cast<uint8_t>(1u << level);
       }
     }
   }
+  zero.uc_request = record.uc_request;
 
   // multicast requests and weights
   record.mc_request.assign(ports, 0);
@@ -410,14 +611,40 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
       record.mc_request[input] = block.residue & out_mask;
     }
   }
-  WrrmResult selection = wrrm_by_rank(ports, record.mc_request, record.mc_weight, rp, mc_j);
-  record.mc_rank       = selection.rank;
-  record.opi           = selection.opi;
+  WrrmResult selection =
+      wrrm_by_rank(ports, record.mc_request, record.mc_weight, rp, mc_j, one.out_mask);
+  record.mc_rank = selection.rank;
+  record.opi     = selection.opi;
+  zero.mc_grant  = selection.grant[0];
+  one.mc_grant   = selection.grant[1];
 
-  // unicast matching
-  std::vector<int> uc_port, uc_class;
-  std::vector<bool> uc_first;
-  unicast_match(rows, in_mask, out_mask, uc_port, uc_class, uc_first);
+  // unicast matchings; M(m, 1) requests what M(m - 1) and M(m, 0) leave
+  const int first_iterations = speedup ? (uc_iterations + 1) / 2 : uc_iterations;
+  unicast_match(rows, in_mask, out_mask, first_iterations, 0, zero.uc_match_port,
+                zero.uc_match_class, zero.uc_match_first);
+  one.uc_request.assign(ports, {});
+  if (speedup) {
+    std::vector<std::array<uint64_t, kMaxClasses>> rows_second(rows_two);
+    for (int input = 0; input < ports; ++input) {
+      for (int level = 0; level < classes; ++level) {
+        uint64_t row = rows[input][level];
+        if (zero.uc_match_class[input] == level) row &= ~(1ull << zero.uc_match_port[input]);
+        rows_second[input][level] |= row;
+        for (uint64_t bits = rows_second[input][level]; bits; bits &= bits - 1) {
+          one.uc_request[input][__builtin_ctzll(bits)] |= static_cast<uint8_t>(1u << level);
+        }
+      }
+    }
+    unicast_match(rows_second, in_mask, one.out_mask, uc_iterations - first_iterations, 1,
+                  one.uc_match_port, one.uc_match_class, one.uc_match_first);
+  } else {
+    one.uc_match_port.assign(ports, -1);
+    one.uc_match_class.assign(ports, -1);
+    one.uc_match_first.assign(ports, false);
+  }
+  const std::vector<int>& uc_port   = zero.uc_match_port;
+  const std::vector<int>& uc_class  = zero.uc_match_class;
+  const std::vector<bool>& uc_first = zero.uc_match_first;
 
   // merge by slot ratio
   uint32_t sum    = accumulator + std::min(config.mc_slots, kMcPeriod);
@@ -426,9 +653,9 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
 
   uint64_t mc_inputs = 0, mc_outputs = 0, uc_inputs = 0, uc_outputs = 0;
   for (int output = 0; output < ports; ++output) {
-    if (selection.grant[output] >= 0) {
+    if (selection.grant[0][output] >= 0) {
       mc_outputs |= 1ull << output;
-      mc_inputs |= 1ull << selection.grant[output];
+      mc_inputs |= 1ull << selection.grant[0][output];
     }
   }
   for (int input = 0; input < ports; ++input) {
@@ -455,22 +682,26 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   }
   record.owns_slot = !have_claimed || above(data_slot, highest_claimed);
 
-  record.out_source.assign(ports, -1);
-  record.out_mc.assign(ports, false);
-  record.uc_port.assign(ports, -1);
-  record.uc_class.assign(ports, -1);
-  record.uc_first.assign(ports, false);
-  record.mc_served.assign(ports, 0);
-  if (record.owns_slot) {
+  for (SubSlotRecord& view : record.sub) {
+    view.out_source.assign(ports, -1);
+    view.out_mc.assign(ports, false);
+    view.uc_port.assign(ports, -1);
+    view.uc_class.assign(ports, -1);
+    view.uc_first.assign(ports, false);
+    view.mc_served.assign(ports, 0);
+  }
+  if (record.owns_slot && speedup) {
+    merge_speedup(record, selection.grant);
+  } else if (record.owns_slot) {
     for (int output = 0; output < ports; ++output) {
-      int input = selection.grant[output];
+      int input = selection.grant[0][output];
       if (input < 0) continue;
       if (!record.mc_first && (((uc_inputs >> input) & 1) || ((uc_outputs >> output) & 1))) {
         continue;
       }
-      record.out_source[output] = input;
-      record.out_mc[output]     = true;
-      record.mc_served[input] |= 1ull << output;
+      zero.out_source[output] = input;
+      zero.out_mc[output]     = true;
+      zero.mc_served[input] |= 1ull << output;
     }
     for (int input = 0; input < ports; ++input) {
       int output = uc_port[input];
@@ -478,13 +709,19 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
       if (record.mc_first && (((mc_inputs >> input) & 1) || ((mc_outputs >> output) & 1))) {
         continue;
       }
-      record.out_source[output] = input;
-      record.out_mc[output]     = false;
-      record.uc_port[input]     = output;
-      record.uc_class[input]    = uc_class[input];
-      record.uc_first[input]    = uc_first[input];
+      zero.out_source[output] = input;
+      zero.out_mc[output]     = false;
+      zero.uc_port[input]     = output;
+      zero.uc_class[input]    = uc_class[input];
+      zero.uc_first[input]    = uc_first[input];
     }
   }
+  record.out_source = zero.out_source;
+  record.out_mc     = zero.out_mc;
+  record.uc_port    = zero.uc_port;
+  record.uc_class   = zero.uc_class;
+  record.uc_first   = zero.uc_first;
+  record.mc_served  = zero.mc_served;
 
   // VOQ counters of slot m with the grants of M(m - 1)
   apply_voq_updates(updates);
@@ -493,29 +730,40 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   UcHistory& history = uc_history[slot % kHistorySlots];
   history.valid      = true;
   history.slot       = slot;
-  history.port.assign(ports, -1);
-  history.cls.assign(ports, -1);
-  for (int input = 0; input < ports; ++input) {
-    history.port[input]  = static_cast<int8_t>(record.uc_port[input]);
-    history.cls[input]   = static_cast<int8_t>(record.uc_class[input]);
-    last_uc_port[input]  = record.uc_port[input];
-    last_uc_class[input] = record.uc_class[input];
+  for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+    const SubSlotRecord& view = record.sub[sub_slot];
+    history.port[sub_slot].assign(ports, -1);
+    history.cls[sub_slot].assign(ports, -1);
+    for (int input = 0; input < ports; ++input) {
+      history.port[sub_slot][input]  = static_cast<int8_t>(view.uc_port[input]);
+      history.cls[sub_slot][input]   = static_cast<int8_t>(view.uc_class[input]);
+      last_uc_port[sub_slot][input]  = view.uc_port[input];
+      last_uc_class[sub_slot][input] = view.uc_class[input];
+    }
   }
 
-  // pointers
-  for (int input = 0; input < ports; ++input) {
-    if (record.uc_port[input] < 0 || !record.uc_first[input]) continue;
-    int output                   = record.uc_port[input];
-    int level                    = record.uc_class[input];
-    grant_pointer[output][level] = static_cast<uint8_t>((input + 1) % ports);
-    accept_pointer[input][level] = static_cast<uint8_t>((output + 1) % ports);
+  // pointers of each sub-slot
+  for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+    const SubSlotRecord& view = record.sub[sub_slot];
+    for (int input = 0; input < ports; ++input) {
+      if (view.uc_port[input] < 0 || !view.uc_first[input]) continue;
+      int output                             = view.uc_port[input];
+      int level                              = view.uc_class[input];
+      grant_pointer[sub_slot][output][level] = static_cast<uint8_t>((input + 1) % ports);
+      accept_pointer[sub_slot][input][level] = static_cast<uint8_t>((output + 1) % ports);
+    }
   }
 
-  // credits
-  uint64_t granted_outputs = 0;
-  for (int output = 0; output < ports; ++output) {
-    if (record.out_source[output] >= 0) granted_outputs |= 1ull << output;
+  // credits; an output takes one credit per sub-slot granted
+  std::array<uint64_t, kSubSlots> granted_outputs{};
+  for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+    for (int output = 0; output < ports; ++output) {
+      if (record.sub[sub_slot].out_source[output] >= 0) granted_outputs[sub_slot] |= 1ull << output;
+    }
   }
+  auto grants_to = [](const std::array<uint64_t, kSubSlots>& granted, int output) {
+    return static_cast<uint32_t>(((granted[0] >> output) & 1) + ((granted[1] >> output) & 1));
+  };
   if (record.owns_slot) {
     DataSlotHistory& entry = ds_history[data_slot % kHistorySlots];
     entry.valid            = true;
@@ -528,7 +776,7 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   }
   for (int output = 0; output < ports; ++output) {
     const SlotUpdate& update = update_of(output);
-    uint32_t granted_now     = (granted_outputs >> output) & 1;
+    uint32_t granted_now     = grants_to(granted_outputs, output);
     bool reported            = false;
     if (update.valid) {
       uint32_t distance = (highest_data - update.credit_tag) & 0xFFu;
@@ -537,7 +785,7 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
         for (uint32_t back = 0; back < distance; ++back) {
           uint32_t past                = (highest_data - back) & 0xFFFFu;
           const DataSlotHistory& entry = ds_history[past % kHistorySlots];
-          if (entry.valid && entry.slot == past && ((entry.granted >> output) & 1)) ++in_flight;
+          if (entry.valid && entry.slot == past) in_flight += grants_to(entry.granted, output);
         }
         int64_t value = static_cast<int64_t>(update.credit_free) - in_flight;
         if (value < 0) {
@@ -553,7 +801,7 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     if (!reported) credit[output] -= granted_now;
   }
 
-  // multicast residue, retire, restart and announce
+  // multicast residue, retire, restart and announce; served is the union of the sub-slots
   record.mc.assign(ports, McStatus{});
   for (int input = 0; input < ports; ++input) {
     McInput& block           = mc[input];
@@ -561,7 +809,7 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     const SlotUpdate& update = update_of(input);
     if (!block.queue.empty()) {
       const McCell& cell = block.queue.front();
-      uint64_t served    = record.mc_served[input];
+      uint64_t served    = zero.mc_served[input] | one.mc_served[input];
       uint64_t left      = block.residue & ~served & config.out_enable & all_ports;
       status.hol         = true;
       status.cls         = cell.cls;

@@ -76,7 +76,22 @@ struct McStatus {
   uint64_t residue     = 0;  // residue left after the matching
 };
 
-// What one matching decided, for scoreboards, reports and invariant checks.
+// One sub-slot of a matching. The lx_ucm and lx_mcsel results are those before the merge.
+struct SubSlotRecord {
+  uint64_t out_mask = 0;                                   // outputs eligible in the sub-slot
+  std::vector<std::array<uint8_t, kMaxPorts>> uc_request;  // [input][output] class mask
+  std::vector<int> uc_match_port, uc_match_class;          // [input] lx_ucm pair, -1 if none
+  std::vector<bool> uc_match_first;                        // [input]
+  std::vector<int> mc_grant;                               // [output] lx_mcsel grant, -1 if none
+  std::vector<int> out_source;                             // [output] final, -1 if unmatched
+  std::vector<bool> out_mc;                                // [output]
+  std::vector<int> uc_port, uc_class;                      // [input] final, -1 if none
+  std::vector<bool> uc_first;                              // [input]
+  std::vector<uint64_t> mc_served;                         // [input] outputs of the HOL cell
+};
+
+// What one matching decided, for scoreboards, reports and invariant checks. In speedup mode the
+// fields from uc_request to mc_served describe sub-slot 0, and mc[i].served is the union of both.
 struct MatchRecord {
   uint32_t slot      = 0;  // m
   uint32_t data_slot     = 0;  // m + 1 + D(m), modulo 65536
@@ -106,6 +121,10 @@ struct MatchRecord {
   std::vector<uint32_t> mc_rank;  // [input] rank among valid inputs (0 if not valid)
   std::vector<McStatus> mc;       // [input] multicast status after M(m)
   std::vector<uint8_t> echo_seq;  // [input] seq echoed in the grant message of M(m)
+
+  // Speedup-two mode. In normal mode sub[0] repeats the fields above and sub[1] is empty.
+  bool speedup = false;
+  std::array<SubSlotRecord, 2> sub;
 };
 
 // ---- Cycle-level model ------------------------------------------------------
@@ -173,6 +192,7 @@ struct SlotConfig {
   uint32_t weight_f   = 1;
   uint32_t mc_slots   = 8;  // above 16 acts as 16
   uint32_t cfg_delay  = 2;  // 0 acts as 1
+  bool speedup        = false;  // acts only where slot_cycles >= 12
 };
 
 // Decoded update of one lane for one slot, after the field checks of the lane.
@@ -208,14 +228,15 @@ struct SlotUpdate {
 
 // Per-slot event counts of the slot-level decisions, one count per source. A clamp of pair
 // (i, o) is raised with the last operation k of input i that names o, in cycle
-// b(m) + 2 + 2k + (i mod 2), and voq_clamp_at counts the clamps of each of those eight cycles.
+// b(m) + 2 + 2k + (i mod 2), and voq_clamp_at counts the clamps of each of those cycles. Operation
+// 4, the second grant of a speedup slot, exists only in speedup mode.
 struct SlotEvents {
   uint32_t refresh_drop  = 0;
   uint32_t voq_clamp     = 0;
   uint32_t credit_drop   = 0;
   uint32_t credit_clip   = 0;
   uint32_t announce_drop = 0;
-  std::array<uint32_t, 8> voq_clamp_at{};
+  std::array<uint32_t, 10> voq_clamp_at{};
 };
 
 // Slot-level core: one step() applies the updates of slot m and returns M(m).
@@ -253,6 +274,16 @@ class SlotCore {
   // The rank form used by the core, same arguments.
   static std::vector<int> rank_wrrm(int ports, const std::vector<uint64_t>& request,
                                     const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j);
+
+  // Both forms with output capacity: outputs in 'second' take up to two inputs, as in speedup
+  // mode. Returns the grant of each output in sub-slot 0 and in sub-slot 1, -1 if none.
+  using SubSlotGrant = std::array<std::vector<int>, 2>;
+  static SubSlotGrant sequential_wrrm(int ports, const std::vector<uint64_t>& request,
+                                      const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j,
+                                      uint64_t second);
+  static SubSlotGrant rank_wrrm(int ports, const std::vector<uint64_t>& request,
+                                const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j,
+                                uint64_t second);
 
  private:
   struct Impl;

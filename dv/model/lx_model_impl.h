@@ -31,6 +31,8 @@ constexpr uint32_t kMcPeriod = 16;
 constexpr int kLengthPlan    = 8;
 constexpr int kLaunchLatency = 2;
 constexpr int kSyncLatency   = 2;
+constexpr int kSubSlots      = 2;
+constexpr int kSpeedupCycles = 12;  // shortest slot with speedup mode
 
 inline uint64_t port_mask(int ports) {
   return ports >= 64 ? ~0ull : ((1ull << ports) - 1);
@@ -64,25 +66,25 @@ struct SlotCore::Impl {
 
   uint32_t slot = 0;  // m of the next matching
 
-  // VOQ counters [input][output][class] and nonzero rows [input][class]
+  // VOQ counters [input][output][class], nonzero and two-or-more rows [input][class]
   std::vector<uint16_t> voq;
-  std::vector<std::array<uint64_t, kMaxClasses>> nonzero;
+  std::vector<std::array<uint64_t, kMaxClasses>> nonzero, two_or_more;
 
-  // final unicast grants of M(m - 1) and of the last 16 matchings
-  std::vector<int> last_uc_port, last_uc_class;
+  // final unicast grants of M(m - 1) and of the last 16 matchings, per sub-slot
+  std::array<std::vector<int>, kSubSlots> last_uc_port, last_uc_class;
   struct UcHistory {
     bool valid    = false;
     uint32_t slot = 0;
-    std::vector<int8_t> port, cls;
+    std::array<std::vector<int8_t>, kSubSlots> port, cls;
   };
   std::array<UcHistory, kHistorySlots> uc_history;
 
   // credits and data-slot history
   std::vector<uint32_t> credit;
   struct DataSlotHistory {
-    bool valid       = false;
-    uint32_t slot    = 0;
-    uint64_t granted = 0;
+    bool valid    = false;
+    uint32_t slot = 0;
+    std::array<uint64_t, kSubSlots> granted{};  // outputs granted in each sub-slot
   };
   std::array<DataSlotHistory, kHistorySlots> ds_history;
   bool have_owned       = false;
@@ -107,11 +109,12 @@ struct SlotCore::Impl {
   };
   std::vector<McInput> mc;
 
-  // pointers
+  // pointers, one grant and accept set per sub-slot
   uint32_t rp          = 0;
   uint32_t accumulator = 0;
-  std::vector<std::array<uint8_t, kMaxClasses>> grant_pointer;   // [output][class]
-  std::vector<std::array<uint8_t, kMaxClasses>> accept_pointer;  // [input][class]
+  using PointerSet = std::vector<std::array<uint8_t, kMaxClasses>>;
+  std::array<PointerSet, kSubSlots> grant_pointer;   // [output][class]
+  std::array<PointerSet, kSubSlots> accept_pointer;  // [input][class]
 
   SlotEvents events;
 
@@ -124,8 +127,9 @@ struct SlotCore::Impl {
 
   void apply_voq_updates(const std::vector<SlotUpdate>& updates);
   void unicast_match(const std::vector<std::array<uint64_t, kMaxClasses>>& rows, uint64_t in_mask,
-                     uint64_t out_mask, std::vector<int>& port, std::vector<int>& cls,
-                     std::vector<bool>& first) const;
+                     uint64_t out_mask, int iterations, int pointer_set, std::vector<int>& port,
+                     std::vector<int>& cls, std::vector<bool>& first) const;
+  void merge_speedup(MatchRecord& record, const SubSlotGrant& selection) const;
 };
 
 // ---- Register file ----------------------------------------------------------
