@@ -203,6 +203,16 @@ void Model::Impl::send_grants(const MatchRecord& record, uint64_t boundary_cycle
                  (static_cast<uint32_t>(record.uc_class[port]) << 14);
     }
     word[2] = static_cast<uint32_t>(status.expected_seq & 0xF) << 19;
+    if (record.speedup) {
+      const SubSlotRecord& second = record.sub[1];
+      if (second.uc_port[port] >= 0) {
+        word[2] |= (1u << 18) | (static_cast<uint32_t>(second.uc_port[port]) << 12) |
+                   (static_cast<uint32_t>(second.uc_class[port]) << 10);
+      }
+      for (int sub_slot = 0; sub_slot < kSubSlots; ++sub_slot) {
+        if (record.sub[sub_slot].mc_served[port]) word[2] |= 1u << (8 + sub_slot);
+      }
+    }
     if (status.hol) {
       word[2] |= (static_cast<uint32_t>(status.grant) << 31) |
                  (static_cast<uint32_t>(status.retire) << 30) | (1u << 29) |
@@ -243,27 +253,32 @@ void Model::Impl::store_config(const MatchRecord& record) {
   ConfigEntry& entry = config_ring[record.data_slot % config_ring.size()];
   entry.valid        = true;
   entry.data_slot    = record.data_slot;
-  entry.source.fill(-1);
-  for (int output = 0; output < ports; ++output) {
-    entry.source[output] = static_cast<int8_t>(record.out_source[output]);
+  for (int word = 0; word < kSubSlots; ++word) {
+    entry.source[word].fill(-1);
+    for (int output = 0; output < ports; ++output) {
+      entry.source[word][output] = static_cast<int8_t>(record.sub[word].out_source[output]);
+    }
   }
 }
 
-void Model::Impl::launch_config(uint32_t data_slot) {
+// Word 1 exists in speedup mode only, and the previous word of each word is the one launched
+// before it, word 0 of the same data slot for word 1.
+void Model::Impl::launch_config(uint32_t data_slot, int word) {
   ConfigEntry& entry = config_ring[data_slot % config_ring.size()];
   bool owned         = entry.valid && entry.data_slot == data_slot;
+  const auto& source = entry.source[word];
 
   // idle inputs of the new word
   uint64_t busy = 0;
   if (owned) {
     for (int output = 0; output < ports; ++output) {
-      if (entry.source[output] >= 0) busy |= 1ull << entry.source[output];
+      if (source[output] >= 0) busy |= 1ull << source[output];
     }
   }
   uint64_t idle = port_mask(ports) & ~busy;
 
   for (int output = 0; output < ports; ++output) {
-    int select = owned ? entry.source[output] : -1;
+    int select = owned ? source[output] : -1;
     if (select < 0) {
       int previous = outputs.select[output];
       select = (previous < ports && ((idle >> previous) & 1)) ? previous : first_from(idle, 0);
@@ -273,7 +288,7 @@ void Model::Impl::launch_config(uint32_t data_slot) {
     outputs.parity[output] = static_cast<uint8_t>(popcount64(static_cast<uint64_t>(select)) & 1);
   }
   outputs.xcfg_valid = true;
-  if (owned) entry.valid = false;
+  if (owned && (word == 1 || !speedup())) entry.valid = false;
 }
 
 }  // namespace lx

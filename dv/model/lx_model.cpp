@@ -11,7 +11,7 @@ namespace lx {
 
 namespace {
 
-SlotConfig latched_config(const RegisterSet& registers) {
+SlotConfig latched_config(const RegisterSet& registers, bool speedup) {
   SlotConfig config;
   config.enable     = registers.enable();
   config.in_enable  = registers.in_enable;
@@ -21,6 +21,7 @@ SlotConfig latched_config(const RegisterSet& registers) {
   config.weight_f   = registers.weight_f();
   config.mc_slots   = registers.mc_slots();
   config.cfg_delay  = registers.cfg_delay();
+  config.speedup    = speedup;
   return config;
 }
 
@@ -66,6 +67,7 @@ void Model::Impl::full_reset() {
 
   staging        = reset_registers();
   active         = staging;
+  mode           = 0;
   commit_pending = false;
   int_status     = 0;
   int_enable     = 0;
@@ -78,7 +80,7 @@ void Model::Impl::full_reset() {
 
   for (auto& entry : raised) entry.fill(0);
 
-  core        = SlotCore(params, latched_config(active));
+  core        = SlotCore(params, latched_config(active, false));
   slot_record = MatchRecord{};
   active_offset.fill(0);
   lead_current  = 0;
@@ -126,6 +128,9 @@ void Model::Impl::evaluate_slot(uint64_t boundary) {
 void Model::Impl::latch_lead(bool committed) {
   lead_previous  = lead_current;
   uint32_t value = active.cfg_lead(slot_cycles);
+
+  // Speedup mode clamps the lead to H - 2 before the rise check, so rises compare acting leads.
+  if (speedup()) value = std::min<uint32_t>(value, slot_cycles / 2 - 2);
   if (rise_pending) {
     if (slot == rise_slot) {
       lead_current = rise_lead;
@@ -301,7 +306,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
 
     // values latched at the new boundary, then the matching of its slot
     if (running) {
-      core.configure(latched_config(active));
+      core.configure(latched_config(active, speedup()));
       latch_lead(committed_now);
       evaluate_slot(cycle + 1);
       if (slot_record.reserves_slot) rise_slot = slot_record.reserved_slot;
@@ -315,9 +320,13 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
   outputs.irq        = irq_next;
   outputs.xcfg_valid = false;
   if (running) {
-    if (cycle_in_slot == 0 && !first_slot && lead_previous == 0) launch_config(slot);
+    if (cycle_in_slot == 0 && !first_slot && lead_previous == 0) launch_config(slot, 0);
+    if (speedup() && !first_slot &&
+        cycle_in_slot == static_cast<uint32_t>(slot_cycles / 2) - lead_previous) {
+      launch_config(slot, 1);
+    }
     if (cycle_in_slot > 0 && lead_current > 0 && cycle_in_slot == length - lead_current) {
-      launch_config((slot + 1) & 0xFFFFu);
+      launch_config((slot + 1) & 0xFFFFu, 0);
     }
   }
   drive_grant_words();
@@ -443,6 +452,10 @@ uint32_t Model::mc_queue_size(int input) const {
 
 uint32_t Model::lane_phase(int port) const {
   return impl_->read(0x200 + 4 * port);
+}
+
+bool Model::speedup() const {
+  return impl_->speedup();
 }
 
 void Model::set_record_matchings(bool record) {

@@ -170,6 +170,7 @@ class Model {
   uint32_t int_status() const;
   uint32_t mc_queue_size(int input) const;
   uint32_t lane_phase(int port) const;
+  bool speedup() const;  // MODE.SPEEDUP, the acting mode while running
 
   // Keep every MatchRecord from the matchings (default on). Tests that never call
   // take_matchings() can switch it off to save memory.

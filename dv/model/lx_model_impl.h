@@ -190,7 +190,7 @@ struct GrantMessage {
 struct ConfigEntry {
   bool valid         = false;
   uint32_t data_slot = 0;
-  std::array<int8_t, kMaxPorts> source{};
+  std::array<std::array<int8_t, kMaxPorts>, kSubSlots> source{};  // [word][output]
 };
 
 // ---- Cycle-level model state ------------------------------------------------
@@ -225,8 +225,9 @@ struct Model::Impl {
   bool sync_lost            = false;
   uint32_t quiet_left       = 0;  // quiet slots of the run from the current one on
 
-  // registers
+  // registers; MODE is not staged
   RegisterSet staging, active;
+  uint32_t mode = 0;
   bool commit_pending = false;
   uint32_t int_status = 0;
   uint32_t int_enable = 0;
@@ -270,13 +271,14 @@ struct Model::Impl {
   void raise(int event, uint32_t count, uint64_t raised_in);
   void evaluate_slot(uint64_t boundary);
   void latch_lead(bool committed);
+  bool speedup() const { return (mode & 1) != 0; }
 
   // lx_links.cpp
   void lane_cycle(int port, uint32_t word, bool last, std::array<uint32_t, kEvents>& events);
   void lane_place(Lane& lane, std::array<uint32_t, kEvents>& events);
   void send_grants(const MatchRecord& record, uint64_t boundary_cycle);
   void store_config(const MatchRecord& record);
-  void launch_config(uint32_t data_slot);
+  void launch_config(uint32_t data_slot, int word);
   void drive_grant_words();
 
   // lx_regs.cpp

@@ -19,6 +19,7 @@ constexpr uint32_t kRegSyncCtrl    = 0x018;
 constexpr uint32_t kRegTiming      = 0x01C;
 constexpr uint32_t kRegMcCtrl      = 0x020;
 constexpr uint32_t kRegRestartCtrl = 0x024;
+constexpr uint32_t kRegMode        = 0x028;
 constexpr uint32_t kRegInEnableLo  = 0x030;
 constexpr uint32_t kRegInEnableHi  = 0x034;
 constexpr uint32_t kRegOutEnableLo = 0x038;
@@ -36,6 +37,8 @@ constexpr uint32_t kMcCtrlMask   = 0x001FFF7F;
 constexpr uint32_t kRestartMask  = 0x000000FF;
 constexpr uint32_t kEventMask    = (1u << kEvents) - 1u;
 constexpr uint32_t kOffsetMask   = 0x0000003F;
+constexpr uint32_t kModeMask     = 0x00000001;
+constexpr int kBuildSpeedupBit   = 24;
 
 inline uint32_t word_address(uint32_t address) {
   return address & 0xFFC;
@@ -73,7 +76,7 @@ bool Model::Impl::staged_address(uint32_t address, int ports) {
 
 bool Model::Impl::mapped(uint32_t address) const {
   uint32_t word = word_address(address);
-  if (word <= kRegRestartCtrl) return true;
+  if (word <= kRegMode) return true;
   if (word >= kRegInEnableLo && word <= kRegIntEnable) return true;
   if (word >= kRegCounter && word < kRegCounter + 4u * kEvents) return true;
   if (word >= kRegOffset && word < kRegOffset + 4u * static_cast<uint32_t>(ports)) return true;
@@ -103,7 +106,8 @@ uint32_t Model::Impl::read(uint32_t address) const {
       return kIdValue;
     case kRegBuild:
       return static_cast<uint32_t>(ports) | (static_cast<uint32_t>(params.classes) << 8) |
-             (static_cast<uint32_t>(slot_cycles) << 16);
+             (static_cast<uint32_t>(slot_cycles) << 16) |
+             (static_cast<uint32_t>(slot_cycles >= kSpeedupCycles) << kBuildSpeedupBit);
     case kRegCtrl:
       return staging.ctrl;
     case kRegCommit:
@@ -122,6 +126,8 @@ uint32_t Model::Impl::read(uint32_t address) const {
       return staging.mc_ctrl;
     case kRegRestartCtrl:
       return staging.restart_ctrl;
+    case kRegMode:
+      return mode;
     case kRegInEnableLo:
       return static_cast<uint32_t>(staging.in_enable);
     case kRegInEnableHi:
@@ -178,6 +184,10 @@ void Model::Impl::write(uint32_t address, uint32_t data, uint8_t strobe) {
       return;
     case kRegRestartCtrl:
       staging.restart_ctrl = merge(staging.restart_ctrl, kRestartMask);
+      return;
+    case kRegMode:
+      // A write while running is ignored, so MODE always reads back the acting mode.
+      if (!running && slot_cycles >= kSpeedupCycles) mode = merge(mode, kModeMask);
       return;
     case kRegInEnableLo:
       staging.in_enable = merge_half(staging.in_enable, false);

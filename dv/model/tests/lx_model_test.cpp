@@ -456,7 +456,7 @@ void test_reset_and_commit() {
   EXPECT(bench.model.read(0x004) == (8u | (2u << 8) | (10u << 16)));
   EXPECT(bench.model.read(0x018) == 0x00100301);
   EXPECT(bench.model.read(0x024) == 16);
-  EXPECT(bench.model.pslverr(0x028, false) && !bench.model.pslverr(0x024, false));
+  EXPECT(bench.model.pslverr(0x02C, false) && !bench.model.pslverr(0x024, false));
   EXPECT(!bench.model.pslverr(0x11C, false));
   EXPECT(bench.model.pslverr(0x120, false));
 
