@@ -209,8 +209,10 @@ struct Bench {
   }
 
   // Enables, commits and starts the timebase with a sync pulse. Returns the cycle of b(0).
-  uint64_t start(uint32_t timing = 2, uint32_t mc_ctrl = 0x00081108, uint32_t quiet = 0) {
+  uint64_t start(uint32_t timing = 2, uint32_t mc_ctrl = 0x00081108, uint32_t quiet = 0,
+                 uint32_t mode = 0) {
     while (model.init_busy() || model.in_reset()) step();
+    if (mode) write(0x028, mode);
     write(0x01C, timing);
     write(0x020, mc_ctrl);
     write(0x024, quiet);
@@ -972,7 +974,45 @@ void test_event_timing() {
 
 // ---- Traffic run with invariants and speed
 // ----------------------------------------------------------
-void test_traffic(const lx::Params& params, int slots, double load, bool report_speed) {
+// Checks the second sub-slot and the sub-slot rules of a speedup matching
+bool speedup_record_holds(const lx::MatchRecord& record, int ports) {
+  const lx::SubSlotRecord& zero = record.sub[0];
+  const lx::SubSlotRecord& one  = record.sub[1];
+  if ((one.out_mask & ~zero.out_mask) != 0) return false;
+  for (int sub_slot = 0; sub_slot < 2; ++sub_slot) {
+    const lx::SubSlotRecord& view = record.sub[sub_slot];
+    std::vector<uint64_t> served(ports, 0);
+    for (int output = 0; output < ports; ++output) {
+      const int input = view.out_source[output];
+      if (input < 0) continue;
+      if (!((view.out_mask >> output) & 1) || !((record.in_mask >> input) & 1)) return false;
+      if (view.out_mc[output]) {
+        if (!((record.mc_request[input] >> output) & 1)) return false;
+        served[input] |= 1ull << output;
+      } else if (view.uc_port[input] != output) {
+        return false;
+      }
+    }
+    for (int input = 0; input < ports; ++input) {
+      if (served[input] != view.mc_served[input]) return false;
+      const int output = view.uc_port[input];
+      if (output < 0) continue;
+      if (served[input]) return false;
+
+      // strict class priority inside the sub-slot
+      const uint8_t classes = view.uc_request[input][output];
+      if (!classes || 31 - __builtin_clz(classes) != view.uc_class[input]) return false;
+    }
+  }
+  for (int input = 0; input < ports; ++input) {
+    if (zero.mc_served[input] & one.mc_served[input]) return false;
+    if ((zero.mc_served[input] | one.mc_served[input]) != record.mc[input].served) return false;
+  }
+  return true;
+}
+
+void test_traffic(const lx::Params& params, int slots, double load, bool report_speed,
+                  uint32_t mode = 0) {
   Bench bench(params);
   std::mt19937_64 random(11 + params.ports);
   std::vector<uint8_t> seq(params.ports, 0);
@@ -982,7 +1022,7 @@ void test_traffic(const lx::Params& params, int slots, double load, bool report_
   bool violation = false;
 
   bench.reset();
-  bench.start(2, 0x00081108);
+  bench.start(2, 0x00081108, 0, mode);
   int message_cycle  = 0;
   bench.before_cycle = [&](Bench& b) {
     if (!b.model.running() || b.model.cycle_in_slot() != static_cast<uint32_t>(message_cycle))
@@ -1038,6 +1078,13 @@ void test_traffic(const lx::Params& params, int slots, double load, bool report_
         if (served[input] != record.mc_served[input]) violation = true;
         if (record.uc_port[input] >= 0 && served[input]) violation = true;
       }
+      if (record.speedup != (mode != 0)) violation = true;
+      if (record.speedup) {
+        if (!speedup_record_holds(record, params.ports)) violation = true;
+        for (int output = 0; output < params.ports; ++output) {
+          if (record.sub[1].out_source[output] >= 0) ++matched;
+        }
+      }
     }
     for (int port = 0; port < params.ports; ++port) {
       for (size_t index = seen_grants[port]; index < bench.grants[port].size(); ++index) {
@@ -1051,9 +1098,517 @@ void test_traffic(const lx::Params& params, int slots, double load, bool report_
   EXPECT(matched > 0);
   EXPECT(bench.model.counter(lx::kCrcError) == 0 && bench.model.counter(lx::kSeqGap) == 0);
   if (report_speed) {
-    std::printf("     %d ports, %d slots of %d cycles: %.2f s, %llu grants\n", params.ports, slots,
-                params.slot_cycles, seconds, static_cast<unsigned long long>(matched));
+    std::printf("     %d ports, %d slots of %d cycles%s: %.2f s, %llu grants\n", params.ports,
+                slots, params.slot_cycles, mode ? " in speedup mode" : "", seconds,
+                static_cast<unsigned long long>(matched));
     EXPECT(seconds < 30.0);
+  }
+}
+
+// ---- Multicast selection with output capacity --------------------------------
+void test_wrrm_capacity_hand() {
+  // Output 0 has two places. Input 2 wins only its second place, which uses up an iteration.
+  std::vector<uint64_t> request = {0b011, 0b110, 0b001, 0b100};
+  std::vector<uint32_t> weight  = {9, 7, 8, 6};
+  const uint64_t second         = 0b001;
+  using SubSlotGrant            = lx::SlotCore::SubSlotGrant;
+  auto check = [&](uint32_t j, const SubSlotGrant& expected) {
+    EXPECT(lx::SlotCore::rank_wrrm(4, request, weight, 0, j, second) == expected);
+    EXPECT(lx::SlotCore::sequential_wrrm(4, request, weight, 0, j, second) == expected);
+  };
+  check(0, {{{2, 1, 1, -1}, {0, -1, -1, -1}}});
+  check(1, {{{0, 0, 1, -1}, {2, -1, -1, -1}}});
+  check(2, {{{0, 0, 3, -1}, {2, -1, -1, -1}}});
+  check(3, {{{0, 0, 1, -1}, {2, -1, -1, -1}}});
+  check(64, {{{0, 0, 1, -1}, {2, -1, -1, -1}}});
+
+  // one place per output gives the single-capacity result
+  SubSlotGrant single = lx::SlotCore::rank_wrrm(4, request, weight, 0, 2, 0);
+  EXPECT(single[0] == lx::SlotCore::rank_wrrm(4, request, weight, 0, 2));
+  EXPECT(single[0] == std::vector<int>({0, 0, 1, -1}));
+  EXPECT(single[1] == std::vector<int>({-1, -1, -1, -1}));
+}
+
+void test_wrrm_capacity_random() {
+  for (uint64_t seed = 1; seed <= 40; ++seed) {
+    std::mt19937_64 random(seed);
+    for (int trial = 0; trial < 1000; ++trial) {
+      int ports    = 8 + static_cast<int>(random() % 57);
+      uint64_t all = ports == 64 ? ~0ull : ((1ull << ports) - 1);
+      std::vector<uint64_t> request(ports, 0);
+      std::vector<uint32_t> weight(ports, 0);
+      int style = trial % 4;
+      for (int input = 0; input < ports; ++input) {
+        if (random() % 4 == 0) continue;
+        uint64_t row = 0;
+        int fanout   = 1 + static_cast<int>(random() % 6);
+        for (int index = 0; index < fanout; ++index) row |= 1ull << (random() % ports);
+        if (style == 1) row = all;
+        request[input] = row & all;
+        weight[input]  = style == 2 ? 40 : static_cast<uint32_t>(random() % 24);
+      }
+      uint64_t second = 0;
+      switch ((trial / 4) % 3) {
+        case 0:
+          second = all;
+          break;
+        case 1:
+          second = random() & all;
+          break;
+        default:
+          break;
+      }
+      uint32_t rp = static_cast<uint32_t>(random() % ports);
+      uint32_t j  = static_cast<uint32_t>(random() % 70);
+      auto rank   = lx::SlotCore::rank_wrrm(ports, request, weight, rp, j, second);
+      auto serial = lx::SlotCore::sequential_wrrm(ports, request, weight, rp, j, second);
+      EXPECT(rank == serial);
+      if (second == 0) EXPECT(rank[0] == lx::SlotCore::rank_wrrm(ports, request, weight, rp, j));
+
+      // every output fills min(capacity, requesters) places, sub-slot 0 first
+      for (int output = 0; output < ports; ++output) {
+        int requesters = 0;
+        for (int input = 0; input < ports; ++input) requesters += (request[input] >> output) & 1;
+        const int capacity = 1 + static_cast<int>((second >> output) & 1);
+        const int places   = (rank[0][output] >= 0) + (rank[1][output] >= 0);
+        EXPECT(places == std::min(capacity, requesters));
+        if (rank[1][output] >= 0) {
+          EXPECT(rank[0][output] >= 0 && rank[0][output] != rank[1][output]);
+        }
+        for (int sub_slot = 0; sub_slot < 2; ++sub_slot) {
+          const int input = rank[sub_slot][output];
+          if (input >= 0) EXPECT((request[input] >> output) & 1);
+        }
+      }
+      if (!failure.empty()) return;
+    }
+  }
+}
+
+// ---- Speedup slot core --------------------------------------------------------
+lx::SlotConfig speedup_config(uint32_t mc_slots = 8) {
+  lx::SlotConfig config;
+  config.speedup  = true;
+  config.mc_slots = mc_slots;
+  return config;
+}
+
+lx::SlotUpdate credit_update(uint8_t free, uint8_t tag = 0) {
+  lx::SlotUpdate update;
+  update.valid       = true;
+  update.credit_free = free;
+  update.credit_tag  = tag;
+  return update;
+}
+
+// Output 5 has credit 2. Input 0 holds two class-3 cells for it and input 1 one class-1 cell.
+// Variant 1 adds a class-0 cell to input 0, variant 2 leaves input 0 one class-3 cell. In
+// variant 3 output 5 has credit 1 and takes part in sub-slot 0 only.
+void test_speedup_class_priority() {
+  lx::Params params{8, 4, 12};
+  for (int variant = 0; variant < 4; ++variant) {
+    lx::SlotCore core(params, speedup_config());
+    std::vector<lx::SlotUpdate> updates(8);
+    for (int port = 0; port < 8; ++port) {
+      updates[port] = restart_update(port == 5 ? (variant == 3 ? 1 : 2) : 20, 0);
+    }
+    core.step(updates);  // M(0)
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    updates[0]        = credit_update(20);
+    updates[0].inc[0] = {true, 5, 3, static_cast<uint8_t>(variant == 2 ? 1 : 2)};
+    if (variant >= 1) updates[0].inc[1] = {true, 5, 0, 1};
+    updates[1]        = credit_update(20);
+    updates[1].inc[0] = {true, 5, 1, 1};
+    core.step(updates);  // M(1), requests not yet visible
+    EXPECT(core.credit(5) == (variant == 3 ? 1u : 2u));
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    auto record                   = core.step(updates);  // M(2)
+    const lx::SubSlotRecord& zero = record.sub[0];
+    const lx::SubSlotRecord& one  = record.sub[1];
+    EXPECT(record.speedup && ((zero.out_mask >> 5) & 1));
+    if (variant == 3) {
+      EXPECT(!((one.out_mask >> 5) & 1) && one.out_source[5] == -1);
+      EXPECT(zero.uc_port[0] == 5 && zero.uc_class[0] == 3 && core.credit(5) == 0);
+      continue;
+    }
+    EXPECT((one.out_mask >> 5) & 1);
+    EXPECT(zero.uc_port[0] == 5 && zero.uc_class[0] == 3 && zero.out_source[5] == 0);
+    EXPECT(record.uc_port[0] == 5 && record.uc_class[0] == 3);
+    EXPECT(zero.uc_request[1][5] == 0x2 && one.uc_request[1][5] == 0x2);
+    if (variant < 2) {
+      EXPECT(one.uc_port[0] == 5 && one.uc_class[0] == 3 && one.out_source[5] == 0);
+      EXPECT(one.uc_port[1] == -1);
+      EXPECT(one.uc_request[0][5] == (variant == 1 ? 0x9 : 0x8));
+    } else {
+      // the class-3 cell is taken, so input 1's class-1 cell goes before input 0's class-0 cell
+      EXPECT(one.uc_request[0][5] == 0x1);
+      EXPECT(one.uc_port[0] == -1 && one.uc_port[1] == 5 && one.uc_class[1] == 1);
+    }
+    EXPECT(core.credit(5) == 0);
+
+    // M(3): both grants leave the counters, and output 5 has no credit
+    auto next = core.step(updates);
+    EXPECT(next.sub[0].out_source[5] == -1 && next.sub[1].out_source[5] == -1);
+    EXPECT(core.voq_count(0, 5, 3) == 0);
+    EXPECT(core.voq_count(0, 5, 0) == (variant >= 1 ? 1u : 0u));
+    EXPECT(core.voq_count(1, 5, 1) == (variant == 2 ? 0u : 1u));
+
+    // a report with tag 4 counts both grants of data slot 5 in flight
+    updates[5] = credit_update(5, 4);
+    core.step(updates);  // M(4), data slot 7
+    EXPECT(core.credit(5) == 3);
+  }
+}
+
+// Output 7 has credit 2 and multicast requesters 1 (rank 0) and 2 (rank 1), and input 1 a unicast
+// cell for output 9. Variant 0 is unicast-first, variant 1 the same with two unicast cells, and
+// variant 2 multicast-first. Variant 3 has no unicast cell, and in variant 4 input 2 also has two
+// cells for output 11.
+void test_speedup_merge_placement() {
+  lx::Params params{16, 1, 12};
+  for (int variant = 0; variant < 5; ++variant) {
+    lx::SlotCore core(params, speedup_config(variant == 2 ? 16 : 0));
+    std::vector<lx::SlotUpdate> updates(16);
+    for (int port = 0; port < 16; ++port) updates[port] = restart_update(port == 7 ? 2 : 20, 0);
+    core.step(updates);  // M(0)
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    updates[1]          = credit_update(20);
+    updates[1].inc[0]   = {variant != 3, 9, 0, static_cast<uint8_t>(variant == 1 ? 2 : 1)};
+    updates[1].announce = {true, 0, 0, 1ull << 7};
+    updates[2]          = credit_update(20);
+    updates[2].inc[0]   = {variant == 4, 11, 0, 2};
+    updates[2].announce = {true, 0, 0, (1ull << 7) | (1ull << 10)};
+    core.step(updates);  // M(1)
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    auto record                   = core.step(updates);  // M(2)
+    const lx::SubSlotRecord& zero = record.sub[0];
+    const lx::SubSlotRecord& one  = record.sub[1];
+    EXPECT(record.mc_rank[1] == 0 && record.mc_rank[2] == 1);
+    EXPECT(zero.mc_grant[7] == 1 && one.mc_grant[7] == 2);
+    EXPECT(zero.mc_grant[10] == 2 && one.mc_grant[10] == -1);
+    EXPECT(zero.uc_match_port[1] == (variant == 3 ? -1 : 9));
+    EXPECT(one.uc_match_port[1] == (variant == 1 ? 9 : -1));
+    EXPECT(one.out_source[10] == -1);
+    EXPECT(zero.out_source[10] == (variant == 4 ? -1 : 2));
+    switch (variant) {
+      case 0:
+        // the heavier grant moves to sub-slot 1, so both are kept
+        EXPECT(!record.mc_first);
+        EXPECT(zero.out_source[9] == 1 && !zero.out_mc[9]);
+        EXPECT(zero.out_source[7] == 2 && one.out_source[7] == 1 && one.out_mc[7]);
+        EXPECT(zero.mc_served[2] == ((1ull << 7) | (1ull << 10)));
+        EXPECT(one.mc_served[1] == (1ull << 7));
+        EXPECT(record.mc[1].retire && record.mc[2].retire);
+        EXPECT(core.credit(7) == 0);
+        break;
+      case 1:
+        // input 1 sends unicast in both sub-slots, so only input 2 is placed, in sub-slot 0
+        EXPECT(zero.out_source[7] == 2 && one.out_source[7] == -1);
+        EXPECT(one.out_source[9] == 1 && one.uc_port[1] == 9);
+        EXPECT(record.mc[1].served == 0 && record.mc[1].residue == (1ull << 7));
+        EXPECT(!record.mc[1].retire);
+        EXPECT(core.credit(7) == 1);
+        break;
+      case 2:
+        // multicast keeps its sub-slots, the unicast pair is dropped and not granted again
+        EXPECT(record.mc_first);
+        EXPECT(zero.out_source[7] == 1 && one.out_source[7] == 2);
+        EXPECT(zero.out_source[9] == -1 && one.out_source[9] == -1);
+        EXPECT(zero.uc_port[1] == -1 && one.uc_request[1][9] == 0);
+        EXPECT(zero.mc_served[2] == (1ull << 10) && one.mc_served[2] == (1ull << 7));
+        EXPECT(record.mc[2].served == ((1ull << 7) | (1ull << 10)) && record.mc[2].retire);
+        EXPECT(core.voq_count(1, 9, 0) == 1);
+        break;
+      case 3:
+        // both orders fit, so the heavier grant keeps sub-slot 0
+        EXPECT(zero.out_source[7] == 1 && one.out_source[7] == 2);
+        EXPECT(zero.mc_served[1] == (1ull << 7) && one.mc_served[2] == (1ull << 7));
+        EXPECT(zero.mc_served[2] == (1ull << 10));
+        break;
+      default:
+        // input 2 sends unicast in both sub-slots, so input 1 alone is placed, in sub-slot 1
+        EXPECT(zero.out_source[11] == 2 && one.out_source[11] == 2);
+        EXPECT(zero.out_source[7] == -1 && one.out_source[7] == 1);
+        EXPECT(record.mc[2].served == 0 && record.mc[2].residue == ((1ull << 7) | (1ull << 10)));
+        break;
+    }
+  }
+}
+
+// Each sub-slot runs its own iterations with its own pointers. M(2, 0) needs both of its
+// iterations, and the first-iteration accepts of M(2, 1) differ from those of M(2, 0).
+void test_speedup_unicast_hand() {
+  lx::Params params{4, 2, 12};
+  lx::SlotCore core(params, speedup_config());
+  std::vector<lx::SlotUpdate> updates(4);
+  for (auto& update : updates) update = restart_update(20, 0);
+  core.step(updates);  // M(0)
+
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  updates[0]        = credit_update(20);
+  updates[0].inc[0] = {true, 0, 1, 1};
+  updates[0].inc[1] = {true, 1, 1, 5};
+  updates[1]        = credit_update(20);
+  updates[1].inc[0] = {true, 0, 1, 5};
+  updates[1].inc[1] = {true, 1, 1, 5};
+  core.step(updates);  // M(1)
+
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  auto record = core.step(updates);  // M(2)
+  EXPECT(record.sub[0].uc_port == std::vector<int>({0, 1, -1, -1}));
+  EXPECT(record.sub[0].uc_first == std::vector<bool>({true, false, false, false}));
+  EXPECT(record.sub[1].uc_port == std::vector<int>({1, 0, -1, -1}));
+  EXPECT(record.sub[1].uc_first == std::vector<bool>({true, true, false, false}));
+  EXPECT(record.sub[1].uc_request[0][0] == 0 && record.sub[1].uc_request[0][1] == 2);
+
+  // M(3): set 0 has g[0] = 1, a[0] = 1 and set 1 has g[0] = 2, g[1] = 1, a[0] = 2, a[1] = 1
+  record = core.step(updates);
+  EXPECT(record.sub[0].uc_port == std::vector<int>({1, 0, -1, -1}));
+  EXPECT(record.sub[1].uc_port == std::vector<int>({-1, 1, -1, -1}));
+  EXPECT(core.credit(0) == 17 && core.credit(1) == 16);
+}
+
+// A VOQ of three cells is granted twice in M(2), so M(3) sees one cell and grants it once, and
+// M(4) sees none.
+void test_speedup_request_levels() {
+  lx::Params params{4, 1, 12};
+  lx::SlotCore core(params, speedup_config());
+  std::vector<lx::SlotUpdate> updates(4);
+  for (auto& update : updates) update = restart_update(20, 0);
+  core.step(updates);  // M(0)
+
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  updates[0]        = credit_update(20);
+  updates[0].inc[0] = {true, 1, 0, 3};
+  core.step(updates);  // M(1)
+
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  auto record = core.step(updates);  // M(2)
+  EXPECT(record.sub[0].uc_port[0] == 1 && record.sub[1].uc_port[0] == 1);
+  record = core.step(updates);  // M(3)
+  EXPECT(record.sub[0].uc_request[0][1] == 1 && record.sub[1].uc_request[0][1] == 0);
+  EXPECT(record.sub[0].uc_port[0] == 1 && record.sub[1].uc_port[0] == -1);
+  record = core.step(updates);  // M(4)
+  EXPECT(record.sub[0].uc_request[0][1] == 0 && record.sub[0].uc_port[0] == -1);
+  EXPECT(core.voq_count(0, 1, 0) == 0 && core.events().voq_clamp == 0);
+}
+
+// Input 0 is granted output 1 in sub-slot 0 and output 2 in sub-slot 1. A refresh of (0, 2) that
+// clamps is raised with the second grant, operation 4.
+void test_speedup_clamp_operation() {
+  lx::Params params{4, 1, 12};
+  lx::SlotCore core(params, speedup_config());
+  std::vector<lx::SlotUpdate> updates(4);
+  for (auto& update : updates) update = restart_update(20, 0);
+  core.step(updates);  // M(0)
+
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  updates[0]        = credit_update(20);
+  updates[0].inc[0] = {true, 1, 0, 1};
+  updates[0].inc[1] = {true, 2, 0, 1};
+  core.step(updates);  // M(1)
+
+  for (auto& update : updates) update = lx::SlotUpdate{};
+  auto record = core.step(updates);  // M(2)
+  EXPECT(record.sub[0].uc_port[0] == 1 && record.sub[1].uc_port[0] == 2);
+  EXPECT(record.sub[0].uc_first[0] && record.sub[1].uc_first[0]);
+
+  updates[0]          = credit_update(20);
+  updates[0].ack_tag  = 1;
+  updates[0].refresh  = {true, 2, 0, 0};
+  core.step(updates);  // slot 3
+  EXPECT(core.events().voq_clamp == 1 && core.events().voq_clamp_at[8] == 1);
+  EXPECT(core.voq_count(0, 1, 0) == 0 && core.voq_count(0, 2, 0) == 0);
+}
+
+// ---- MODE register ------------------------------------------------------------
+void test_mode_register() {
+  auto wait_ready = [](Bench& bench) {
+    while (bench.model.init_busy() || bench.model.in_reset()) bench.step();
+  };
+
+  // no speedup mode below twelve cycles
+  {
+    Bench bench(lx::Params{8, 1, 11});
+    bench.reset();
+    wait_ready(bench);
+    EXPECT(bench.model.read(0x004) == (8u | (1u << 8) | (11u << 16)));
+    EXPECT(!bench.model.pslverr(0x028, true) && bench.model.pslverr(0x02C, true));
+    bench.write(0x028, 1);
+    EXPECT(bench.model.read(0x028) == 0);
+    bench.start();
+    EXPECT(!bench.model.speedup());
+  }
+
+  // written while stopped, ignored while running
+  {
+    Bench bench(lx::Params{8, 1, 12});
+    bench.reset();
+    wait_ready(bench);
+    EXPECT(bench.model.read(0x004) == (8u | (1u << 8) | (12u << 16) | (1u << 24)));
+    EXPECT(bench.model.read(0x028) == 0);
+    bench.write(0x028, 0xFFFFFFFF);
+    EXPECT(bench.model.read(0x028) == 1);
+    bench.write(0x028, 0, 0x0);
+    EXPECT(bench.model.read(0x028) == 1);
+    bench.write(0x028, 0);
+    EXPECT(bench.model.read(0x028) == 0);
+    bench.write(0x008, 1);
+    bench.write(0x00C, 1);
+    bench.write(0x028, 1);
+    EXPECT(bench.model.pready(0x028, true));
+    bench.start();
+    EXPECT(bench.model.speedup() && (bench.model.read(0x010) & 2));
+    bench.write(0x028, 0);
+    EXPECT(bench.model.read(0x028) == 1 && bench.model.speedup());
+    bench.steps(12 * 3);
+    auto records = bench.model.take_matchings();
+    EXPECT(records.size() >= 3);
+    for (const auto& record : records) EXPECT(record.speedup);
+  }
+
+  // A write that completes in the cycle before b(0) acts, one that completes in b(0) does not
+  for (int late = 0; late < 2; ++late) {
+    Bench bench(lx::Params{8, 1, 12});
+    bench.reset();
+    wait_ready(bench);
+    bench.write(0x008, 1);
+    bench.write(0x00C, 1);
+    while (bench.model.read(0x010) & 1) bench.step();
+    bench.in.sync_pin   = true;
+    const uint64_t rise = bench.cycle;
+    bench.steps(2);
+    bench.in.sync_pin = false;
+    if (late) bench.step();
+    EXPECT(bench.model.running() == (late == 1));
+    bench.write(0x028, 1);
+    EXPECT(bench.model.running() && bench.cycle == rise + 3 + late);
+    EXPECT(bench.model.speedup() == (late == 0));
+    EXPECT(bench.model.read(0x028) == (late ? 0u : 1u));
+    bench.steps(12 * 2);
+    for (const auto& record : bench.model.take_matchings()) EXPECT(record.speedup == (late == 0));
+  }
+}
+
+// ---- Speedup pins -------------------------------------------------------------
+// Every port sends two cells per slot, to the next port and the one after, and port 0 announces a
+// multicast cell to ports 4 to 7 every fourth slot.
+void feed_pairs(Bench& bench) {
+  auto seq           = std::make_shared<std::vector<uint8_t>>(bench.params.ports, 0);
+  auto announces     = std::make_shared<int>(0);
+  bench.before_cycle = [seq, announces](Bench& b) {
+    if (!b.model.running() || b.model.cycle_in_slot() != 3) return;
+    const int ports = b.params.ports;
+    for (int port = 0; port < ports; ++port) {
+      const auto& list = b.grants[port];
+      Request request;
+      request.seq          = (*seq)[port]++;
+      request.restart_ack  = b.model.slot() < 2;
+      request.credit_free  = 40;
+      request.credit_tag   = list.empty() ? 0 : static_cast<uint8_t>(list.back().data_tag());
+      request.inc_port[0]  = (port + 1) % ports;
+      request.inc_count[0] = 1;
+      request.inc_port[1]  = (port + 2) % ports;
+      request.inc_class[1] = 1;
+      request.inc_count[1] = 1;
+      if (port == 0 && b.model.slot() >= 4 && b.model.slot() % 4 == 0) {
+        request.announce = true;
+        request.bitmap   = 0xF0;
+        request.mc_seq   = (*announces)++ & 0xF;
+      }
+      b.send(port, encode(request));
+    }
+  };
+}
+
+// Selects of one word from its matching and the word before it
+std::array<uint8_t, 64> expected_word(const std::vector<int>* source,
+                                      const std::array<uint8_t, 64>& previous, int ports) {
+  uint64_t busy = 0;
+  for (int output = 0; source && output < ports; ++output) {
+    if ((*source)[output] >= 0) busy |= 1ull << (*source)[output];
+  }
+  const uint64_t idle = (ports == 64 ? ~0ull : ((1ull << ports) - 1)) & ~busy;
+  std::array<uint8_t, 64> word{};
+  for (int output = 0; output < ports; ++output) {
+    int select = source ? (*source)[output] : -1;
+    if (select < 0) {
+      select = ((idle >> previous[output]) & 1) ? previous[output] : __builtin_ctzll(idle);
+    }
+    word[output] = static_cast<uint8_t>(select);
+  }
+  return word;
+}
+
+void test_speedup_pins() {
+  lx::Params params{8, 2, 12};
+  for (uint32_t lead : {3u, 9u}) {
+    Bench bench(params);
+    bench.reset();
+    feed_pairs(bench);
+    const uint64_t b0 = bench.start(0x0002 | (lead << 8), 0x00081108, 0, 1);
+    bench.steps(12 * 30);
+    std::map<uint32_t, lx::MatchRecord> owner;
+    for (auto& record : bench.model.take_matchings()) {
+      if (record.owns_slot) owner[record.data_slot] = record;
+    }
+
+    // two words per data slot, H = 6 cycles apart, the lead clamped to 4
+    const uint32_t acting = std::min(lead, 4u);
+    EXPECT(bench.model.active_lead() == acting);
+    EXPECT(bench.model.read(0x01C) == (0x0002 | (lead << 8)));
+    EXPECT(bench.config_cycles.size() >= 2 * 28);
+    std::array<uint8_t, 64> previous{};
+    int second_words = 0;
+    for (size_t index = 0; index < bench.config_cycles.size(); ++index) {
+      const uint32_t x    = static_cast<uint32_t>(index / 2 + 1);
+      const int word      = static_cast<int>(index % 2);
+      const uint64_t base = b0 + 12 * static_cast<uint64_t>(x) - acting;
+      EXPECT(bench.config_cycles[index] == base + 6 * word);
+      auto found = owner.find(x);
+      const std::vector<int>* words =
+          found == owner.end() ? nullptr : &found->second.sub[word].out_source;
+      if (words && word == 1) {
+        for (int source : *words) second_words += source >= 0;
+      }
+      previous = expected_word(words, previous, params.ports);
+      for (int output = 0; output < params.ports; ++output) {
+        EXPECT(bench.config_selects[index][output] == previous[output]);
+      }
+    }
+    EXPECT(second_words > 0);
+
+    // grant word 2 carries the second unicast grant and the multicast sub-slots
+    std::map<uint32_t, lx::MatchRecord> by_slot;
+    for (const auto& entry : owner) by_slot[entry.second.slot & 0xFF] = entry.second;
+    int second_grants = 0, multicast_bits = 0;
+    for (int port = 0; port < params.ports; ++port) {
+      for (const Grant& grant : bench.grants[port]) {
+        EXPECT(grant.crc_good());
+        auto found = by_slot.find(static_cast<uint32_t>(grant.slot_tag()));
+        if (found == by_slot.end()) continue;
+        const lx::MatchRecord& record = found->second;
+        const lx::SubSlotRecord& one  = record.sub[1];
+        uint32_t expected             = 0;
+        if (one.uc_port[port] >= 0) {
+          expected |= (1u << 18) | (static_cast<uint32_t>(one.uc_port[port]) << 12) |
+                      (static_cast<uint32_t>(one.uc_class[port]) << 10);
+          ++second_grants;
+        }
+        for (int sub_slot = 0; sub_slot < 2; ++sub_slot) {
+          if (record.sub[sub_slot].mc_served[port]) expected |= 1u << (8 + sub_slot);
+        }
+        multicast_bits += (expected >> 8) & 3 ? 1 : 0;
+        EXPECT((grant.word[2] & 0x7FFFF) == expected);
+        EXPECT(grant.uc_valid() == (record.sub[0].uc_port[port] >= 0));
+        EXPECT(grant.served() == record.mc[port].served);
+      }
+    }
+    EXPECT(second_grants > 0 && multicast_bits > 0);
   }
 }
 
@@ -1078,6 +1633,19 @@ int main() {
   run("traffic_8_1_10", [] { test_traffic(lx::Params{8, 1, 10}, 2000, 0.8, false); });
   run("traffic_24_4_16", [] { test_traffic(lx::Params{24, 4, 16}, 2000, 0.8, false); });
   run("traffic_64_4_12_speed", [] { test_traffic(lx::Params{64, 4, 12}, 20000, 0.9, true); });
+  run("wrrm_capacity_hand_worked", test_wrrm_capacity_hand);
+  run("wrrm_capacity_rank_equals_sequential", test_wrrm_capacity_random);
+  run("speedup_class_priority", test_speedup_class_priority);
+  run("speedup_unicast_hand_worked", test_speedup_unicast_hand);
+  run("speedup_request_levels", test_speedup_request_levels);
+  run("speedup_merge_placement", test_speedup_merge_placement);
+  run("speedup_clamp_operation", test_speedup_clamp_operation);
+  run("mode_register", test_mode_register);
+  run("speedup_config_and_grant_words", test_speedup_pins);
+  run("traffic_16_4_12_speedup", [] { test_traffic(lx::Params{16, 4, 12}, 2000, 0.9, false, 1); });
+  run("traffic_13_2_16_speedup", [] { test_traffic(lx::Params{13, 2, 16}, 2000, 0.9, false, 1); });
+  run("traffic_64_4_12_speedup_speed",
+      [] { test_traffic(lx::Params{64, 4, 12}, 20000, 0.95, true, 1); });
   std::printf("%d passed, %d failed\n", passed_count, failed_count);
   return failed_count == 0 ? 0 : 1;
 }
