@@ -16,7 +16,7 @@ MODEL_HEADERS := $(MODEL_DIR)/lx_model.h $(MODEL_DIR)/lx_model_impl.h
 MODEL_OBJECTS := $(addprefix $(BUILD)/,$(MODEL_SOURCES:.cpp=.o))
 MODEL_LIBRARY := $(BUILD)/liblx_model.a
 
-.PHONY: all lib test study clean
+.PHONY: all lib test study study-speedup clean
 
 all: lib $(BUILD)/lx_model_test $(BUILD)/wba_study
 
@@ -43,6 +43,9 @@ test: $(BUILD)/lx_model_test
 
 study: $(BUILD)/wba_study
 	$(BUILD)/wba_study
+
+study-speedup: $(BUILD)/wba_study
+	$(BUILD)/wba_study --speedup 1
 
 clean:
 	rm -rf $(BUILD)

@@ -38,6 +38,7 @@ struct Options {
   double load_high     = 0.95;
   int bisections       = 9;
   bool grid            = false;
+  bool speedup         = false;  // also compare speedup mode at the reference load
   int jobs             = 1;
   // Scaling a and f together scales every weight, which leaves the matchings unchanged, so the
   // grid holds one pair for each ratio a / f.
@@ -76,10 +77,11 @@ uint64_t draw_bitmap(std::mt19937_64& random, int ports) {
 }
 
 // ---- One run ----------------------------------------------------------------
-// The arrivals depend on the seed and the load only, so runs at two values of j see the same
-// cells and their ratio has little noise.
+// The arrivals depend on the seed and the load only, so runs at two values of j or in two modes
+// see the same cells and their ratio has little noise. In speedup mode every output has two
+// places per slot, because the credit never limits.
 Result run_load(const Options& options, uint32_t j, uint32_t weight_a, uint32_t weight_f,
-                double load, uint64_t seed, int slots) {
+                double load, uint64_t seed, int slots, bool speedup = false) {
   const int ports = options.ports;
   lx::Params params;
   params.ports       = ports;
@@ -91,6 +93,7 @@ Result run_load(const Options& options, uint32_t j, uint32_t weight_a, uint32_t 
   config.weight_f  = weight_f;
   config.mc_slots  = 16;
   config.cfg_delay = 1;
+  config.speedup   = speedup;
   lx::SlotCore core(params, config);
 
   std::mt19937_64 random(seed * 1000003ull + static_cast<uint64_t>(load * 100000.0 + 0.5));
@@ -254,7 +257,7 @@ void usage() {
       "usage: wba_study [--grid 0|1] [--weight-a A] [--weight-f F] [--ports N] [--slots N]\n"
       "                 [--warmup N] [--seeds N] [--ratio-slots N] [--ratio-seeds N] [--seed N]\n"
       "                 [--low L] [--high L] [--bisections N] [--compare-j J] [--jobs N]\n"
-      "                 [--pairs A:F,A:F,...]\n");
+      "                 [--pairs A:F,A:F,...] [--speedup 0|1]\n");
 }
 
 }  // namespace
@@ -309,6 +312,8 @@ int main(int argc, char** argv) {
         options.pairs.emplace_back(weight_a, weight_f);
         text = *end == ',' ? end + 1 : end;
       }
+    } else if (name == "--speedup") {
+      options.speedup = std::atoi(value) != 0;
     } else if (name == "--jobs") {
       options.jobs = std::max(1, std::atoi(value));
     } else {
@@ -374,6 +379,29 @@ int main(int argc, char** argv) {
                 point.weight_a, point.weight_f);
   } else {
     std::printf("wba_reference_delay load=none a=%u f=%u\n", point.weight_a, point.weight_f);
+  }
+
+  // ---- Speedup mode at the reference load ------------------------------------
+  // The seeds are those of the ratio above, so the normal-mode mean at j is point.compare.
+  if (options.speedup && point.bracketed) {
+    const uint32_t pure_j = static_cast<uint32_t>(options.ports);
+    Result compare, pure;
+    for (int index = 0; index < options.ratio_seeds; ++index) {
+      uint64_t seed = options.seed + 100 + index;
+      Result one    = run_load(options, options.compare_j, point.weight_a, point.weight_f,
+                               point.load, seed, options.ratio_slots, true);
+      Result all    = run_load(options, pure_j, point.weight_a, point.weight_f, point.load, seed,
+                               options.ratio_slots, true);
+      compare.delay_sum += one.delay_sum;
+      compare.cells += one.cells;
+      pure.delay_sum += all.delay_sum;
+      pure.cells += all.cells;
+    }
+    std::printf("wba_speedup_delay load=%.4f j%u_mean=%.3f speedup_j%u_mean=%.3f "
+                "speedup_pure_mean=%.3f ratio=%.3f a=%u f=%u\n",
+                point.load, options.compare_j, point.compare, options.compare_j,
+                compare.mean_delay(), pure.mean_delay(), compare.mean_delay() / point.compare,
+                point.weight_a, point.weight_f);
   }
 
   // The mean HOL time of pure WBA levels off near five slots, so it names no load as a rule
