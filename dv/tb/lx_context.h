@@ -25,6 +25,7 @@ struct Traffic {
   uint64_t uc_dest_mask = ~0ull;
   double hot_fraction  = 0.0;    // share of unicast cells sent to hot_output
   int hot_output       = 0;
+  double own_output    = 0.0;    // above 0, unicast of input i goes to output i with this share, else to i + 1
   std::vector<double> class_weights;  // unicast class mix, empty for uniform
   double mc_rate       = 0.0;    // multicast cells per input and slot
   double mc_fanout     = 4.0;    // mean fanout
@@ -71,9 +72,11 @@ struct Figures {
   uint64_t input_max          = 0;    // largest input total
 
   uint64_t egress_max = 0;
+  double egress_sum   = 0.0;  // cells per egress buffer, sampled with the VOQ occupancy
 
-  // random arrivals per output while traffic is on
+  // random arrivals per output while traffic is on, and a digest of every one of them
   std::array<uint64_t, lx::kMaxPorts> output_offered{};
+  uint64_t arrival_digest = 0;
   uint64_t traffic_slots = 0;
 };
 
@@ -88,6 +91,9 @@ struct Context {
   Traffic traffic;
   Figures figures;
   uint64_t out_enable = ~0ull;  // OUT_ENABLE as line cards are told it
+  // Mode that the run should act in, as the test expects it from its MODE writes, never as the
+  // block reports it. Line cards and the crossbar work in this mode.
+  bool speedup = false;
   uint64_t next_cell_id = 1;
   std::unordered_map<uint64_t, McOrigin> mc_origins;
 
@@ -108,6 +114,9 @@ struct Context {
   }
 
   uint64_t all_ports() const { return port_mask(params.ports); }
+  int subslots() const { return speedup ? 2 : 1; }
+  int half_slot() const { return params.slot_cycles / 2; }
+  int lead_limit() const { return speedup ? half_slot() - 2 : params.slot_cycles - 2; }
 };
 
 }  // namespace lxtb

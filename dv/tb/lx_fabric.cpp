@@ -8,6 +8,30 @@
 
 namespace lxtb {
 
+namespace {
+
+// Output sources and idle inputs of one sub-slot of a record. Normal mode reads the fields of
+// the whole matching.
+bool matching_subslot(const lx::Params& params, const lx::MatchRecord& record, int subslot, std::vector<int>& sources,
+                      uint64_t& idle) {
+  const int ports = params.ports;
+  const bool whole = !record.speedup && subslot == 0;
+  const std::vector<int>& out_source      = whole ? record.out_source : record.sub[subslot].out_source;
+  const std::vector<int>& uc_port         = whole ? record.uc_port : record.sub[subslot].uc_port;
+  const std::vector<uint64_t>& mc_served  = whole ? record.mc_served : record.sub[subslot].mc_served;
+  if (out_source.size() < size_t(ports) || uc_port.size() < size_t(ports) || mc_served.size() < size_t(ports)) {
+    return false;
+  }
+  sources.assign(out_source.begin(), out_source.begin() + ports);
+  idle = 0;
+  for (int input = 0; input < ports; ++input) {
+    if (uc_port[input] < 0 && mc_served[input] == 0) idle |= 1ull << input;
+  }
+  return true;
+}
+
+}  // namespace
+
 Fabric::Fabric(Context& context) : context_(context) {
   egress.resize(context.params.ports);
   // Every grant of data slot x has reached its line card by the launch of word x plus this.
@@ -17,21 +41,24 @@ Fabric::Fabric(Context& context) : context_(context) {
 // ---- Inputs from the bench -------------------------------------------------------
 
 void Fabric::on_config(const std::array<uint8_t, lx::kMaxPorts>& select) {
+  const int subslots = context_.subslots();
   ConfigWord word;
-  word.data_slot = ++config_count_;
+  word.data_slot = config_count_ / subslots + 1;
+  word.subslot   = static_cast<int>(config_count_ % subslots);
   word.launch    = context_.cycle;
   word.select    = select;
   words_.push_back(word);
+  ++config_count_;
 }
 
 void Fabric::on_matching(const lx::MatchRecord& record) {
   if (!record.owns_slot) return;
   Ownership owner;
-  owner.out_source.assign(record.out_source.begin(), record.out_source.end());
-  for (int input = 0; input < context_.params.ports; ++input) {
-    const bool unicast   = record.uc_port.size() > size_t(input) && record.uc_port[input] >= 0;
-    const bool multicast = record.mc_served.size() > size_t(input) && record.mc_served[input] != 0;
-    if (!unicast && !multicast) owner.idle_inputs |= 1ull << input;
+  for (int subslot = 0; subslot < context_.subslots(); ++subslot) {
+    if (!matching_subslot(context_.params, record, subslot, owner.out_source[subslot], owner.idle_inputs[subslot])) {
+      context_.fail(strf("model record of M(%u) has no matching of sub-slot %d", record.slot, subslot));
+      return;
+    }
   }
   owners_[record.data_slot & 0xFFFF] = owner;
 }
@@ -50,10 +77,19 @@ void Fabric::send(int input, int64_t data_slot, const CellSend& cell) {
   sends_[data_slot].push_back(std::make_pair(input, cell));
 }
 
+// A data slot is resolved once every word of it is on the bus and its grants have had time to
+// reach the line cards.
 void Fabric::tick() {
-  while (!words_.empty() && words_.front().launch + resolve_delay_ + link_delay <= context_.cycle) {
-    resolve(words_.front());
-    words_.pop_front();
+  const size_t subslots = static_cast<size_t>(context_.subslots());
+  while (words_.size() >= subslots && words_.front().launch + resolve_delay_ + link_delay <= context_.cycle) {
+    std::vector<ConfigWord> words(words_.begin(), words_.begin() + subslots);
+    words_.erase(words_.begin(), words_.begin() + subslots);
+    if (words.front().subslot != 0 || words.back().data_slot != words.front().data_slot) {
+      context_.fail(strf("configuration words out of step at data slot %lld",
+                         static_cast<long long>(words[0].data_slot)));
+      return;
+    }
+    resolve(words);
   }
 }
 
@@ -72,8 +108,15 @@ void Fabric::lose(const CellSend& cell) {
 }
 
 void Fabric::reset() {
+  // A multicast cell sent in both sub-slots is one set of copies
   for (auto& entry : sends_) {
-    for (auto& item : entry.second) lose(item.second);
+    uint64_t multicast_lost = 0;
+    for (auto& item : entry.second) {
+      const uint64_t input = 1ull << item.first;
+      if (item.second.multicast && (multicast_lost & input)) continue;
+      if (item.second.multicast) multicast_lost |= input;
+      lose(item.second);
+    }
   }
   reset_cycle_ = context_.cycle;
   sends_.clear();
@@ -90,76 +133,58 @@ int Fabric::credit_free(int port) const {
 
 // ---- Data slot resolution --------------------------------------------------------
 
-void Fabric::resolve(const ConfigWord& word) {
-  const int ports        = context_.params.ports;
-  const int64_t data_slot = word.data_slot;
+void Fabric::resolve(const std::vector<ConfigWord>& words) {
+  const int ports         = context_.params.ports;
+  const int64_t data_slot = words.front().data_slot;
+  const int subslots      = static_cast<int>(words.size());
 
-  std::vector<const CellSend*> cells(ports, nullptr);
+  // Cells of each sub-slot, one per input at most
+  std::vector<std::vector<const CellSend*>> cells(subslots, std::vector<const CellSend*>(ports, nullptr));
   auto found = sends_.find(data_slot);
   if (found != sends_.end()) {
     for (auto& item : found->second) {
-      if (cells[item.first] != nullptr) {
-        context_.fail(strf("input %d sends two cells in data slot %lld", item.first, static_cast<long long>(data_slot)));
+      const int subslot = item.second.subslot;
+      if (subslot < 0 || subslot >= subslots) {
+        context_.fail(strf("input %d sends a cell in sub-slot %d of data slot %lld, which has %d", item.first, subslot,
+                           static_cast<long long>(data_slot), subslots));
         return;
       }
-      cells[item.first] = &item.second;
+      if (cells[subslot][item.first] != nullptr) {
+        context_.fail(subslots == 1 ? strf("input %d sends two cells in data slot %lld", item.first,
+                                           static_cast<long long>(data_slot))
+                                    : strf("input %d sends two cells in sub-slot %d of data slot %lld", item.first,
+                                           subslot, static_cast<long long>(data_slot)));
+        return;
+      }
+      cells[subslot][item.first] = &item.second;
     }
   }
 
-  // Selects against the matching that owns the slot
   auto owner = owners_.find(static_cast<uint32_t>(data_slot & 0xFFFF));
-  for (int output = 0; output < ports; ++output) {
-    const int select = word.select[output];
-    if (owner != owners_.end()) {
-      const int source = owner->second.out_source[output];
-      if (source >= 0 && select != source) {
-        context_.fail(strf("data slot %lld: output %d selects input %d, matched to input %d",
-                           static_cast<long long>(data_slot), output, select, source));
-        return;
-      }
-      if (source < 0 && (select >= ports || !((owner->second.idle_inputs >> select) & 1))) {
-        context_.fail(strf("data slot %lld: unmatched output %d selects input %d, which is not idle",
-                           static_cast<long long>(data_slot), output, select));
-        return;
-      }
-    }
-  }
-  for (int input = 0; input < ports; ++input) {
-    if (cells[input] == nullptr) continue;
-    for (int output = 0; output < ports; ++output) {
-      if (!((cells[input]->outputs >> output) & 1)) continue;
-      if (owner == owners_.end() || owner->second.out_source[output] != input) {
-        context_.fail(strf("data slot %lld: input %d sends to output %d, which the owning matching does not grant it",
-                           static_cast<long long>(data_slot), input, output));
-        return;
-      }
-    }
+  const Ownership* ownership = owner == owners_.end() ? nullptr : &owner->second;
+  std::vector<uint64_t> switched(ports, 0);
+  for (const ConfigWord& word : words) {
+    if (!switch_subslot(word, cells[word.subslot], ownership, switched)) return;
   }
 
-  // Crossbar
-  for (int output = 0; output < ports; ++output) {
-    const int select = word.select[output];
-    if (select >= ports || cells[select] == nullptr) continue;
-    if ((cells[select]->outputs >> output) & 1) {
-      deliver(output, select, *cells[select], data_slot);
-    } else {
-      context_.fail(strf("data slot %lld: output %d receives a cell of input %d that was not granted to it",
-                         static_cast<long long>(data_slot), output, select));
-      return;
-    }
-  }
+  // Every output of a cell is switched, a multicast cell in one of its sub-slots
   for (int input = 0; input < ports; ++input) {
-    if (cells[input] == nullptr) continue;
-    for (int output = 0; output < ports; ++output) {
-      if (((cells[input]->outputs >> output) & 1) && word.select[output] != input) {
-        context_.fail(strf("data slot %lld: cell of input %d for output %d is not switched (output selects %d)",
-                           static_cast<long long>(data_slot), input, output, word.select[output]));
-        return;
-      }
+    uint64_t wanted = 0;
+    int subslot     = 0;
+    for (int index = 0; index < subslots; ++index) {
+      if (cells[index][input] == nullptr) continue;
+      wanted |= cells[index][input]->outputs;
+      subslot = index;
     }
+    const uint64_t missing = wanted & ~switched[input];
+    if (missing == 0) continue;
+    const int output = __builtin_ctzll(missing);
+    context_.fail(strf("data slot %lld: cell of input %d for output %d is not switched (output selects %d)",
+                       static_cast<long long>(data_slot), input, output, words[subslot].select[output]));
+    return;
   }
 
-  // Egress drain
+  // Egress drain, one cell per data slot
   for (int output = 0; output < ports; ++output) {
     const bool drain = context_.drain_rng.bernoulli(egress[output].drain_rate);
     if (drain && egress[output].occupancy > 0) --egress[output].occupancy;
@@ -168,6 +193,68 @@ void Fabric::resolve(const ConfigWord& word) {
   if (found != sends_.end()) sends_.erase(found);
   if (owner != owners_.end()) owners_.erase(owner);
   last_resolved_ = data_slot;
+}
+
+// One word against the matching of its sub-slot and the cells sent in it. 'switched' collects
+// the outputs that each input reached in the data slot.
+bool Fabric::switch_subslot(const ConfigWord& word, const std::vector<const CellSend*>& cells, const Ownership* owner,
+                            std::vector<uint64_t>& switched) {
+  const int ports         = context_.params.ports;
+  const int64_t data_slot = word.data_slot;
+  const std::string where = context_.speedup ? strf("data slot %lld sub-slot %d", static_cast<long long>(data_slot),
+                                                    word.subslot)
+                                             : strf("data slot %lld", static_cast<long long>(data_slot));
+
+  // Selects against the matching that owns the slot
+  if (owner != nullptr) {
+    const std::vector<int>& sources = owner->out_source[word.subslot];
+    const uint64_t idle             = owner->idle_inputs[word.subslot];
+    for (int output = 0; output < ports; ++output) {
+      const int select = word.select[output];
+      const int source = sources[output];
+      if (source >= 0 && select != source) {
+        context_.fail(strf("%s: output %d selects input %d, matched to input %d", where.c_str(), output, select,
+                           source));
+        return false;
+      }
+      if (source < 0 && (select >= ports || !((idle >> select) & 1))) {
+        context_.fail(strf("%s: unmatched output %d selects input %d, which is not idle", where.c_str(), output,
+                           select));
+        return false;
+      }
+    }
+    for (int input = 0; input < ports; ++input) {
+      if (cells[input] == nullptr) continue;
+      for (int output = 0; output < ports; ++output) {
+        if (!((cells[input]->outputs >> output) & 1) || sources[output] == input) continue;
+        if (cells[input]->multicast && context_.speedup) continue;
+        context_.fail(strf("%s: input %d sends to output %d, which the owning matching does not grant it",
+                           where.c_str(), input, output));
+        return false;
+      }
+    }
+  } else {
+    for (int input = 0; input < ports; ++input) {
+      if (cells[input] == nullptr) continue;
+      context_.fail(strf("%s: input %d sends a cell, but no matching owns the slot", where.c_str(), input));
+      return false;
+    }
+  }
+
+  // Crossbar
+  for (int output = 0; output < ports; ++output) {
+    const int select = word.select[output];
+    if (select >= ports || cells[select] == nullptr) continue;
+    if (!((cells[select]->outputs >> output) & 1)) {
+      context_.fail(strf("%s: output %d receives a cell of input %d that was not granted to it", where.c_str(), output,
+                         select));
+      return false;
+    }
+    switched[select] |= 1ull << output;
+    deliver(output, select, *cells[select], data_slot);
+    if (context_.failed) return false;
+  }
+  return true;
 }
 
 void Fabric::deliver(int output, int input, const CellSend& cell, int64_t data_slot) {

@@ -27,16 +27,17 @@ struct EgressBuffer {
 
 struct CellSend {
   bool multicast    = false;
-  uint64_t outputs  = 0;
+  uint64_t outputs  = 0;   // every output served in the data slot, both sub-slots of a multicast cell
   uint64_t cell_id  = 0;   // unicast cell or multicast origin
   int64_t granted   = 0;   // cycle in which the block sent the grant message
+  int subslot       = 0;
 };
 
 class Fabric {
  public:
   explicit Fabric(Context& context);
 
-  // A configuration word on the bus; it belongs to the next data slot.
+  // A configuration word on the bus; it belongs to the next data slot, or to its next sub-slot.
   void on_config(const std::array<uint8_t, lx::kMaxPorts>& select);
   // A matching that owns data slot record.data_slot.
   void on_matching(const lx::MatchRecord& record);
@@ -49,7 +50,6 @@ class Fabric {
 
   int credit_free(int port) const;
   uint8_t credit_tag() const { return static_cast<uint8_t>(last_resolved_); }
-  int64_t data_slot_estimate() const { return config_count_; }
   int64_t last_resolved() const { return last_resolved_; }
   int64_t resolve_delay() const { return resolve_delay_; }
   bool idle() const { return sends_.empty(); }
@@ -62,15 +62,18 @@ class Fabric {
  private:
   struct ConfigWord {
     int64_t data_slot = 0;
+    int subslot       = 0;
     int64_t launch    = 0;
     std::array<uint8_t, lx::kMaxPorts> select{};
   };
   struct Ownership {
-    std::vector<int> out_source;
-    uint64_t idle_inputs = 0;
+    std::vector<int> out_source[2];  // by sub-slot
+    uint64_t idle_inputs[2] = {0, 0};
   };
 
-  void resolve(const ConfigWord& word);
+  void resolve(const std::vector<ConfigWord>& words);
+  bool switch_subslot(const ConfigWord& word, const std::vector<const CellSend*>& cells, const Ownership* owner,
+                      std::vector<uint64_t>& switched);
   void deliver(int output, int input, const CellSend& cell, int64_t data_slot);
   void check_order(int output, int input, uint64_t origin, int64_t data_slot);
   void lose(const CellSend& cell);
@@ -79,7 +82,7 @@ class Fabric {
   std::deque<ConfigWord> words_;
   std::map<int64_t, std::vector<std::pair<int, CellSend>>> sends_;
   std::map<uint32_t, Ownership> owners_;
-  int64_t config_count_  = 0;
+  int64_t config_count_  = 0;  // words since the start of the run
   int64_t last_resolved_ = 0;
   int64_t resolve_delay_ = 0;
   int64_t reset_cycle_   = -1;

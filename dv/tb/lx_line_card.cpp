@@ -78,6 +78,12 @@ void LineCard::step(PcsLink& link) {
 
 // ---- Arrivals ------------------------------------------------------------------------
 
+// Arrivals of a run by slot, port and cell, so that two runs can show that they saw the same cells
+void LineCard::note_arrival(uint64_t cell) {
+  uint64_t& digest = context_.figures.arrival_digest;
+  digest = (digest ^ cell ^ (uint64_t(last_sent_ + 1) << 40) ^ (uint64_t(port_) << 32)) * 0x100000001B3ull;
+}
+
 void LineCard::mark_unreported(int index) {
   if (listed_[index]) return;
   listed_[index] = true;
@@ -123,7 +129,9 @@ void LineCard::arrivals() {
   // Unicast
   if (rng.bernoulli(traffic.uc_load)) {
     int output = traffic.hot_output;
-    if (!rng.bernoulli(traffic.hot_fraction)) {
+    if (traffic.own_output > 0.0) {
+      output = rng.bernoulli(traffic.own_output) ? port_ : (port_ + 1) % ports;
+    } else if (!rng.bernoulli(traffic.hot_fraction)) {
       std::vector<int> allowed;
       for (int index = 0; index < ports; ++index) {
         if ((traffic.uc_dest_mask >> index) & 1) allowed.push_back(index);
@@ -142,6 +150,7 @@ void LineCard::arrivals() {
     }
     add_unicast(output, cls);
     ++context_.figures.output_offered[output];
+    note_arrival(uint64_t(output) << 8 | uint64_t(cls));
   }
 
   // Multicast
@@ -168,6 +177,7 @@ void LineCard::arrivals() {
     }
     const int cls = traffic.mc_class >= 0 ? traffic.mc_class : rng.below(classes);
     if (bitmap != 0) add_multicast(bitmap, cls);
+    note_arrival(bitmap ^ (uint64_t(cls) << 62) ^ 1);
     for (int output = 0; output < ports; ++output) context_.figures.output_offered[output] += (bitmap >> output) & 1;
   }
 }
@@ -458,7 +468,7 @@ void LineCard::apply_grant(const GrantMessage& message) {
 
   // Restart handshake
   if (message.restart) {
-    if (message.uc_valid || message.mc_grant) {
+    if (message.uc_valid || message.uc_second_valid || message.mc_grant) {
       context_.fail(strf("port %d: grant message of M(%lld) carries restart and a grant", port_,
                          static_cast<long long>(slot)));
     }
@@ -469,41 +479,53 @@ void LineCard::apply_grant(const GrantMessage& message) {
   state_   = State::kNormal;
   ack_tag_ = message.slot_tag;
 
-  // Unicast grant
-  if (message.uc_valid) {
-    const int output = message.uc_port;
-    const int cls    = message.uc_class;
-    if (output >= context_.params.ports || cls >= context_.params.classes) {
-      context_.fail(strf("port %d: unicast grant of M(%lld) to output %d class %d out of range", port_,
-                         static_cast<long long>(slot), output, cls));
-      return;
-    }
-    const int index = voq_index(output, cls);
-    if (voq_[index].empty() || reported_[index] == 0) {
-      context_.fail(strf("port %d: M(%lld) grants output %d class %d without a pending cell (queue %zu, reported %d)",
-                         port_, static_cast<long long>(slot), output, cls, voq_[index].size(), reported_[index]));
-      return;
-    }
-    const UnicastCell cell = voq_[index].front();
-    voq_[index].pop_front();
-    --reported_[index];
-    --unicast_cells_;
-    if (cell.report_slot >= 0) {
-      Figures& figures     = context_.figures;
-      const int64_t latency = slot - cell.report_slot;
-      figures.latency_min   = std::min(figures.latency_min, latency);
-      figures.latency_max   = std::max(figures.latency_max, latency);
-      figures.latency_sum  += static_cast<double>(latency);
-      ++figures.latency_count;
-    }
-    CellSend send;
-    send.outputs = 1ull << output;
-    send.cell_id = cell.id;
-    send.granted = message.start_cycle - grant_fiber;
-    fabric_.send(port_, data_slot, send);
+  // Unicast grants, the second one only in speedup mode
+  if (message.speedup_fields() && !context_.speedup) {
+    context_.fail(strf("port %d: grant message of M(%lld) carries speedup fields in normal mode", port_,
+                       static_cast<long long>(slot)));
+    return;
+  }
+  if (message.uc_valid && !send_unicast(message, slot, data_slot, message.uc_port, message.uc_class, 0)) return;
+  if (message.uc_second_valid &&
+      !send_unicast(message, slot, data_slot, message.uc_second_port, message.uc_second_class, 1)) {
+    return;
   }
 
   apply_multicast(message, slot, data_slot);
+}
+
+bool LineCard::send_unicast(const GrantMessage& message, int64_t slot, int64_t data_slot, int output, int cls,
+                            int subslot) {
+  if (output >= context_.params.ports || cls >= context_.params.classes) {
+    context_.fail(strf("port %d: unicast grant of M(%lld) sub-slot %d to output %d class %d out of range", port_,
+                       static_cast<long long>(slot), subslot, output, cls));
+    return false;
+  }
+  const int index = voq_index(output, cls);
+  if (voq_[index].empty() || reported_[index] == 0) {
+    context_.fail(strf("port %d: M(%lld) grants output %d class %d without a pending cell (queue %zu, reported %d)",
+                       port_, static_cast<long long>(slot), output, cls, voq_[index].size(), reported_[index]));
+    return false;
+  }
+  const UnicastCell cell = voq_[index].front();
+  voq_[index].pop_front();
+  --reported_[index];
+  --unicast_cells_;
+  if (cell.report_slot >= 0) {
+    Figures& figures      = context_.figures;
+    const int64_t latency = slot - cell.report_slot;
+    figures.latency_min   = std::min(figures.latency_min, latency);
+    figures.latency_max   = std::max(figures.latency_max, latency);
+    figures.latency_sum  += static_cast<double>(latency);
+    ++figures.latency_count;
+  }
+  CellSend send;
+  send.outputs = 1ull << output;
+  send.cell_id = cell.id;
+  send.granted = message.start_cycle - grant_fiber;
+  send.subslot = subslot;
+  fabric_.send(port_, data_slot, send);
+  return true;
 }
 
 void LineCard::enter_acking() {
@@ -591,14 +613,26 @@ void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_
                          message.mc_grant, static_cast<unsigned long long>(message.mc_served)));
       return;
     }
+    // The HOL cell goes out in every flagged sub-slot, and the crossbar words pick its outputs
+    const int subslots = context_.subslots();
+    const int flags    = context_.speedup ? message.mc_subslot : (message.mc_served != 0 ? 1 : 0);
+    if ((message.mc_served != 0) != (flags != 0)) {
+      context_.fail(strf("port %d: M(%lld) serves %016llx with sub-slot flags %d", port_, static_cast<long long>(slot),
+                         static_cast<unsigned long long>(message.mc_served), message.mc_subslot));
+      return;
+    }
     if (message.mc_served != 0) {
       cell.pending &= ~message.mc_served;
-      CellSend send;
-      send.multicast = true;
-      send.outputs   = message.mc_served;
-      send.cell_id   = cell.origin;
-      send.granted   = message.start_cycle - grant_fiber;
-      fabric_.send(port_, data_slot, send);
+      for (int subslot = 0; subslot < subslots; ++subslot) {
+        if (!((flags >> subslot) & 1)) continue;
+        CellSend send;
+        send.multicast = true;
+        send.outputs   = message.mc_served;
+        send.cell_id   = cell.origin;
+        send.granted   = message.start_cycle - grant_fiber;
+        send.subslot   = subslot;
+        fabric_.send(port_, data_slot, send);
+      }
     }
     if (message.mc_residue & ~cell.pending) {
       context_.fail(strf("port %d: M(%lld) residue %016llx holds outputs already sent", port_,
@@ -619,7 +653,7 @@ void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_
       }
       retire_front(false);
     }
-  } else if (message.mc_grant || message.mc_served != 0) {
+  } else if (message.mc_grant || message.mc_served != 0 || message.mc_subslot != 0) {
     context_.fail(strf("port %d: M(%lld) serves a multicast cell without a HOL cell", port_, static_cast<long long>(slot)));
     return;
   }

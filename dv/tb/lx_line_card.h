@@ -124,11 +124,13 @@ class LineCard {
   int64_t boundary(int64_t slot) const;  // cycle of b(slot) at the block
   int64_t unwrap_slot(uint8_t tag) const;
   void arrivals();
+  void note_arrival(uint64_t cell);
   void build_message(PcsLink& link, int64_t slot, bool with_arrivals, bool bad_refresh = false);
   void apply_faults(RequestMessage& message, int64_t slot);
   void apply_filler(RequestMessage& message);
   bool apply_bad_kind(RequestMessage& message);
   void apply_grant(const GrantMessage& message);
+  bool send_unicast(const GrantMessage& message, int64_t slot, int64_t data_slot, int output, int cls, int subslot);
   void apply_multicast(const GrantMessage& message, int64_t slot, int64_t data_slot);
   void enter_acking();
   void retire_front(bool lost_copies);

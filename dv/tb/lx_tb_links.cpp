@@ -61,11 +61,16 @@ GrantMessage decode_grant(const std::array<uint32_t, kGrantWords>& words, int64_
   message.mc_served       = (uint64_t(words[3]) << 32) | words[4];
   message.mc_residue      = (uint64_t(words[5]) << 32) | words[6];
 
+  message.uc_second_valid = (words[2] >> 18) & 1;
+  message.uc_second_port  = (words[2] >> 12) & 0x3F;
+  message.uc_second_class = (words[2] >> 10) & 3;
+  message.mc_subslot      = (words[2] >> 8) & 3;
+
   uint16_t crc = 0xFFFF;
   for (int index = 0; index < kGrantWords - 1; ++index) crc = lx::crc16_word(crc, words[index]);
   crc = lx::crc16_half(crc, static_cast<uint16_t>(words[7] >> 16));
   message.crc_good       = crc == (words[7] & 0xFFFF);
-  message.reserved_clear = (words[2] & 0x7FFFF) == 0 && (words[7] >> 16) == 0;
+  message.reserved_clear = (words[2] & 0xFF) == 0 && (words[7] >> 16) == 0;
   return message;
 }
 

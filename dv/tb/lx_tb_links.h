@@ -73,8 +73,17 @@ struct GrantMessage {
   uint8_t mc_expected_seq = 0;
   uint64_t mc_served  = 0;
   uint64_t mc_residue = 0;
+
+  // Speedup-two mode, word 2 bits 18:8, all 0 in normal mode
+  bool uc_second_valid    = false;
+  uint8_t uc_second_port  = 0;
+  uint8_t uc_second_class = 0;
+  uint8_t mc_subslot      = 0;  // bit k: the HOL cell is sent in sub-slot k
+
   bool crc_good       = false;
   bool reserved_clear = false;
+
+  bool speedup_fields() const { return uc_second_valid || uc_second_port || uc_second_class || mc_subslot; }
 };
 
 GrantMessage decode_grant(const std::array<uint32_t, kGrantWords>& words, int64_t start_cycle);
