@@ -209,6 +209,9 @@ void Bench::account_slot() {
   }
   figures.occupancy_sum += static_cast<double>(total) / params.ports;
   ++figures.occupancy_samples;
+  uint64_t egress_total = 0;
+  for (const EgressBuffer& buffer : fabric.egress) egress_total += static_cast<uint64_t>(buffer.occupancy);
+  figures.egress_sum += static_cast<double>(egress_total) / params.ports;
   if (context.traffic.active) ++figures.traffic_slots;
 }
 
@@ -282,6 +285,11 @@ bool Bench::write(uint16_t addr, uint32_t data, uint8_t strb) {
 
 bool Bench::commit() { return write(kRegCommit, 1); }
 
+uint32_t Bench::build_value() const {
+  return uint32_t(params.ports) | (uint32_t(params.classes) << 8) | (uint32_t(params.slot_cycles) << 16) |
+         (speedup_available() ? kBuildSpeedupAvailable : 0u);
+}
+
 bool Bench::write_enables(uint16_t low, uint64_t mask) {
   return write(low, static_cast<uint32_t>(mask)) && write(uint16_t(low + 4), static_cast<uint32_t>(mask >> 32));
 }
@@ -335,7 +343,7 @@ void Bench::note_timing(const ApbTransfer& transfer) {
     return;
   }
   if (timing_commit_slot_ < 0) return;
-  lead_expected_  = std::min<int>((transfer.rdata >> 8) & 0xF, params.slot_cycles - 2);
+  lead_expected_  = std::min<int>((transfer.rdata >> 8) & 0xF, context.lead_limit());
   lead_first_     = timing_commit_slot_ + kLeadSettleSlots;
   lead_last_      = INT64_MAX;
   lead_read_slot_ = full_slot_;
@@ -393,9 +401,7 @@ bool Bench::bring_up(const Setup& setup) {
     return false;
   }
   const uint32_t build = read(kRegBuild);
-  const uint32_t expected_build =
-      uint32_t(params.ports) | (uint32_t(params.classes) << 8) | (uint32_t(params.slot_cycles) << 16);
-  if (ok() && build != expected_build) {
+  if (ok() && build != build_value()) {
     context.fail(strf("BUILD reads %08x, the bench runs %d/%d/%d", build, params.ports, params.classes,
                       params.slot_cycles));
     return false;
@@ -410,6 +416,8 @@ bool Bench::bring_up(const Setup& setup) {
   for (size_t port = 0; port < setup.launch_offset.size() && port < size_t(params.ports); ++port) {
     if (setup.launch_offset[port] != 0) write(uint16_t(kRegOffsetBase + 4 * port), setup.launch_offset[port]);
   }
+  if (setup.mode_write) write(kRegMode, setup.speedup ? kModeSpeedup : 0u);
+  context.speedup = setup.mode_write && setup.speedup && speedup_available();
   write(kRegCtrl, 1);
   commit();
   if (!ok()) return false;
@@ -420,7 +428,16 @@ bool Bench::bring_up(const Setup& setup) {
                  "the scheduler to start")) {
     return false;
   }
-  return wait_live(40);
+  if (!wait_live(40)) return false;
+  if (!setup.mode_write) return true;
+
+  // The acting mode reads back once running
+  const uint32_t mode = read(kRegMode);
+  if (ok() && mode != (context.speedup ? kModeSpeedup : 0u)) {
+    context.fail(strf("MODE reads %08x while running, the bench expects %s mode", mode,
+                      context.speedup ? "speedup" : "normal"));
+  }
+  return ok();
 }
 
 bool Bench::wait_live(int64_t max_slots) {
@@ -549,6 +566,7 @@ void Bench::open_window() {
   window_delivered_  = context.figures.uc_delivered;
   context.figures.occupancy_sum     = 0.0;
   context.figures.occupancy_samples = 0;
+  context.figures.egress_sum        = 0.0;
 }
 
 double Bench::window_slots() const { return static_cast<double>(full_slot_ - window_start_slot_); }
@@ -624,6 +642,20 @@ void Bench::print_figures() {
     printf("figure grant_messages_lost    %llu\n", static_cast<unsigned long long>(figures.grant_messages_lost));
   }
   printf("figure egress_max             %llu\n", static_cast<unsigned long long>(figures.egress_max));
+  if (figures.occupancy_samples) {
+    printf("figure egress_mean            %.3f cells per output\n", figures.egress_sum / figures.occupancy_samples);
+  }
+  if (context.speedup) {
+    printf("figure speedup_matchings      %llu records\n", static_cast<unsigned long long>(scoreboard.speedup_records));
+    printf("figure unicast_by_subslot     %llu in sub-slot 0, %llu in sub-slot 1\n",
+           static_cast<unsigned long long>(scoreboard.subslot_uc_pairs[0]),
+           static_cast<unsigned long long>(scoreboard.subslot_uc_pairs[1]));
+    printf("figure voq_granted_twice      %llu\n", static_cast<unsigned long long>(scoreboard.double_voq_grants));
+    printf("figure mc_in_subslot_1        %llu inputs, %llu outputs serving two, %llu moved by the merge\n",
+           static_cast<unsigned long long>(scoreboard.mc_second_subslot),
+           static_cast<unsigned long long>(scoreboard.outputs_with_two_mc),
+           static_cast<unsigned long long>(scoreboard.mc_swapped));
+  }
   printf("figure matchings_checked      %llu\n", static_cast<unsigned long long>(scoreboard.matchings_checked));
   printf("figure apb_transfers          %llu\n", static_cast<unsigned long long>(apb_transfers));
   printf("figure timing_readbacks       %llu reads, %llu configuration words compared\n",

@@ -36,6 +36,7 @@ enum Register : uint16_t {
   kRegTiming       = 0x01C,
   kRegMcCtrl       = 0x020,
   kRegRestartCtrl  = 0x024,
+  kRegMode         = 0x028,
   kRegInEnableLo   = 0x030,
   kRegInEnableHi   = 0x034,
   kRegOutEnableLo  = 0x038,
@@ -57,6 +58,9 @@ enum StatusBit : uint32_t {
 };
 
 constexpr uint32_t kIdValue = 0x4C580100u;
+
+constexpr uint32_t kModeSpeedup           = 1u << 0;
+constexpr uint32_t kBuildSpeedupAvailable = 1u << 24;
 
 inline uint32_t timing_value(int delay, int lead) { return uint32_t(delay & 7) | (uint32_t(lead & 0xF) << 8); }
 inline uint32_t mc_ctrl_value(int j, int weight_a, int weight_f, int mc_slots) {
@@ -90,6 +94,8 @@ struct Setup {
   int64_t sync_first   = 7;        // cycles after programming of the first pulse
   int egress_capacity  = 32;
   double egress_drain  = 1.0;
+  bool speedup         = false;    // MODE.SPEEDUP written before the start
+  bool mode_write      = false;    // MODE written with 'speedup' and read back once running
 };
 
 // ---- Bench ---------------------------------------------------------------------------------
@@ -112,6 +118,8 @@ class Bench {
   uint32_t read_counter(int event) { return read(uint16_t(kRegCounterBase + 4 * event)); }
   bool clear_counter(int event) { return write(uint16_t(kRegCounterBase + 4 * event), 0); }
   bool write_enables(uint16_t low, uint64_t mask);
+  bool speedup_available() const { return params.slot_cycles >= 12; }
+  uint32_t build_value() const;
   const ApbTransfer& last_transfer() const { return last_transfer_; }
 
   // Phases of a test

@@ -104,7 +104,7 @@ void Scoreboard::note_boundaries(int port, int64_t slot, const GrantMessage& mes
                        static_cast<long long>(boundary), static_cast<long long>(known->second)));
     return;
   }
-  if (message.uc_valid || message.mc_grant) {
+  if (message.uc_valid || message.uc_second_valid || message.mc_grant) {
     const int64_t delay = static_cast<uint8_t>(message.data_tag - static_cast<uint8_t>(slot + 1));
     carrying_.insert(slot + 1 + delay);
   }
@@ -112,12 +112,16 @@ void Scoreboard::note_boundaries(int port, int64_t slot, const GrantMessage& mes
 
 // A word is checked once every link has sent the grant message of the matching of its own data
 // slot, which gives the boundary after it, and every earlier message that can grant in it.
+// In speedup mode each data slot has two words, the second launched exactly H cycles after the
+// first, and the hold of both together stands for the hold of the word.
 void Scoreboard::check_words() {
-  if (launches_.size() < 2) return;
+  const size_t words = static_cast<size_t>(context_.subslots());
+  if (launches_.size() < words + 1) return;
   int64_t ready = INT64_MAX;
   for (const PortTrack& track : ports_) ready = std::min(ready, track.last_slot);
   const int slot_cycles = context_.params.slot_cycles;
-  while (launches_.size() >= 2 && words_checked_ + 1 <= ready) {
+  const int half        = context_.half_slot();
+  while (launches_.size() >= words + 1 && words_checked_ + 1 <= ready) {
     const int64_t data_slot = words_checked_ + 1;
     auto start              = boundaries_.find(data_slot);
     auto end                = boundaries_.find(data_slot + 1);
@@ -128,13 +132,19 @@ void Scoreboard::check_words() {
     }
     const int64_t length = end->second - start->second;
     const int64_t lead   = start->second - launches_[0];
-    const int64_t hold   = launches_[1] - launches_[0];
+    const int64_t hold   = launches_[words] - launches_[0];
     if (length < slot_cycles - 1 || length > slot_cycles + 1) {
       context_.fail(strf("data slot %lld lasts %lld cycles", static_cast<long long>(data_slot),
                          static_cast<long long>(length)));
       return;
     }
-    if (lead < 0 || lead > slot_cycles - 2) {
+    if (words == 2 && launches_[1] - launches_[0] != half) {
+      context_.fail(strf("second configuration word of data slot %lld launched %lld cycles after the first, not %d",
+                         static_cast<long long>(data_slot), static_cast<long long>(launches_[1] - launches_[0]),
+                         half));
+      return;
+    }
+    if (lead < 0 || lead > context_.lead_limit()) {
       context_.fail(strf("configuration word of data slot %lld launched %lld cycles before b(%lld)",
                          static_cast<long long>(data_slot), static_cast<long long>(lead),
                          static_cast<long long>(data_slot)));
@@ -150,7 +160,7 @@ void Scoreboard::check_words() {
     if (word_leads_.size() > 64) word_leads_.pop_front();
     boundaries_.erase(start);
     carrying_.erase(carrying_.begin(), carrying_.upper_bound(data_slot));
-    launches_.pop_front();
+    launches_.erase(launches_.begin(), launches_.begin() + words);
     words_checked_ = data_slot;
   }
 }
@@ -190,6 +200,42 @@ void Scoreboard::on_grant_word(int port, uint32_t word) {
 
 // ---- Per-port message checks ----------------------------------------------------------
 
+// Word 2 bits 18:8 are 0 in normal mode. In speedup mode an input sends one cell per sub-slot,
+// its multicast HOL cell in the flagged sub-slots, which exist exactly when it is served.
+bool Scoreboard::check_speedup_fields(int port, int64_t slot, const GrantMessage& message) {
+  const bool first_busy  = message.uc_valid;
+  const bool second_busy = message.uc_second_valid;
+  auto fail = [&](const char* what) {
+    context_.fail(strf("grant link %d: M(%lld) %s (unicast %d/%d, sub-slot flags %d, served %016llx)", port,
+                       static_cast<long long>(slot), what, message.uc_valid, message.uc_second_valid,
+                       message.mc_subslot, static_cast<unsigned long long>(message.mc_served)));
+    return false;
+  };
+  if (!context_.speedup) {
+    if (message.speedup_fields()) return fail("sets speedup fields in normal mode");
+    if (message.uc_valid && message.mc_grant) return fail("sends a unicast and a multicast cell from one input");
+    return true;
+  }
+  if (message.uc_second_valid) {
+    if (message.uc_second_port >= context_.params.ports || message.uc_second_class >= context_.params.classes) {
+      return fail("grants sub-slot 1 unicast to an output or class out of range");
+    }
+  } else if (message.uc_second_port != 0 || message.uc_second_class != 0) {
+    return fail("sets the fields of an absent sub-slot 1 unicast grant");
+  }
+  if (message.restart && (message.uc_second_valid || message.mc_subslot != 0)) {
+    return fail("grants a port awaiting restart");
+  }
+  if ((message.mc_subslot != 0) != message.mc_grant) return fail("flags sub-slots that disagree with mc.grant");
+  if ((first_busy && (message.mc_subslot & 1)) || (second_busy && (message.mc_subslot & 2))) {
+    return fail("sends two cells from one input in one sub-slot");
+  }
+  if (popcount64(message.mc_served) < popcount64(message.mc_subslot)) {
+    return fail("flags more sub-slots than it serves outputs");
+  }
+  return true;
+}
+
 void Scoreboard::check_message(int port, int64_t slot, const GrantMessage& message) {
   PortTrack& track = ports_[port];
   const uint64_t all = context_.all_ports();
@@ -198,11 +244,7 @@ void Scoreboard::check_message(int port, int64_t slot, const GrantMessage& messa
     context_.fail(strf("grant link %d: M(%lld) grants a port awaiting restart", port, static_cast<long long>(slot)));
     return;
   }
-  if (message.uc_valid && message.mc_grant) {
-    context_.fail(strf("grant link %d: M(%lld) sends a unicast and a multicast cell from one input", port,
-                       static_cast<long long>(slot)));
-    return;
-  }
+  if (!check_speedup_fields(port, slot, message)) return;
   if ((message.mc_served | message.mc_residue) & ~all) {
     context_.fail(strf("grant link %d: M(%lld) multicast bitmaps name outputs at or above PORTS", port,
                        static_cast<long long>(slot)));
@@ -277,6 +319,10 @@ void Scoreboard::check_matching(int64_t slot, const Group& group) {
   const int ports = context_.params.ports;
   std::vector<int> claimed(ports, -1);
   ++matchings_checked;
+  if (context_.speedup) {
+    check_subslot_claims(slot, group);
+    return;
+  }
   for (int input = 0; input < ports; ++input) {
     const GrantMessage& message = group.messages[input];
     uint64_t outputs = message.mc_served;
@@ -320,6 +366,67 @@ void Scoreboard::check_matching(int64_t slot, const Group& group) {
   for (uint64_t request : row->second.requests) fprintf(dump_, " %llx", static_cast<unsigned long long>(request));
   fprintf(dump_, "\n");
   dump_rows_.erase(row);
+}
+
+// Outputs of the grant messages of one speedup matching. Each output takes at most one unicast
+// cell per sub-slot, and its multicast grants must fit the sub-slots that their inputs flag and
+// its unicast grants leave free. Which output a multicast cell reaches in which sub-slot shows
+// only on the configuration bus, where the crossbar model checks it.
+void Scoreboard::check_subslot_claims(int64_t slot, const Group& group) {
+  const int ports = context_.params.ports;
+  std::vector<int> unicast[2];
+  unicast[0].assign(ports, -1);
+  unicast[1].assign(ports, -1);
+  std::vector<std::vector<int>> multicast(ports);
+  for (int input = 0; input < ports; ++input) {
+    const GrantMessage& message = group.messages[input];
+    for (int subslot = 0; subslot < 2; ++subslot) {
+      const bool valid  = subslot == 0 ? message.uc_valid : message.uc_second_valid;
+      const int output  = subslot == 0 ? message.uc_port : message.uc_second_port;
+      if (!valid) continue;
+      if (output >= ports) {
+        context_.fail(strf("M(%lld): input %d granted output %d, which does not exist", static_cast<long long>(slot),
+                           input, output));
+        return;
+      }
+      if (unicast[subslot][output] >= 0) {
+        context_.fail(strf("M(%lld) sub-slot %d: output %d granted to inputs %d and %d", static_cast<long long>(slot),
+                           subslot, output, unicast[subslot][output], input));
+        return;
+      }
+      unicast[subslot][output] = input;
+      ++uc_pairs;
+      ++subslot_uc_pairs[subslot];
+    }
+    mc_copies += popcount64(message.mc_served);
+    for (int output = 0; output < ports; ++output) {
+      if ((message.mc_served >> output) & 1) multicast[output].push_back(input);
+    }
+  }
+
+  for (int output = 0; output < ports; ++output) {
+    int free = 0;
+    for (int subslot = 0; subslot < 2; ++subslot) {
+      if (unicast[subslot][output] < 0) free |= 1 << subslot;
+    }
+    const std::vector<int>& inputs = multicast[output];
+    bool fits = inputs.size() <= 2;
+    if (inputs.size() == 1) fits = (group.messages[inputs[0]].mc_subslot & free) != 0;
+    if (inputs.size() == 2) {
+      const int first  = group.messages[inputs[0]].mc_subslot & free;
+      const int second = group.messages[inputs[1]].mc_subslot & free;
+      fits = ((first & 1) && (second & 2)) || ((first & 2) && (second & 1));
+    }
+    if (inputs.size() == 2) ++outputs_with_two_mc;
+    if (!fits) {
+      std::string list;
+      for (int input : inputs) list += strf(" %d (flags %d)", input, group.messages[input].mc_subslot);
+      context_.fail(strf("M(%lld): output %d serves multicast inputs%s beside unicast inputs %d and %d, more than "
+                         "its sub-slots hold", static_cast<long long>(slot), output, list.c_str(), unicast[0][output],
+                         unicast[1][output]));
+      return;
+    }
+  }
 }
 
 // ---- Reference model records -----------------------------------------------------------
@@ -398,6 +505,8 @@ void Scoreboard::on_record(const lx::MatchRecord& record) {
     }
   }
 
+  if (!check_subslots(record)) return;
+
   if (dump_ != nullptr) {
     DumpRow row;
     row.in_mask  = record.in_mask;
@@ -410,6 +519,234 @@ void Scoreboard::on_record(const lx::MatchRecord& record) {
     }
     dump_rows_[record.slot & 0xFFFF] = row;
   }
+}
+
+// ---- Sub-slots of a speedup record ------------------------------------------------------
+
+namespace {
+
+int highest_class(uint8_t classes) { return classes == 0 ? -1 : 31 - __builtin_clz(classes); }
+
+// The merge of one speedup matching from the lx_ucm and lx_mcsel results of its record. A
+// multicast-first slot keeps every multicast grant in its sub-slot. A unicast-first slot keeps
+// every unicast pair and places each output's two multicast grants a (sub-slot 0 of lx_mcsel)
+// and b (sub-slot 1) by the first feasible of: a in 0 and b in 1, a in 1 and b in 0, then one
+// alone, a in 0, a in 1, b in 0, b in 1.
+void expected_merge(int ports, const lx::MatchRecord& record, std::array<std::vector<int>, 2>& source,
+                    std::array<std::vector<bool>, 2>& multicast) {
+  std::array<std::vector<int>, 2> unicast;  // [sub-slot][output] input of the lx_ucm pair
+  std::array<uint64_t, 2> mc_inputs{};      // inputs with a multicast grant in the sub-slot
+  std::array<uint64_t, 2> uc_inputs{};
+  for (int subslot = 0; subslot < 2; ++subslot) {
+    source[subslot].assign(ports, -1);
+    multicast[subslot].assign(ports, false);
+    unicast[subslot].assign(ports, -1);
+  }
+  if (!record.owns_slot) return;
+
+  const uint64_t in_mask = record.in_mask;
+  for (int subslot = 0; subslot < 2; ++subslot) {
+    const lx::SubSlotRecord& sub = record.sub[subslot];
+    for (int input = 0; input < ports; ++input) {
+      const int output = sub.uc_match_port[input];
+      if (output < 0 || !((in_mask >> input) & 1) || !((sub.out_mask >> output) & 1)) continue;
+      unicast[subslot][output] = input;
+      uc_inputs[subslot] |= 1ull << input;
+    }
+    for (int output = 0; output < ports; ++output) {
+      const int input = sub.mc_grant[output];
+      if (input >= 0) mc_inputs[subslot] |= 1ull << input;
+    }
+  }
+
+  if (record.mc_first) {
+    for (int subslot = 0; subslot < 2; ++subslot) {
+      const lx::SubSlotRecord& sub = record.sub[subslot];
+      for (int output = 0; output < ports; ++output) {
+        const int input = sub.mc_grant[output];
+        if (input >= 0 && ((in_mask >> input) & 1) && ((sub.out_mask >> output) & 1)) {
+          source[subslot][output]    = input;
+          multicast[subslot][output] = true;
+        }
+      }
+      for (int output = 0; output < ports; ++output) {
+        const int input = unicast[subslot][output];
+        if (input < 0 || source[subslot][output] >= 0 || ((mc_inputs[subslot] >> input) & 1)) continue;
+        source[subslot][output] = input;
+      }
+    }
+    return;
+  }
+
+  for (int subslot = 0; subslot < 2; ++subslot) source[subslot] = unicast[subslot];
+  for (int output = 0; output < ports; ++output) {
+    const int grant[2] = {record.sub[0].mc_grant[output], record.sub[1].mc_grant[output]};
+    auto fits = [&](int which, int subslot) {
+      const int input = grant[which];
+      return input >= 0 && ((in_mask >> input) & 1) && ((record.sub[subslot].out_mask >> output) & 1) &&
+             unicast[subslot][output] < 0 && !((uc_inputs[subslot] >> input) & 1);
+    };
+    auto place = [&](int which, int subslot) {
+      source[subslot][output]    = grant[which];
+      multicast[subslot][output] = true;
+    };
+    if (fits(0, 0) && fits(1, 1)) {
+      place(0, 0);
+      place(1, 1);
+    } else if (fits(0, 1) && fits(1, 0)) {
+      place(0, 1);
+      place(1, 0);
+    } else {
+      const int order[4][2] = {{0, 0}, {0, 1}, {1, 0}, {1, 1}};
+      for (const auto& choice : order) {
+        if (!fits(choice[0], choice[1])) continue;
+        place(choice[0], choice[1]);
+        break;
+      }
+    }
+  }
+}
+
+}  // namespace
+
+// Every invariant of the requirements per sub-slot, against the record of the model. A record of
+// normal mode has an empty sub-slot 1.
+bool Scoreboard::check_subslots(const lx::MatchRecord& record) {
+  const int ports    = context_.params.ports;
+  const int64_t slot = record.slot;
+  auto fail = [&](const std::string& text) {
+    context_.fail(strf("model M(%lld): ", static_cast<long long>(slot)) + text);
+    return false;
+  };
+  if (record.speedup != context_.speedup) {
+    return fail(strf("acts in %s mode, the bench expects %s mode", record.speedup ? "speedup" : "normal",
+                     context_.speedup ? "speedup" : "normal"));
+  }
+  if (!record.speedup) {
+    const lx::SubSlotRecord& second = record.sub[1];
+    auto granted = [](const std::vector<int>& values) {
+      return std::any_of(values.begin(), values.end(), [](int value) { return value >= 0; });
+    };
+    const bool serves = std::any_of(second.mc_served.begin(), second.mc_served.end(),
+                                    [](uint64_t value) { return value != 0; });
+    if (granted(second.out_source) || granted(second.uc_port) || granted(second.uc_match_port) ||
+        granted(second.mc_grant) || serves || second.out_mask != 0) {
+      return fail("normal mode has a sub-slot 1 matching");
+    }
+    return true;
+  }
+  for (int subslot = 0; subslot < 2; ++subslot) {
+    const lx::SubSlotRecord& sub = record.sub[subslot];
+    if (sub.out_source.size() < size_t(ports) || sub.uc_port.size() < size_t(ports) ||
+        sub.uc_class.size() < size_t(ports) || sub.mc_served.size() < size_t(ports) ||
+        sub.uc_request.size() < size_t(ports) || sub.out_mc.size() < size_t(ports) ||
+        sub.uc_match_port.size() < size_t(ports) || sub.mc_grant.size() < size_t(ports)) {
+      return fail(strf("sub-slot %d of the record is incomplete", subslot));
+    }
+  }
+  ++speedup_records;
+
+  // Eligibility: sub-slot 1 asks for a second credit
+  if (record.sub[1].out_mask & ~record.sub[0].out_mask) return fail("an output is eligible in sub-slot 1 only");
+  if (record.sub[0].out_mask != record.out_mask) return fail("sub-slot 0 eligibility differs from the matching's");
+
+  for (int subslot = 0; subslot < 2; ++subslot) {
+    const lx::SubSlotRecord& sub = record.sub[subslot];
+    const uint64_t out_mask = sub.out_mask;
+    std::vector<int> claimed(ports, -1);
+    for (int input = 0; input < ports; ++input) {
+      const int output = sub.uc_port[input];
+      const uint64_t copies = sub.mc_served[input];
+
+      // One cell per input and sub-slot, from its own requests
+      if (output >= 0 && copies != 0) {
+        return fail(strf("sub-slot %d: input %d sends a unicast and a multicast cell", subslot, input));
+      }
+      if (copies & ~record.mc_request[input]) {
+        return fail(strf("sub-slot %d: input %d served outside its multicast request", subslot, input));
+      }
+      if ((copies != 0 || output >= 0) && !((record.in_mask >> input) & 1)) {
+        return fail(strf("sub-slot %d: input %d granted while not eligible", subslot, input));
+      }
+      if (output >= 0) {
+        const int cls = sub.uc_class[input];
+        const uint8_t requested = sub.uc_request[input][output];
+        if (!((requested >> cls) & 1)) {
+          return fail(strf("sub-slot %d: unicast grant %d->%d class %d without a request", subslot, input, output,
+                           cls));
+        }
+        if (cls != highest_class(requested)) {
+          return fail(strf("sub-slot %d: unicast grant %d->%d at class %d while the input requests class %d there",
+                           subslot, input, output, cls, highest_class(requested)));
+        }
+      }
+
+      // One input per output and sub-slot, within the outputs eligible in it
+      const uint64_t outputs = copies | (output >= 0 ? 1ull << output : 0);
+      for (int target = 0; target < ports; ++target) {
+        if (!((outputs >> target) & 1)) continue;
+        if (claimed[target] >= 0) {
+          return fail(strf("sub-slot %d: output %d granted to inputs %d and %d", subslot, target, claimed[target],
+                           input));
+        }
+        if (!((out_mask >> target) & 1)) {
+          return fail(strf("sub-slot %d: output %d granted without the credit or eligibility of the sub-slot",
+                           subslot, target));
+        }
+        if (sub.out_source[target] != input || sub.out_mc[target] != (copies != 0)) {
+          return fail(strf("sub-slot %d: grant %d->%d not in the output view", subslot, input, target));
+        }
+        claimed[target] = input;
+      }
+    }
+    for (int output = 0; output < ports; ++output) {
+      if (sub.out_source[output] >= 0 && claimed[output] != sub.out_source[output]) {
+        return fail(strf("sub-slot %d: output %d source %d disagrees with the input view", subslot, output,
+                         sub.out_source[output]));
+      }
+    }
+  }
+
+  // A VOQ granted in both sub-slots holds two cells, so sub-slot 1 still requests it
+  for (int input = 0; input < ports; ++input) {
+    const int output = record.sub[0].uc_port[input];
+    if (output < 0 || output != record.sub[1].uc_port[input]) continue;
+    if (record.sub[0].uc_class[input] != record.sub[1].uc_class[input]) continue;
+    ++double_voq_grants;
+  }
+
+  // Multicast: disjoint sub-slots whose union is the served set of the grant message
+  for (int input = 0; input < ports; ++input) {
+    const uint64_t first  = record.sub[0].mc_served[input];
+    const uint64_t second = record.sub[1].mc_served[input];
+    if (first & second) return fail(strf("input %d serves an output in both sub-slots", input));
+    if (record.mc.size() > size_t(input) && (first | second) != record.mc[input].served) {
+      return fail(strf("input %d serves %016llx and %016llx in its sub-slots, its message says %016llx", input,
+                       static_cast<unsigned long long>(first), static_cast<unsigned long long>(second),
+                       static_cast<unsigned long long>(record.mc[input].served)));
+    }
+    if (second != 0) ++mc_second_subslot;
+  }
+
+  // Merge of the unit results
+  std::array<std::vector<int>, 2> source;
+  std::array<std::vector<bool>, 2> multicast;
+  expected_merge(ports, record, source, multicast);
+  for (int subslot = 0; subslot < 2; ++subslot) {
+    for (int output = 0; output < ports; ++output) {
+      const int seen = record.sub[subslot].out_source[output];
+      const bool seen_mc = seen >= 0 && record.sub[subslot].out_mc[output];
+      if (seen == source[subslot][output] && seen_mc == multicast[subslot][output]) continue;
+      return fail(strf("%s-first merge gives output %d in sub-slot %d to input %d (%s), expected input %d (%s)",
+                       record.mc_first ? "multicast" : "unicast", output, subslot, seen,
+                       seen_mc ? "multicast" : "unicast", source[subslot][output],
+                       multicast[subslot][output] ? "multicast" : "unicast"));
+    }
+  }
+  for (int output = 0; output < ports; ++output) {
+    if (!record.mc_first && multicast[1][output] && record.sub[0].mc_grant[output] == source[1][output]) ++mc_swapped;
+  }
+  return true;
 }
 
 }  // namespace lxtb

@@ -50,7 +50,9 @@ class Scoreboard {
   // Lead of each word from its launch to the boundary of its data slot, for the latest words
   // checked (data slot and lead, oldest first)
   const std::deque<std::pair<int64_t, int>>& word_leads() const { return word_leads_; }
-  int64_t words_launched() const { return static_cast<int64_t>(launches_.size()) + words_checked_; }
+  int64_t words_launched() const {
+    return static_cast<int64_t>(launches_.size()) / context_.subslots() + words_checked_;
+  }
 
   bool open_dump(const std::string& path);
 
@@ -63,6 +65,12 @@ class Scoreboard {
   uint64_t age_saturated_records = 0;
   uint64_t uc_pairs = 0;
   uint64_t mc_copies = 0;
+  uint64_t subslot_uc_pairs[2] = {0, 0};
+  uint64_t outputs_with_two_mc = 0;  // an output serving two multicast inputs in one matching
+  uint64_t speedup_records     = 0;
+  uint64_t double_voq_grants   = 0;  // one VOQ granted in both sub-slots
+  uint64_t mc_second_subslot   = 0;  // inputs sending their HOL cell in sub-slot 1
+  uint64_t mc_swapped          = 0;  // unicast-first placements that moved lx_mcsel's sub-slot 0 grant to 1
 
  private:
   struct PortTrack {
@@ -85,7 +93,10 @@ class Scoreboard {
   };
 
   void check_matching(int64_t slot, const Group& group);
+  void check_subslot_claims(int64_t slot, const Group& group);
   void check_message(int port, int64_t slot, const GrantMessage& message);
+  bool check_speedup_fields(int port, int64_t slot, const GrantMessage& message);
+  bool check_subslots(const lx::MatchRecord& record);
   void note_boundaries(int port, int64_t slot, const GrantMessage& message);
   void check_words();
 
