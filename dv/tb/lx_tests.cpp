@@ -55,6 +55,8 @@ Setup setup_from(const Args& args) {
   setup.sync_loss         = static_cast<int>(args.integer("sync-loss", setup.sync_loss));
   setup.sync_width        = static_cast<int>(args.integer("sync-width", setup.sync_width));
   if (args.has("offset")) setup.launch_offset.assign(lx::kMaxPorts, static_cast<int>(args.integer("offset", 0)));
+  setup.speedup           = args.integer("speedup", 0) != 0;
+  setup.mode_write        = args.has("speedup");
   return setup;
 }
 
@@ -68,6 +70,7 @@ void traffic_from(Bench& bench, const Args& args) {
   traffic.hot_output   = static_cast<int>(args.integer("hot-output", 0)) % bench.params.ports;
   traffic.mc_class     = static_cast<int>(args.integer("mc-class", -1));
   traffic.broadcast_inputs = (1ull << std::min<int64_t>(63, args.integer("broadcast-inputs", 0))) - 1;
+  traffic.own_output   = args.real("own-output", 0.0);
   traffic.active       = true;
 }
 
@@ -87,11 +90,11 @@ std::set<std::string> options(unsigned groups, std::initializer_list<const char*
   if (groups & kSetup) {
     result.insert({"delay", "lead", "mc-j", "weight-a", "weight-f", "mc-slots", "egress-capacity", "egress-drain",
                    "sync-period", "reset-cycles", "sync-tolerance", "sync-confirm", "sync-loss", "sync-width",
-                   "offset"});
+                   "offset", "speedup"});
   }
   if (groups & kTraffic) {
     result.insert({"uc-load", "mc-rate", "mc-fanout", "broadcast", "hot-fraction", "hot-output", "mc-class",
-                   "broadcast-inputs"});
+                   "broadcast-inputs", "own-output"});
   }
   if (groups & kDrain) result.insert("drain-slots");
   return result;
@@ -123,11 +126,10 @@ bool wait_status(Bench& bench, uint32_t mask, bool set, int64_t max_slots, const
 // after the boundary that takes it, so every word from ten data slots after the last word
 // launched before the read uses that lead.
 bool check_lead(Bench& bench, const std::string& when) {
-  const int slot_cycles = bench.params.slot_cycles;
   if (!wait_status(bench, kStatusCommitPending, false, 64, "the commit before the lead check")) return false;
   if (!(bench.read(kRegStatus) & kStatusRunning)) return true;
   const uint32_t timing = bench.read(kRegTiming);
-  const int expected    = std::min<int>((timing >> 8) & 0xF, slot_cycles - 2);
+  const int expected    = std::min<int>((timing >> 8) & 0xF, bench.context.lead_limit());
   const int64_t from    = bench.scoreboard.words_launched() + 10;
   if (!bench.run_slots(20)) return false;
   if (bench.read(kRegStatus) & kStatusCommitPending) {
@@ -205,6 +207,7 @@ bool unicast(Bench& bench, const Args& args) {
   const double accepted_half = bench.window_accepted();
   figures.occupancy_sum     = 0.0;
   figures.occupancy_samples = 0;
+  figures.egress_sum        = 0.0;
   if (!bench.run_slots(slots - slots / 2)) return false;
   const double second_half = figures.occupancy_samples ? figures.occupancy_sum / figures.occupancy_samples : 0.0;
 
@@ -400,6 +403,8 @@ bool grant_loss(Bench& bench, const Args& args) {
 // ---- Reset in mid-traffic -------------------------------------------------------------------
 
 bool configure(Bench& bench, const Setup& setup) {
+  if (setup.mode_write) bench.write(kRegMode, setup.speedup ? kModeSpeedup : 0u);
+  bench.context.speedup = setup.mode_write && setup.speedup && bench.speedup_available();
   bench.write(kRegTiming, timing_value(setup.cfg_delay, setup.cfg_lead));
   bench.write(kRegMcCtrl, mc_ctrl_value(setup.mc_j, setup.weight_a, setup.weight_f, setup.mc_slots));
   bench.write(kRegCtrl, 1);
@@ -1468,6 +1473,10 @@ bool multicast(Bench& bench, const Args& args) {
   }
   if (r1) {
     printf("figure r1_input0_wait_max     %lld matchings\n", static_cast<long long>(bench.scoreboard.hol.port_max[0]));
+  }
+  if (bench.scoreboard.mc_swapped < static_cast<uint64_t>(args.integer("min-swapped", 0))) {
+    bench.context.fail("too few unicast-first matchings moved a multicast grant to sub-slot 1");
+    return false;
   }
   if (bench.context.figures.mc_offered == 0 || bench.scoreboard.hol.cells == 0) {
     bench.context.fail("no multicast cell retired");
@@ -3615,7 +3624,7 @@ bool lead_changes(Bench& bench, const Args& args) {
     ++distances[static_cast<int>((record.reserved_slot - record.slot) & 0xFFFFu)];
   };
 
-  auto acting = [&](int lead) { return std::min(lead, slot_cycles - 2); };
+  auto acting = [&](int lead) { return std::min(lead, bench.context.lead_limit()); };
   int lead_now        = acting(setup.cfg_lead);
   int64_t rises       = 0;
   int64_t short_rises = 0;
@@ -4775,7 +4784,11 @@ bool mc_prune(Bench& bench, const Args& args) {
 // INT_STATUS from E + 3 and on irq_o from E + 4. Clamps are made by a refresh below zero (k = 3),
 // and by increment 0 or 1 (k = 1 or 2) onto a counter refreshed to 4095 while its output has no
 // credit. Each clamp is read back twice, with the read's wait state in E + 2, which must return 0,
-// and in E + 3, which must return 1, and irq_o must be low in E + 3 and high in E + 4.
+// and in E + 3, which must return 1, and irq_o must be low in E + 3 and high in E + 4. In speedup
+// mode the sub-slot 1 grant to another output than sub-slot 0's is operation k = 4: an input
+// holds one class-3 cell for output 5 and one class-0 cell for output 6, so that M(g) grants the
+// first in sub-slot 0 and the second in sub-slot 1, and a refresh of no cell applied in slot g
+// leaves the second grant to clamp in slot g + 1.
 bool voq_clamp_cycle(Bench& bench, const Args& args) {
   const int ports   = bench.params.ports;
   const int classes = bench.params.classes;
@@ -4796,14 +4809,28 @@ bool voq_clamp_cycle(Bench& bench, const Args& args) {
     int input;
     int operation;  // k
   };
-  const std::vector<Case> cases = {{1, 3}, {2, 3}, {1, 1}, {2, 1}, {1, 2}, {2, 2}};
+  std::vector<Case> cases = {{1, 3}, {2, 3}, {1, 1}, {2, 1}, {1, 2}, {2, 2}};
+  if (bench.context.speedup) cases.insert(cases.end(), {{1, 4}, {2, 4}});
   for (const Case& item : cases) {
     for (int offset : {2, 3}) {
       LineCard& card = bench.cards[item.input];
       if (!bench.write(kRegIntStatus, kAllEvents) || !bench.clear_counter(lx::kVoqClamp)) return false;
 
       int64_t applied = -1;
-      if (item.operation == 3) {
+      int clamped     = voq;
+      if (item.operation == 4) {
+        // Cells reported by the next message, s, and matched in M(s + 2)
+        clamped              = other * classes;
+        const int64_t report = card.current_slot() + 1;
+        card.add_unicast(output, cls);
+        card.add_unicast(other, 0);
+        MessageOverride fields;
+        fields.refresh       = clamped;
+        fields.refresh_count = 0;
+        fields.ack_tag       = static_cast<int>((report + 1) & 0xFF);
+        card.faults.overrides[report + 1] = fields;
+        applied = report + 3;
+      } else if (item.operation == 3) {
         // A refresh of no cell against an ack tag before the grant of the VOQ's only cell
         const int64_t start = bench.slot();
         card.add_unicast(output, cls);
@@ -4845,6 +4872,13 @@ bool voq_clamp_cycle(Bench& bench, const Args& args) {
       }
       while (bench.ok() && bench.context.cycle <= event + 4) step_traced(bench, &trace);
       if (!log.wait(item.input, applied, "the grant message of the clamp's slot")) return false;
+      const GrantMessage* both = log.find(item.input, applied - 1);
+      if (item.operation == 4 && (both == nullptr || !both->uc_valid || both->uc_port != output ||
+                                  !both->uc_second_valid || both->uc_second_port != other)) {
+        bench.context.fail(strf("M(%lld) does not grant input %d output %d in sub-slot 0 and output %d in sub-slot 1",
+                                static_cast<long long>(applied - 1), item.input, output, other));
+        return false;
+      }
       if (!log.seen_boundary(applied) || log.boundary(applied) != boundary) {
         bench.context.fail(strf("b(%lld) was predicted in cycle %lld and seen in %lld", static_cast<long long>(applied),
                                 static_cast<long long>(boundary), static_cast<long long>(log.boundary(applied))));
@@ -4869,7 +4903,7 @@ bool voq_clamp_cycle(Bench& bench, const Args& args) {
       }
 
       // Honest refreshes heal the counter, then the output takes the cells
-      card.faults.pinned_refresh = voq;
+      card.faults.pinned_refresh = clamped;
       if (!bench.run_slots(4)) return false;
       egress.faults.zero_credit_until = 0;
       if (!bench.run_until([&] { return card.unicast_cells() == 0; }, 40 * (bench.params.slot_cycles + 1),
@@ -5077,6 +5111,604 @@ bool restart_full_queue(Bench& bench, const Args& args) {
   return check_healed(bench);
 }
 
+// ---- Speedup-two mode -------------------------------------------------------------------------
+
+namespace {
+
+// Unicast grants of one VOQ in a grant message, sub-slot 0 and sub-slot 1
+int voq_grants(const GrantMessage& message, int output, int cls) {
+  int count = 0;
+  if (message.uc_valid && message.uc_port == output && message.uc_class == cls) ++count;
+  if (message.uc_second_valid && message.uc_second_port == output && message.uc_second_class == cls) ++count;
+  return count;
+}
+
+std::string grant_text(const GrantMessage& message) {
+  std::string text;
+  text += message.uc_valid ? strf("uc0 %d/%d", message.uc_port, message.uc_class) : std::string("uc0 -");
+  text += message.uc_second_valid ? strf(", uc1 %d/%d", message.uc_second_port, message.uc_second_class)
+                                  : std::string(", uc1 -");
+  text += strf(", mc served %llx flags %d residue %llx", static_cast<unsigned long long>(message.mc_served),
+               message.mc_subslot, static_cast<unsigned long long>(message.mc_residue));
+  return text;
+}
+
+// Grants of sub-slot 1 seen so far, which exist only in speedup mode
+uint64_t second_subslot_grants(const Bench& bench) {
+  return bench.scoreboard.subslot_uc_pairs[1] + bench.scoreboard.mc_second_subslot;
+}
+
+// MODE read back against the mode the bench expects
+bool expect_mode(Bench& bench, const std::string& when) {
+  const uint32_t mode = bench.read(kRegMode);
+  if (!bench.ok()) return false;
+  const uint32_t expected = bench.context.speedup ? kModeSpeedup : 0u;
+  if (mode != expected) {
+    bench.context.fail(strf("MODE reads %u %s, expected %u", mode, when.c_str(), expected));
+    return false;
+  }
+  return true;
+}
+
+// Credit of one output pinned by its line card's reports: none at first, then every report is
+// 40 data slots old and dropped, so the credit only falls by grants until a report is given.
+bool hold_credit(Bench& bench, int output) {
+  LineCard& egress = bench.cards[output];
+  egress.faults.zero_credit_until = INT64_MAX;
+  if (!bench.run_slots(12)) return false;
+  egress.faults.zero_credit_until = 0;
+  egress.faults.credit_lag        = 40;
+  return bench.run_slots(4);
+}
+
+// One report of 'credit' free cells tagged with the highest data slot owned when it is applied,
+// so the credit after that matching is exactly 'credit'. Returns the first matching that sees it.
+int64_t give_credit(Bench& bench, int output, int credit, int delay) {
+  LineCard& egress    = bench.cards[output];
+  const int64_t first = egress.current_slot() + 2;
+  MessageOverride report;
+  report.credit_free = credit;
+  report.credit_tag  = static_cast<int>((first + 2 + delay) & 0xFF);
+  egress.faults.overrides[first] = report;
+  return first + 2;
+}
+
+void release_credit(Bench& bench, int output) { bench.cards[output].faults.credit_lag = -1; }
+
+bool wait_matching(GrantLog& log, std::initializer_list<int> ports, int64_t slot) {
+  for (int port : ports) {
+    if (!log.wait(port, slot, strf("the grant message of %s", matching_name(slot).c_str()))) return false;
+  }
+  return true;
+}
+
+const GrantMessage& logged(GrantLog& log, int port, int64_t slot) {
+  static const GrantMessage none;
+  const GrantMessage* message = log.find(port, slot);
+  return message == nullptr ? none : *message;
+}
+
+}  // namespace
+
+// MODE.SPEEDUP is sampled in b(0) and a write while running is ignored (design review R22). Each
+// round resets the drained block and writes MODE at one point: before the commit of ENABLE
+// (before), while that commit is pending (pending), completing in the cycle before b(0) (last) or
+// in b(0) (first), or once running, set (running) or cleared (cleared). A write of MODE is never
+// held, so the one behind a pending commit completes without a wait state. The acting mode is read
+// back from MODE and must show in the matchings, which the bench checks in the mode it expects:
+// sub-slot 1 grants and two configuration words per data slot in speedup mode, none in normal
+// mode. A build with S below 12 has no mode, so MODE reads 0 after every write.
+bool speedup_mode_writes(Bench& bench, const Args& args) {
+  const int slot_cycles = bench.params.slot_cycles;
+  const int64_t slots   = args.integer("slots", 120);
+  const bool available  = bench.speedup_available();
+  Setup setup           = setup_from(args);
+  if (!bench.bring_up(setup)) return false;
+  const uint32_t build = bench.read(kRegBuild);
+  printf("figure build_speedup          %u\n", (build & kBuildSpeedupAvailable) ? 1u : 0u);
+  if (((build & kBuildSpeedupAvailable) != 0) != available) {
+    bench.context.fail(strf("BUILD reads %08x, SPEEDUP_AVAILABLE must be %d at S = %d", build, available, slot_cycles));
+    return false;
+  }
+
+  auto start = [&](const std::string& round) {
+    if (!bench.run_until([&] { return bench.model.running(); }, 8 * (slot_cycles + 1), "the start (" + round + ")")) {
+      return false;
+    }
+    return bench.wait_live(60);
+  };
+  auto write_mode = [&](uint32_t value, const std::string& round) {
+    if (!bench.write(kRegMode, value)) return false;
+    if (bench.last_transfer().wait_states != 0 || bench.last_transfer().slverr) {
+      bench.context.fail(strf("%s: the MODE write took %d wait states, error %d", round.c_str(),
+                              bench.last_transfer().wait_states, bench.last_transfer().slverr));
+      return false;
+    }
+    return true;
+  };
+
+  int rounds = 0;
+  for (const std::string& round : name_list(args, "rounds", "before,pending,last,first,running,cleared")) {
+    if (!reset_drained(bench, args)) return false;
+    bench.context.speedup = false;
+    const uint64_t second_before = second_subslot_grants(bench);
+
+    if (round == "before" || round == "cleared") {
+      if (!write_mode(kModeSpeedup, round)) return false;
+      bench.context.speedup = available;
+      if (!expect_mode(bench, "before the start") || !bench.write(kRegCtrl, 1) || !bench.commit()) return false;
+      bench.start_sync(1, 7);
+      if (!start(round)) return false;
+    } else if (round == "pending") {
+      const bool aligned = bench.run_until([&] { return bench.model.cycle_in_slot() == 0; }, 2 * slot_cycles,
+                                           "a boundary");
+      if (!aligned || !bench.write(kRegCtrl, 1) || !bench.commit() || !write_mode(kModeSpeedup, round)) return false;
+      const uint32_t status = bench.read(kRegStatus);
+      if (!(status & kStatusCommitPending)) {
+        bench.context.fail("pending: the MODE write did not land behind the pending commit");
+        return false;
+      }
+      bench.context.speedup = available;
+      bench.start_sync(1, 7);
+      if (!start(round)) return false;
+    } else if (round == "last" || round == "first") {
+      if (!bench.write(kRegCtrl, 1) || !bench.commit() || !bench.run_slots(2)) return false;
+      if (!bench.run_until([&] { return bench.model.cycle_in_slot() == 0; }, 2 * slot_cycles, "a boundary")) {
+        return false;
+      }
+
+      // The pulse is seen mid-slot, so b(0) is the cycle after it
+      const int64_t seen = bench.context.cycle + slot_cycles + slot_cycles / 2;
+      bench.timing.start(seen - kSyncLatency, slot_cycles);
+      const int64_t landing = round == "last" ? seen : seen + 1;
+      ApbTransfer done;
+      if (!access_at(bench, transfer_of(true, kRegMode, kModeSpeedup), landing, done)) return false;
+      bench.context.speedup = available && round == "last";
+      if (!bench.run_until([&] { return bench.model.running(); }, 4 * slot_cycles, "the start (" + round + ")")) {
+        return false;
+      }
+      const int64_t begin = bench.context.cycle - bench.model.cycle_in_slot();
+      if (begin != seen + 1) {
+        bench.context.fail(strf("%s: b(0) in cycle %lld, expected %lld", round.c_str(), static_cast<long long>(begin),
+                                static_cast<long long>(seen + 1)));
+        return false;
+      }
+      if (!bench.wait_live(60)) return false;
+    } else if (round == "running") {
+      if (!bench.write(kRegCtrl, 1) || !bench.commit()) return false;
+      bench.start_sync(1, 7);
+      if (!start(round) || !write_mode(kModeSpeedup, round)) return false;
+    } else {
+      bench.context.fail("unknown round " + round);
+      return false;
+    }
+    if (round == "cleared" && !write_mode(0, round)) return false;
+
+    if (!expect_mode(bench, "while running (" + round + ")")) return false;
+    traffic_from(bench, args);
+    if (!bench.run_slots(slots)) return false;
+    const uint64_t second = second_subslot_grants(bench) - second_before;
+    printf("figure mode_round_%-10s %s mode, %llu sub-slot 1 grants\n", round.c_str(),
+           bench.context.speedup ? "speedup" : "normal", static_cast<unsigned long long>(second));
+    if (bench.context.speedup && second == 0) {
+      bench.context.fail(round + ": speedup mode granted nothing in sub-slot 1");
+      return false;
+    }
+    if (!expect_mode(bench, "after the traffic (" + round + ")")) return false;
+    ++rounds;
+  }
+  bench.print_figures();
+  printf("figure mode_rounds            %d\n", rounds);
+  return finish(bench, args, kCleanEvents);
+}
+
+// A reset in mid-traffic, and the next run started in the other mode, --rounds times. Line cards
+// keep their queues across each reset, the crossbar loses the cells in flight, and every cell
+// left is delivered in the mode of the last run.
+bool speedup_mode_reset(Bench& bench, const Args& args) {
+  const int64_t slots = args.integer("slots", 200);
+  const int rounds    = static_cast<int>(args.integer("rounds", 3));
+  Setup setup         = setup_from(args);
+  setup.mode_write    = true;
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  if (!bench.run_slots(slots)) return false;
+
+  bool speedup = setup.speedup;
+  for (int round = 0; round < rounds && bench.ok(); ++round) {
+    speedup = !speedup;
+    const uint64_t second_before = second_subslot_grants(bench);
+    bench.assert_reset(static_cast<int>(args.integer("reset-cycles", 5)));
+    bench.context.speedup = false;
+    Setup next   = setup;
+    next.speedup = speedup;
+    if (!restart(bench, next) || !expect_mode(bench, strf("after reset %d", round + 1))) return false;
+    if (!bench.run_slots(slots)) return false;
+    const uint64_t second = second_subslot_grants(bench) - second_before;
+    printf("figure reset_%d_restart        %s mode, %llu sub-slot 1 grants\n", round + 1,
+           bench.context.speedup ? "speedup" : "normal", static_cast<unsigned long long>(second));
+    if (bench.context.speedup == (second == 0)) {
+      bench.context.fail(strf("run %d after a reset in %s mode has %llu sub-slot 1 grants", round + 1,
+                              bench.context.speedup ? "speedup" : "normal", static_cast<unsigned long long>(second)));
+      return false;
+    }
+  }
+  bench.print_figures();
+  if (bench.context.figures.uc_lost_in_reset + bench.context.figures.mc_copies_lost_in_reset == 0) {
+    bench.context.fail("no cell was in flight at a reset");
+    return false;
+  }
+  return finish(bench, args, kNeverEvents);
+}
+
+// Directed speedup cases, each from idle queues, one after the other:
+//   r23         output 5 with a credit of 2, input 0 with two class-3 cells and input 1 with one
+//               class-1 cell for it. Input 0 is granted class 3 in both sub-slots and input 1
+//               nothing. A credit of 1 then gives input 1 its cell in sub-slot 0.
+//   r23_class0  as r23, input 0 also holding a class-0 cell. The second credit of 2 gives input 1
+//               class 1 in sub-slot 0 and input 0 class 0 in sub-slot 1.
+//   single      a VOQ of one cell, its output with credit to spare, is granted once.
+//   dropped     a VOQ of one cell whose input takes a multicast cell in a multicast-first slot:
+//               the merge drops its sub-slot 0 grant, sub-slot 1 no longer requests it, and the
+//               next matching grants it once.
+//   r24         output 7 with a credit of 2 and multicast requesters 1 (rank 0) and 2 (rank 1) in
+//               a unicast-first slot whose sub-slot 0 matches input 1 to output 9. Both multicast
+//               grants stay, input 1 in sub-slot 1 and input 2 in sub-slot 0.
+//   r24_tie     as r24 without the unicast cell. Input 1 keeps sub-slot 0.
+//   credit1     output 5 with a credit of 1, inputs 1 (rank 0) and 2 both with a cell for outputs
+//               5 and 6. Input 1 takes both, input 2 output 6 in sub-slot 1 and keeps residue {5},
+//               which the next credit of 1 serves.
+//   credit2     as credit1 with a credit of 2: both inputs are served whole, input 2 in sub-slot 1.
+bool speedup_directed(Bench& bench, const Args& args) {
+  const int classes = bench.params.classes;
+  const uint64_t all = bench.context.all_ports();
+  Setup setup        = setup_from(args);
+  setup.speedup      = true;
+  setup.mode_write   = true;
+  if (!bench.speedup_available()) {
+    bench.context.fail("the directed speedup cases need a build with SLOT_CYCLES of 12 or more");
+    return false;
+  }
+  if (bench.params.ports < 10 || classes < 4) {
+    bench.context.fail("the directed speedup cases need 10 ports and 4 classes");
+    return false;
+  }
+  if (!bench.bring_up(setup)) return false;
+  const int delay     = std::max(1, setup.cfg_delay);
+  const int64_t space = args.integer("spacing", 6);
+  GrantLog log(bench, {0, 1, 2});
+
+  auto set_mc_slots = [&](int mc_slots) {
+    return bench.write(kRegMcCtrl, mc_ctrl_value(setup.mc_j, setup.weight_a, setup.weight_f, mc_slots)) &&
+           bench.commit() && wait_commit(bench);
+  };
+  auto idle = [&] {
+    return bench.run_until(
+        [&] {
+          for (const LineCard& card : bench.cards) {
+            if (!card.empty()) return false;
+          }
+          return bench.fabric.idle();
+        },
+        200 * (bench.params.slot_cycles + 1), "the directed cells to drain");
+  };
+  auto expect = [&](bool good, int64_t slot, const std::string& what, std::initializer_list<int> ports) {
+    std::string seen;
+    for (int port : ports) seen += strf("; input %d: %s", port, grant_text(logged(log, port, slot)).c_str());
+    printf("figure %-24s %s%s\n", what.c_str(), matching_name(slot).c_str(), seen.c_str());
+    if (!good) bench.context.fail(strf("%s: %s grants", what.c_str(), matching_name(slot).c_str()) + seen);
+    return good;
+  };
+
+  // Inputs held by IN_ENABLE while their multicast cells reach HOL 'space' slots apart, oldest
+  // first, and released by one commit. Returns the first matching with the inputs enabled.
+  auto hold_inputs = [&](uint64_t held) {
+    return stage_enables(bench, kRegInEnableLo, all & ~held) && bench.commit() && wait_commit(bench);
+  };
+  auto release_inputs = [&](int64_t& first) {
+    if (!stage_enables(bench, kRegInEnableLo, all) || !bench.commit()) return false;
+    const int64_t committed = bench.last_transfer().completed;
+    if (!wait_commit(bench) || !bench.run_slots(2)) return false;
+    first = log.slot_from(committed + 2);
+    return true;
+  };
+
+  int cases = 0;
+  const std::string all_cases = "r23,r23_class0,single,dropped,r24,r24_tie,credit1,credit2";
+  for (const std::string& name : name_list(args, "cases", all_cases)) {
+    if (!idle()) return false;
+    if (name == "r23" || name == "r23_class0") {
+      const bool class0 = name == "r23_class0";
+      if (!hold_credit(bench, 5)) return false;
+      bench.cards[0].add_unicast(5, 3);
+      bench.cards[0].add_unicast(5, 3);
+      if (class0) bench.cards[0].add_unicast(5, 0);
+      bench.cards[1].add_unicast(5, 1);
+      if (!bench.run_slots(8)) return false;
+
+      const int64_t first = give_credit(bench, 5, 2, delay);
+      if (!wait_matching(log, {0, 1}, first)) return false;
+      const GrantMessage& before = logged(log, 0, first - 1);
+      const GrantMessage& zero   = logged(log, 0, first);
+      const GrantMessage& one    = logged(log, 1, first);
+      bool good = voq_grants(before, 5, 3) == 0 && voq_grants(logged(log, 1, first - 1), 5, 1) == 0;
+      good = good && zero.uc_valid && zero.uc_port == 5 && zero.uc_class == 3 && zero.uc_second_valid &&
+             zero.uc_second_port == 5 && zero.uc_second_class == 3;
+      good = good && !one.uc_valid && !one.uc_second_valid;
+      if (!expect(good, first, name + "_credit_2", {0, 1})) return false;
+
+      const int64_t second = give_credit(bench, 5, class0 ? 2 : 1, delay);
+      if (!wait_matching(log, {0, 1}, second)) return false;
+      const GrantMessage& later_zero = logged(log, 0, second);
+      const GrantMessage& later_one  = logged(log, 1, second);
+      good = later_one.uc_valid && later_one.uc_port == 5 && later_one.uc_class == 1 && !later_one.uc_second_valid;
+      if (class0) {
+        good = good && !later_zero.uc_valid && later_zero.uc_second_valid && later_zero.uc_second_port == 5 &&
+               later_zero.uc_second_class == 0;
+      } else {
+        good = good && !later_zero.uc_valid && !later_zero.uc_second_valid;
+      }
+      if (!expect(good, second, name + (class0 ? "_credit_2b" : "_credit_1"), {0, 1})) return false;
+      release_credit(bench, 5);
+    } else if (name == "single") {
+      bench.cards[2].add_unicast(5, 2);
+      int64_t slot = -1;
+      if (!next_grant(bench, log, 2, 5, 2, bench.slot(), slot) || !wait_matching(log, {2}, slot + 6)) {
+        return false;
+      }
+      int count = 0;
+      for (int64_t index = slot; index <= slot + 6; ++index) count += voq_grants(logged(log, 2, index), 5, 2);
+      const GrantMessage& message = logged(log, 2, slot);
+      if (!expect(count == 1 && !message.uc_second_valid, slot, "single_cell_voq", {2})) return false;
+    } else if (name == "dropped") {
+      if (!set_mc_slots(16)) return false;
+      const int64_t from = bench.slot();
+      bench.cards[2].add_unicast(5, 0);
+      bench.cards[2].add_multicast(output_bit(6), 0);
+      int64_t served = -1;
+      auto found = [&] {
+        for (auto it = log.messages(2).lower_bound(from); it != log.messages(2).end(); ++it) {
+          if (it->second.mc_grant) {
+            served = it->first;
+            return true;
+          }
+        }
+        return false;
+      };
+      if (!bench.run_until(found, 40 * (bench.params.slot_cycles + 1), "the multicast grant of input 2") ||
+          !wait_matching(log, {2}, served + 6)) {
+        return false;
+      }
+      int count = 0;
+      for (int64_t index = from; index <= served + 6; ++index) count += voq_grants(logged(log, 2, index), 5, 0);
+      const GrantMessage& taken = logged(log, 2, served);
+      const GrantMessage& next  = logged(log, 2, served + 1);
+      const bool good = !taken.uc_valid && !taken.uc_second_valid && taken.mc_subslot == 1 && count == 1 &&
+                        voq_grants(next, 5, 0) == 1 && next.uc_valid;
+      if (!expect(good, served, "merge_dropped_grant", {2})) return false;
+      printf("figure merge_dropped_next     %s: input 2: %s\n", matching_name(served + 1).c_str(),
+             grant_text(next).c_str());
+      if (!set_mc_slots(setup.mc_slots)) return false;
+    } else if (name == "r24" || name == "r24_tie") {
+      const bool unicast = name == "r24";
+      if (!set_mc_slots(0) || !hold_credit(bench, 7)) return false;
+      const int64_t credited = give_credit(bench, 7, 2, delay);
+      if (!hold_inputs(output_bit(1) | output_bit(2))) return false;
+      bench.cards[1].add_multicast(output_bit(7), 0);
+      if (!bench.run_slots(space)) return false;
+      bench.cards[2].add_multicast(output_bit(7), 0);
+      if (unicast) bench.cards[1].add_unicast(9, 2);
+      if (!bench.run_slots(space)) return false;
+      int64_t first = -1;
+      if (bench.slot() <= credited || !release_inputs(first) || !wait_matching(log, {1, 2}, first)) {
+        if (bench.ok()) bench.context.fail(name + ": the inputs were released before output 7 had its credit");
+        return false;
+      }
+      const GrantMessage& heavy = logged(log, 1, first);
+      const GrantMessage& light = logged(log, 2, first);
+      bool good = heavy.mc_served == output_bit(7) && light.mc_served == output_bit(7);
+      if (unicast) {
+        good = good && heavy.uc_valid && heavy.uc_port == 9 && heavy.mc_subslot == 2 && light.mc_subslot == 1;
+      } else {
+        good = good && !heavy.uc_valid && heavy.mc_subslot == 1 && light.mc_subslot == 2;
+      }
+      if (!expect(good, first, name + "_placement", {1, 2})) return false;
+      release_credit(bench, 7);
+      if (!set_mc_slots(setup.mc_slots)) return false;
+    } else if (name == "credit1" || name == "credit2") {
+      const int credit = name == "credit1" ? 1 : 2;
+      if (!set_mc_slots(16) || !hold_credit(bench, 5)) return false;
+      const int64_t credited = give_credit(bench, 5, credit, delay);
+      if (!hold_inputs(output_bit(1) | output_bit(2))) return false;
+      bench.cards[1].add_multicast(output_bit(5) | output_bit(6), 0);
+      if (!bench.run_slots(space)) return false;
+      bench.cards[2].add_multicast(output_bit(5) | output_bit(6), 0);
+      if (!bench.run_slots(space)) return false;
+      int64_t first = -1;
+      if (bench.slot() <= credited || !release_inputs(first) || !wait_matching(log, {1, 2}, first)) {
+        if (bench.ok()) bench.context.fail(name + ": the inputs were released before output 5 had its credit");
+        return false;
+      }
+      const GrantMessage& heavy = logged(log, 1, first);
+      const GrantMessage& light = logged(log, 2, first);
+      const uint64_t both = output_bit(5) | output_bit(6);
+      bool good = heavy.mc_served == both && heavy.mc_subslot == 1 && heavy.mc_retire;
+      if (credit == 1) {
+        good = good && light.mc_served == output_bit(6) && light.mc_subslot == 2 && light.mc_residue == output_bit(5) &&
+               !light.mc_retire;
+      } else {
+        good = good && light.mc_served == both && light.mc_subslot == 2 && light.mc_retire;
+      }
+      if (!expect(good, first, name + "_residue", {1, 2})) return false;
+      if (credit == 1) {
+        const int64_t again = give_credit(bench, 5, 1, delay);
+        if (!wait_matching(log, {1, 2}, again)) return false;
+        const GrantMessage& rest = logged(log, 2, again);
+        good = rest.mc_served == output_bit(5) && rest.mc_subslot == 1 && rest.mc_retire;
+        if (!expect(good, again, "credit1_rest", {2})) return false;
+      }
+      release_credit(bench, 5);
+      if (!set_mc_slots(setup.mc_slots)) return false;
+    } else {
+      bench.context.fail("unknown case " + name);
+      return false;
+    }
+    ++cases;
+  }
+  bench.print_figures();
+  printf("figure directed_cases         %d\n", cases);
+  if (!finish(bench, args, kCleanEvents & ~bit(lx::kCreditDrop))) return false;
+  return check_healed(bench);
+}
+
+// ---- Speedup targets ------------------------------------------------------------------------------
+
+namespace {
+
+struct TargetRun {
+  double offered     = 0.0;
+  double accepted    = 0.0;
+  double voq_first   = 0.0;  // mean cells per input, first and second half of the window
+  double voq_second  = 0.0;
+  double egress_mean = 0.0;
+  uint64_t input_max  = 0;
+  uint64_t egress_max = 0;
+  double mc_delay     = 0.0;
+  uint64_t arrivals   = 0;
+};
+
+// One run of a target load, traffic from the end of the bring-up on
+bool run_target(Bench& bench, const Setup& setup, const Args& args, const std::string& pattern, double load,
+                int64_t warmup, int64_t slots, TargetRun& run) {
+  if (!bench.bring_up(setup)) return false;
+  if (pattern == "multicast") {
+    run.mc_delay = measure_cell_delay(bench, load, warmup, slots, run.arrivals);
+    if (run.mc_delay < 0.0) return false;
+  } else {
+    Traffic& traffic   = bench.context.traffic;
+    traffic.uc_load    = load;
+    traffic.own_output = pattern == "own" ? args.real("own-share", 2.0 / 3.0) : 0.0;
+    traffic.active     = true;
+    if (!bench.run_slots(warmup)) return false;
+    Figures& figures = bench.context.figures;
+    bench.open_window();
+    if (!bench.run_slots(slots / 2)) return false;
+    run.voq_first             = figures.occupancy_sum / std::max<uint64_t>(1, figures.occupancy_samples);
+    figures.occupancy_sum     = 0.0;
+    figures.occupancy_samples = 0;
+    figures.egress_sum        = 0.0;
+    if (!bench.run_slots(slots - slots / 2)) return false;
+    run.voq_second  = figures.occupancy_sum / std::max<uint64_t>(1, figures.occupancy_samples);
+    run.egress_mean = figures.egress_sum / std::max<uint64_t>(1, figures.occupancy_samples);
+    run.offered     = bench.window_offered();
+    run.accepted    = bench.window_accepted();
+    run.arrivals    = figures.arrival_digest;
+  }
+  run.input_max  = bench.context.figures.input_max;
+  run.egress_max = bench.context.figures.egress_max;
+  return bench.ok();
+}
+
+}  // namespace
+
+// Targets of speedup mode at one load, against normal mode on the same arrivals. The block runs
+// in speedup mode and the model runs normal mode beside it, on the same seed, so that every line
+// card draws the same cells in the same slots. --pattern uniform is Bernoulli unicast over every
+// output, own sends --own-share of input i's cells to output i and the rest to output i + 1, and
+// multicast is Bernoulli multicast of mean fanout four at the load of the multicast target from
+// the WBA study. Unicast must reach --min-accept of offered with a VOQ backlog that does not grow,
+// and multicast a mean cell delay of at most --max-ratio times that of normal mode.
+bool speedup_target(Bench& bench, const Args& args) {
+  const std::string pattern = args.text("pattern", "uniform");
+  const int64_t warmup      = args.integer("warmup", 500);
+  const int64_t slots       = args.integer("slots", 4000);
+  const double min_accept   = args.real("min-accept", 0.98);
+  const double max_ratio    = args.real("max-ratio", 0.5);
+  const double backlog      = args.real("backlog-bound", 1000.0);
+  if (pattern != "uniform" && pattern != "own" && pattern != "multicast") {
+    bench.context.fail("--pattern is uniform, own or multicast");
+    return false;
+  }
+  if (!bench.speedup_available()) {
+    bench.context.fail("the speedup targets need a build with SLOT_CYCLES of 12 or more");
+    return false;
+  }
+  double load = args.real("load", 0.99);
+  if (pattern == "multicast") {
+    double reference = 0.0;
+    std::string error;
+    if (!read_study(args.text("study", ""), "delay", load, reference, error)) {
+      bench.context.fail(error);
+      return false;
+    }
+    printf("figure study_load             %.4f (pure WBA mean cell delay %.3f slots)\n", load, reference);
+  }
+
+  Setup setup      = setup_from(args);
+  setup.mode_write = true;
+  setup.speedup    = true;
+  TargetRun fast;
+  if (!run_target(bench, setup, args, pattern, load, warmup, slots, fast)) return false;
+  bench.print_figures();
+
+  Bench normal_bench(bench.params, make_model_dut(bench.params), static_cast<uint64_t>(args.integer("seed", 1)));
+  Setup normal_setup   = setup;
+  normal_setup.speedup = false;
+  TargetRun normal;
+  if (!run_target(normal_bench, normal_setup, args, pattern, load, warmup, slots, normal) || !normal_bench.ok()) {
+    bench.context.fail("normal-mode run of the model: " + normal_bench.context.failure);
+    return false;
+  }
+  if (normal.arrivals != fast.arrivals) {
+    bench.context.fail("the normal-mode run saw other arrivals than the speedup run");
+    return false;
+  }
+
+  if (pattern == "multicast") {
+    const double ratio = normal.mc_delay > 0.0 ? fast.mc_delay / normal.mc_delay : 0.0;
+    printf("figure speedup_cell_delay     %.3f slots (j = %d)\n", fast.mc_delay, std::min(setup.mc_j, 64));
+    printf("figure normal_cell_delay      %.3f slots (model, same arrivals)\n", normal.mc_delay);
+    printf("figure speedup_over_normal    %.3f (target at most %.2f)\n", ratio, max_ratio);
+    if (fast.mc_delay <= 0.0 || normal.mc_delay <= 0.0) {
+      bench.context.fail("no multicast cell retired after the warm-up");
+      return false;
+    }
+    if (ratio > max_ratio) {
+      bench.context.fail(strf("mean cell delay %.3f slots in speedup mode is %.3f times normal mode's %.3f at load "
+                              "%.4f, above %.2f", fast.mc_delay, ratio, normal.mc_delay, load, max_ratio));
+      return false;
+    }
+    return finish(bench, args, kCleanEvents);
+  }
+
+  const double ratio        = fast.offered > 0.0 ? fast.accepted / fast.offered : 0.0;
+  const double normal_ratio = normal.offered > 0.0 ? normal.accepted / normal.offered : 0.0;
+  printf("figure speedup_accepted       %.4f of offered %.4f (ratio %.4f, target %.2f)\n", fast.accepted, fast.offered,
+         ratio, min_accept);
+  printf("figure normal_accepted        %.4f of offered %.4f (ratio %.4f, model, same arrivals)\n", normal.accepted,
+         normal.offered, normal_ratio);
+  printf("figure speedup_voq_mean       %.3f then %.3f cells per input, largest input %llu\n", fast.voq_first,
+         fast.voq_second, static_cast<unsigned long long>(fast.input_max));
+  printf("figure normal_voq_mean        %.3f then %.3f cells per input, largest input %llu\n", normal.voq_first,
+         normal.voq_second, static_cast<unsigned long long>(normal.input_max));
+  printf("figure speedup_egress         mean %.3f, largest %llu of %d\n", fast.egress_mean,
+         static_cast<unsigned long long>(fast.egress_max), setup.egress_capacity);
+  printf("figure normal_egress          mean %.3f, largest %llu of %d\n", normal.egress_mean,
+         static_cast<unsigned long long>(normal.egress_max), setup.egress_capacity);
+  if (ratio < min_accept) {
+    bench.context.fail(strf("speedup mode accepted %.4f of offered at load %.2f, below %.2f (normal mode %.4f)", ratio,
+                            load, min_accept, normal_ratio));
+    return false;
+  }
+  if (fast.voq_second > 1.5 * fast.voq_first + 1.0 || static_cast<double>(fast.input_max) > backlog) {
+    bench.context.fail(strf("VOQ occupancy not bounded in speedup mode: mean %.3f then %.3f cells per input, largest "
+                            "input %llu", fast.voq_first, fast.voq_second,
+                            static_cast<unsigned long long>(fast.input_max)));
+    return false;
+  }
+  return finish(bench, args, kCleanEvents);
+}
+
 const std::map<std::string, ScenarioEntry>& scenarios() {
   static const std::map<std::string, ScenarioEntry> table = {
       {"unicast", {unicast, options(kSetup | kTraffic | kDrain, {"backlog-bound", "min-accept", "slots", "warmup"})}},
@@ -5099,7 +5731,8 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
       {"register_map", {register_map, options(kSetup, {"passes", "prot"})}},
       {"enables", {enables, options(kSetup | kTraffic | kDrain, {"hold-slots", "inputs-off", "outputs-off"})}},
       {"multicast", {multicast, options(kSetup | kTraffic | kDrain, {
-                "collide-inputs", "hol-bound", "j-steps", "min-above", "min-skip", "pattern", "r1", "slots"})}},
+                "collide-inputs", "hol-bound", "j-steps", "min-above", "min-skip", "min-swapped", "pattern", "r1",
+                "slots"})}},
       {"mc_age_saturation", {mc_age_saturation, options(kSetup | kTraffic | kDrain, {"blocked-output", "slots"})}},
       {"mc_credit_residue", {mc_credit_residue, options(kSetup | kTraffic | kDrain, {"blocked-outputs", "slots"})}},
       {"mc_target", {mc_target, options(kSetup | kDrain, {"margin", "metric", "seed", "slots", "study", "warmup"})}},
@@ -5143,6 +5776,12 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
       {"voq_clamp_cycle", {voq_clamp_cycle, options(kSetup | kDrain, {})}},
       {"clear_meets_event", {clear_meets_event, options(kSetup | kDrain, {"deltas"})}},
       {"restart_full_queue", {restart_full_queue, options(kSetup | kDrain, {})}},
+      {"speedup_mode_writes", {speedup_mode_writes, options(kSetup | kTraffic | kDrain, {"rounds", "slots"})}},
+      {"speedup_mode_reset", {speedup_mode_reset, options(kSetup | kTraffic | kDrain, {"rounds", "slots"})}},
+      {"speedup_directed", {speedup_directed, options(kSetup | kDrain, {"cases", "spacing"})}},
+      {"speedup_target", {speedup_target, options(kSetup | kDrain, {
+                "backlog-bound", "load", "max-ratio", "min-accept", "own-share", "pattern", "seed", "slots", "study",
+                "warmup"})}},
   };
   return table;
 }
