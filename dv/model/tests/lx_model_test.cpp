@@ -1457,10 +1457,14 @@ void test_mode_register() {
     EXPECT(bench.model.read(0x028) == 1);
     bench.write(0x028, 0);
     EXPECT(bench.model.read(0x028) == 0);
+    // a pending commit holds staged writes but not MODE
     bench.write(0x008, 1);
     bench.write(0x00C, 1);
-    bench.write(0x028, 1);
+    EXPECT(bench.model.commit_pending() && !bench.model.pready(0x008, true));
     EXPECT(bench.model.pready(0x028, true));
+    const uint64_t issued = bench.cycle;
+    bench.write(0x028, 1);
+    EXPECT(bench.cycle == issued + 1 && bench.model.read(0x028) == 1);
     bench.start();
     EXPECT(bench.model.speedup() && (bench.model.read(0x010) & 2));
     bench.write(0x028, 0);
@@ -1612,6 +1616,51 @@ void test_speedup_pins() {
   }
 }
 
+// A CFG_LEAD rise in speedup mode reserves a data slot with two empty words, and a lead above
+// H - 2 acts as H - 2 in its rise
+void test_speedup_lead_rise() {
+  lx::Params params{8, 2, 12};
+  Bench bench(params);
+  LeadRun run;
+  bench.reset();
+  feed_pairs(bench);
+  run.b0 = bench.start(0x0002, 0x00081108, 0, 1);
+  bench.steps(12 * 8);
+  const uint32_t c = commit_timing(bench, 0x0302);
+  bench.steps(12 * 6);
+  const uint32_t c2 = commit_timing(bench, 0x0902);
+  bench.steps(12 * 6);
+  run.collect(bench);
+
+  auto lead = [&](uint32_t x) {
+    const uint64_t boundary = run.b0 + 12 * static_cast<uint64_t>(x);
+    return static_cast<int>(boundary - bench.config_cycles[2 * (x - 1)]);
+  };
+  EXPECT(run.records[c].reserves_slot && run.records[c].reserved_slot == c + 3);
+  EXPECT(run.records[c2].reserves_slot && run.records[c2].reserved_slot == c2 + 3);
+  EXPECT(!run.carries(c + 3) && run.carries(c + 4) && !run.carries(c2 + 3));
+  EXPECT(lead(c + 3) == 0 && lead(c + 4) == 3 && lead(c2 + 3) == 3 && lead(c2 + 4) == 4);
+  EXPECT(bench.model.active_lead() == 4 && bench.model.read(0x01C) == 0x0902);
+
+  std::map<uint32_t, const lx::MatchRecord*> owner;
+  for (const auto& entry : run.records) {
+    if (entry.second.owns_slot) owner[entry.second.data_slot] = &entry.second;
+  }
+  std::array<uint8_t, 64> previous{};
+  for (size_t index = 0; index < bench.config_cycles.size(); ++index) {
+    const uint32_t x = static_cast<uint32_t>(index / 2 + 1);
+    const int word   = static_cast<int>(index % 2);
+    if (word == 1) EXPECT(bench.config_cycles[index] == bench.config_cycles[index - 1] + 6);
+    auto found = owner.find(x);
+    const std::vector<int>* words =
+        found == owner.end() ? nullptr : &found->second->sub[word].out_source;
+    previous = expected_word(words, previous, params.ports);
+    for (int output = 0; output < params.ports; ++output) {
+      EXPECT(bench.config_selects[index][output] == previous[output]);
+    }
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1642,6 +1691,7 @@ int main() {
   run("speedup_clamp_operation", test_speedup_clamp_operation);
   run("mode_register", test_mode_register);
   run("speedup_config_and_grant_words", test_speedup_pins);
+  run("speedup_lead_rise", test_speedup_lead_rise);
   run("traffic_16_4_12_speedup", [] { test_traffic(lx::Params{16, 4, 12}, 2000, 0.9, false, 1); });
   run("traffic_13_2_16_speedup", [] { test_traffic(lx::Params{13, 2, 16}, 2000, 0.9, false, 1); });
   run("traffic_64_4_12_speedup_speed",
