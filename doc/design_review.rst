@@ -15,7 +15,9 @@ requirements and added the rows R9 to R11. The change that registers the multica
 end of c8 was read the same way and added the rows R12 to R15. The change that gives every unit
 registered stage strobes and configuration copies (section 19.4 of the specification) added the
 rows R16 and R17. The guard for CFG_LEAD rises and the launch rule of the grant messages were
-read against the requirements and added the rows R18 to R21.
+read against the requirements and added the rows R18 to R21. The plan of speedup-two mode
+(section 20 of the specification) was reviewed the same way before its design and added the rows
+R22 to R24.
 
 2 Findings
 ==========
@@ -368,3 +370,53 @@ target is named.
        every start cycle, COUNTER[12], INT_STATUS and ``irq_o``. The ``no_late_launch`` assertion
        of lx_ctx_chk holds in every top-level test, and the ``resync_*`` tests run the largest
        offset in shortened slots at S = 10, 11, 13, 14, 15 and 16.
+   * - R22
+     - Software commits ENABLE, then commits ENABLE with a staged SPEEDUP bit while the block
+       waits for sync. The pulse makes b(0) fall before the second commit takes effect, so the bit
+       is staged for a next start that never comes, because the scheduler stops only by reset.
+       One cycle later the same writes give speedup mode, and the bit reads 1 while the block runs
+       in normal mode.
+     - high
+     - SPEEDUP is not staged. It sits in the MODE register, is written only while STATUS.RUNNING
+       is 0, acts from its value in b(0), and a write while running is ignored, so MODE reads
+       back the acting mode (specification, section 20.2).
+     - ``speedup_mode_writes_16_4_12``, ``speedup_mode_writes_24_4_16`` and
+       ``speedup_mode_writes_64_4_12`` write MODE before the start, behind a pending commit, in
+       the cycle before b(0), in b(0) and while running, and check the acting mode by MODE reads
+       and by the matchings against the model. ``speedup_mode_absent_8_1_10`` and
+       ``speedup_mode_absent_13_2_11`` check that the bit stays 0 where S < 12, and
+       ``speedup_mode_reset_other_mode_*`` start the next run in the other mode after a reset
+       under traffic.
+   * - R23
+     - Output 5 has credit 2, input 0 holds two class-3 cells for output 5 and input 1 one
+       class-1 cell. M(m,0) grants input 0 at class 3. With that VOQ removed from M(m,1), output 5
+       grants input 1 at class 1, so a class-1 cell goes ahead of a class-3 cell that could have
+       been sent. If input 0 also holds a class-0 cell for output 5, that cell overtakes its own
+       input's class-3 cell.
+     - medium
+     - The two request flags become one saturating copy min(count, 4) per counter. M(m,1)
+       requests from the count less the grants of M(m − 1) and of M(m,0), so a VOQ of two cells
+       is granted in both sub-slots (specification, section 20.4).
+     - ``speedup_directed_16_4_12``, ``speedup_directed_24_4_16`` and
+       ``speedup_directed_64_4_12`` run the case and its class-0 variant, and a VOQ of one cell
+       that must be granted only once. The scoreboard checks strict class priority in each
+       sub-slot of every matching, and the class priority assertion of lx_ucm_chk checks that no
+       grant of M(m,k) goes to a lower class than one that its input still requests at that
+       output in M(m,k).
+   * - R24
+     - Output 7 has credit 2 and multicast requesters i1 (rank 0) and i2 (rank 1), placed in
+       sub-slots 0 and 1. The slot is unicast-first and M(m,0) matches i1 to output 9. The merge
+       drops (i1, 7) in sub-slot 0 and keeps (i2, 7) in sub-slot 1, so output 7 idles in sub-slot
+       0 and the heaviest input loses its grant, while the swapped order keeps both.
+     - medium
+     - In a unicast-first matching the multicast grants of each output are placed into the
+       sub-slots in which the output is eligible and unicast left the output and the input free,
+       keeping the most and the heavier grant in sub-slot 0 on a tie (specification, section
+       20.7).
+     - ``speedup_directed_*`` run the case and its tie case. ``speedup_mc_unicast_first_24_4_16``
+       runs mixed traffic with every matching unicast-first, and the scoreboard recomputes the
+       placement of every matching from the unit results and compares it with the final
+       matching.
+
+A CFG_LEAD rise in speedup mode could reserve only sub-slot 1 of x0, because only that word is
+shortened. A rise is rare, so the whole data slot stays reserved and both modes keep one rule.
