@@ -69,6 +69,7 @@ module lx_csr
   logic                       is_timing;
   logic                       is_mc_ctrl;
   logic                       is_restart_ctrl;
+  logic                       is_mode;
   logic                       is_in_enable_lo;
   logic                       is_in_enable_hi;
   logic                       is_out_enable_lo;
@@ -85,6 +86,7 @@ module lx_csr
   assign is_timing        = (word_index == REG_TIMING[APB_ADDR_W-1:BYTE_OFFSET_W]);
   assign is_mc_ctrl       = (word_index == REG_MC_CTRL[APB_ADDR_W-1:BYTE_OFFSET_W]);
   assign is_restart_ctrl  = (word_index == REG_RESTART_CTRL[APB_ADDR_W-1:BYTE_OFFSET_W]);
+  assign is_mode          = (word_index == REG_MODE[APB_ADDR_W-1:BYTE_OFFSET_W]);
   assign is_in_enable_lo  = (word_index == REG_IN_ENABLE_LO[APB_ADDR_W-1:BYTE_OFFSET_W]);
   assign is_in_enable_hi  = (word_index == REG_IN_ENABLE_HI[APB_ADDR_W-1:BYTE_OFFSET_W]);
   assign is_out_enable_lo = (word_index == REG_OUT_ENABLE_LO[APB_ADDR_W-1:BYTE_OFFSET_W]);
@@ -118,8 +120,8 @@ module lx_csr
   assign is_staged  = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_restart_ctrl
                     || is_in_enable_lo || is_in_enable_hi || is_out_enable_lo
                     || is_out_enable_hi || is_offset;
-  assign is_mapped  = is_staged || is_commit || is_fixed || is_int_status || is_int_enable
-                    || is_counter || is_phase;
+  assign is_mapped  = is_staged || is_commit || is_fixed || is_mode || is_int_status
+                    || is_int_enable || is_counter || is_phase;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -302,18 +304,57 @@ module lx_csr
   end
 
   // ---------------------------------------------------------------------------
-  // Commit
+  // Commit and mode
   // ---------------------------------------------------------------------------
   logic                 commit_write;
   logic                 commit_apply;
   logic    [LEAD_W-1:0] lead_staged;
+  logic    [LEAD_W-1:0] lead_acting;
+  logic    [LEAD_W-1:0] lead_staged_acting;
   logic                 lead_rise;
   logic                 lead_apply;
   logic                 lead_pending_q;
   logic    [LEAD_W-1:0] lead_target_q;
+  logic                 mode_write_q;
+  logic                 mode_data_q;
+  logic                 mode_write;
+  logic                 speedup_d;
   lx_cfg_t              active_d;
   lx_cfg_t              active_next;
   lx_cfg_t              active_q;
+  lx_cfg_t              acting_next;
+
+  // Speedup mode limits the lead to the first half of the slot
+  function automatic logic [LEAD_W-1:0] lead_limit(input logic [LEAD_W-1:0] lead,
+                                                   input logic speedup);
+    if (speedup && (lead > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
+      return LEAD_W'(SPEEDUP_LEAD_MAX);
+    end
+    return lead;
+  endfunction
+
+  // MODE write, decoded in the cycle that raises PREADY so that the APB
+  // inputs stay off csr_all_cfg_ahead, which reaches every unit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_write_q <= 1'b0;
+    end else begin
+      mode_write_q <= ready_d && apb_pwrite_i && is_mode && apb_pstrb_i[MODE_SPEEDUP_BIT/BYTE_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_data_q <= 1'b0;
+    end else if (ready_d && apb_pwrite_i && is_mode) begin
+      mode_data_q <= apb_pwdata_i[MODE_SPEEDUP_BIT];
+    end
+  end
+
+  // The mode is fixed for a run, so a write while running is dropped and
+  // MODE reads back the acting mode.
+  assign mode_write = mode_write_q && !slot_all_timebase.running;
+  assign speedup_d = SPEEDUP_AVAILABLE && (mode_write ? mode_data_q : active_q.speedup);
 
   assign commit_write = write_done && is_commit && apb_pstrb_i[COMMIT_COMMIT_BIT/BYTE_W]
                       && apb_pwdata_i[COMMIT_COMMIT_BIT];
@@ -341,9 +382,12 @@ module lx_csr
     end
   end
 
-  // A rise of a running scheduler keeps the old lead until b(x0)
-  assign lead_staged = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
-  assign lead_rise   = slot_all_timebase.running && (lead_staged > active_q.cfg_lead);
+  // A rise of a running scheduler keeps the old lead until b(x0). The mode
+  // does not change while running, so a rise is judged on acting values.
+  assign lead_staged        = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+  assign lead_staged_acting = lead_limit(lead_staged, active_q.speedup);
+  assign lead_acting        = lead_limit(active_q.cfg_lead, active_q.speedup);
+  assign lead_rise          = slot_all_timebase.running && (lead_staged_acting > lead_acting);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,7 +395,7 @@ module lx_csr
       lead_target_q  <= RESET_CFG_LEAD;
     end else if (commit_apply && lead_rise) begin
       lead_pending_q <= 1'b1;
-      lead_target_q  <= lead_staged;
+      lead_target_q  <= lead_staged_acting;
     end else if (lead_apply) begin
       lead_pending_q <= 1'b0;
     end
@@ -387,6 +431,7 @@ module lx_csr
     end else if (lead_apply) begin
       active_next.cfg_lead = lead_target_q;
     end
+    active_next.speedup = speedup_d;
   end
 
   // Kept, because the copies in the units load the same next value and
@@ -395,13 +440,20 @@ module lx_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= CFG_RESET;
-    end else if (commit_apply || lead_apply) begin
+    end else if (commit_apply || lead_apply || mode_write) begin
       active_q <= active_next;
     end
   end
 
+  // The active register keeps the committed lead and the units see it
+  // limited by the mode, because MODE can still be set after that commit.
+  always_comb begin
+    acting_next          = active_next;
+    acting_next.cfg_lead = lead_limit(active_next.cfg_lead, active_next.speedup);
+  end
+
   // Units load their own copies from the value of the next cycle
-  assign csr_all_cfg_ahead    = active_next;
+  assign csr_all_cfg_ahead    = acting_next;
   assign csr_merge_rise_ahead = commit_apply && lead_rise;
 
   // ---------------------------------------------------------------------------
@@ -501,6 +553,7 @@ module lx_csr
     build_value[BUILD_PORTS_LSB+:BUILD_PORTS_W]             = BUILD_PORTS_W'(PORTS);
     build_value[BUILD_CLASSES_LSB+:BUILD_CLASSES_W]         = BUILD_CLASSES_W'(CLASSES);
     build_value[BUILD_SLOT_CYCLES_LSB+:BUILD_SLOT_CYCLES_W] = BUILD_SLOT_CYCLES_W'(SLOT_CYCLES);
+    build_value[BUILD_SPEEDUP_BIT]                          = SPEEDUP_AVAILABLE;
 
     phase_value                                             = '0;
     phase_value[LANE_PHASE_PHASE_LSB+:CYCLE_W]              = crx_csr_phase[indexed_port];
@@ -520,6 +573,7 @@ module lx_csr
       is_timing: read_value = timing_value;
       is_mc_ctrl: read_value = mc_ctrl_value;
       is_restart_ctrl: read_value = WORD_W'(stage_quiet_slots_q) << RESTART_CTRL_QUIET_LSB;
+      is_mode: read_value = WORD_W'(active_q.speedup) << MODE_SPEEDUP_BIT;
       is_in_enable_lo: read_value = stage_in_enable_q[WORD_W-1:0];
       is_in_enable_hi: read_value = stage_in_enable_q[ENABLE_W-1:WORD_W];
       is_out_enable_lo: read_value = stage_out_enable_q[WORD_W-1:0];

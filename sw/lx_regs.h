@@ -16,6 +16,7 @@
 #define LX_REG_TIMING              0x01Cu
 #define LX_REG_MC_CTRL             0x020u
 #define LX_REG_RESTART_CTRL        0x024u
+#define LX_REG_MODE                0x028u
 #define LX_REG_IN_ENABLE_LO        0x030u
 #define LX_REG_IN_ENABLE_HI        0x034u
 #define LX_REG_OUT_ENABLE_LO       0x038u
@@ -45,6 +46,8 @@
 #define LX_BUILD_CLASSES_MASK      0x00000700u
 #define LX_BUILD_SLOT_CYCLES_SHIFT 16u
 #define LX_BUILD_SLOT_CYCLES_MASK  0x001F0000u
+#define LX_BUILD_SPEEDUP_SHIFT     24u
+#define LX_BUILD_SPEEDUP_MASK      0x01000000u
 
 /* ---- CTRL (staged) ----------------------------------------------------------- */
 #define LX_CTRL_ENABLE_SHIFT       0u
@@ -100,6 +103,10 @@
 #define LX_RESTART_CTRL_QUIET_SLOTS_SHIFT 0u
 #define LX_RESTART_CTRL_QUIET_SLOTS_MASK  0x000000FFu
 
+/* ---- MODE (not staged, ignored while running) ----------------------------------- */
+#define LX_MODE_SPEEDUP_SHIFT      0u
+#define LX_MODE_SPEEDUP_MASK       0x00000001u
+
 /* ---- LAUNCH_OFFSET[p] (staged) and LANE_PHASE[p] ----------------------------- */
 #define LX_LAUNCH_OFFSET_OFFSET_SHIFT 0u
 #define LX_LAUNCH_OFFSET_OFFSET_MASK  0x0000003Fu
@@ -114,6 +121,7 @@
 #define LX_RESET_TIMING            0x00000002u
 #define LX_RESET_MC_CTRL           0x00081F08u
 #define LX_RESET_RESTART_CTRL      0x00000010u
+#define LX_RESET_MODE              0x00000000u
 #define LX_RESET_INT_ENABLE        0x00000000u
 #define LX_RESET_LAUNCH_OFFSET     0x00000000u
 
@@ -123,6 +131,7 @@
 #define LX_MC_J_MAX                64u
 #define LX_MC_SLOTS_PERIOD         16u
 #define LX_CFG_LEAD_MAX(slot_cycles)      ((slot_cycles) - 2u)
+#define LX_SPEEDUP_LEAD_MAX(slot_cycles)  ((slot_cycles) / 2u - 2u)
 #define LX_LAUNCH_OFFSET_MAX(slot_cycles) (2u * (slot_cycles))
 
 /* ---- Events: counter index and INT_STATUS / INT_ENABLE bit ------------------- */

@@ -7,7 +7,7 @@ module lx_csr_chk
 (
     input logic                                     clk,
     input logic                                     rst_n,
-    // Only last is checked here
+    // Only last and running are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input lx_timebase_t                             slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,6 +43,29 @@ module lx_csr_chk
 );
 
   // ---------------------------------------------------------------------------
+  // Acting configuration and decode
+  // ---------------------------------------------------------------------------
+  // The units see the committed lead limited by the mode
+  lx_cfg_t acting;
+  logic    is_mode_address;
+  logic    is_build_address;
+  logic    mode_written;
+
+  always_comb begin
+    acting = csr_all_cfg;
+    if (csr_all_cfg.speedup && (csr_all_cfg.cfg_lead > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
+      acting.cfg_lead = LEAD_W'(SPEEDUP_LEAD_MAX);
+    end
+  end
+
+  assign is_mode_address = (apb_paddr_i[APB_ADDR_W-1:2] == REG_MODE[APB_ADDR_W-1:2]);
+  assign is_build_address = (apb_paddr_i[APB_ADDR_W-1:2] == REG_BUILD[APB_ADDR_W-1:2]);
+
+  // A MODE write that takes effect
+  assign mode_written = write_done && is_mode_address && apb_pstrb_i[MODE_SPEEDUP_BIT/BYTE_W]
+                      && !slot_all_timebase.running;
+
+  // ---------------------------------------------------------------------------
   // Previous-cycle values
   // ---------------------------------------------------------------------------
   // Registered with reset rather than $past, so no attempt spans a reset
@@ -62,6 +85,8 @@ module lx_csr_chk
   lx_cfg_t                  cfg_q;
   logic    [    EVENTS-1:0] int_status_prev_q;
   logic    [    EVENTS-1:0] status_clear_q;
+  logic                     mode_written_q;
+  logic                     mode_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,6 +106,8 @@ module lx_csr_chk
       cfg_q             <= '0;
       int_status_prev_q <= '0;
       status_clear_q    <= '0;
+      mode_written_q    <= 1'b0;
+      mode_data_q       <= 1'b0;
     end else begin
       armed_q           <= 1'b1;
       last_q            <= slot_all_timebase.last;
@@ -95,9 +122,11 @@ module lx_csr_chk
       pwrite_q          <= apb_pwrite_i;
       pwdata_q          <= apb_pwdata_i;
       pstrb_q           <= apb_pstrb_i;
-      cfg_q             <= csr_all_cfg;
+      cfg_q             <= acting;
       int_status_prev_q <= int_status_q;
       status_clear_q    <= status_clear;
+      mode_written_q    <= mode_written;
+      mode_data_q       <= apb_pwdata_i[MODE_SPEEDUP_BIT];
     end
   end
 
@@ -175,15 +204,18 @@ module lx_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !pending_q && commit_pending_q |-> commit_write_q);
 
-  // A pending CFG_LEAD rise changes the lead alone, at a boundary without a commit
+  // A pending CFG_LEAD rise changes the lead alone, at a boundary without a
+  // commit. MODE is not staged and is checked on its own.
   lx_cfg_t lead_masked;
   lx_cfg_t lead_masked_q;
 
   always_comb begin
-    lead_masked            = csr_all_cfg;
+    lead_masked            = acting;
     lead_masked.cfg_lead   = '0;
+    lead_masked.speedup    = 1'b0;
     lead_masked_q          = cfg_q;
     lead_masked_q.cfg_lead = '0;
+    lead_masked_q.speedup  = 1'b0;
   end
 
   active_changes_at_commit :
@@ -200,9 +232,11 @@ module lx_csr_chk
     end
   end
 
+  // A MODE write while stopped can also move the acting lead
   lead_changes_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      armed_q && (csr_all_cfg.cfg_lead != cfg_q.cfg_lead) |-> last_q && (pending_q || rise_pending_q));
+      armed_q && (acting.cfg_lead != cfg_q.cfg_lead) && (acting.speedup == cfg_q.speedup)
+      |-> last_q && (pending_q || rise_pending_q));
 
   // ---------------------------------------------------------------------------
   // CFG_LEAD rise
@@ -212,7 +246,12 @@ module lx_csr_chk
   logic              timing_written_q;
   logic [LEAD_W-1:0] lead_clamped;
 
-  assign lead_clamped = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+  always_comb begin
+    lead_clamped = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
+    if (acting.speedup && (lead_clamped > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
+      lead_clamped = LEAD_W'(SPEEDUP_LEAD_MAX);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,34 +271,63 @@ module lx_csr_chk
 
   pending_lead_is_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lead_pending_q |-> lead_target_q > csr_all_cfg.cfg_lead);
+      lead_pending_q |-> lead_target_q > acting.cfg_lead);
 
   active_lead_is_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
       !lead_pending_q && !commit_pending_q && !timing_written_q
-      |-> csr_all_cfg.cfg_lead == lead_clamped);
+      |-> acting.cfg_lead == lead_clamped);
 
   // The first cycle after reset holds the reset configuration
   active_follows_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> csr_all_cfg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> acting == $past(
       csr_all_cfg_ahead
   ));
 
   active_reset_value :
-  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> csr_all_cfg == CFG_RESET);
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> acting == CFG_RESET);
 
   // The units rely on these limits and do not apply them again
   active_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_all_cfg.sync_confirm != '0) && (csr_all_cfg.sync_loss != '0) &&
-      (csr_all_cfg.cfg_delay >= DELAY_W'(DELAY_MIN)) && (csr_all_cfg.cfg_lead <= LEAD_W'(LEAD_MAX)) &&
-      (csr_all_cfg.mc_j <= MC_J_W'(MC_J_MAX)) && (csr_all_cfg.mc_slots <= MC_SLOTS_W'(MC_SLOTS_PERIOD)));
+      (acting.sync_confirm != '0) && (acting.sync_loss != '0) &&
+      (acting.cfg_delay >= DELAY_W'(DELAY_MIN)) && (acting.cfg_lead <= LEAD_W'(LEAD_MAX)) &&
+      (acting.mc_j <= MC_J_W'(MC_J_MAX)) && (acting.mc_slots <= MC_SLOTS_W'(MC_SLOTS_PERIOD)));
+
+  speedup_lead_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acting.speedup |-> acting.cfg_lead <= LEAD_W'(SPEEDUP_LEAD_MAX));
 
   for (genvar port = 0; port < PORTS; port++) begin : g_offset
     offset_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        csr_all_cfg.launch_offset[port] <= OFFSET_W'(OFFSET_MAX));
+        acting.launch_offset[port] <= OFFSET_W'(OFFSET_MAX));
   end
+
+  // ---------------------------------------------------------------------------
+  // Mode
+  // ---------------------------------------------------------------------------
+  mode_fixed_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && (acting.speedup != cfg_q.speedup) |-> mode_written_q);
+
+  mode_takes_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_written_q |-> acting.speedup == (mode_data_q && SPEEDUP_AVAILABLE));
+
+  mode_unavailable :
+  assert property (@(posedge clk) disable iff (!rst_n) SPEEDUP_AVAILABLE || !acting.speedup);
+
+  // The units see the mode that MODE reads back
+  mode_reads_acting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready_o && !apb_pwrite_i && is_mode_address
+      |-> apb_prdata_o == (32'(cfg_q.speedup) << MODE_SPEEDUP_BIT));
+
+  build_reports_speedup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready_o && !apb_pwrite_i && is_build_address
+      |-> apb_prdata_o[BUILD_SPEEDUP_BIT] == SPEEDUP_AVAILABLE);
 
   // ---------------------------------------------------------------------------
   // Interrupt
