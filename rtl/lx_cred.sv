@@ -5,24 +5,29 @@
 module lx_cred
   import lx_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  lx_timebase_t                          slot_all_ahead,
-    // Only the enables of the configuration are read.
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  lx_timebase_t                             slot_all_ahead,
+    // Only the enables and the mode of the configuration are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_cfg_t                               csr_all_cfg_ahead,
+    input  lx_cfg_t                                  csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_update_t     [PORTS-1:0]            crx_all_update,
-    input  port_vec_t                             crx_all_live,
+    input  lx_update_t     [   PORTS-1:0]            crx_all_update,
+    input  port_vec_t                                crx_all_live,
     // Only the validity and the data slot ownership of the matching are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t                        merge_all_info,
+    input  lx_match_info_t                           merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_out_grant_t  [PORTS-1:0]            merge_all_out_grant,
-    output port_vec_t                             cred_all_in_mask,
-    output port_vec_t                             cred_ucm_in_mask_next,
-    output port_vec_t                             cred_all_out_mask,
-    output logic           [      1:0][PORTS-1:0] cred_csr_event
+    // Only the valid bits of the grants are read, and builds without the
+    // speedup mode ignore sub-slot 1.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output port_vec_t                                cred_all_in_mask,
+    output port_vec_t                                cred_ucm_in_mask_next,
+    output port_vec_t                                cred_all_out_mask,
+    output port_vec_t                                cred_all_out_mask_second,
+    output logic           [         1:0][PORTS-1:0] cred_csr_event
 );
 
   // ---------------------------------------------------------------------------
@@ -30,7 +35,7 @@ module lx_cred
   // ---------------------------------------------------------------------------
   localparam int unsigned WINDOW = HISTORY_SLOTS;
   localparam int unsigned INDEX_W = $clog2(WINDOW);
-  localparam int unsigned GRANTS_W = $clog2(WINDOW);
+  localparam int unsigned GRANTS_W = $clog2(WINDOW * SUBSLOTS);
   localparam int unsigned BALANCE_W = CREDIT_W + 1;
   localparam int unsigned EVENT_CREDIT_DROP = 0;
   localparam int unsigned EVENT_CREDIT_CLIP = 1;
@@ -93,11 +98,14 @@ module lx_cred
   // ---------------------------------------------------------------------------
   // Configuration copies
   // ---------------------------------------------------------------------------
-  // The global enable reaches every port, so it is copied per group as well.
+  // The global enable and the mode reach every port, so they are copied per
+  // group as well.
   logic      [STROBE_COPIES-1:0] enable_q;
+  logic      [STROBE_COPIES-1:0] speedup_q;
   port_vec_t                     in_enable_q;
   port_vec_t                     out_enable_q;
   port_vec_t                     port_enable;
+  port_vec_t                     port_speedup;
 
   for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_enable_copy
     (* keep *)
@@ -108,6 +116,21 @@ module lx_cred
         enable_q[copy] <= csr_all_cfg_ahead.enable;
       end
     end
+  end
+
+  if (SPEEDUP_AVAILABLE) begin : g_speedup
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_speedup_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          speedup_q[copy] <= CFG_RESET.speedup;
+        end else begin
+          speedup_q[copy] <= csr_all_cfg_ahead.speedup;
+        end
+      end
+    end
+  end else begin : g_normal
+    assign speedup_q = '0;
   end
 
   (* keep *)
@@ -125,6 +148,7 @@ module lx_cred
   for (genvar port = 0; port < PORTS; port++) begin : g_port_copy
     assign capture_enable[port] = capture_q[port/STROBE_GROUP];
     assign port_enable[port]    = enable_q[port/STROBE_GROUP];
+    assign port_speedup[port]   = speedup_q[port/STROBE_GROUP];
   end
 
   // ---------------------------------------------------------------------------
@@ -189,20 +213,29 @@ module lx_cred
   // ---------------------------------------------------------------------------
   // Per output history and credit
   // ---------------------------------------------------------------------------
-  port_vec_t granted;
-  port_vec_t drop_event_d;
-  port_vec_t clip_event_d;
-  port_vec_t credit_positive;
-  port_vec_t drop_event_q;
-  port_vec_t clip_event_q;
+  // An output takes up to one grant per sub-slot, so the history keeps the
+  // grant count of each data slot as two bits, one set by a first grant and
+  // one by a second.
+  port_vec_t             granted;
+  port_vec_t             granted_twice;
+  credit_t   [PORTS-1:0] credit_q;
+  port_vec_t             drop_event_d;
+  port_vec_t             clip_event_d;
+  port_vec_t             credit_positive;
+  port_vec_t             credit_two;
+  port_vec_t             drop_event_q;
+  port_vec_t             clip_event_q;
 
   for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
     window_t                 history_q;
-    credit_t                 credit_q;
+    window_t                 history_twice_q;
     window_t                 window_q;
+    window_t                 window_twice_q;
     logic     [GRANTS_W-1:0] grants_q;
     balance_t                balance_q;
     balance_t                balance_less_q;
+    balance_t                balance_less_two_q;
+    logic                    second_valid;
     tag_t                    distance_before;
     tag_t                    distance_after;
     window_t                 window_d;
@@ -211,20 +244,27 @@ module lx_cred
     balance_t                balance_after;
     credit_t                 credit_d;
 
-    assign granted[output_port] = owns && merge_all_out_grant[output_port].valid;
+    assign second_valid = SPEEDUP_AVAILABLE && merge_all_out_grant[1][output_port].valid;
+    assign granted[output_port] = owns && (merge_all_out_grant[0][output_port].valid
+                                           || second_valid);
+    assign granted_twice[output_port] = owns && merge_all_out_grant[0][output_port].valid
+                                      && second_valid;
 
     // History update with M(m)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        history_q <= '0;
+        history_q       <= '0;
+        history_twice_q <= '0;
       end else if (capture_enable[output_port]) begin
         history_q <= (history_q & ~clear_mask) | (granted[output_port] ? owned_onehot : '0);
+        history_twice_q <= (history_twice_q & ~clear_mask)
+                         | (granted_twice[output_port] ? owned_onehot : '0);
       end
     end
 
     // c1 window of data slots after the tag
     // The window ends at the highest data slot owned so far, so it is taken
-    // before M(m + 1) is known and only the grant of M(m + 1) is added later.
+    // before M(m + 1) is known and only the grants of M(m + 1) are added later.
     assign distance_before = highest_q[TAG_W-1:0] - report_tag_q[output_port];
 
     always_comb begin
@@ -237,9 +277,11 @@ module lx_cred
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        window_q <= '0;
+        window_q       <= '0;
+        window_twice_q <= '0;
       end else if (window_enable) begin
-        window_q <= window_d & history_q;
+        window_q       <= window_d & history_q;
+        window_twice_q <= window_d & history_twice_q;
       end
     end
 
@@ -247,7 +289,7 @@ module lx_cred
     always_comb begin
       grants_d = '0;
       for (int index = 0; index < WINDOW; index++) begin
-        grants_d = grants_d + GRANTS_W'(window_q[index]);
+        grants_d = grants_d + GRANTS_W'(window_q[index]) + GRANTS_W'(window_twice_q[index]);
       end
     end
 
@@ -259,23 +301,35 @@ module lx_cred
       end
     end
 
-    // c3 balance with and without the next grant
+    // c3 balance less none, one or two grants of the next matching
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        balance_q      <= '0;
-        balance_less_q <= '0;
+        balance_q          <= '0;
+        balance_less_q     <= '0;
+        balance_less_two_q <= '0;
       end else if (balance_enable) begin
         balance_q <= balance_t'({1'b0, report_free_q[output_port]}) - balance_t'(grants_q);
         balance_less_q <= balance_t'({1'b0, report_free_q[output_port]}) - balance_t'(grants_q)
                         - balance_t'(1);
+        balance_less_two_q <= balance_t'({1'b0, report_free_q[output_port]})
+                            - balance_t'(grants_q) - balance_t'(2);
       end
     end
 
     // c0 credit after the final matching
     assign distance_after = highest_next[TAG_W-1:0] - report_tag_q[output_port];
     assign report_used = report_valid_q[output_port] && (distance_after < tag_t'(WINDOW));
-    assign balance_after  = (granted[output_port] && (distance_after != '0)) ? balance_less_q
-                                                                              : balance_q;
+
+    always_comb begin
+      balance_after = balance_q;
+      if (distance_after != '0) begin
+        if (granted_twice[output_port]) begin
+          balance_after = balance_less_two_q;
+        end else if (granted[output_port]) begin
+          balance_after = balance_less_q;
+        end
+      end
+    end
 
     always_comb begin
       clip_event_d[output_port] = 1'b0;
@@ -287,18 +341,20 @@ module lx_cred
           credit_d = balance_after[CREDIT_W-1:0];
         end
       end else begin
-        credit_d = credit_q - CREDIT_W'(granted[output_port]);
+        credit_d = credit_q[output_port] - CREDIT_W'(granted[output_port])
+                 - CREDIT_W'(granted_twice[output_port]);
       end
     end
 
     assign drop_event_d[output_port]    = report_valid_q[output_port] && !report_used;
     assign credit_positive[output_port] = (credit_d != '0);
+    assign credit_two[output_port]      = (credit_d[CREDIT_W-1:1] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        credit_q <= '0;
+        credit_q[output_port] <= '0;
       end else if (capture_enable[output_port]) begin
-        credit_q <= credit_d;
+        credit_q[output_port] <= credit_d;
       end
     end
   end
@@ -306,30 +362,37 @@ module lx_cred
   // ---------------------------------------------------------------------------
   // Masks for the next matching
   // ---------------------------------------------------------------------------
+  // Sub-slot 1 needs a second credit after M(m - 1)
   port_vec_t in_mask_d;
   port_vec_t in_mask_q;
   port_vec_t out_mask_q;
+  port_vec_t out_mask_second_q;
 
   assign in_mask_d = port_enable & in_enable_q & crx_all_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_mask_q  <= '0;
-      out_mask_q <= '0;
+      in_mask_q         <= '0;
+      out_mask_q        <= '0;
+      out_mask_second_q <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         if (capture_enable[port]) begin
           in_mask_q[port] <= in_mask_d[port];
           out_mask_q[port] <= port_enable[port] && out_enable_q[port] && crx_all_live[port]
                            && credit_positive[port];
+          out_mask_second_q[port] <= port_speedup[port] && port_enable[port]
+                                   && out_enable_q[port] && crx_all_live[port]
+                                   && credit_two[port];
         end
       end
     end
   end
 
-  assign cred_all_in_mask      = in_mask_q;
-  assign cred_all_out_mask     = out_mask_q;
-  assign cred_ucm_in_mask_next = in_mask_d;
+  assign cred_all_in_mask         = in_mask_q;
+  assign cred_all_out_mask        = out_mask_q;
+  assign cred_all_out_mask_second = out_mask_second_q;
+  assign cred_ucm_in_mask_next    = in_mask_d;
 
   // ---------------------------------------------------------------------------
   // Events

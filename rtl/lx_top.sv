@@ -69,6 +69,10 @@ module lx_top
   port_vec_t                                         cred_all_in_mask;
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
+  // Sub-slot 1 eligibility, read by no unit until the matchers take sub-slot 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_vec_t                                         cred_all_out_mask_second;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
@@ -143,18 +147,19 @@ module lx_top
   );
 
   lx_cred u_cred (
-      .clk                  (clk),
-      .rst_n                (core_rst_n),
-      .slot_all_ahead       (slot_all_ahead),
-      .csr_all_cfg_ahead    (csr_all_cfg_ahead),
-      .crx_all_update       (crx_all_update),
-      .crx_all_live         (crx_all_live),
-      .merge_all_info       (merge_all_info),
-      .merge_all_out_grant  (merge_all_out_grant),
-      .cred_all_in_mask     (cred_all_in_mask),
-      .cred_ucm_in_mask_next(cred_ucm_in_mask_next),
-      .cred_all_out_mask    (cred_all_out_mask),
-      .cred_csr_event       (cred_csr_event)
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .slot_all_ahead          (slot_all_ahead),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+      .crx_all_update          (crx_all_update),
+      .crx_all_live            (crx_all_live),
+      .merge_all_info          (merge_all_info),
+      .merge_all_out_grant     ({{PORTS{lx_out_grant_t'('0)}}, merge_all_out_grant}),
+      .cred_all_in_mask        (cred_all_in_mask),
+      .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
+      .cred_all_out_mask       (cred_all_out_mask),
+      .cred_all_out_mask_second(cred_all_out_mask_second),
+      .cred_csr_event          (cred_csr_event)
   );
 
   // ---------------------------------------------------------------------------
