@@ -109,9 +109,10 @@ module lx_cred_chk
       csr_all_cfg_ahead.out_enable
   )));
 
+  // Builds without the mode hold no copy
   a_speedup_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   armed_q |-> (speedup_q == {STROBE_COPIES{$past(
+                   armed_q |-> (speedup_q == {STROBE_COPIES{SPEEDUP_AVAILABLE && $past(
       csr_all_cfg_ahead.speedup
   )}}));
 
