@@ -324,7 +324,7 @@ module lx_csr
   lx_cfg_t              active_q;
   lx_cfg_t              acting_next;
 
-  // Speedup mode limits the lead to the first half of the slot
+  // Speedup mode limits the lead to SPEEDUP_LEAD_MAX
   function automatic logic [LEAD_W-1:0] lead_limit(input logic [LEAD_W-1:0] lead,
                                                    input logic speedup);
     if (speedup && (lead > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
@@ -333,8 +333,9 @@ module lx_csr
     return lead;
   endfunction
 
-  // MODE write, decoded in the cycle that raises PREADY so that the APB
-  // inputs stay off csr_all_cfg_ahead, which reaches every unit.
+  // A MODE write is decoded in the cycle before it completes, which keeps the
+  // APB inputs off csr_all_cfg_ahead and its copies in every unit. Such a
+  // write is never held, so it completes in the cycle after ready_d.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_write_q <= 1'b0;
