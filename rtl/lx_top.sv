@@ -63,6 +63,10 @@ module lx_top
   logic           [      LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event;
 
   voq_row_t       [            PORTS-1:0]            voq_ucm_request;
+  // The second unicast matching that reads it is not in this build yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  voq_row_t       [            PORTS-1:0]            voq_ucm_request_second;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                              voq_csr_init_busy;
   logic           [                  1:0][PORTS-1:0] voq_csr_event;
 
@@ -130,16 +134,17 @@ module lx_top
   // Request state and credits
   // ---------------------------------------------------------------------------
   lx_voq u_voq (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .slot_all_timebase (slot_all_timebase),
-      .slot_all_ahead    (slot_all_ahead),
-      .crx_all_update    (crx_all_update),
-      .merge_all_info    (merge_all_info),
-      .merge_all_in_grant(merge_all_in_grant),
-      .voq_ucm_request   (voq_ucm_request),
-      .voq_csr_init_busy (voq_csr_init_busy),
-      .voq_csr_event     (voq_csr_event)
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .slot_all_timebase     (slot_all_timebase),
+      .slot_all_ahead        (slot_all_ahead),
+      .crx_all_update        (crx_all_update),
+      .merge_all_info        (merge_all_info),
+      .merge_all_in_grant    (merge_all_in_grant),
+      .voq_ucm_request       (voq_ucm_request),
+      .voq_ucm_request_second(voq_ucm_request_second),
+      .voq_csr_init_busy     (voq_csr_init_busy),
+      .voq_csr_event         (voq_csr_event)
   );
 
   lx_cred u_cred (

@@ -16,6 +16,7 @@ module lx_voq
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_in_grant_t   [PORTS-1:0]            merge_all_in_grant,
     output voq_row_t       [PORTS-1:0]            voq_ucm_request,
+    output voq_row_t       [PORTS-1:0]            voq_ucm_request_second,
     output logic                                  voq_csr_init_busy,
     output logic           [      1:0][PORTS-1:0] voq_csr_event
 );
@@ -28,6 +29,7 @@ module lx_voq
   localparam int unsigned CLEAR_LAST = 2 * PORTS - 1;
   localparam int unsigned EVENT_REFRESH_DROP = 0;
   localparam int unsigned EVENT_VOQ_CLAMP = 1;
+  localparam int unsigned GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
 
   // ---------------------------------------------------------------------------
   // RAM clear after reset
@@ -102,21 +104,28 @@ module lx_voq
   // Grant and refresh history per input
   // ---------------------------------------------------------------------------
   logic         [PORTS-1:0]                  grant_valid;
-  lx_uc_match_t [PORTS-1:0]                  grant_match;
+  lx_uc_match_t [PORTS-1:0][     GRANTS-1:0] grant_match;
   logic         [PORTS-1:0]                  refresh_accept;
   logic         [PORTS-1:0][VOQ_COUNT_W-1:0] refresh_value;
   logic         [PORTS-1:0]                  refresh_clamp;
   port_vec_t                                 refresh_drop;
   port_vec_t                                 clamp_event;
-  port_vec_t                                 history_grant_valid;
+  logic         [PORTS-1:0][     GRANTS-1:0] history_grant_valid;
+  port_t        [PORTS-1:0][     GRANTS-1:0] history_grant_port;
+  class_t       [PORTS-1:0][     GRANTS-1:0] history_grant_class;
   port_vec_t                                 history_refresh_valid;
 
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
     assign grant_valid[input_port] = merge_all_info.valid;
-    assign grant_match[input_port] = merge_all_in_grant[input_port].uc[0];
+    assign grant_match[input_port] = merge_all_in_grant[input_port].uc[GRANTS-1:0];
 
-    assign history_grant_valid[input_port] = merge_all_info.valid
-        && merge_all_in_grant[input_port].uc[0].valid;
+    for (genvar grant = 0; grant < GRANTS; grant++) begin : g_grant
+      assign history_grant_valid[input_port][grant] = merge_all_info.valid
+          && merge_all_in_grant[input_port].uc[grant].valid;
+      assign history_grant_port[input_port][grant] = merge_all_in_grant[input_port].uc[grant].port;
+      assign history_grant_class[input_port][grant] = merge_all_in_grant[input_port].uc[grant].cls;
+    end
+
     assign history_refresh_valid[input_port] = crx_all_update[input_port].valid
         && crx_all_update[input_port].refresh.valid;
 
@@ -129,8 +138,8 @@ module lx_voq
         .count_enable     (history_count_q),
         .value_enable     (history_value_q),
         .grant_valid      (history_grant_valid[input_port]),
-        .grant_port       (merge_all_in_grant[input_port].uc[0].port),
-        .grant_class      (merge_all_in_grant[input_port].uc[0].cls),
+        .grant_port       (history_grant_port[input_port]),
+        .grant_class      (history_grant_class[input_port]),
         .refresh_valid    (history_refresh_valid[input_port]),
         .refresh_port     (crx_all_update[input_port].refresh.port),
         .refresh_class    (crx_all_update[input_port].refresh.cls),
@@ -153,19 +162,20 @@ module lx_voq
     lx_voq_bank #(
         .MEMBERS(MEMBERS)
     ) u_bank (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .slot_all_ahead  (slot_all_ahead),
-        .clear_enable    (init_busy_q),
-        .clear_address   (clear_address_q),
-        .grant_valid     (grant_valid[FIRST+:MEMBERS]),
-        .grant_match     (grant_match[FIRST+:MEMBERS]),
-        .member_update   (crx_all_update[FIRST+:MEMBERS]),
-        .refresh_accept  (refresh_accept[FIRST+:MEMBERS]),
-        .refresh_clamp   (refresh_clamp[FIRST+:MEMBERS]),
-        .refresh_value   (refresh_value[FIRST+:MEMBERS]),
-        .member_request_q(voq_ucm_request[FIRST+:MEMBERS]),
-        .member_clamp_q  (clamp_event[FIRST+:MEMBERS])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .slot_all_ahead         (slot_all_ahead),
+        .clear_enable           (init_busy_q),
+        .clear_address          (clear_address_q),
+        .grant_valid            (grant_valid[FIRST+:MEMBERS]),
+        .grant_match            (grant_match[FIRST+:MEMBERS]),
+        .member_update          (crx_all_update[FIRST+:MEMBERS]),
+        .refresh_accept         (refresh_accept[FIRST+:MEMBERS]),
+        .refresh_clamp          (refresh_clamp[FIRST+:MEMBERS]),
+        .refresh_value          (refresh_value[FIRST+:MEMBERS]),
+        .member_request_q       (voq_ucm_request[FIRST+:MEMBERS]),
+        .member_request_second_q(voq_ucm_request_second[FIRST+:MEMBERS]),
+        .member_clamp_q         (clamp_event[FIRST+:MEMBERS])
     );
   end
 

@@ -8,7 +8,8 @@ module lx_voq_bank
     parameter  int unsigned MEMBERS   = 2,
     localparam int unsigned DEPTH     = MEMBERS * PORTS,
     localparam int unsigned ADDRESS_W = $clog2(DEPTH),
-    localparam int unsigned CLEAR_W   = PORT_W + 1
+    localparam int unsigned CLEAR_W   = PORT_W + 1,
+    localparam int unsigned GRANTS    = SPEEDUP_AVAILABLE ? SUBSLOTS : 1
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -19,7 +20,7 @@ module lx_voq_bank
     input  logic                                        clear_enable,
     input  logic         [CLEAR_W-1:0]                  clear_address,
     input  logic         [MEMBERS-1:0]                  grant_valid,
-    input  lx_uc_match_t [MEMBERS-1:0]                  grant_match,
+    input  lx_uc_match_t [MEMBERS-1:0][     GRANTS-1:0] grant_match,
     // Only the message valid, the increments and the refresh are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_update_t   [MEMBERS-1:0]                  member_update,
@@ -28,6 +29,7 @@ module lx_voq_bank
     input  logic         [MEMBERS-1:0]                  refresh_clamp,
     input  logic         [MEMBERS-1:0][VOQ_COUNT_W-1:0] refresh_value,
     output voq_row_t     [MEMBERS-1:0]                  member_request_q,
+    output voq_row_t     [MEMBERS-1:0]                  member_request_second_q,
     output logic         [MEMBERS-1:0]                  member_clamp_q
 );
 
@@ -36,19 +38,29 @@ module lx_voq_bank
   // ---------------------------------------------------------------------------
   // Operations of one input, in schedule order. A merged entry is written by
   // its last operation, so the refresh always writes its own entry and has the
-  // longest time for its correction.
-  localparam int unsigned OPERATIONS = 4;
+  // longest time for its correction. The second grant of a slot joins the
+  // first grant's entry when both name one output and takes the fifth place
+  // otherwise, so normal mode keeps the schedule of four.
+  localparam int unsigned OPERATIONS = SPEEDUP_AVAILABLE ? 5 : 4;
   localparam int unsigned OP_GRANT = 0;
   localparam int unsigned OP_INC0 = 1;
   localparam int unsigned OP_INC1 = 2;
   localparam int unsigned OP_REFRESH = 3;
+  localparam int unsigned OP_SECOND = 4;
+  localparam int unsigned OP_INDEX_W = $clog2(OPERATIONS);
   localparam int unsigned RMW_SLOTS = 2 * OPERATIONS;
   localparam int unsigned DELTA_W = INCREMENT_W + 2;
   localparam int unsigned SUM_W = VOQ_COUNT_W + 2;
   localparam int unsigned WIDTH = CLASSES * VOQ_COUNT_W;
 
+  // Builds without the mode need only min(count, 2) for their requests.
+  localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2;
+  localparam int unsigned LEVEL_W = SPEEDUP_AVAILABLE ? VOQ_LEVEL_W : 2;
+
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [VOQ_COUNT_W-1:0] count_t;
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [OP_INDEX_W-1:0] op_index_t;
 
   typedef struct packed {
     logic   valid;
@@ -56,10 +68,13 @@ module lx_voq_bank
     class_t cls;
   } operation_t;
 
-  // The grant always takes one and the refresh adds nothing, so only the two
-  // increment counts are kept with the operations.
+  // Every grant takes one and the refresh adds nothing, so only the two
+  // increment counts are kept with the operations. The twin is a second grant
+  // to the output of the grant operation.
   typedef struct packed {
     operation_t [OPERATIONS-1:0] op;
+    logic                        twin_valid;
+    class_t                      twin_class;
     logic [1:0][INCREMENT_W-1:0] count;
   } member_ops_t;
 
@@ -108,10 +123,32 @@ module lx_voq_bank
 
   always_comb begin
     for (int member = 0; member < MEMBERS; member++) begin
-      ops_d[member].op[OP_GRANT].valid = grant_valid[member] && grant_match[member].valid;
-      ops_d[member].op[OP_GRANT].port  = grant_match[member].port;
-      ops_d[member].op[OP_GRANT].cls   = grant_match[member].cls;
+      logic [GRANTS-1:0] granted;
 
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        granted[grant] = grant_valid[member] && grant_match[member][grant].valid;
+      end
+
+      // Grants
+      ops_d[member].op[OP_GRANT].valid = |granted;
+      ops_d[member].op[OP_GRANT].port  = grant_match[member][0].port;
+      ops_d[member].op[OP_GRANT].cls   = grant_match[member][0].cls;
+      ops_d[member].twin_valid         = 1'b0;
+      ops_d[member].twin_class         = '0;
+      if (GRANTS > 1) begin
+        if (!granted[0]) begin
+          ops_d[member].op[OP_GRANT].port = grant_match[member][GRANTS-1].port;
+          ops_d[member].op[OP_GRANT].cls  = grant_match[member][GRANTS-1].cls;
+        end
+        ops_d[member].twin_valid = (&granted)
+                                && (grant_match[member][GRANTS-1].port == grant_match[member][0].port);
+        ops_d[member].twin_class = grant_match[member][GRANTS-1].cls;
+        ops_d[member].op[OPERATIONS-1].valid = (&granted) && !ops_d[member].twin_valid;
+        ops_d[member].op[OPERATIONS-1].port = grant_match[member][GRANTS-1].port;
+        ops_d[member].op[OPERATIONS-1].cls = grant_match[member][GRANTS-1].cls;
+      end
+
+      // Increments
       for (int increment = 0; increment < 2; increment++) begin
         ops_d[member].op[OP_INC0+increment].valid = member_update[member].valid
                                                  && member_update[member].inc[increment].valid;
@@ -120,6 +157,7 @@ module lx_voq_bank
         ops_d[member].count[increment] = member_update[member].inc[increment].count;
       end
 
+      // Refresh
       ops_d[member].op[OP_REFRESH].valid = refresh_accept[member];
       ops_d[member].op[OP_REFRESH].port  = member_update[member].refresh.port;
       ops_d[member].op[OP_REFRESH].cls   = member_update[member].refresh.cls;
@@ -140,17 +178,17 @@ module lx_voq_bank
   // Slot s reads operation s / 2 of member s % 2 in cycle s. Slot 0 reads in
   // the capture cycle and takes its operations straight from the inputs. Only
   // the scheduled operation is merged with the others of its entry, so one
-  // merge serves all eight slots.
-  logic              slot_member;
-  logic        [1:0] slot_operation;
-  logic              slot_present;
-  member_ops_t       slot_ops;
-  logic              slot_valid;
-  port_t             slot_port;
-  entry_t            slot_entry;
+  // merge serves every slot.
+  logic        slot_member;
+  op_index_t   slot_operation;
+  logic        slot_present;
+  member_ops_t slot_ops;
+  logic        slot_valid;
+  port_t       slot_port;
+  entry_t      slot_entry;
 
   assign slot_member = cycle_q[0];
-  assign slot_operation = cycle_q[2:1];
+  assign slot_operation = cycle_q[OP_INDEX_W:1];
   assign slot_present = (MEMBERS > 1) || !slot_member;
 
   always_comb begin
@@ -164,8 +202,16 @@ module lx_voq_bank
     end
   end
 
-  assign slot_valid = slot_ops.op[slot_operation].valid;
-  assign slot_port  = slot_ops.op[slot_operation].port;
+  always_comb begin
+    slot_valid = 1'b0;
+    slot_port  = '0;
+    for (int op = 0; op < OPERATIONS; op++) begin
+      if (slot_operation == op_index_t'(op)) begin
+        slot_valid = slot_ops.op[op].valid;
+        slot_port  = slot_ops.op[op].port;
+      end
+    end
+  end
 
   // Merge per entry
   always_comb begin
@@ -177,13 +223,13 @@ module lx_voq_bank
     slot_entry.port   = slot_port;
     for (int other = 0; other < OPERATIONS; other++) begin
       unique case (other)
-        OP_GRANT: amount = -delta_t'(1);
-        OP_INC0:  amount = delta_t'(slot_ops.count[0]);
-        OP_INC1:  amount = delta_t'(slot_ops.count[1]);
-        default:  amount = '0;
+        OP_GRANT, OP_SECOND: amount = -delta_t'(1);
+        OP_INC0:             amount = delta_t'(slot_ops.count[0]);
+        OP_INC1:             amount = delta_t'(slot_ops.count[1]);
+        default:             amount = '0;
       endcase
       if (slot_ops.op[other].valid && (slot_ops.op[other].port == slot_port)) begin
-        if (2'(other) > slot_operation) begin
+        if (op_index_t'(other) > slot_operation) begin
           slot_entry.leader = 1'b0;
         end
         for (int cls = 0; cls < CLASSES; cls++) begin
@@ -193,6 +239,15 @@ module lx_voq_bank
               slot_entry.refresh[cls] = 1'b1;
             end
           end
+        end
+      end
+    end
+
+    // Twin grant
+    if (slot_ops.twin_valid && (slot_ops.op[OP_GRANT].port == slot_port)) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        if (slot_ops.twin_class == class_t'(cls)) begin
+          slot_entry.delta[cls] = slot_entry.delta[cls] - delta_t'(1);
         end
       end
     end
@@ -303,39 +358,53 @@ module lx_voq_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Request flags
+  // Request levels
   // ---------------------------------------------------------------------------
-  voq_row_t [MEMBERS-1:0] nonzero_q;
-  voq_row_t [MEMBERS-1:0] two_or_more_q;
+  level_t [MEMBERS-1:0][PORTS-1:0][CLASSES-1:0] level_q;
 
   for (genvar member = 0; member < MEMBERS; member++) begin : g_member
     for (genvar port = 0; port < PORTS; port++) begin : g_port
-      logic flag_enable;
+      logic level_enable;
 
-      assign flag_enable = write_valid_q
-                        && (write_member_q == 1'(member))
-                        && (write_port_q == port_t'(port));
+      assign level_enable = write_valid_q
+                         && (write_member_q == 1'(member))
+                         && (write_port_q == port_t'(port));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          nonzero_q[member][port]     <= '0;
-          two_or_more_q[member][port] <= '0;
-        end else if (flag_enable) begin
+          level_q[member][port] <= '0;
+        end else if (level_enable) begin
           for (int cls = 0; cls < CLASSES; cls++) begin
-            nonzero_q[member][port][cls]     <= (update_value[cls] != '0);
-            two_or_more_q[member][port][cls] <= (update_value[cls] > count_t'(1));
+            level_q[member][port][cls] <= (update_value[cls] > count_t'(LEVEL_MAX))
+                                        ? level_t'(LEVEL_MAX) : level_t'(update_value[cls]);
           end
         end
       end
     end
 
     // Request capture
-    voq_row_t granted;
+    voq_row_t [GRANTS-1:0] granted;
+    voq_row_t              request_next;
 
     always_comb begin
       granted = '0;
-      if (grant_valid[member] && grant_match[member].valid) begin
-        granted[grant_match[member].port][grant_match[member].cls] = 1'b1;
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        if (grant_valid[member] && grant_match[member][grant].valid) begin
+          granted[grant][grant_match[member][grant].port][grant_match[member][grant].cls] = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int port = 0; port < PORTS; port++) begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          level_t taken;
+          taken = '0;
+          for (int grant = 0; grant < GRANTS; grant++) begin
+            taken = taken + level_t'(granted[grant][port][cls]);
+          end
+          request_next[port][cls] = level_q[member][port][cls] > taken;
+        end
       end
     end
 
@@ -343,8 +412,34 @@ module lx_voq_bank
       if (!rst_n) begin
         member_request_q[member] <= '0;
       end else if (capture_enable) begin
-        member_request_q[member] <= nonzero_q[member] & ~(granted & ~two_or_more_q[member]);
+        member_request_q[member] <= request_next;
       end
+    end
+
+    // A level of two cannot tell three cells from two, so builds without the
+    // mode hold the second request at zero.
+    if (SPEEDUP_AVAILABLE) begin : g_second
+      voq_row_t request_second_next;
+
+      always_comb begin
+        for (int port = 0; port < PORTS; port++) begin
+          for (int cls = 0; cls < CLASSES; cls++) begin
+            request_second_next[port][cls] = level_q[member][port][cls]
+                                          > level_t'(granted[0][port][cls])
+                                          + level_t'(granted[GRANTS-1][port][cls]) + level_t'(1);
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          member_request_second_q[member] <= '0;
+        end else if (capture_enable) begin
+          member_request_second_q[member] <= request_second_next;
+        end
+      end
+    end else begin : g_no_second
+      assign member_request_second_q[member] = '0;
     end
 
     // Clamp event

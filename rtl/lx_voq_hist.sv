@@ -4,7 +4,9 @@
 
 module lx_voq_hist
   import lx_pkg::*;
-(
+#(
+    localparam int unsigned GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     // Only the slot number of the timebase is read.
@@ -15,9 +17,9 @@ module lx_voq_hist
     input  logic                           match_enable,
     input  logic                           count_enable,
     input  logic                           value_enable,
-    input  logic                           grant_valid,
-    input  port_t                          grant_port,
-    input  class_t                         grant_class,
+    input  logic         [     GRANTS-1:0] grant_valid,
+    input  port_t        [     GRANTS-1:0] grant_port,
+    input  class_t       [     GRANTS-1:0] grant_class,
     input  logic                           refresh_valid,
     input  port_t                          refresh_port,
     input  class_t                         refresh_class,
@@ -33,7 +35,7 @@ module lx_voq_hist
   // Constants and types
   // ---------------------------------------------------------------------------
   localparam int unsigned DISTANCE_W = $clog2(HISTORY_SLOTS + 1);
-  localparam int unsigned GRANTS_W = $clog2(HISTORY_SLOTS + 1);
+  localparam int unsigned GRANTS_W = $clog2(HISTORY_SLOTS * GRANTS + 1);
   localparam int unsigned DIFFERENCE_W = VOQ_COUNT_W + 1;
 
   typedef struct packed {
@@ -55,17 +57,24 @@ module lx_voq_hist
   // ---------------------------------------------------------------------------
   // c0 capture
   // ---------------------------------------------------------------------------
-  history_entry_t [HISTORY_SLOTS-1:0] history_q;
-  port_t                              port_q;
-  class_t                             class_q;
-  logic           [  VOQ_COUNT_W-1:0] count_q;
-  logic           [   DISTANCE_W-1:0] distance_q;
+  history_entry_t [HISTORY_SLOTS-1:0][GRANTS-1:0] history_q;
+  history_entry_t [       GRANTS-1:0]             grant_entry;
+  port_t                                          port_q;
+  class_t                                         class_q;
+  logic           [  VOQ_COUNT_W-1:0]             count_q;
+  logic           [   DISTANCE_W-1:0]             distance_q;
+
+  always_comb begin
+    for (int grant = 0; grant < GRANTS; grant++) begin
+      grant_entry[grant] = {grant_valid[grant], grant_port[grant], grant_class[grant]};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q <= '0;
     end else if (capture_enable) begin
-      history_q <= {history_q[HISTORY_SLOTS-2:0], {grant_valid, grant_port, grant_class}};
+      history_q <= {history_q[HISTORY_SLOTS-2:0], grant_entry};
     end
   end
 
@@ -94,15 +103,17 @@ module lx_voq_hist
   // ---------------------------------------------------------------------------
   // c1 compare
   // ---------------------------------------------------------------------------
-  logic [HISTORY_SLOTS-1:0] match_d;
-  logic [HISTORY_SLOTS-1:0] match_q;
+  logic [HISTORY_SLOTS-1:0][GRANTS-1:0] match_d;
+  logic [HISTORY_SLOTS-1:0][GRANTS-1:0] match_q;
 
   always_comb begin
     for (int entry = 0; entry < HISTORY_SLOTS; entry++) begin
-      match_d[entry] = history_q[entry].valid
-                     && (history_q[entry].port == port_q)
-                     && (history_q[entry].cls == class_q)
-                     && (DISTANCE_W'(entry) < distance_q);
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        match_d[entry][grant] = history_q[entry][grant].valid
+                             && (history_q[entry][grant].port == port_q)
+                             && (history_q[entry][grant].cls == class_q)
+                             && (DISTANCE_W'(entry) < distance_q);
+      end
     end
   end
 
@@ -123,7 +134,9 @@ module lx_voq_hist
   always_comb begin
     grants_d = '0;
     for (int entry = 0; entry < HISTORY_SLOTS; entry++) begin
-      grants_d = grants_d + GRANTS_W'(match_q[entry]);
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        grants_d = grants_d + GRANTS_W'(match_q[entry][grant]);
+      end
     end
   end
 

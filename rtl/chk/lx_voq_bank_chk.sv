@@ -5,41 +5,44 @@
 module lx_voq_bank_chk
   import lx_pkg::*;
 #(
-    parameter int unsigned MEMBERS   = 2,
-    parameter int unsigned DEPTH     = 2 * PORTS,
-    parameter int unsigned ADDRESS_W = 7,
-    parameter int unsigned WIDTH     = CLASSES * VOQ_COUNT_W
+    parameter  int unsigned MEMBERS   = 2,
+    parameter  int unsigned DEPTH     = 2 * PORTS,
+    parameter  int unsigned ADDRESS_W = 7,
+    parameter  int unsigned WIDTH     = CLASSES * VOQ_COUNT_W,
+    localparam int unsigned GRANTS    = SPEEDUP_AVAILABLE ? SUBSLOTS : 1,
+    localparam int unsigned LEVEL_W   = SPEEDUP_AVAILABLE ? VOQ_LEVEL_W : 2
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input lx_timebase_t                                  slot_all_ahead,
-    input logic                                          capture_enable,
-    input logic                                          schedule_active_q,
-    input cycle_t                                        cycle_q,
-    input logic                                          clear_enable,
-    input logic         [  MEMBERS-1:0]                  grant_valid,
+    input logic clk,
+    input logic rst_n,
+    input lx_timebase_t slot_all_ahead,
+    input logic capture_enable,
+    input logic schedule_active_q,
+    input cycle_t cycle_q,
+    input logic clear_enable,
+    input logic [MEMBERS-1:0] grant_valid,
     // The first-iteration flag of the grant and the message fields other than
     // the increments and the refresh are not checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_uc_match_t [  MEMBERS-1:0]                  grant_match,
-    input lx_update_t   [  MEMBERS-1:0]                  member_update,
+    input lx_uc_match_t [MEMBERS-1:0][GRANTS-1:0] grant_match,
+    input lx_update_t [MEMBERS-1:0] member_update,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [  MEMBERS-1:0]                  refresh_accept,
-    input logic         [  MEMBERS-1:0][VOQ_COUNT_W-1:0] refresh_value,
-    input logic                                          read_enable,
-    input logic         [ADDRESS_W-1:0]                  read_address,
-    input logic         [    WIDTH-1:0]                  read_data,
-    input logic                                          write_valid_q,
-    input logic                                          write_member_q,
-    input port_t                                         write_port_q,
-    input logic                                          ram_write_enable,
-    input logic         [ADDRESS_W-1:0]                  ram_write_address,
-    input logic         [    WIDTH-1:0]                  ram_write_data,
-    input voq_row_t     [  MEMBERS-1:0]                  nonzero_q,
-    input voq_row_t     [  MEMBERS-1:0]                  two_or_more_q
+    input logic [MEMBERS-1:0] refresh_accept,
+    input logic [MEMBERS-1:0][VOQ_COUNT_W-1:0] refresh_value,
+    input logic read_enable,
+    input logic [ADDRESS_W-1:0] read_address,
+    input logic [WIDTH-1:0] read_data,
+    input logic write_valid_q,
+    input logic write_member_q,
+    input port_t write_port_q,
+    input logic ram_write_enable,
+    input logic [ADDRESS_W-1:0] ram_write_address,
+    input logic [WIDTH-1:0] ram_write_data,
+    input logic [MEMBERS-1:0][PORTS-1:0][CLASSES-1:0][LEVEL_W-1:0] level_q
 );
 
-  localparam int unsigned LAST_WRITE = 8;
+  localparam int unsigned OPERATIONS = 3 + GRANTS;
+  localparam int unsigned LAST_WRITE = 2 * OPERATIONS;
+  localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2;
 
   // Timebase seen by the bank
   // Its slot number and the armed flag are not needed
@@ -117,17 +120,31 @@ module lx_voq_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) !repeated);
 
   // ---------------------------------------------------------------------------
-  // Flags
+  // Levels
   // ---------------------------------------------------------------------------
-  a_flag_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (two_or_more_q & ~nonzero_q) == '0);
+  logic level_over;
+
+  always_comb begin
+    level_over = 1'b0;
+    for (int member = 0; member < MEMBERS; member++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          if (level_q[member][port][cls] > LEVEL_W'(LEVEL_MAX)) begin
+            level_over = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_level_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !level_over);
 
   // ---------------------------------------------------------------------------
   // Operations of the slot
   // ---------------------------------------------------------------------------
   // Kept from the bank inputs at c0 and summed per counter at each write,
-  // apart from the bank's own merge.
-  localparam int unsigned OPERATIONS = 4;
+  // apart from the bank's own merge. Every grant is an operation of its own.
   localparam int unsigned SUM_W = VOQ_COUNT_W + 3;
 
   typedef logic [VOQ_COUNT_W-1:0] count_t;
@@ -152,10 +169,14 @@ module lx_voq_bank_chk
   always_comb begin
     operation_d = '0;
     for (int member = 0; member < MEMBERS; member++) begin
-      operation_d[member][0].valid = grant_valid[member] && grant_match[member].valid;
-      operation_d[member][0].port  = grant_match[member].port;
-      operation_d[member][0].cls   = grant_match[member].cls;
-      operation_d[member][0].grant = 1'b1;
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        int index;
+        index = (grant == 0) ? 0 : 3 + grant;
+        operation_d[member][index].valid = grant_valid[member] && grant_match[member][grant].valid;
+        operation_d[member][index].port = grant_match[member][grant].port;
+        operation_d[member][index].cls = grant_match[member][grant].cls;
+        operation_d[member][index].grant = 1'b1;
+      end
       for (int index = 0; index < 2; index++) begin
         operation_d[member][1+index].valid = member_update[member].valid
                                           && member_update[member].inc[index].valid;
@@ -234,14 +255,13 @@ module lx_voq_bank_chk
   end
 
   // Last read and last write
-  logic                       read_q;
-  logic       [ADDRESS_W-1:0] read_address_q;
-  logic                       write_q;
-  logic                       write_member_last_q;
-  port_t                      write_port_last_q;
-  count_t     [  CLASSES-1:0] write_data_q;
-  class_vec_t                 written_nonzero;
-  class_vec_t                 written_two_or_more;
+  logic                                read_q;
+  logic   [ADDRESS_W-1:0]              read_address_q;
+  logic                                write_q;
+  logic                                write_member_last_q;
+  port_t                               write_port_last_q;
+  count_t [  CLASSES-1:0]              write_data_q;
+  logic   [  CLASSES-1:0][LEVEL_W-1:0] written_level;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,8 +283,8 @@ module lx_voq_bank_chk
 
   always_comb begin
     for (int cls = 0; cls < CLASSES; cls++) begin
-      written_nonzero[cls]     = (write_data_q[cls] != '0);
-      written_two_or_more[cls] = (write_data_q[cls] > count_t'(1));
+      written_level[cls] = (write_data_q[cls] > count_t'(LEVEL_MAX))
+                         ? LEVEL_W'(LEVEL_MAX) : LEVEL_W'(write_data_q[cls]);
     end
   end
 
@@ -288,12 +308,9 @@ module lx_voq_bank_chk
                    timebase_q.running && timebase_q.last && captured_q |->
                    ((written_q | (DEPTH'(write_valid_q) << ram_write_address)) == touched));
 
-  a_flags_follow_write :
+  a_level_follows_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write_q |->
-                   (nonzero_q[write_member_last_q][write_port_last_q] == written_nonzero)
-                   && (two_or_more_q[write_member_last_q][write_port_last_q]
-                       == written_two_or_more));
+                   write_q |-> (level_q[write_member_last_q][write_port_last_q] == written_level));
 
 endmodule
 
@@ -324,6 +341,5 @@ bind lx_voq_bank lx_voq_bank_chk #(
     .ram_write_enable (ram_write_enable),
     .ram_write_address(ram_write_address),
     .ram_write_data   (ram_write_data),
-    .nonzero_q        (nonzero_q),
-    .two_or_more_q    (two_or_more_q)
+    .level_q          (level_q)
 );

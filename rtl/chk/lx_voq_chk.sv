@@ -15,6 +15,7 @@ module lx_voq_chk
     input lx_in_grant_t   [        PORTS-1:0]            merge_all_in_grant,
     /* verilator lint_on UNUSEDSIGNAL */
     input voq_row_t       [        PORTS-1:0]            voq_ucm_request,
+    input voq_row_t       [        PORTS-1:0]            voq_ucm_request_second,
     input logic                                          voq_csr_init_busy,
     input logic           [              1:0][PORTS-1:0] voq_csr_event,
     input logic           [         PORT_W:0]            clear_address_q,
@@ -25,6 +26,8 @@ module lx_voq_chk
 );
 
   localparam int unsigned CLEAR_LAST = 2 * PORTS - 1;
+  localparam int unsigned GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
+  localparam int unsigned LAST_CLAMP = 2 * (3 + GRANTS) + 1;
 
   logic capture;
   logic [PORTS-1:0] field_error;
@@ -48,10 +51,37 @@ module lx_voq_chk
           field_error[port] = 1'b1;
         end
       end
-      if (merge_all_info.valid && merge_all_in_grant[port].uc[0].valid
-          && ((32'(merge_all_in_grant[port].uc[0].port) >= PORTS)
-              || (32'(merge_all_in_grant[port].uc[0].cls) >= CLASSES))) begin
-        field_error[port] = 1'b1;
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        if (merge_all_info.valid && merge_all_in_grant[port].uc[grant].valid
+            && ((32'(merge_all_in_grant[port].uc[grant].port) >= PORTS)
+                || (32'(merge_all_in_grant[port].uc[grant].cls) >= CLASSES))) begin
+          field_error[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Grants of M(m - 1) against the requests that it saw, which are still held
+  // in c0. Two grants to one VOQ need its second request.
+  logic [PORTS-1:0] over_granted;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      over_granted[port] = 1'b0;
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        if (merge_all_in_grant[port].uc[grant].valid
+            && !voq_ucm_request[port][merge_all_in_grant[port].uc[grant].port]
+                               [merge_all_in_grant[port].uc[grant].cls]) begin
+          over_granted[port] = 1'b1;
+        end
+      end
+      if ((GRANTS > 1) && merge_all_in_grant[port].uc[0].valid
+          && merge_all_in_grant[port].uc[GRANTS-1].valid
+          && (merge_all_in_grant[port].uc[0].port == merge_all_in_grant[port].uc[GRANTS-1].port)
+          && (merge_all_in_grant[port].uc[0].cls == merge_all_in_grant[port].uc[GRANTS-1].cls)
+          && !voq_ucm_request_second[port][merge_all_in_grant[port].uc[0].port]
+                                    [merge_all_in_grant[port].uc[0].cls]) begin
+        over_granted[port] = 1'b1;
       end
     end
   end
@@ -103,6 +133,19 @@ module lx_voq_chk
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !capture |=> $stable(voq_ucm_request));
 
+  a_request_second_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !capture |=> $stable(
+      voq_ucm_request_second
+  ));
+
+  a_request_second_within_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (voq_ucm_request_second & ~voq_ucm_request) == '0);
+
+  a_grants_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture && merge_all_info.valid |-> (over_granted == '0));
+
   // ---- Events -------------------------------------------------------------------
   a_drop_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,23 +156,24 @@ module lx_voq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    (voq_csr_event[1] != '0)
                    |-> ((slot_all_timebase.cycle != cycle_t'(1))
-                        && (slot_all_timebase.cycle <= cycle_t'(9))));
+                        && (slot_all_timebase.cycle <= cycle_t'(LAST_CLAMP))));
 
 endmodule
 
 bind lx_voq lx_voq_chk u_lx_voq_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .slot_all_timebase (slot_all_timebase),
-    .crx_all_update    (crx_all_update),
-    .merge_all_info    (merge_all_info),
-    .merge_all_in_grant(merge_all_in_grant),
-    .voq_ucm_request   (voq_ucm_request),
-    .voq_csr_init_busy (voq_csr_init_busy),
-    .voq_csr_event     (voq_csr_event),
-    .clear_address_q   (clear_address_q),
-    .history_capture_q (history_capture_q),
-    .history_match_q   (history_match_q),
-    .history_count_q   (history_count_q),
-    .history_value_q   (history_value_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .slot_all_timebase     (slot_all_timebase),
+    .crx_all_update        (crx_all_update),
+    .merge_all_info        (merge_all_info),
+    .merge_all_in_grant    (merge_all_in_grant),
+    .voq_ucm_request       (voq_ucm_request),
+    .voq_ucm_request_second(voq_ucm_request_second),
+    .voq_csr_init_busy     (voq_csr_init_busy),
+    .voq_csr_event         (voq_csr_event),
+    .clear_address_q       (clear_address_q),
+    .history_capture_q     (history_capture_q),
+    .history_match_q       (history_match_q),
+    .history_count_q       (history_count_q),
+    .history_value_q       (history_value_q)
 );

@@ -9,7 +9,7 @@ JOBS      ?= 2
 SEED      ?= 1
 
 # PORTS CLASSES SLOT_CYCLES
-CONFIGS ?= 8_4_10 8_1_10 25_3_13
+CONFIGS ?= 8_4_10 8_1_10 25_3_13 8_4_12
 
 SOURCES := $(RTL_DIR)/lx_pkg.sv \
            $(RTL_DIR)/lx_ram_1r1w.sv \

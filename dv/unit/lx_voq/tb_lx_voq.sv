@@ -12,6 +12,7 @@ module tb_lx_voq;
   localparam int PHASES = 2;
   localparam int BANKS = (PORTS + 1) / 2;
   localparam int HOT_OUTPUTS = 3;
+  localparam int GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -24,6 +25,7 @@ module tb_lx_voq;
   lx_match_info_t                        info;
   lx_in_grant_t   [PORTS-1:0]            in_grant;
   voq_row_t       [PORTS-1:0]            request;
+  voq_row_t       [PORTS-1:0]            request_second;
   logic                                  init_busy;
   logic           [      1:0][PORTS-1:0] voq_event;
 
@@ -36,6 +38,7 @@ module tb_lx_voq;
       .merge_all_info    (info),
       .merge_all_in_grant(in_grant),
       .voq_ucm_request   (request),
+      .voq_ucm_request_second(request_second),
       .voq_csr_init_busy (init_busy),
       .voq_csr_event     (voq_event)
   );
@@ -48,9 +51,10 @@ module tb_lx_voq;
   // ---------------------------------------------------------------------------
   int count_model       [PORTS] [PORTS] [CLASSES];
   bit expect_request    [PORTS] [PORTS] [CLASSES];
-  bit history_valid     [  256] [PORTS];
-  int history_output    [  256] [PORTS];
-  int history_class     [  256] [PORTS];
+  bit expect_second     [PORTS] [PORTS] [CLASSES];
+  bit history_valid     [  256] [PORTS] [GRANTS];
+  int history_output    [  256] [PORTS] [GRANTS];
+  int history_class     [  256] [PORTS] [GRANTS];
   int drop_expected     [PORTS];
   int clamp_expected    [PORTS];
   int drop_seen         [PORTS];
@@ -64,11 +68,16 @@ module tb_lx_voq;
   int refreshes_dropped;
   int clamps_total;
   int merges_total;
+  int pairs_same_voq;
+  int pairs_same_output;
+  int pairs_two_outputs;
+  int second_alone;
 
   function automatic void model_clear();
     foreach (count_model[i, o, c]) count_model[i][o][c] = 0;
     foreach (expect_request[i, o, c]) expect_request[i][o][c] = 0;
-    foreach (history_valid[x, i]) history_valid[x][i] = 0;
+    foreach (expect_second[i, o, c]) expect_second[i][o][c] = 0;
+    foreach (history_valid[x, i, g]) history_valid[x][i][g] = 0;
   endfunction
 
   function automatic void fail(string text);
@@ -76,15 +85,21 @@ module tb_lx_voq;
     if (errors <= 20) $display("ERROR t=%0t slot=%0d: %s", $time, timebase.slot, text);
   endfunction
 
-  // Requests for M(m): counter after slot m - 1 less the grant of M(m - 1)
+  // Requests for M(m): counter after slot m - 1 less the grants of M(m - 1)
   function automatic void model_requests();
     for (int i = 0; i < PORTS; i++) begin
       for (int o = 0; o < PORTS; o++) begin
         for (int c = 0; c < CLASSES; c++) begin
           int granted;
-          granted = (info.valid && in_grant[i].uc[0].valid && (int'(in_grant[i].uc[0].port) == o)
-                     && (int'(in_grant[i].uc[0].cls) == c)) ? 1 : 0;
-          expect_request[i][o][c] = (count_model[i][o][c] - granted) > 0;
+          granted = 0;
+          for (int g = 0; g < GRANTS; g++) begin
+            if (info.valid && in_grant[i].uc[g].valid && (int'(in_grant[i].uc[g].port) == o)
+                && (int'(in_grant[i].uc[g].cls) == c)) begin
+              granted++;
+            end
+          end
+          expect_request[i][o][c] = (count_model[i][o][c] - granted) >= 1;
+          expect_second[i][o][c]  = SPEEDUP_AVAILABLE && ((count_model[i][o][c] - granted) >= 2);
         end
       end
     end
@@ -113,10 +128,12 @@ module tb_lx_voq;
             update[i].ack_tag, count_model[i][2][0], count_model[i][2][1], count_model[i][2][2],
             count_model[i][2][3]);
       end
-      if (info.valid && in_grant[i].uc[0].valid) begin
-        delta[in_grant[i].uc[0].port][in_grant[i].uc[0].cls] -= 1;
-        touched[in_grant[i].uc[0].port] = 1;
-        operations++;
+      for (int g = 0; g < GRANTS; g++) begin
+        if (info.valid && in_grant[i].uc[g].valid) begin
+          delta[in_grant[i].uc[g].port][in_grant[i].uc[g].cls] -= 1;
+          touched[in_grant[i].uc[g].port] = 1;
+          operations++;
+        end
       end
       if (update[i].valid) begin
         for (int k = 0; k < 2; k++) begin
@@ -140,10 +157,12 @@ module tb_lx_voq;
           for (int k = 0; k < distance; k++) begin
             int x;
             x = slot - 1 - k;
-            if (x >= 0 && history_valid[x & 8'hFF][i]
-                && history_output[x & 8'hFF][i] == int'(update[i].refresh.port)
-                && history_class[x & 8'hFF][i] == int'(update[i].refresh.cls)) begin
-              grants++;
+            for (int g = 0; g < GRANTS; g++) begin
+              if (x >= 0 && history_valid[x&8'hFF][i][g]
+                  && history_output[x&8'hFF][i][g] == int'(update[i].refresh.port)
+                  && history_class[x&8'hFF][i][g] == int'(update[i].refresh.cls)) begin
+                grants++;
+              end
             end
           end
           refresh_use = 1;
@@ -187,6 +206,36 @@ module tb_lx_voq;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
+  // Grants go only to requested VOQs, as the matcher's do. The second grant of
+  // a VOQ needs its second request. A grant can still meet a counter that a
+  // refresh has since lowered, which clamps.
+  function automatic void pick_request(int i, int skip_output, int skip_class,
+                                       output int chosen_output, output int chosen_class);
+    int start_output;
+    chosen_output = -1;
+    chosen_class  = -1;
+    start_output  = $urandom_range(0, PORTS - 1);
+    for (int k = 0; k < PORTS && chosen_output < 0; k++) begin
+      int o;
+      o = (start_output + k) % PORTS;
+      for (int c = CLASSES - 1; c >= 0 && chosen_output < 0; c--) begin
+        if (expect_request[i][o][c] && !(o == skip_output && c == skip_class)) begin
+          chosen_output = o;
+          chosen_class  = c;
+        end
+      end
+    end
+  endfunction
+
+  function automatic lx_uc_match_t grant_of(int chosen_output, int chosen_class);
+    lx_uc_match_t match;
+    match.valid = 1'b1;
+    match.port  = port_t'(chosen_output);
+    match.cls   = class_t'(chosen_class);
+    match.first = 1'($urandom);
+    return match;
+  endfunction
+
   function automatic int pick_output();
     if ($urandom_range(0, 3) != 0) return $urandom_range(0, HOT_OUTPUTS - 1);
     return $urandom_range(0, PORTS - 1);
@@ -292,6 +341,17 @@ module tb_lx_voq;
                        cycle
                        ));
                 end
+                if (request_second[i][o][c] !== expect_second[i][o][c]) begin
+                  fail($sformatf(
+                       "second request %0d->%0d class %0d is %0b, model %0b at c%0d",
+                       i,
+                       o,
+                       c,
+                       request_second[i][o][c],
+                       expect_second[i][o][c],
+                       cycle
+                       ));
+                end
               end
             end
           end
@@ -331,36 +391,57 @@ module tb_lx_voq;
           next_grant          = '0;
           for (int i = 0; i < PORTS; i++) begin
             next_grant[i].mc_served = port_vec_t'({$urandom, $urandom});
-            history_valid[slot&8'hFF][i] = 0;
+            for (int g = 0; g < GRANTS; g++) history_valid[slot&8'hFF][i][g] = 0;
             if (next_info.owns_slot && ($urandom_range(0, 9) < 8)) begin
-              int chosen_output;
-              int chosen_class;
-              chosen_output = -1;
-              if ($urandom_range(0, 19) == 0) begin
-                chosen_output = $urandom_range(0, PORTS - 1);
-                chosen_class  = $urandom_range(0, CLASSES - 1);
-              end else begin
-                int start_output;
-                start_output = $urandom_range(0, PORTS - 1);
-                for (int k = 0; k < PORTS && chosen_output < 0; k++) begin
-                  int o;
-                  o = (start_output + k) % PORTS;
-                  for (int c = CLASSES - 1; c >= 0 && chosen_output < 0; c--) begin
-                    if (expect_request[i][o][c]) begin
-                      chosen_output = o;
-                      chosen_class  = c;
+              int first_output;
+              int first_class;
+              int second_output;
+              int second_class;
+              bit second_only;
+              pick_request(i, -1, -1, first_output, first_class);
+              second_output = -1;
+              second_only   = 0;
+              if (GRANTS > 1 && first_output >= 0) begin
+                case ($urandom_range(0, 7))
+                  0, 1, 2: begin
+                    if (expect_second[i][first_output][first_class]) begin
+                      second_output = first_output;
+                      second_class  = first_class;
                     end
                   end
-                end
+                  3: begin
+                    for (int c = CLASSES - 1; c >= 0 && second_output < 0; c--) begin
+                      if (c != first_class && expect_request[i][first_output][c]) begin
+                        second_output = first_output;
+                        second_class  = c;
+                      end
+                    end
+                  end
+                  4, 5: pick_request(i, first_output, first_class, second_output, second_class);
+                  6: second_only = 1;
+                  default: ;
+                endcase
               end
-              if (chosen_output >= 0) begin
-                next_grant[i].uc[0].valid = 1'b1;
-                next_grant[i].uc[0].port = port_t'(chosen_output);
-                next_grant[i].uc[0].cls = class_t'(chosen_class);
-                next_grant[i].uc[0].first = 1'($urandom);
-                history_valid[slot&8'hFF][i] = 1;
-                history_output[slot&8'hFF][i] = chosen_output;
-                history_class[slot&8'hFF][i] = chosen_class;
+              if (second_only) begin
+                next_grant[i].uc[GRANTS-1] = grant_of(first_output, first_class);
+                history_valid[slot&8'hFF][i][GRANTS-1] = 1;
+                history_output[slot&8'hFF][i][GRANTS-1] = first_output;
+                history_class[slot&8'hFF][i][GRANTS-1] = first_class;
+                second_alone++;
+              end else if (first_output >= 0) begin
+                next_grant[i].uc[0] = grant_of(first_output, first_class);
+                history_valid[slot&8'hFF][i][0] = 1;
+                history_output[slot&8'hFF][i][0] = first_output;
+                history_class[slot&8'hFF][i][0] = first_class;
+                if (second_output >= 0) begin
+                  next_grant[i].uc[1] = grant_of(second_output, second_class);
+                  history_valid[slot&8'hFF][i][GRANTS-1] = 1;
+                  history_output[slot&8'hFF][i][GRANTS-1] = second_output;
+                  history_class[slot&8'hFF][i][GRANTS-1] = second_class;
+                  if (second_output != first_output) pairs_two_outputs++;
+                  else if (second_class != first_class) pairs_same_output++;
+                  else pairs_same_voq++;
+                end
               end
             end
           end
@@ -508,6 +589,9 @@ module tb_lx_voq;
         "lx_voq PORTS=%0d CLASSES=%0d S=%0d: %0d request checks, %0d refreshes used, %0d dropped, %0d clamped entries, %0d merged operations",
         PORTS, CLASSES, SLOT_CYCLES, checks, refreshes_used, refreshes_dropped, clamps_total,
         merges_total);
+    $display(
+        "lx_voq second grants: %0d to the same VOQ, %0d to the same output, %0d to another output, %0d alone",
+        pairs_same_voq, pairs_same_output, pairs_two_outputs, second_alone);
     if (errors == 0) begin
       $display("1 passed, 0 failed");
     end else begin
