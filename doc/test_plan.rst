@@ -967,25 +967,27 @@ undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails the target.
 
 Every task is listed in the table below. The build is given as ports_classes_slotcycles. The
 depth is the length of the induction, or of the cover search, in cycles, and a slot is at most
-S + 1 = 11 cycles. Every engine is smtbmc.
+S + 1 cycles (11 at S = 10, 13 at S = 12). Every engine is smtbmc.
 
-===================  ========  =====  ========  ======================
-Task                 Build     Depth  Solver    Target
-===================  ========  =====  ========  ======================
-lx_voq_bank prove    4_2_10    13     Yices     ``make formal``
-lx_voq_bank cover    4_2_10    36     Yices     ``make formal``
-lx_crx_lane prove    8_2_10    24     Yices     ``make formal``
-lx_crx_lane cover    8_2_10    48     Yices     ``make formal``
-lx_ctx_port prove    8_1_10    16     Yices     ``make formal``
-lx_ctx_port cover    8_1_10    48     Yices     ``make formal``
-lx_merge prove       8_4_10    24     Yices     ``make formal``
-lx_merge cover       8_4_10    24     Yices     ``make formal``
-lx_mcsel prove       4_1_10    14     Bitwuzla  ``make formal``
-lx_mcsel prove8      8_1_10    14     Bitwuzla  ``make formal-long``
-lx_mcsel cover       8_1_10    24     Bitwuzla  ``make formal``
-===================  ========  =====  ========  ======================
+=========================  ========  =====  ========  ======================
+Task                       Build     Depth  Solver    Target
+=========================  ========  =====  ========  ======================
+lx_voq_bank prove          4_2_10    13     Yices     ``make formal``
+lx_voq_bank cover          4_2_10    36     Yices     ``make formal``
+lx_voq_bank_speedup prove  4_2_12    15     Yices     ``make formal``
+lx_voq_bank_speedup cover  4_2_12    40     Yices     ``make formal``
+lx_crx_lane prove          8_2_10    24     Yices     ``make formal``
+lx_crx_lane cover          8_2_10    48     Yices     ``make formal``
+lx_ctx_port prove          8_1_10    16     Yices     ``make formal``
+lx_ctx_port cover          8_1_10    48     Yices     ``make formal``
+lx_merge prove             8_4_10    24     Yices     ``make formal``
+lx_merge cover             8_4_10    24     Yices     ``make formal``
+lx_mcsel prove             4_1_10    14     Bitwuzla  ``make formal``
+lx_mcsel prove8            8_1_10    14     Bitwuzla  ``make formal-long``
+lx_mcsel cover             8_1_10    24     Bitwuzla  ``make formal``
+=========================  ========  =====  ========  ======================
 
-The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
+The sizes of 4_2_10, 4_2_12 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
 give the reason for each.
 
 The task times of the run of ``make formal`` on commit c14ae24 are given in the table below.
@@ -1035,11 +1037,15 @@ clear sweep of lx_voq. A reference follows one entry, chosen freely and then hel
 the increments, the grant and the refresh of each slot as section 6.1 of the specification states
 them. Every write of that entry must carry the reference value, every entry that a slot touches
 is written exactly once in that slot, and no read addresses the entry written in the same cycle.
-At every boundary the RAM word, the nonzero and two-or-more flags and the captured requests must
-agree with the reference. The cover task reaches an entry that takes both increments, a grant and
-a refresh of its other class in one slot and is updated again in the next slot, and a clamp. The
-corrected refresh value is a free input that settles at c4, so lx_voq_hist is not part of this
-proof, and four ports is below the shipped range because the merge works per entry.
+At every boundary the RAM word, the request level min(count, 4) (min(count, 2) in builds without
+the speedup mode) and the captured requests must agree with the reference. The cover task reaches
+an entry that takes both increments, a grant and a refresh of its other class in one slot and is
+updated again in the next slot, and a clamp. The corrected refresh value is a free input that
+settles at c4, so lx_voq_hist is not part of this proof, and four ports is below the shipped range
+because the merge works per entry. The speedup file runs the same harness at S = 12, where each
+input has two grants per slot and the bank a fifth operation, and checks the second request as
+well. Its cover task also reaches two grants to one VOQ, a second grant that shares the refreshed
+entry of another output, and a clamp raised by the fifth operation.
 
 The lane proof drives lx_crx_lane from a line-card model that sends messages with free payloads,
 a start code inside a message included, back to back or with idle words between them. A reference

@@ -11,20 +11,21 @@
 //   capture_strobe       a_capture_strobe
 //   schedule_strobe      a_schedule_strobe
 //   cycle_copy           a_cycle_copy
-// The RAM, flag and request assertions compare the bank at each boundary with
-// a reference of one entry. In simulation a_write_after_read and
-// a_flags_follow_write stand for them.
+// The RAM, level and request assertions compare the bank at each boundary with
+// a reference of one entry. In simulation a_write_after_read,
+// a_level_follows_write and the unit testbench stand for them.
 
 module lx_voq_bank_formal
   import lx_pkg::*;
 #(
-    localparam int unsigned MEMBERS = 2
+    localparam int unsigned MEMBERS = 2,
+    localparam int unsigned GRANTS  = SPEEDUP_AVAILABLE ? SUBSLOTS : 1
 ) (
     input logic                                        clk,
     input logic                                        start_request,
     input logic         [        1:0]                  length_choice,
     input logic         [MEMBERS-1:0]                  grant_valid,
-    input lx_uc_match_t [MEMBERS-1:0]                  grant_match,
+    input lx_uc_match_t [MEMBERS-1:0][     GRANTS-1:0] grant_match,
     input lx_update_t   [MEMBERS-1:0]                  member_update,
     input logic         [MEMBERS-1:0]                  refresh_accept,
     input logic         [MEMBERS-1:0]                  refresh_clamp,
@@ -39,15 +40,19 @@ module lx_voq_bank_formal
   localparam int unsigned CLEAR_LAST = DEPTH - 1;
   localparam int unsigned SUM_W = VOQ_COUNT_W + 2;
   localparam int unsigned REFRESH_READY = 4;
-  localparam int unsigned RMW_SLOTS = 8;
+  localparam int unsigned RMW_SLOTS = 2 * (3 + GRANTS);
+  localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2;
+  localparam int unsigned LEVEL_W = SPEEDUP_AVAILABLE ? VOQ_LEVEL_W : 2;
 
   typedef logic [VOQ_COUNT_W-1:0] count_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [LEVEL_W-1:0] level_t;
 
   logic                       rst_n;
   lx_timebase_t               timebase;
   lx_timebase_t               ahead;
   voq_row_t     [MEMBERS-1:0] request;
+  voq_row_t     [MEMBERS-1:0] request_second;
   logic         [MEMBERS-1:0] clamp;
 
   lx_formal_timebase u_timebase (
@@ -78,19 +83,20 @@ module lx_voq_bank_formal
   lx_voq_bank #(
       .MEMBERS(MEMBERS)
   ) u_bank (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .slot_all_ahead  (ahead),
-      .clear_enable    (init_busy_q),
-      .clear_address   (clear_address_q),
-      .grant_valid     (grant_valid),
-      .grant_match     (grant_match),
-      .member_update   (member_update),
-      .refresh_accept  (refresh_accept),
-      .refresh_clamp   (refresh_clamp),
-      .refresh_value   (refresh_value),
-      .member_request_q(request),
-      .member_clamp_q  (clamp)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slot_all_ahead         (ahead),
+      .clear_enable           (init_busy_q),
+      .clear_address          (clear_address_q),
+      .grant_valid            (grant_valid),
+      .grant_match            (grant_match),
+      .member_update          (member_update),
+      .refresh_accept         (refresh_accept),
+      .refresh_clamp          (refresh_clamp),
+      .refresh_value          (refresh_value),
+      .member_request_q       (request),
+      .member_request_second_q(request_second),
+      .member_clamp_q         (clamp)
   );
 
   // ---------------------------------------------------------------------------
@@ -148,32 +154,36 @@ module lx_voq_bank_formal
   // ---------------------------------------------------------------------------
   // The changes of a slot are summed per counter at c0, apart from the bank's
   // merge, and the counters move at the end of the slot.
-  logic                                  capture;
-  lx_update_t                            update;
-  lx_uc_match_t                          match;
-  sum_t         [CLASSES-1:0]            delta;
-  logic         [CLASSES-1:0]            refreshed;
-  logic         [CLASSES-1:0]            granted;
-  logic         [MEMBERS-1:0][PORTS-1:0] touched;
-  sum_t         [CLASSES-1:0]            delta_q;
-  logic         [CLASSES-1:0]            refreshed_q;
-  logic         [CLASSES-1:0]            granted_q;
-  logic         [MEMBERS-1:0][PORTS-1:0] touched_q;
-  count_t       [CLASSES-1:0]            counter_q;
-  count_t       [CLASSES-1:0]            counter_next;
-  logic                                  captured_q;
+  logic                                capture;
+  lx_update_t                          update;
+  sum_t       [CLASSES-1:0]            delta;
+  logic       [CLASSES-1:0]            refreshed;
+  count_t     [CLASSES-1:0]            granted;
+  logic       [MEMBERS-1:0][PORTS-1:0] touched;
+  sum_t       [CLASSES-1:0]            delta_q;
+  logic       [CLASSES-1:0]            refreshed_q;
+  count_t     [CLASSES-1:0]            granted_q;
+  logic       [MEMBERS-1:0][PORTS-1:0] touched_q;
+  count_t     [CLASSES-1:0]            counter_q;
+  count_t     [CLASSES-1:0]            counter_next;
+  logic                                captured_q;
 
   assign capture = timebase.running && timebase.start;
   assign update  = member_update[watch_member];
-  assign match   = grant_match[watch_member];
 
   always_comb begin
     for (int cls = 0; cls < CLASSES; cls++) begin
       refreshed[cls] = refresh_accept[watch_member] && (update.refresh.port == watch_port)
                     && (update.refresh.cls == class_t'(cls));
-      granted[cls] = grant_valid[watch_member] && match.valid && (match.port == watch_port)
-                  && (match.cls == class_t'(cls));
-      delta[cls] = granted[cls] ? -sum_t'(1) : '0;
+      granted[cls] = '0;
+      for (int grant = 0; grant < GRANTS; grant++) begin
+        if (grant_valid[watch_member] && grant_match[watch_member][grant].valid
+            && (grant_match[watch_member][grant].port == watch_port)
+            && (grant_match[watch_member][grant].cls == class_t'(cls))) begin
+          granted[cls] = granted[cls] + count_t'(1);
+        end
+      end
+      delta[cls] = -sum_t'(granted[cls]);
       for (int index = 0; index < 2; index++) begin
         if (update.valid && update.inc[index].valid && (update.inc[index].port == watch_port)
             && (update.inc[index].cls == class_t'(cls))) begin
@@ -188,13 +198,17 @@ module lx_voq_bank_formal
       for (int port = 0; port < PORTS; port++) begin
         touched[member][port] = (refresh_accept[member]
                                  && (member_update[member].refresh.port == port_t'(port)))
-            || (grant_valid[member] && grant_match[member].valid
-                && (grant_match[member].port == port_t'(port)))
             || (member_update[member].valid
                 && ((member_update[member].inc[0].valid
                      && (member_update[member].inc[0].port == port_t'(port)))
                     || (member_update[member].inc[1].valid
                         && (member_update[member].inc[1].port == port_t'(port)))));
+        for (int grant = 0; grant < GRANTS; grant++) begin
+          if (grant_valid[member] && grant_match[member][grant].valid
+              && (grant_match[member][grant].port == port_t'(port))) begin
+            touched[member][port] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -249,9 +263,9 @@ module lx_voq_bank_formal
   logic                       bank_write;
   count_t     [  CLASSES-1:0] write_data;
   count_t     [  CLASSES-1:0] ram_value;
-  class_vec_t                 nonzero;
-  class_vec_t                 two_or_more;
+  level_t     [  CLASSES-1:0] level;
   class_vec_t                 requested;
+  class_vec_t                 requested_second;
   logic       [    DEPTH-1:0] written_q;
   logic       [    DEPTH-1:0] touched_entries;
 
@@ -262,9 +276,9 @@ module lx_voq_bank_formal
   assign bank_write        = u_bank.write_valid_q;
   assign write_data        = u_bank.ram_write_data;
   assign ram_value         = u_bank.u_ram.g_array.memory_q[watch_address];
-  assign nonzero           = u_bank.nonzero_q[watch_member][watch_port];
-  assign two_or_more       = u_bank.two_or_more_q[watch_member][watch_port];
+  assign level             = u_bank.level_q[watch_member][watch_port];
   assign requested         = request[watch_member][watch_port];
+  assign requested_second  = request_second[watch_member][watch_port];
 
   // RAM address of member m and port p is 2p + m
   always_comb begin
@@ -326,28 +340,32 @@ module lx_voq_bank_formal
   // Counters, flags and requests
   // ---------------------------------------------------------------------------
   // Between the clear and the first write of a slot the RAM holds exactly the
-  // reference counters, and the flags follow them.
+  // reference counters, and the levels follow them.
   logic quiet;
 
   assign quiet = !init_busy_q && (!timebase.running || timebase.start);
 
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
-    logic expected_request;
+    level_t expected_level;
+    logic   expected_request;
+    logic   expected_second;
 
-    assign expected_request = (counter_q[cls] > count_t'(1))
-                           || ((counter_q[cls] == count_t'(1)) && !granted_q[cls]);
+    assign expected_level = (counter_q[cls] > count_t'(LEVEL_MAX))
+                          ? level_t'(LEVEL_MAX) : level_t'(counter_q[cls]);
+    assign expected_request = counter_q[cls] > granted_q[cls];
+    assign expected_second = SPEEDUP_AVAILABLE && (counter_q[cls] > granted_q[cls] + count_t'(1));
 
     always_comb begin
       if (rst_n && quiet) begin
         ram_matches : assert (ram_value[cls] == counter_q[cls]);
-        nonzero_flag : assert (nonzero[cls] == (counter_q[cls] != '0));
-        two_or_more_flag : assert (two_or_more[cls] == (counter_q[cls] > count_t'(1)));
+        level_matches : assert (level[cls] == expected_level);
       end
       if (rst_n && init_busy_q && (watch_address < ADDRESS_W'(clear_address_q))) begin
         cleared : assert (ram_value[cls] == '0);
       end
       if (rst_n && captured_q && !timebase.start) begin
         request_flag : assert (requested[cls] == expected_request);
+        request_second_flag : assert (requested_second[cls] == expected_second);
       end
     end
   end
@@ -364,11 +382,11 @@ module lx_voq_bank_formal
 
   assign busy_entry = capture && member_update[1].valid && member_update[1].inc[0].valid
                    && member_update[1].inc[1].valid && refresh_accept[1]
-                   && grant_valid[1] && grant_match[1].valid
-                   && (member_update[1].inc[0].port == grant_match[1].port)
-                   && (member_update[1].inc[1].port == grant_match[1].port)
-                   && (member_update[1].refresh.port == grant_match[1].port)
-                   && (member_update[1].refresh.cls != grant_match[1].cls);
+                   && grant_valid[1] && grant_match[1][0].valid
+                   && (member_update[1].inc[0].port == grant_match[1][0].port)
+                   && (member_update[1].inc[1].port == grant_match[1][0].port)
+                   && (member_update[1].refresh.port == grant_match[1][0].port)
+                   && (member_update[1].refresh.cls != grant_match[1][0].cls);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,12 +394,12 @@ module lx_voq_bank_formal
       busy_port_q  <= '0;
     end else if (capture) begin
       busy_entry_q <= busy_entry;
-      busy_port_q  <= grant_match[1].port;
+      busy_port_q  <= grant_match[1][0].port;
     end
   end
 
-  assign repeat_entry = capture && busy_entry_q && grant_valid[1] && grant_match[1].valid
-                     && (grant_match[1].port == busy_port_q)
+  assign repeat_entry = capture && busy_entry_q && grant_valid[1] && grant_match[1][0].valid
+                     && (grant_match[1][0].port == busy_port_q)
                      && (watch_member == 1'b1) && (watch_port == busy_port_q)
                      && (counter_q != '0);
 
@@ -390,6 +408,30 @@ module lx_voq_bank_formal
       merged_entry : cover (busy_entry);
       back_to_back : cover (repeat_entry);
       clamped : cover (|clamp);
+    end
+  end
+
+  // Two grants to one VOQ, and a second grant that shares the refreshed entry
+  // of another output, clamped at the fifth place of member 0.
+  if (GRANTS > 1) begin : g_second_cover
+    logic twin_grant;
+    logic fifth_operation;
+
+    assign twin_grant = capture && grant_valid[0] && grant_match[0][0].valid
+                     && grant_match[0][GRANTS-1].valid
+                     && (grant_match[0][0].port == grant_match[0][GRANTS-1].port)
+                     && (grant_match[0][0].cls == grant_match[0][GRANTS-1].cls);
+    assign fifth_operation = capture && grant_valid[1] && grant_match[1][0].valid
+                          && grant_match[1][GRANTS-1].valid && refresh_accept[1]
+                          && (grant_match[1][0].port != grant_match[1][GRANTS-1].port)
+                          && (member_update[1].refresh.port == grant_match[1][GRANTS-1].port);
+
+    always_comb begin
+      if (rst_n) begin
+        second_grant_merged : cover (twin_grant);
+        second_grant_fifth : cover (fifth_operation);
+        fifth_clamped : cover (clamp[0] && (timebase.cycle == CYCLE_W'(RMW_SLOTS)));
+      end
     end
   end
 

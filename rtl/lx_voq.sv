@@ -52,9 +52,9 @@ module lx_voq
   // ---------------------------------------------------------------------------
   // History stage strobes
   // ---------------------------------------------------------------------------
-  // The capture strobe loads about 170 flops per input, so each group of
-  // STROBE_GROUP inputs has its own copy. The later stages load few enough
-  // flops for one copy each.
+  // The capture strobe loads about 170 flops per input (310 where a slot keeps
+  // two grants), so each group of STROBE_GROUP inputs has its own copy. The
+  // later stages load few enough flops for one copy each.
   logic [STROBE_COPIES-1:0] history_capture_q;
   logic                     history_match_q;
   logic                     history_count_q;

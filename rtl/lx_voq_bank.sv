@@ -143,6 +143,8 @@ module lx_voq_bank
         ops_d[member].twin_valid = (&granted)
                                 && (grant_match[member][GRANTS-1].port == grant_match[member][0].port);
         ops_d[member].twin_class = grant_match[member][GRANTS-1].cls;
+        // The last operation is OP_SECOND wherever a second grant exists, and
+        // this form stays in range in builds of four operations.
         ops_d[member].op[OPERATIONS-1].valid = (&granted) && !ops_d[member].twin_valid;
         ops_d[member].op[OPERATIONS-1].port = grant_match[member][GRANTS-1].port;
         ops_d[member].op[OPERATIONS-1].cls = grant_match[member][GRANTS-1].cls;
