@@ -140,7 +140,7 @@ module lx_voq_chk
 
   a_request_second_within_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (voq_ucm_request_second & ~voq_ucm_request) == '0);
+                   !(|(voq_ucm_request_second & ~voq_ucm_request)));
 
   a_grants_within_count :
   assert property (@(posedge clk) disable iff (!rst_n)

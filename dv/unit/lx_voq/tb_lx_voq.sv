@@ -62,6 +62,11 @@ module tb_lx_voq;
   int clamp_prior       [PORTS];
   int errors;
   int clear_cycles;
+  longint cycle_count;
+  longint clamp_due[$];
+  int clamp_due_input[$];
+  int clamp_cycles_checked;
+  int clamps_fifth;
   int debug_input = -1;
   int checks;
   int refreshes_used;
@@ -110,13 +115,17 @@ module tb_lx_voq;
     for (int i = 0; i < PORTS; i++) begin
       int delta          [PORTS] [CLASSES];
       bit touched        [PORTS];
+      int last_operation [PORTS];
+      int grant_output;
+      int second_output;
       bit refresh_use;
       int distance;
       int refresh_result;
       int operations;
       foreach (delta[o, c]) delta[o][c] = 0;
       foreach (touched[o]) touched[o] = 0;
-      operations = 0;
+      operations   = 0;
+      grant_output = -1;
       if (debug_input == i) begin
         $display(
             "DBG slot %0d in %0d: g v%0d %0d/%0d uv%0d inc0 %0d %0d/%0d +%0d inc1 %0d %0d/%0d +%0d ref %0d %0d/%0d =%0d ack %0d | o2: %0d %0d %0d %0d",
@@ -128,18 +137,28 @@ module tb_lx_voq;
             update[i].ack_tag, count_model[i][2][0], count_model[i][2][1], count_model[i][2][2],
             count_model[i][2][3]);
       end
+      // Operation numbers k: 0 for the grants to the output of the first
+      // present grant, 1 and 2 for the increments, 3 for the refresh used and
+      // 4 for a second grant to another output.
+      second_output = -1;
       for (int g = 0; g < GRANTS; g++) begin
         if (info.valid && in_grant[i].uc[g].valid) begin
-          delta[in_grant[i].uc[g].port][in_grant[i].uc[g].cls] -= 1;
-          touched[in_grant[i].uc[g].port] = 1;
+          int o;
+          o = int'(in_grant[i].uc[g].port);
+          delta[o][in_grant[i].uc[g].cls] -= 1;
+          touched[o] = 1;
+          if (grant_output < 0) grant_output = o;
+          else if (o != grant_output) second_output = o;
           operations++;
         end
       end
+      if (grant_output >= 0) last_operation[grant_output] = 0;
       if (update[i].valid) begin
         for (int k = 0; k < 2; k++) begin
           if (update[i].inc[k].valid) begin
             delta[update[i].inc[k].port][update[i].inc[k].cls] += int'(update[i].inc[k].count);
             touched[update[i].inc[k].port] = 1;
+            last_operation[update[i].inc[k].port] = 1 + k;
             operations++;
           end
         end
@@ -168,10 +187,12 @@ module tb_lx_voq;
           refresh_use = 1;
           refresh_result = int'(update[i].refresh.count) - grants;
           touched[update[i].refresh.port] = 1;
+          last_operation[update[i].refresh.port] = 3;
           refreshes_used++;
           operations++;
         end
       end
+      if (second_output >= 0) last_operation[second_output] = 4;
       for (int o = 0; o < PORTS; o++) begin
         if (touched[o]) begin
           bit clamped;
@@ -195,6 +216,9 @@ module tb_lx_voq;
           if (clamped) begin
             clamp_expected[i]++;
             clamps_total++;
+            clamp_due.push_back(cycle_count + 2 + 2 * last_operation[o] + i % 2);
+            clamp_due_input.push_back(i);
+            if (last_operation[o] == 4) clamps_fifth++;
           end
           operations--;
         end
@@ -298,6 +322,8 @@ module tb_lx_voq;
       stopped_slots = 0;
       model_clear();
       // Events of a slot cut by the reset are not promised, so restart the tally
+      clamp_due.delete();
+      clamp_due_input.delete();
       for (int i = 0; i < PORTS; i++) begin
         drop_expected[i]  = drop_seen[i];
         clamp_expected[i] = clamp_seen[i];
@@ -315,6 +341,32 @@ module tb_lx_voq;
       for (int i = 0; i < PORTS; i++) begin
         drop_seen[i] += int'(voq_event[0][i]);
         clamp_seen[i] += int'(voq_event[1][i]);
+      end
+
+      // VOQ_CLAMP in cycle b(m) + 2 + 2k + (i mod 2)
+      for (int i = 0; i < PORTS; i++) begin
+        if (voq_event[1][i]) begin
+          int found;
+          found = -1;
+          foreach (clamp_due[n]) begin
+            if (found < 0 && clamp_due_input[n] == i && clamp_due[n] == cycle_count) found = n;
+          end
+          if (found < 0) begin
+            fail($sformatf("input %0d VOQ_CLAMP in a cycle that the model does not expect", i));
+          end else begin
+            clamp_due.delete(found);
+            clamp_due_input.delete(found);
+            clamp_cycles_checked++;
+          end
+        end
+      end
+      for (int n = clamp_due.size() - 1; n >= 0; n--) begin
+        if (clamp_due[n] < cycle_count) begin
+          fail($sformatf("input %0d VOQ_CLAMP due in cycle %0d is missing", clamp_due_input[n],
+                         clamp_due[n]));
+          clamp_due.delete(n);
+          clamp_due_input.delete(n);
+        end
       end
 
       if (timebase.running) begin
@@ -483,6 +535,8 @@ module tb_lx_voq;
         timebase.start <= 1'b0;
         timebase.last  <= (cycle + 1 == length - 1);
       end
+
+      cycle_count++;
     end
   end
 
@@ -561,6 +615,7 @@ module tb_lx_voq;
   // ---------------------------------------------------------------------------
   initial begin
     errors = 0;
+    cycle_count = 0;
     void'($value$plusargs("debug=%d", debug_input));
     checks = 0;
     rst_n  = 1'b0;
@@ -590,8 +645,9 @@ module tb_lx_voq;
         PORTS, CLASSES, SLOT_CYCLES, checks, refreshes_used, refreshes_dropped, clamps_total,
         merges_total);
     $display(
-        "lx_voq second grants: %0d to the same VOQ, %0d to the same output, %0d to another output, %0d alone",
-        pairs_same_voq, pairs_same_output, pairs_two_outputs, second_alone);
+        "lx_voq second grants: %0d to the same VOQ, %0d to the same output, %0d to another output, %0d alone, %0d clamp cycles checked, %0d at k = 4",
+        pairs_same_voq, pairs_same_output, pairs_two_outputs, second_alone, clamp_cycles_checked,
+        clamps_fifth);
     if (errors == 0) begin
       $display("1 passed, 0 failed");
     end else begin
