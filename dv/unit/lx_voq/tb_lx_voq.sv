@@ -12,6 +12,7 @@ module tb_lx_voq;
   localparam int PHASES = 2;
   localparam int BANKS = (PORTS + 1) / 2;
   localparam int HOT_OUTPUTS = 3;
+  localparam int GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -24,6 +25,7 @@ module tb_lx_voq;
   lx_match_info_t                        info;
   lx_in_grant_t   [PORTS-1:0]            in_grant;
   voq_row_t       [PORTS-1:0]            request;
+  voq_row_t       [PORTS-1:0]            request_second;
   logic                                  init_busy;
   logic           [      1:0][PORTS-1:0] voq_event;
 
@@ -36,6 +38,7 @@ module tb_lx_voq;
       .merge_all_info    (info),
       .merge_all_in_grant(in_grant),
       .voq_ucm_request   (request),
+      .voq_ucm_request_second(request_second),
       .voq_csr_init_busy (init_busy),
       .voq_csr_event     (voq_event)
   );
@@ -48,9 +51,10 @@ module tb_lx_voq;
   // ---------------------------------------------------------------------------
   int count_model       [PORTS] [PORTS] [CLASSES];
   bit expect_request    [PORTS] [PORTS] [CLASSES];
-  bit history_valid     [  256] [PORTS];
-  int history_output    [  256] [PORTS];
-  int history_class     [  256] [PORTS];
+  bit expect_second     [PORTS] [PORTS] [CLASSES];
+  bit history_valid     [  256] [PORTS] [GRANTS];
+  int history_output    [  256] [PORTS] [GRANTS];
+  int history_class     [  256] [PORTS] [GRANTS];
   int drop_expected     [PORTS];
   int clamp_expected    [PORTS];
   int drop_seen         [PORTS];
@@ -58,17 +62,27 @@ module tb_lx_voq;
   int clamp_prior       [PORTS];
   int errors;
   int clear_cycles;
+  longint cycle_count;
+  longint clamp_due[$];
+  int clamp_due_input[$];
+  int clamp_cycles_checked;
+  int clamps_fifth;
   int debug_input = -1;
   int checks;
   int refreshes_used;
   int refreshes_dropped;
   int clamps_total;
   int merges_total;
+  int pairs_same_voq;
+  int pairs_same_output;
+  int pairs_two_outputs;
+  int second_alone;
 
   function automatic void model_clear();
     foreach (count_model[i, o, c]) count_model[i][o][c] = 0;
     foreach (expect_request[i, o, c]) expect_request[i][o][c] = 0;
-    foreach (history_valid[x, i]) history_valid[x][i] = 0;
+    foreach (expect_second[i, o, c]) expect_second[i][o][c] = 0;
+    foreach (history_valid[x, i, g]) history_valid[x][i][g] = 0;
   endfunction
 
   function automatic void fail(string text);
@@ -76,15 +90,21 @@ module tb_lx_voq;
     if (errors <= 20) $display("ERROR t=%0t slot=%0d: %s", $time, timebase.slot, text);
   endfunction
 
-  // Requests for M(m): counter after slot m - 1 less the grant of M(m - 1)
+  // Requests for M(m): counter after slot m - 1 less the grants of M(m - 1)
   function automatic void model_requests();
     for (int i = 0; i < PORTS; i++) begin
       for (int o = 0; o < PORTS; o++) begin
         for (int c = 0; c < CLASSES; c++) begin
           int granted;
-          granted = (info.valid && in_grant[i].uc[0].valid && (int'(in_grant[i].uc[0].port) == o)
-                     && (int'(in_grant[i].uc[0].cls) == c)) ? 1 : 0;
-          expect_request[i][o][c] = (count_model[i][o][c] - granted) > 0;
+          granted = 0;
+          for (int g = 0; g < GRANTS; g++) begin
+            if (info.valid && in_grant[i].uc[g].valid && (int'(in_grant[i].uc[g].port) == o)
+                && (int'(in_grant[i].uc[g].cls) == c)) begin
+              granted++;
+            end
+          end
+          expect_request[i][o][c] = (count_model[i][o][c] - granted) >= 1;
+          expect_second[i][o][c]  = SPEEDUP_AVAILABLE && ((count_model[i][o][c] - granted) >= 2);
         end
       end
     end
@@ -95,13 +115,17 @@ module tb_lx_voq;
     for (int i = 0; i < PORTS; i++) begin
       int delta          [PORTS] [CLASSES];
       bit touched        [PORTS];
+      int last_operation [PORTS];
+      int grant_output;
+      int second_output;
       bit refresh_use;
       int distance;
       int refresh_result;
       int operations;
       foreach (delta[o, c]) delta[o][c] = 0;
       foreach (touched[o]) touched[o] = 0;
-      operations = 0;
+      operations   = 0;
+      grant_output = -1;
       if (debug_input == i) begin
         $display(
             "DBG slot %0d in %0d: g v%0d %0d/%0d uv%0d inc0 %0d %0d/%0d +%0d inc1 %0d %0d/%0d +%0d ref %0d %0d/%0d =%0d ack %0d | o2: %0d %0d %0d %0d",
@@ -113,16 +137,28 @@ module tb_lx_voq;
             update[i].ack_tag, count_model[i][2][0], count_model[i][2][1], count_model[i][2][2],
             count_model[i][2][3]);
       end
-      if (info.valid && in_grant[i].uc[0].valid) begin
-        delta[in_grant[i].uc[0].port][in_grant[i].uc[0].cls] -= 1;
-        touched[in_grant[i].uc[0].port] = 1;
-        operations++;
+      // Operation numbers k: 0 for the grants to the output of the first
+      // present grant, 1 and 2 for the increments, 3 for the refresh used and
+      // 4 for a second grant to another output.
+      second_output = -1;
+      for (int g = 0; g < GRANTS; g++) begin
+        if (info.valid && in_grant[i].uc[g].valid) begin
+          int o;
+          o = int'(in_grant[i].uc[g].port);
+          delta[o][in_grant[i].uc[g].cls] -= 1;
+          touched[o] = 1;
+          if (grant_output < 0) grant_output = o;
+          else if (o != grant_output) second_output = o;
+          operations++;
+        end
       end
+      if (grant_output >= 0) last_operation[grant_output] = 0;
       if (update[i].valid) begin
         for (int k = 0; k < 2; k++) begin
           if (update[i].inc[k].valid) begin
             delta[update[i].inc[k].port][update[i].inc[k].cls] += int'(update[i].inc[k].count);
             touched[update[i].inc[k].port] = 1;
+            last_operation[update[i].inc[k].port] = 1 + k;
             operations++;
           end
         end
@@ -140,19 +176,23 @@ module tb_lx_voq;
           for (int k = 0; k < distance; k++) begin
             int x;
             x = slot - 1 - k;
-            if (x >= 0 && history_valid[x & 8'hFF][i]
-                && history_output[x & 8'hFF][i] == int'(update[i].refresh.port)
-                && history_class[x & 8'hFF][i] == int'(update[i].refresh.cls)) begin
-              grants++;
+            for (int g = 0; g < GRANTS; g++) begin
+              if (x >= 0 && history_valid[x&8'hFF][i][g]
+                  && history_output[x&8'hFF][i][g] == int'(update[i].refresh.port)
+                  && history_class[x&8'hFF][i][g] == int'(update[i].refresh.cls)) begin
+                grants++;
+              end
             end
           end
           refresh_use = 1;
           refresh_result = int'(update[i].refresh.count) - grants;
           touched[update[i].refresh.port] = 1;
+          last_operation[update[i].refresh.port] = 3;
           refreshes_used++;
           operations++;
         end
       end
+      if (second_output >= 0) last_operation[second_output] = 4;
       for (int o = 0; o < PORTS; o++) begin
         if (touched[o]) begin
           bit clamped;
@@ -176,6 +216,9 @@ module tb_lx_voq;
           if (clamped) begin
             clamp_expected[i]++;
             clamps_total++;
+            clamp_due.push_back(cycle_count + 2 + 2 * last_operation[o] + i % 2);
+            clamp_due_input.push_back(i);
+            if (last_operation[o] == 4) clamps_fifth++;
           end
           operations--;
         end
@@ -187,6 +230,36 @@ module tb_lx_voq;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
+  // Grants go only to requested VOQs, as the matcher's do. The second grant of
+  // a VOQ needs its second request. A grant can still meet a counter that a
+  // refresh has since lowered, which clamps.
+  function automatic void pick_request(int i, int skip_output, int skip_class,
+                                       output int chosen_output, output int chosen_class);
+    int start_output;
+    chosen_output = -1;
+    chosen_class  = -1;
+    start_output  = $urandom_range(0, PORTS - 1);
+    for (int k = 0; k < PORTS && chosen_output < 0; k++) begin
+      int o;
+      o = (start_output + k) % PORTS;
+      for (int c = CLASSES - 1; c >= 0 && chosen_output < 0; c--) begin
+        if (expect_request[i][o][c] && !(o == skip_output && c == skip_class)) begin
+          chosen_output = o;
+          chosen_class  = c;
+        end
+      end
+    end
+  endfunction
+
+  function automatic lx_uc_match_t grant_of(int chosen_output, int chosen_class);
+    lx_uc_match_t match;
+    match.valid = 1'b1;
+    match.port  = port_t'(chosen_output);
+    match.cls   = class_t'(chosen_class);
+    match.first = 1'($urandom);
+    return match;
+  endfunction
+
   function automatic int pick_output();
     if ($urandom_range(0, 3) != 0) return $urandom_range(0, HOT_OUTPUTS - 1);
     return $urandom_range(0, PORTS - 1);
@@ -249,6 +322,8 @@ module tb_lx_voq;
       stopped_slots = 0;
       model_clear();
       // Events of a slot cut by the reset are not promised, so restart the tally
+      clamp_due.delete();
+      clamp_due_input.delete();
       for (int i = 0; i < PORTS; i++) begin
         drop_expected[i]  = drop_seen[i];
         clamp_expected[i] = clamp_seen[i];
@@ -266,6 +341,32 @@ module tb_lx_voq;
       for (int i = 0; i < PORTS; i++) begin
         drop_seen[i] += int'(voq_event[0][i]);
         clamp_seen[i] += int'(voq_event[1][i]);
+      end
+
+      // VOQ_CLAMP in cycle b(m) + 2 + 2k + (i mod 2)
+      for (int i = 0; i < PORTS; i++) begin
+        if (voq_event[1][i]) begin
+          int found;
+          found = -1;
+          foreach (clamp_due[n]) begin
+            if (found < 0 && clamp_due_input[n] == i && clamp_due[n] == cycle_count) found = n;
+          end
+          if (found < 0) begin
+            fail($sformatf("input %0d VOQ_CLAMP in a cycle that the model does not expect", i));
+          end else begin
+            clamp_due.delete(found);
+            clamp_due_input.delete(found);
+            clamp_cycles_checked++;
+          end
+        end
+      end
+      for (int n = clamp_due.size() - 1; n >= 0; n--) begin
+        if (clamp_due[n] < cycle_count) begin
+          fail($sformatf("input %0d VOQ_CLAMP due in cycle %0d is missing", clamp_due_input[n],
+                         clamp_due[n]));
+          clamp_due.delete(n);
+          clamp_due_input.delete(n);
+        end
       end
 
       if (timebase.running) begin
@@ -289,6 +390,17 @@ module tb_lx_voq;
                        c,
                        request[i][o][c],
                        expect_request[i][o][c],
+                       cycle
+                       ));
+                end
+                if (request_second[i][o][c] !== expect_second[i][o][c]) begin
+                  fail($sformatf(
+                       "second request %0d->%0d class %0d is %0b, model %0b at c%0d",
+                       i,
+                       o,
+                       c,
+                       request_second[i][o][c],
+                       expect_second[i][o][c],
                        cycle
                        ));
                 end
@@ -331,36 +443,57 @@ module tb_lx_voq;
           next_grant          = '0;
           for (int i = 0; i < PORTS; i++) begin
             next_grant[i].mc_served = port_vec_t'({$urandom, $urandom});
-            history_valid[slot&8'hFF][i] = 0;
+            for (int g = 0; g < GRANTS; g++) history_valid[slot&8'hFF][i][g] = 0;
             if (next_info.owns_slot && ($urandom_range(0, 9) < 8)) begin
-              int chosen_output;
-              int chosen_class;
-              chosen_output = -1;
-              if ($urandom_range(0, 19) == 0) begin
-                chosen_output = $urandom_range(0, PORTS - 1);
-                chosen_class  = $urandom_range(0, CLASSES - 1);
-              end else begin
-                int start_output;
-                start_output = $urandom_range(0, PORTS - 1);
-                for (int k = 0; k < PORTS && chosen_output < 0; k++) begin
-                  int o;
-                  o = (start_output + k) % PORTS;
-                  for (int c = CLASSES - 1; c >= 0 && chosen_output < 0; c--) begin
-                    if (expect_request[i][o][c]) begin
-                      chosen_output = o;
-                      chosen_class  = c;
+              int first_output;
+              int first_class;
+              int second_output;
+              int second_class;
+              bit second_only;
+              pick_request(i, -1, -1, first_output, first_class);
+              second_output = -1;
+              second_only   = 0;
+              if (GRANTS > 1 && first_output >= 0) begin
+                case ($urandom_range(0, 7))
+                  0, 1, 2: begin
+                    if (expect_second[i][first_output][first_class]) begin
+                      second_output = first_output;
+                      second_class  = first_class;
                     end
                   end
-                end
+                  3: begin
+                    for (int c = CLASSES - 1; c >= 0 && second_output < 0; c--) begin
+                      if (c != first_class && expect_request[i][first_output][c]) begin
+                        second_output = first_output;
+                        second_class  = c;
+                      end
+                    end
+                  end
+                  4, 5: pick_request(i, first_output, first_class, second_output, second_class);
+                  6: second_only = 1;
+                  default: ;
+                endcase
               end
-              if (chosen_output >= 0) begin
-                next_grant[i].uc[0].valid = 1'b1;
-                next_grant[i].uc[0].port = port_t'(chosen_output);
-                next_grant[i].uc[0].cls = class_t'(chosen_class);
-                next_grant[i].uc[0].first = 1'($urandom);
-                history_valid[slot&8'hFF][i] = 1;
-                history_output[slot&8'hFF][i] = chosen_output;
-                history_class[slot&8'hFF][i] = chosen_class;
+              if (second_only) begin
+                next_grant[i].uc[GRANTS-1] = grant_of(first_output, first_class);
+                history_valid[slot&8'hFF][i][GRANTS-1] = 1;
+                history_output[slot&8'hFF][i][GRANTS-1] = first_output;
+                history_class[slot&8'hFF][i][GRANTS-1] = first_class;
+                second_alone++;
+              end else if (first_output >= 0) begin
+                next_grant[i].uc[0] = grant_of(first_output, first_class);
+                history_valid[slot&8'hFF][i][0] = 1;
+                history_output[slot&8'hFF][i][0] = first_output;
+                history_class[slot&8'hFF][i][0] = first_class;
+                if (second_output >= 0) begin
+                  next_grant[i].uc[1] = grant_of(second_output, second_class);
+                  history_valid[slot&8'hFF][i][GRANTS-1] = 1;
+                  history_output[slot&8'hFF][i][GRANTS-1] = second_output;
+                  history_class[slot&8'hFF][i][GRANTS-1] = second_class;
+                  if (second_output != first_output) pairs_two_outputs++;
+                  else if (second_class != first_class) pairs_same_output++;
+                  else pairs_same_voq++;
+                end
               end
             end
           end
@@ -402,6 +535,8 @@ module tb_lx_voq;
         timebase.start <= 1'b0;
         timebase.last  <= (cycle + 1 == length - 1);
       end
+
+      cycle_count++;
     end
   end
 
@@ -480,6 +615,7 @@ module tb_lx_voq;
   // ---------------------------------------------------------------------------
   initial begin
     errors = 0;
+    cycle_count = 0;
     void'($value$plusargs("debug=%d", debug_input));
     checks = 0;
     rst_n  = 1'b0;
@@ -508,6 +644,10 @@ module tb_lx_voq;
         "lx_voq PORTS=%0d CLASSES=%0d S=%0d: %0d request checks, %0d refreshes used, %0d dropped, %0d clamped entries, %0d merged operations",
         PORTS, CLASSES, SLOT_CYCLES, checks, refreshes_used, refreshes_dropped, clamps_total,
         merges_total);
+    $display(
+        "lx_voq second grants: %0d to the same VOQ, %0d to the same output, %0d to another output, %0d alone, %0d clamp cycles checked, %0d at k = 4",
+        pairs_same_voq, pairs_same_output, pairs_two_outputs, second_alone, clamp_cycles_checked,
+        clamps_fifth);
     if (errors == 0) begin
       $display("1 passed, 0 failed");
     end else begin
