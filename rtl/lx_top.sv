@@ -224,15 +224,25 @@ module lx_top
   // ---------------------------------------------------------------------------
   // Crossbar configuration and grant links
   // ---------------------------------------------------------------------------
+  // lx_merge drives sub-slot 0 only, so sub-slot 1 is tied empty
+  lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] merge_xcfg_out_grant;
+  port_vec_t     [SUBSLOTS-1:0]            merge_xcfg_idle;
+
+  assign merge_xcfg_out_grant[0] = merge_all_out_grant;
+  assign merge_xcfg_out_grant[1] = '0;
+  assign merge_xcfg_idle[0]      = merge_all_idle;
+  assign merge_xcfg_idle[1]      = '0;
+
   lx_xcfg u_xcfg (
       .clk                (clk),
       .rst_n              (core_rst_n),
       .slot_all_ahead     (slot_all_ahead),
       .slot_xcfg_prelaunch(slot_xcfg_prelaunch),
       .slot_xcfg_data_slot(slot_xcfg_data_slot),
+      .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .merge_all_info     (merge_all_info),
-      .merge_all_out_grant(merge_all_out_grant),
-      .merge_all_idle     (merge_all_idle),
+      .merge_all_out_grant(merge_xcfg_out_grant),
+      .merge_all_idle     (merge_xcfg_idle),
       .xcfg_select_o      (xcfg_select_o),
       .xcfg_parity_o      (xcfg_parity_o),
       .xcfg_valid_o       (xcfg_valid_o)

@@ -5,23 +5,26 @@
 module lx_xcfg
   import lx_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Only start is read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                                slot_all_ahead,
+    input  lx_timebase_t                                   slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        slot_xcfg_prelaunch,
-    input  slot_t                                       slot_xcfg_data_slot,
-    // Only the valid flag, ownership and data slot of the matching are read.
+    input  logic                                           slot_xcfg_prelaunch,
+    input  slot_t                                          slot_xcfg_data_slot,
+    // Only speedup is read from the configuration, and only the valid flag,
+    // ownership and data slot of the matching. Sub-slot 1 is read only in
+    // builds that have the speedup mode.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t                              merge_all_info,
+    input  lx_cfg_t                                        csr_all_cfg_ahead,
+    input  lx_match_info_t                                 merge_all_info,
+    input  lx_out_grant_t  [SUBSLOTS-1:0][      PORTS-1:0] merge_all_out_grant,
+    input  port_vec_t      [SUBSLOTS-1:0]                  merge_all_idle,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_out_grant_t  [PORTS-1:0]                  merge_all_out_grant,
-    input  port_vec_t                                   merge_all_idle,
-    output logic           [PORTS-1:0][WIRE_PORT_W-1:0] xcfg_select_o,
-    output port_vec_t                                   xcfg_parity_o,
-    output logic                                        xcfg_valid_o
+    output logic           [   PORTS-1:0][WIRE_PORT_W-1:0] xcfg_select_o,
+    output port_vec_t                                      xcfg_parity_o,
+    output logic                                           xcfg_valid_o
 );
 
   // ---------------------------------------------------------------------------
@@ -34,6 +37,8 @@ module lx_xcfg
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUP_W = $clog2(GROUP);
   localparam int unsigned GROUPS = (PORTS + GROUP - 1) / GROUP;
+  localparam int unsigned WORDS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
+  localparam int unsigned HALF_W = $clog2(HALF_SLOT_CYCLES);
 
   typedef logic [SELECT_W-1:0] select_t;
 
@@ -64,16 +69,16 @@ module lx_xcfg
   // ---------------------------------------------------------------------------
   // Matching history by data slot
   // ---------------------------------------------------------------------------
-  logic      [      HISTORY-1:0]            history_valid_q;
-  tag_t      [      HISTORY-1:0]            history_tag_q;
-  link_t     [      HISTORY-1:0][PORTS-1:0] history_link_q;
-  port_vec_t [      HISTORY-1:0]            history_idle_q;
+  logic      [      HISTORY-1:0]                       history_valid_q;
+  tag_t      [      HISTORY-1:0]                       history_tag_q;
+  link_t     [      HISTORY-1:0][WORDS-1:0][PORTS-1:0] history_link_q;
+  port_vec_t [      HISTORY-1:0][WORDS-1:0]            history_idle_q;
 
-  logic                                     capture;
-  logic      [STROBE_COPIES-1:0]            capture_group;
-  logic      [    HISTORY_W-1:0]            capture_index;
-  logic      [    HISTORY_W-1:0]            launch_index;
-  link_t     [        PORTS-1:0]            live_link;
+  logic                                                capture;
+  logic      [STROBE_COPIES-1:0]                       capture_group;
+  logic      [    HISTORY_W-1:0]                       capture_index;
+  logic      [    HISTORY_W-1:0]                       launch_index;
+  link_t     [        WORDS-1:0][PORTS-1:0]            live_link;
 
   // M(m) is final from the cycle after its merge, so b(m + 1) always sees it
   assign capture = capture_group[0];
@@ -82,9 +87,11 @@ module lx_xcfg
   assign launch_index = slot_xcfg_data_slot[HISTORY_W-1:0];
 
   always_comb begin
-    for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
-      live_link[output_port].valid  = merge_all_out_grant[output_port].valid;
-      live_link[output_port].source = merge_all_out_grant[output_port].source;
+    for (int unsigned word = 0; word < WORDS; word++) begin
+      for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
+        live_link[word][output_port].valid  = merge_all_out_grant[word][output_port].valid;
+        live_link[word][output_port].source = merge_all_out_grant[word][output_port].source;
+      end
     end
   end
 
@@ -116,20 +123,82 @@ module lx_xcfg
       if (load[0]) begin
         history_tag_q[entry] <= merge_all_info.data_slot[TAG_W-1:0];
       end
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        if (load[port/STROBE_GROUP]) begin
-          history_link_q[entry][port] <= live_link[port];
-          history_idle_q[entry][port] <= merge_all_idle[port];
+      for (int unsigned word = 0; word < WORDS; word++) begin
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (load[port/STROBE_GROUP]) begin
+            history_link_q[entry][word][port] <= live_link[word][port];
+            history_idle_q[entry][word][port] <= merge_all_idle[word][port];
+          end
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Second word in speedup mode
+  // ---------------------------------------------------------------------------
+  // Word 1 of a data slot goes out HALF_SLOT_CYCLES cycles after word 0, so the
+  // countdown starts at every prelaunch and the data slot found then is kept.
+  // The lead is at most HALF_SLOT_CYCLES - 2 in this mode, so word 1 always
+  // leaves before the next prelaunch and after its entry was captured.
+  logic                 speedup_q;
+  logic                 second_launch;
+  logic                 second_hit_q;
+  logic [HISTORY_W-1:0] second_index_q;
+  logic                 live_hit;
+  logic                 history_hit;
+
+  if (SPEEDUP_AVAILABLE) begin : g_second
+    logic [HALF_W-1:0] half_count_q;
+    logic              second_launch_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        speedup_q <= 1'b0;
+      end else begin
+        speedup_q <= csr_all_cfg_ahead.speedup;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        half_count_q <= '0;
+      end else if (slot_xcfg_prelaunch && speedup_q) begin
+        half_count_q <= HALF_W'(HALF_SLOT_CYCLES - 1);
+      end else if (half_count_q != '0) begin
+        half_count_q <= half_count_q - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_launch_q <= 1'b0;
+      end else begin
+        second_launch_q <= (half_count_q == HALF_W'(1));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_hit_q   <= 1'b0;
+        second_index_q <= '0;
+      end else if (slot_xcfg_prelaunch) begin
+        second_hit_q   <= live_hit | history_hit;
+        second_index_q <= launch_index;
+      end
+    end
+
+    assign second_launch = second_launch_q;
+  end else begin : g_single
+    assign speedup_q      = 1'b0;
+    assign second_launch  = 1'b0;
+    assign second_hit_q   = 1'b0;
+    assign second_index_q = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Word of the data slot being launched
   // ---------------------------------------------------------------------------
-  logic                  live_hit;
-  logic                  history_hit;
   link_t     [PORTS-1:0] word_link;
   port_vec_t             word_idle;
 
@@ -140,13 +209,22 @@ module lx_xcfg
   assign history_hit = history_valid_q[launch_index] &
       (history_tag_q[launch_index] == slot_xcfg_data_slot[TAG_W-1:0]);
 
+  // An empty data slot launches its second word empty as well
   always_comb begin
-    if (live_hit) begin
-      word_link = live_link;
-      word_idle = merge_all_idle;
+    if (second_launch) begin
+      if (second_hit_q) begin
+        word_link = history_link_q[second_index_q][WORDS-1];
+        word_idle = history_idle_q[second_index_q][WORDS-1];
+      end else begin
+        word_link = '0;
+        word_idle = '1;
+      end
+    end else if (live_hit) begin
+      word_link = live_link[0];
+      word_idle = merge_all_idle[0];
     end else if (history_hit) begin
-      word_link = history_link_q[launch_index];
-      word_idle = history_idle_q[launch_index];
+      word_link = history_link_q[launch_index][0];
+      word_idle = history_idle_q[launch_index][0];
     end else begin
       word_link = '0;
       word_idle = '1;
@@ -209,7 +287,7 @@ module lx_xcfg
     if (!rst_n) begin
       select_q <= '0;
       parity_q <= '0;
-    end else if (slot_xcfg_prelaunch) begin
+    end else if (slot_xcfg_prelaunch || second_launch) begin
       select_q <= select_next;
       parity_q <= parity_next;
     end
@@ -219,7 +297,7 @@ module lx_xcfg
     if (!rst_n) begin
       valid_q <= 1'b0;
     end else begin
-      valid_q <= slot_xcfg_prelaunch;
+      valid_q <= slot_xcfg_prelaunch || second_launch;
     end
   end
 
