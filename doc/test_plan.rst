@@ -59,7 +59,8 @@ The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_uc
 The lx_ctx_port testbench drives one sender per port with offsets that fall against the launch
 rule, so that grant messages start late, which no top-level test can make. It checks every word 0
 cycle and every LAUNCH_LATE against a launch model in the testbench, and reads the count back from
-COUNTER[12] of an lx_csr beside the senders.
+COUNTER[12] of an lx_csr beside the senders. It also drives the sub-slot 1 unicast grant and the
+multicast sub-slots of speedup mode, and checks bits 18:0 of every word 2 against them.
 SymbiYosys proves the VOQ bank, the lane buffer, the grant launch and lx_merge at eight ports or
 fewer, and lx_mcsel at four ports (section 5). Expected values come from the reference model or
 from a model in the unit testbench, never from the design.
@@ -1130,11 +1131,11 @@ m36      lx_slot   8_1_10    loaded_q of the environment                        
 =======  ========  ========  ===================================================  ==========
 
 The environments of lx_cred and lx_mcsel run the free slot timebase of section 5. The lx_xcfg
-environment replaces an empty idle vector by input 0 while an output is unmatched, which is the
-rule of section 12.2 of the interface specification. The lx_cred miter assumes the rule of section
-19.3, an invalid matching until the first capture. lx_slot shows its data slot distance only from
-the edge that ends the first running slot, the first that lx_ctx can read, so the lx_slot
-environment compares that output as 0 until then.
+environment replaces an empty idle vector of a sub-slot by input 0 while an output of that sub-slot
+is unmatched, which is the rule of section 12.2 of the interface specification. The lx_cred miter
+assumes the rule of section 19.3, an invalid matching until the first capture. lx_slot shows its
+data slot distance only from the edge that ends the first running slot, the first that lx_ctx can
+read, so the lx_slot environment compares that output as 0 until then.
 
 The results of the last run of the five rows are given in the table below. It was
 ``scripts/mutants.py run --id m06 m16 m25 m28 m36 --jobs 1`` on commit f62dd7f, at low priority

@@ -9,6 +9,7 @@
 //   rule_on_stamp      no_late_launch of lx_ctx_chk
 //   idle_between       idle_between_messages of lx_ctx_port_chk
 //   message_in_order   message_in_order of lx_ctx_port_chk
+//   subslot_in_order   subslot_fields_in_order of lx_ctx_port_chk
 //   no_overwrite       no_overwrite of lx_ctx_port_chk
 // The build strobe is a start strobe decoded from the ahead view, as lx_ctx
 // makes it, and start_exact checks it against the timebase as
@@ -48,6 +49,8 @@ module lx_ctx_port_formal
     logic [COUNTDOWN_W-1:0] age;
     offset_t                offset;
     lx_uc_match_t           uc;
+    lx_uc_match_t           uc_second;
+    logic [SUBSLOTS-1:0]    mc_subslot;
     logic                   restart;
   } launch_t;
 
@@ -212,6 +215,8 @@ module lx_ctx_port_formal
         launch_q[build_entry_q].age <= COUNTDOWN_W'(1);
         launch_q[build_entry_q].offset <= offset;
         launch_q[build_entry_q].uc <= in_grant.uc[0];
+        launch_q[build_entry_q].uc_second <= in_grant.uc[1];
+        launch_q[build_entry_q].mc_subslot <= mc_status.hol_valid ? in_grant.mc_subslot : '0;
         launch_q[build_entry_q].restart <= !live;
       end
     end
@@ -266,6 +271,16 @@ module lx_ctx_port_formal
                         && (gnt_word[GRANT_WORD1_UC_CLASS+:WIRE_CLASS_W]
                             == WIRE_CLASS_W'(current_q.uc.cls)))));
       end
+      if (frame_q == 3'd2) begin
+        subslot_in_order :
+        assert ((gnt_word[GRANT_WORD2_MC_SUBSLOT+:SUBSLOTS] == current_q.mc_subslot)
+                && (gnt_word[GRANT_WORD2_UC_SECOND_VALID] == current_q.uc_second.valid)
+                && (!current_q.uc_second.valid
+                    || ((gnt_word[GRANT_WORD2_UC_SECOND_PORT+:WIRE_PORT_W]
+                         == WIRE_PORT_W'(current_q.uc_second.port))
+                        && (gnt_word[GRANT_WORD2_UC_SECOND_CLASS+:WIRE_CLASS_W]
+                            == WIRE_CLASS_W'(current_q.uc_second.cls)))));
+      end
       if (build) begin
         no_overwrite :
         assert (!u_port.entry_valid_q[build_entry_q] && !launch_q[build_entry_q].pending);
@@ -296,7 +311,13 @@ module lx_ctx_port_formal
                 && (u_port.entry_q[sender_head].uc_valid == current_q.uc.valid)
                 && (!current_q.uc.valid
                     || ((u_port.entry_q[sender_head].uc_port == current_q.uc.port)
-                        && (u_port.entry_q[sender_head].uc_class == current_q.uc.cls))));
+                        && (u_port.entry_q[sender_head].uc_class == current_q.uc.cls)))
+                && (u_port.entry_q[sender_head].mc_subslot == current_q.mc_subslot)
+                && (u_port.entry_q[sender_head].uc_second.valid == current_q.uc_second.valid)
+                && (!current_q.uc_second.valid
+                    || ((u_port.entry_q[sender_head].uc_second.port == current_q.uc_second.port)
+                        && (u_port.entry_q[sender_head].uc_second.cls
+                            == current_q.uc_second.cls))));
       end
     end
   end
@@ -404,7 +425,12 @@ module lx_ctx_port_formal
                 && (u_port.entry_q[entry].uc_valid == launch.uc.valid)
                 && (!launch.uc.valid
                     || ((u_port.entry_q[entry].uc_port == launch.uc.port)
-                        && (u_port.entry_q[entry].uc_class == launch.uc.cls))));
+                        && (u_port.entry_q[entry].uc_class == launch.uc.cls)))
+                && (u_port.entry_q[entry].mc_subslot == launch.mc_subslot)
+                && (u_port.entry_q[entry].uc_second.valid == launch.uc_second.valid)
+                && (!launch.uc_second.valid
+                    || ((u_port.entry_q[entry].uc_second.port == launch.uc_second.port)
+                        && (u_port.entry_q[entry].uc_second.cls == launch.uc_second.cls))));
         if (!free_offset_q) begin
           waiting_not_due : assert (launch.countdown != '0 || (launch_head_q == ENTRY_W'(entry)));
         end

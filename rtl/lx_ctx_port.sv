@@ -41,18 +41,26 @@ module lx_ctx_port
   // Message entry
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic   valid;
+    port_t  port;
+    class_t cls;
+  } unicast_t;
+
+  typedef struct packed {
     logic [STAMP_W-1:0]       stamp;
     logic [REQUEST_SEQ_W-1:0] echo_seq;
     logic                     restart;
     logic                     uc_valid;
     port_t                    uc_port;
     class_t                   uc_class;
+    unicast_t                 uc_second;
     offset_t                  offset;
     logic                     mc_hol;
     logic                     mc_retire;
     class_t                   mc_class;
     logic [MC_SEQ_W-1:0]      mc_hol_seq;
     logic [MC_SEQ_W-1:0]      mc_expected_seq;
+    logic [SUBSLOTS-1:0]      mc_subslot;
     port_vec_t                mc_served;
     port_vec_t                mc_residue;
   } entry_t;
@@ -73,17 +81,23 @@ module lx_ctx_port
     entry_d.echo_seq        = echo_seq;
     entry_d.restart         = ~merge_all_live;
     entry_d.uc_valid        = merge_all_in_grant.uc[0].valid;
+    entry_d.uc_second.valid = merge_all_in_grant.uc[1].valid;
     entry_d.offset          = slot_ctx_offset;
     entry_d.mc_expected_seq = mcib_ctx_status.expected_seq;
     if (merge_all_in_grant.uc[0].valid) begin
       entry_d.uc_port  = merge_all_in_grant.uc[0].port;
       entry_d.uc_class = merge_all_in_grant.uc[0].cls;
     end
+    if (merge_all_in_grant.uc[1].valid) begin
+      entry_d.uc_second.port = merge_all_in_grant.uc[1].port;
+      entry_d.uc_second.cls  = merge_all_in_grant.uc[1].cls;
+    end
     if (mcib_ctx_status.hol_valid) begin
       entry_d.mc_hol     = 1'b1;
       entry_d.mc_retire  = mcib_ctx_status.retire;
       entry_d.mc_class   = mcib_ctx_status.cls;
       entry_d.mc_hol_seq = mcib_ctx_status.hol_seq;
+      entry_d.mc_subslot = merge_all_in_grant.mc_subslot;
       entry_d.mc_served  = merge_all_in_grant.mc_served;
       entry_d.mc_residue = mcib_ctx_status.residue_left;
     end
@@ -233,13 +247,19 @@ module lx_ctx_port
           word_next[GRANT_WORD1_DATA_SLOT_DELAY+:DATA_SLOT_DELAY_W] = ds_delay;
         end
         MULTICAST_INDEX: begin
-          word_next                                        = '0;
-          word_next[GRANT_WORD2_MC_GRANT]                  = |head.mc_served;
-          word_next[GRANT_WORD2_MC_RETIRE]                 = head.mc_retire;
-          word_next[GRANT_WORD2_MC_HOL]                    = head.mc_hol;
-          word_next[GRANT_WORD2_MC_CLASS+:WIRE_CLASS_W]    = WIRE_CLASS_W'(head.mc_class);
-          word_next[GRANT_WORD2_MC_HOL_SEQ+:MC_SEQ_W]      = head.mc_hol_seq;
-          word_next[GRANT_WORD2_MC_EXPECTED_SEQ+:MC_SEQ_W] = head.mc_expected_seq;
+          word_next                                            = '0;
+          word_next[GRANT_WORD2_MC_GRANT]                      = |head.mc_served;
+          word_next[GRANT_WORD2_MC_RETIRE]                     = head.mc_retire;
+          word_next[GRANT_WORD2_MC_HOL]                        = head.mc_hol;
+          word_next[GRANT_WORD2_MC_CLASS+:WIRE_CLASS_W]        = WIRE_CLASS_W'(head.mc_class);
+          word_next[GRANT_WORD2_MC_HOL_SEQ+:MC_SEQ_W]          = head.mc_hol_seq;
+          word_next[GRANT_WORD2_MC_EXPECTED_SEQ+:MC_SEQ_W]     = head.mc_expected_seq;
+
+          // Sub-slot 1 of speedup mode
+          word_next[GRANT_WORD2_UC_SECOND_VALID]               = head.uc_second.valid;
+          word_next[GRANT_WORD2_UC_SECOND_PORT+:WIRE_PORT_W]   = WIRE_PORT_W'(head.uc_second.port);
+          word_next[GRANT_WORD2_UC_SECOND_CLASS+:WIRE_CLASS_W] = WIRE_CLASS_W'(head.uc_second.cls);
+          word_next[GRANT_WORD2_MC_SUBSLOT+:SUBSLOTS]          = head.mc_subslot;
         end
         SERVED_HIGH_INDEX: word_next = wire_bitmap(head.mc_served, 1'b1);
         SERVED_LOW_INDEX: word_next = wire_bitmap(head.mc_served, 1'b0);

@@ -7,27 +7,29 @@ module lx_ctx_port_chk
 #(
     parameter int unsigned ENTRY_W = 2
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            build,
-    input logic         [     ENTRY_W-1:0] build_entry,
-    input offset_t                         slot_ctx_offset,
-    input logic                            merge_all_live,
-    // Only the unicast grant is checked here
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             build,
+    input logic          [     ENTRY_W-1:0] build_entry,
+    input offset_t                          slot_ctx_offset,
+    input logic                             merge_all_live,
+    // Only the unicast grants, the multicast sub-slots and the HOL flag are
+    // checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_in_grant_t                    merge_all_in_grant,
+    input lx_in_grant_t                     merge_all_in_grant,
+    input lx_mc_status_t                    mcib_ctx_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [GRANT_BUFFER-1:0] entry_valid_q,
-    input logic         [GRANT_BUFFER-1:0] entry_stamp_hit,
-    input logic         [GRANT_BUFFER-1:0] entry_due_q,
-    input logic         [     ENTRY_W-1:0] head_q,
-    input logic                            head_pop,
-    input logic                            send_active_q,
-    input logic         [             2:0] send_index_q,
-    input logic                            send_continue,
-    input logic                            send_start,
-    input word_t                           gnt_word_o,
-    input logic                            late_event_q
+    input logic          [GRANT_BUFFER-1:0] entry_valid_q,
+    input logic          [GRANT_BUFFER-1:0] entry_stamp_hit,
+    input logic          [GRANT_BUFFER-1:0] entry_due_q,
+    input logic          [     ENTRY_W-1:0] head_q,
+    input logic                             head_pop,
+    input logic                             send_active_q,
+    input logic          [             2:0] send_index_q,
+    input logic                             send_continue,
+    input logic                             send_start,
+    input word_t                            gnt_word_o,
+    input logic                             late_event_q
 );
 
   // Build to last word, with the largest offset. A start held back by the message before it
@@ -139,12 +141,24 @@ module lx_ctx_port_chk
 
   word2_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_active_q && (send_index_q == 3'd2) |-> (gnt_word_o[GRANT_WORD2_MC_EXPECTED_SEQ-1:0] == '0));
+      send_active_q && (send_index_q == 3'd2) |-> (gnt_word_o[GRANT_WORD2_MC_SUBSLOT-1:0] == '0));
 
   no_mc_fields_without_hol :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_active_q && (send_index_q == 3'd2) && !gnt_word_o[GRANT_WORD2_MC_HOL] |->
-      (gnt_word_o[31:GRANT_WORD2_MC_EXPECTED_SEQ+MC_SEQ_W] == '0));
+      (gnt_word_o[31:GRANT_WORD2_MC_EXPECTED_SEQ+MC_SEQ_W] == '0)
+      && (gnt_word_o[GRANT_WORD2_MC_SUBSLOT+:SUBSLOTS] == '0));
+
+  subslot_needs_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == 3'd2) && !gnt_word_o[GRANT_WORD2_MC_GRANT] |->
+      (gnt_word_o[GRANT_WORD2_MC_SUBSLOT+:SUBSLOTS] == '0));
+
+  no_second_unicast_fields_without_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == 3'd2) && !gnt_word_o[GRANT_WORD2_UC_SECOND_VALID] |->
+      (gnt_word_o[GRANT_WORD2_UC_SECOND_PORT+:WIRE_PORT_W] == '0)
+      && (gnt_word_o[GRANT_WORD2_UC_SECOND_CLASS+:WIRE_CLASS_W] == '0));
 
   no_bitmaps_without_hol :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,8 +192,8 @@ module lx_ctx_port_chk
   // ---------------------------------------------------------------------------
   // Word 0 of an entry is due GRANT_LAUNCH_LATENCY + k cycles after its build.
   // Entries start in build order, each in its due cycle or, where the pin was
-  // still busy in the cycle before, in the first cycle after a free one. Word 1
-  // carries the fields given at the build.
+  // still busy in the cycle before, in the first cycle after a free one. Words 1
+  // and 2 carry the fields given at the build.
   localparam int unsigned COUNTDOWN_W = OFFSET_W + 1;
 
   typedef struct packed {
@@ -195,8 +209,12 @@ module lx_ctx_port_chk
   offset_t                                      launched_offset_q;
   logic     [GRANT_BUFFER-1:0]                  launch_restart_q;
   unicast_t [GRANT_BUFFER-1:0]                  launch_uc_q;
+  unicast_t [GRANT_BUFFER-1:0]                  launch_second_q;
+  logic     [GRANT_BUFFER-1:0][   SUBSLOTS-1:0] launch_subslot_q;
   logic                                         launched_restart_q;
   unicast_t                                     launched_uc_q;
+  unicast_t                                     launched_second_q;
+  logic     [    SUBSLOTS-1:0]                  launched_subslot_q;
   logic     [GRANT_BUFFER-1:0]                  launch_waited_q;
   logic                                         pin_free_q;
   logic                                         launch_due;
@@ -225,8 +243,12 @@ module lx_ctx_port_chk
       launched_offset_q  <= '0;
       launch_restart_q   <= '0;
       launch_uc_q        <= '0;
+      launch_second_q    <= '0;
+      launch_subslot_q   <= '0;
       launched_restart_q <= 1'b0;
       launched_uc_q      <= '0;
+      launched_second_q  <= '0;
+      launched_subslot_q <= '0;
       launch_waited_q    <= '0;
     end else begin
       for (int entry = 0; entry < GRANT_BUFFER; entry++) begin
@@ -244,6 +266,8 @@ module lx_ctx_port_chk
         launched_offset_q               <= launch_offset_q[launch_head_q];
         launched_restart_q              <= launch_restart_q[launch_head_q];
         launched_uc_q                   <= launch_uc_q[launch_head_q];
+        launched_second_q               <= launch_second_q[launch_head_q];
+        launched_subslot_q              <= launch_subslot_q[launch_head_q];
       end
       if (build) begin
         launch_pending_q[build_entry] <= 1'b1;
@@ -257,6 +281,13 @@ module lx_ctx_port_chk
             port: merge_all_in_grant.uc[0].port,
             cls: merge_all_in_grant.uc[0].cls
         };
+        launch_second_q[build_entry] <= '{
+            valid: merge_all_in_grant.uc[1].valid,
+            port: merge_all_in_grant.uc[1].port,
+            cls: merge_all_in_grant.uc[1].cls
+        };
+        launch_subslot_q[build_entry] <= mcib_ctx_status.hol_valid ?
+            merge_all_in_grant.mc_subslot : '0;
       end
     end
   end
@@ -289,6 +320,17 @@ module lx_ctx_port_chk
           || ((gnt_word_o[GRANT_WORD1_UC_PORT+:WIRE_PORT_W] == WIRE_PORT_W'(launched_uc_q.port))
               && (gnt_word_o[GRANT_WORD1_UC_CLASS+:WIRE_CLASS_W] == WIRE_CLASS_W'(launched_uc_q.cls)))));
 
+  subslot_fields_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_active_q && (send_index_q == 3'd2) |->
+      (gnt_word_o[GRANT_WORD2_MC_SUBSLOT+:SUBSLOTS] == launched_subslot_q)
+      && (gnt_word_o[GRANT_WORD2_UC_SECOND_VALID] == launched_second_q.valid)
+      && (!launched_second_q.valid
+          || ((gnt_word_o[GRANT_WORD2_UC_SECOND_PORT+:WIRE_PORT_W]
+               == WIRE_PORT_W'(launched_second_q.port))
+              && (gnt_word_o[GRANT_WORD2_UC_SECOND_CLASS+:WIRE_CLASS_W]
+                  == WIRE_CLASS_W'(launched_second_q.cls)))));
+
 endmodule
 
 bind lx_ctx_port lx_ctx_port_chk #(
@@ -301,6 +343,7 @@ bind lx_ctx_port lx_ctx_port_chk #(
     .slot_ctx_offset   (slot_ctx_offset),
     .merge_all_live    (merge_all_live),
     .merge_all_in_grant(merge_all_in_grant),
+    .mcib_ctx_status   (mcib_ctx_status),
     .entry_valid_q     (entry_valid_q),
     .entry_stamp_hit   (entry_stamp_hit),
     .entry_due_q       (entry_due_q),

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_lx_ctx_port.sv : late grant launches and the LAUNCH_LATE counter
+// tb_lx_ctx_port.sv : late grant launches, sub-slot fields and LAUNCH_LATE
 // =============================================================================
 
 module tb_lx_ctx_port;
@@ -157,34 +157,63 @@ module tb_lx_ctx_port;
     return offset_t'((3 * port + 1) % (OFFSET_MAX + 1));
   endfunction
 
+  // Sub-slot 1 fields as in speedup mode. Port and class of an invalid second
+  // grant are driven nonzero, because the message must clear them.
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       offset[port]                 = planned_offset(port, slot_index);
       in_grant[port]               = '0;
-      in_grant[port].uc[0].valid      = slot_index[0];
-      in_grant[port].uc[0].port       = port_t'((port + slot_index) % PORTS);
+      in_grant[port].uc[0].valid   = slot_index[0];
+      in_grant[port].uc[0].port    = port_t'((port + slot_index) % PORTS);
+      in_grant[port].uc[1].valid   = ((port + slot_index) % 3) != 0;
+      in_grant[port].uc[1].port    = port_t'((3 * port + slot_index + 1) % PORTS);
+      in_grant[port].uc[1].cls     = class_t'((port + slot_index) % CLASSES);
       mc_status[port]              = '0;
       mc_status[port].expected_seq = MC_SEQ_W'(slot_index);
+      mc_status[port].hol_valid    = ((port + 2 * slot_index) % 4) != 0;
+      if (mc_status[port].hol_valid && ((port + slot_index) % 5) != 0) begin
+        in_grant[port].mc_served  = port_vec_t'(1) << ((port + slot_index) % PORTS);
+        in_grant[port].mc_subslot = SUBSLOTS'(1 + (port + slot_index) % 3);
+      end
     end
   end
+
+  // Sub-slot 1 and reserved bits of word 2
+  function automatic logic [31:0] expected_word2(lx_in_grant_t grant, lx_mc_status_t status);
+    logic [31:0] word;
+    word = '0;
+    if (grant.uc[1].valid) begin
+      word[GRANT_WORD2_UC_SECOND_VALID]               = 1'b1;
+      word[GRANT_WORD2_UC_SECOND_PORT+:WIRE_PORT_W]   = WIRE_PORT_W'(grant.uc[1].port);
+      word[GRANT_WORD2_UC_SECOND_CLASS+:WIRE_CLASS_W] = WIRE_CLASS_W'(grant.uc[1].cls);
+    end
+    if (status.hol_valid) begin
+      word[GRANT_WORD2_MC_SUBSLOT+:SUBSLOTS] = grant.mc_subslot;
+    end
+    return word;
+  endfunction
+
+  localparam logic [31:0] WORD2_LOW_MASK = 32'h0007_FFFF;
 
   // ---------------------------------------------------------------------------
   // Launch model
   // ---------------------------------------------------------------------------
   // Word 0 is due GRANT_LAUNCH_LATENCY + k cycles after the build, and no sooner
   // than one message after the previous word 0 of the port.
-  longint expected_start[PORTS] [QUEUE_DEPTH];
-  bit     expected_late [PORTS] [QUEUE_DEPTH];
-  int     queue_head    [PORTS];
-  int     queue_tail    [PORTS];
-  longint last_start    [PORTS];
-  int     frame         [PORTS];
-  int     late_expected;
-  int     late_seen;
-  int     messages_seen;
-  int     builds_seen;
-  int     errors;
-  int     checks;
+  longint        expected_start[PORTS] [QUEUE_DEPTH];
+  bit            expected_late [PORTS] [QUEUE_DEPTH];
+  logic   [31:0] expected_word [PORTS] [QUEUE_DEPTH];
+  logic   [31:0] sending_word  [PORTS];
+  int            queue_head    [PORTS];
+  int            queue_tail    [PORTS];
+  longint        last_start    [PORTS];
+  int            frame         [PORTS];
+  int            late_expected;
+  int            late_seen;
+  int            messages_seen;
+  int            builds_seen;
+  int            errors;
+  int            checks;
 
   function automatic void fail(string text);
     errors++;
@@ -205,6 +234,8 @@ module tb_lx_ctx_port;
         last_start[port] = start;
         expected_start[port][queue_tail[port]%QUEUE_DEPTH] = start;
         expected_late[port][queue_tail[port]%QUEUE_DEPTH] = (start > due);
+        expected_word[port][queue_tail[port]%QUEUE_DEPTH] =
+            expected_word2(in_grant[port], mc_status[port]);
         queue_tail[port]++;
         if (start > due) begin
           late_expected++;
@@ -229,6 +260,7 @@ module tb_lx_ctx_port;
             longint expected;
             expected = expected_start[port][queue_head[port]%QUEUE_DEPTH];
             late_now = expected_late[port][queue_head[port]%QUEUE_DEPTH];
+            sending_word[port] = expected_word[port][queue_head[port]%QUEUE_DEPTH];
             checks++;
             if (expected != now) begin
               fail($sformatf("port %0d: word 0 in cycle %0d, expected %0d", port, now, expected));
@@ -237,6 +269,16 @@ module tb_lx_ctx_port;
           end
         end else if (frame[port] == 0 && gnt_word[port] != IDLE_WORD) begin
           fail($sformatf("port %0d: %08x between messages", port, gnt_word[port]));
+        end else if (frame[port] == 2) begin
+          checks++;
+          if ((gnt_word[port] & WORD2_LOW_MASK) != sending_word[port]) begin
+            fail($sformatf(
+                 "port %0d: word 2 bits 18:0 %05x, expected %05x",
+                 port,
+                 gnt_word[port] & WORD2_LOW_MASK,
+                 sending_word[port]
+                 ));
+          end
         end
         if (queue_head[port] != queue_tail[port]
             && expected_start[port][queue_head[port]%QUEUE_DEPTH] < now) begin
