@@ -224,14 +224,15 @@ module lx_top
   // ---------------------------------------------------------------------------
   // Crossbar configuration and grant links
   // ---------------------------------------------------------------------------
-  // lx_merge drives sub-slot 0 only, so sub-slot 1 is tied empty
+  // lx_merge drives sub-slot 0 only, so sub-slot 1 is tied to an empty
+  // matching, which leaves every input idle
   lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] merge_xcfg_out_grant;
   port_vec_t     [SUBSLOTS-1:0]            merge_xcfg_idle;
 
   assign merge_xcfg_out_grant[0] = merge_all_out_grant;
   assign merge_xcfg_out_grant[1] = '0;
   assign merge_xcfg_idle[0]      = merge_all_idle;
-  assign merge_xcfg_idle[1]      = '0;
+  assign merge_xcfg_idle[1]      = '1;
 
   lx_xcfg u_xcfg (
       .clk                (clk),
