@@ -76,7 +76,7 @@ module lx_top
   port_vec_t                                         mcib_csr_event;
 
   port_vec_t      [            PORTS-1:0]            mcsel_merge_grant;
-  lx_uc_match_t   [            PORTS-1:0]            ucm_merge_match;
+  lx_uc_match_t   [         SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match;
 
   lx_match_info_t                                    merge_all_info;
   lx_in_grant_t   [            PORTS-1:0]            merge_all_in_grant;
@@ -187,17 +187,29 @@ module lx_top
   // ---------------------------------------------------------------------------
   // Unicast matching and merge
   // ---------------------------------------------------------------------------
+  // Sub-slot 1 requests and eligibility
+  // Tied off until lx_voq and lx_cred drive them. lx_ucm reads neither in
+  // normal mode.
+  voq_row_t  [PORTS-1:0] voq_ucm_request_second;
+  port_vec_t             cred_all_out_mask_second;
+
+  assign voq_ucm_request_second   = '0;
+  assign cred_all_out_mask_second = '0;
+
   lx_ucm u_ucm (
-      .clk                  (clk),
-      .rst_n                (core_rst_n),
-      .slot_all_ahead       (slot_all_ahead),
-      .voq_ucm_request      (voq_ucm_request),
-      .cred_ucm_in_mask_next(cred_ucm_in_mask_next),
-      .cred_all_out_mask    (cred_all_out_mask),
-      .merge_all_info       (merge_all_info),
-      .merge_all_in_grant   (merge_all_in_grant),
-      .merge_all_out_grant  (merge_all_out_grant),
-      .ucm_merge_match      (ucm_merge_match)
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .slot_all_ahead          (slot_all_ahead),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+      .voq_ucm_request         (voq_ucm_request),
+      .voq_ucm_request_second  (voq_ucm_request_second),
+      .cred_all_out_mask_second(cred_all_out_mask_second),
+      .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
+      .cred_all_out_mask       (cred_all_out_mask),
+      .merge_all_info          (merge_all_info),
+      .merge_all_in_grant      (merge_all_in_grant),
+      .merge_all_out_grant     (merge_all_out_grant),
+      .ucm_merge_match         (ucm_merge_match)
   );
 
   lx_merge u_merge (
@@ -208,7 +220,7 @@ module lx_top
       .csr_all_cfg_ahead   (csr_all_cfg_ahead),
       .slot_all_delay      (slot_all_delay),
       .csr_merge_rise_ahead(csr_merge_rise_ahead),
-      .ucm_merge_match     (ucm_merge_match),
+      .ucm_merge_match     (ucm_merge_match[0]),
       .mcsel_merge_grant   (mcsel_merge_grant),
       .cred_all_in_mask    (cred_all_in_mask),
       .cred_all_out_mask   (cred_all_out_mask),

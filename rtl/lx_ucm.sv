@@ -5,27 +5,54 @@
 module lx_ucm
   import lx_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // Only running, start and cycle are read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_ahead,
+    input  lx_timebase_t                             slot_all_ahead,
+    // Only the speedup bit is read from the configuration.
+    input  lx_cfg_t                                  csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  voq_row_t       [PORTS-1:0] voq_ucm_request,
-    input  port_vec_t                  cred_ucm_in_mask_next,
-    input  port_vec_t                  cred_all_out_mask,
+    input  voq_row_t       [   PORTS-1:0]            voq_ucm_request,
+    // Both are read in speedup builds only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  voq_row_t       [   PORTS-1:0]            voq_ucm_request_second,
+    input  port_vec_t                                cred_all_out_mask_second,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  port_vec_t                                cred_ucm_in_mask_next,
+    input  port_vec_t                                cred_all_out_mask,
     // Only the valid bit of the info is read, because an empty matching grants nothing.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_match_info_t             merge_all_info,
+    input  lx_match_info_t                           merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_in_grant_t   [PORTS-1:0] merge_all_in_grant,
-    input  lx_out_grant_t  [PORTS-1:0] merge_all_out_grant,
-    output lx_uc_match_t   [PORTS-1:0] ucm_merge_match
+    input  lx_in_grant_t   [   PORTS-1:0]            merge_all_in_grant,
+    input  lx_out_grant_t  [   PORTS-1:0]            merge_all_out_grant,
+    output lx_uc_match_t   [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match
 );
 
   localparam int unsigned LAST_GRANT_CYCLE = 2 * UC_ITERATIONS - 1;
   localparam int unsigned LAST_ACCEPT_CYCLE = 2 * UC_ITERATIONS;
   localparam int unsigned FIRST_ACCEPT_CYCLE = 2;
+
+  // Speedup mode splits the iterations at the last accept of M(m,0)
+  localparam int unsigned RESTART_CYCLE = 2 * UC_ITERATIONS_FIRST;
+  localparam int unsigned SECOND_ACCEPT_CYCLE = RESTART_CYCLE + FIRST_ACCEPT_CYCLE;
+  localparam int unsigned MATCHINGS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
+
+  // ---------------------------------------------------------------------------
+  // Speedup mode copy
+  // ---------------------------------------------------------------------------
+  // The mode changes only while the scheduler is stopped, so the strobes below
+  // may read this copy one cycle ahead of the cycle they serve.
+  logic speedup_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      speedup_q <= 1'b0;
+    end else begin
+      speedup_q <= SPEEDUP_AVAILABLE && csr_all_cfg_ahead.speedup;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage strobes
@@ -36,12 +63,16 @@ module lx_ucm
   logic                     grant_next;
   logic                     accept_next;
   logic                     first_iteration_next;
+  logic                     second_next;
+  logic                     restart_next;
   logic                     pointer_next;
 
   logic                     clear_enable_q;
   logic                     grant_enable_q;
   logic                     accept_enable_q;
   logic                     first_iteration_q;
+  logic                     second_q;
+  logic                     restart_q;
   logic [STROBE_COPIES-1:0] pointer_strobe_q;
   logic [STROBE_COPIES-1:0] pointer_enable;
 
@@ -51,7 +82,12 @@ module lx_ucm
   assign accept_next = slot_all_ahead.running && !slot_all_ahead.cycle[0]
                        && (slot_all_ahead.cycle >= CYCLE_W'(FIRST_ACCEPT_CYCLE))
                        && (slot_all_ahead.cycle <= CYCLE_W'(LAST_ACCEPT_CYCLE));
-  assign first_iteration_next = (slot_all_ahead.cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE));
+  assign first_iteration_next = (slot_all_ahead.cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE))
+                                || (speedup_q
+                                    && (slot_all_ahead.cycle == CYCLE_W'(SECOND_ACCEPT_CYCLE)));
+  assign second_next = speedup_q && (slot_all_ahead.cycle > CYCLE_W'(RESTART_CYCLE));
+  assign restart_next = speedup_q && slot_all_ahead.running
+                        && (slot_all_ahead.cycle == CYCLE_W'(RESTART_CYCLE));
   assign pointer_next = slot_all_ahead.running && slot_all_ahead.start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,11 +96,15 @@ module lx_ucm
       grant_enable_q    <= 1'b0;
       accept_enable_q   <= 1'b0;
       first_iteration_q <= 1'b0;
+      second_q          <= 1'b0;
+      restart_q         <= 1'b0;
     end else begin
       clear_enable_q    <= clear_next;
       grant_enable_q    <= grant_next;
       accept_enable_q   <= accept_next;
       first_iteration_q <= first_iteration_next;
+      second_q          <= second_next;
+      restart_q         <= restart_next;
     end
   end
 
@@ -115,16 +155,27 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   // Iteration state
   // ---------------------------------------------------------------------------
-  lx_uc_match_t [        PORTS-1:0]              match_q;
-  port_vec_t    [        PORTS-1:0]              grant_onehot_q;
-  port_vec_t    [STROBE_COPIES-1:0]              in_matched_q;
+  lx_uc_match_t [    MATCHINGS-1:0][  PORTS-1:0]              match_q;
+  port_vec_t    [        PORTS-1:0]                           grant_onehot_q;
+  port_vec_t    [STROBE_COPIES-1:0]                           in_matched_q;
 
-  port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q;
-  port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q;
+  port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] grant_pointer_q;
+  port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] accept_pointer_q;
+  port_t        [        PORTS-1:0][CLASSES-1:0]              grant_pointer_active;
+  port_t        [        PORTS-1:0][CLASSES-1:0]              accept_pointer_active;
 
-  port_vec_t    [STROBE_COPIES-1:0]              in_free;
-  port_vec_t                                     out_taken;
-  port_vec_t                                     out_free;
+  port_vec_t                                                  accept_pick_valid;
+  port_t        [        PORTS-1:0]                           accept_pick_index;
+  class_t       [        PORTS-1:0]                           accept_pick_class;
+  // The one-hot pick is read in speedup builds only
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_vec_t    [        PORTS-1:0]                           accept_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  voq_row_t     [        PORTS-1:0]                           request_allowed;
+  port_vec_t    [STROBE_COPIES-1:0]                           in_free;
+  port_vec_t    [    MATCHINGS-1:0]                           out_taken;
+  port_vec_t                                                  out_free;
 
   // Free inputs, one copy per group of grant arbiters
   always_comb begin
@@ -135,14 +186,65 @@ module lx_ucm
 
   always_comb begin
     out_taken = '0;
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      for (int output_port = 0; output_port < PORTS; output_port++) begin
-        if (match_q[input_port].valid && (match_q[input_port].port == PORT_W'(output_port))) begin
-          out_taken[output_port] = 1'b1;
+    for (int matching = 0; matching < MATCHINGS; matching++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        for (int output_port = 0; output_port < PORTS; output_port++) begin
+          if (match_q[matching][input_port].valid
+              && (match_q[matching][input_port].port == PORT_W'(output_port))) begin
+            out_taken[matching][output_port] = 1'b1;
+          end
         end
       end
     end
-    out_free = cred_all_out_mask & ~out_taken;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests of M(m,1)
+  // ---------------------------------------------------------------------------
+  // M(m,1) drops the VOQ that M(m,0) granted unless that VOQ holds two cells.
+  // The grant of M(m,0) is kept one-hot per input, so that this mask is one
+  // gate from flops and the grant and accept paths gain only an AND input.
+  // voq_ucm_request_second implies voq_ucm_request, which lx_voq guarantees.
+  if (SPEEDUP_AVAILABLE) begin : g_second_request
+    port_vec_t  [PORTS-1:0] first_granted_q;
+    class_vec_t [PORTS-1:0] first_class_q;
+
+    for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          first_granted_q[input_port] <= '0;
+          first_class_q[input_port]   <= '0;
+        end else if (clear_enable_q) begin
+          first_granted_q[input_port] <= '0;
+          first_class_q[input_port]   <= '0;
+        end else if (speedup_q && accept_enable_q && !second_q
+                     && accept_pick_valid[input_port]) begin
+          first_granted_q[input_port] <= accept_pick_onehot[input_port];
+          first_class_q[input_port]   <= CLASSES'(1) << accept_pick_class[input_port];
+        end
+      end
+
+      always_comb begin
+        for (int output_port = 0; output_port < PORTS; output_port++) begin
+          for (int cls = 0; cls < CLASSES; cls++) begin
+            request_allowed[input_port][output_port][cls] =
+                !(first_granted_q[input_port][output_port] && first_class_q[input_port][cls]
+                  && !voq_ucm_request_second[input_port][output_port][cls]);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (second_q) begin
+        out_free = cred_all_out_mask_second & ~out_taken[1];
+      end else begin
+        out_free = cred_all_out_mask & ~out_taken[0];
+      end
+    end
+  end else begin : g_first_request
+    assign request_allowed = '1;
+    assign out_free        = cred_all_out_mask & ~out_taken[0];
   end
 
   // ---------------------------------------------------------------------------
@@ -164,14 +266,15 @@ module lx_ucm
       for (int cls = 0; cls < CLASSES; cls++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin
           column_request[cls][input_port] = voq_ucm_request[input_port][output_port][cls]
-                                            && in_free[output_port/STROBE_GROUP][input_port];
+                                            && in_free[output_port/STROBE_GROUP][input_port]
+                                            && request_allowed[input_port][output_port][cls];
         end
       end
     end
 
     lx_ucm_arbiter u_arbiter (
         .request    (column_request),
-        .pointer    (grant_pointer_q[output_port]),
+        .pointer    (grant_pointer_active[output_port]),
         .pick_valid (grant_pick_valid[output_port]),
         .pick_index (grant_pick_index[output_port]),
         .pick_onehot(grant_pick_onehot[output_port]),
@@ -191,13 +294,6 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   // Accept arbiters, one per input
   // ---------------------------------------------------------------------------
-  port_vec_t             accept_pick_valid;
-  port_t     [PORTS-1:0] accept_pick_index;
-  class_t    [PORTS-1:0] accept_pick_class;
-  /* verilator lint_off UNUSEDSIGNAL */
-  port_vec_t [PORTS-1:0] accept_pick_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept
     port_vec_t               granted;
     port_vec_t [CLASSES-1:0] row_request;
@@ -211,42 +307,47 @@ module lx_ucm
       for (int cls = 0; cls < CLASSES; cls++) begin
         for (int output_port = 0; output_port < PORTS; output_port++) begin
           row_request[cls][output_port] = voq_ucm_request[input_port][output_port][cls]
-                                          && granted[output_port];
+                                          && granted[output_port]
+                                          && request_allowed[input_port][output_port][cls];
         end
       end
     end
 
     lx_ucm_arbiter u_arbiter (
         .request    (row_request),
-        .pointer    (accept_pointer_q[input_port]),
+        .pointer    (accept_pointer_active[input_port]),
         .pick_valid (accept_pick_valid[input_port]),
         .pick_index (accept_pick_index[input_port]),
         .pick_onehot(accept_pick_onehot[input_port]),
         .pick_class (accept_pick_class[input_port])
     );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        match_q[input_port] <= '0;
-      end else if (clear_enable_q) begin
-        match_q[input_port] <= '0;
-      end else if (accept_enable_q && accept_pick_valid[input_port]) begin
-        match_q[input_port].valid <= 1'b1;
-        match_q[input_port].port  <= accept_pick_index[input_port];
-        match_q[input_port].cls   <= accept_pick_class[input_port];
-        match_q[input_port].first <= first_iteration_q;
+    for (genvar matching = 0; matching < MATCHINGS; matching++) begin : g_match
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          match_q[matching][input_port] <= '0;
+        end else if (clear_enable_q) begin
+          match_q[matching][input_port] <= '0;
+        end else if (accept_enable_q && (second_q == (matching == 1))
+                     && accept_pick_valid[input_port]) begin
+          match_q[matching][input_port].valid <= 1'b1;
+          match_q[matching][input_port].port  <= accept_pick_index[input_port];
+          match_q[matching][input_port].cls   <= accept_pick_class[input_port];
+          match_q[matching][input_port].first <= first_iteration_q;
+        end
       end
     end
   end
 
   // The match valid bits are kept again once per group of grant arbiters, so
-  // that each copy drives one group instead of every grant arbiter.
+  // that each copy drives one group instead of every grant arbiter. They
+  // follow the matching in progress, so M(m,1) starts with every input free.
   for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_matched_copy
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_matched_q[copy] <= '0;
-      end else if (clear_enable_q) begin
+      end else if (clear_enable_q || restart_q) begin
         in_matched_q[copy] <= '0;
       end else if (accept_enable_q) begin
         in_matched_q[copy] <= in_matched_q[copy] | accept_pick_valid;
@@ -254,7 +355,13 @@ module lx_ucm
     end
   end
 
-  assign ucm_merge_match = match_q;
+  assign ucm_merge_match[0] = match_q[0];
+
+  if (SPEEDUP_AVAILABLE) begin : g_second_match
+    assign ucm_merge_match[1] = match_q[1];
+  end else begin : g_no_second_match
+    assign ucm_merge_match[1] = '0;
+  end
 
   // ---------------------------------------------------------------------------
   // Pointer update from the final matching
@@ -263,23 +370,35 @@ module lx_ucm
     return (port == PORT_W'(PORTS - 1)) ? '0 : port + 1'b1;
   endfunction
 
-  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept_pointer
-    lx_uc_match_t final_match;
+  // Next pointer values feed the active copies of speedup builds only
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_t [MATCHINGS-1:0][PORTS-1:0][CLASSES-1:0] grant_pointer_next;
+  port_t [MATCHINGS-1:0][PORTS-1:0][CLASSES-1:0] accept_pointer_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    assign final_match = merge_all_in_grant[input_port].uc[0];
+  // Accept pointers of sub-slot k move with uc[k] of their own input
+  for (genvar matching = 0; matching < MATCHINGS; matching++) begin : g_accept_set
+    for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept_pointer
+      lx_uc_match_t final_match;
 
-    for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
-      logic update;
+      assign final_match = merge_all_in_grant[input_port].uc[matching];
 
-      assign update = pointer_enable[input_port/STROBE_GROUP] && final_match.valid
-                      && final_match.first
-                      && (final_match.cls == CLASS_W'(cls));
+      for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
+        logic update;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          accept_pointer_q[input_port][cls] <= '0;
-        end else if (update) begin
-          accept_pointer_q[input_port][cls] <= next_port(final_match.port);
+        assign update = pointer_enable[input_port/STROBE_GROUP] && final_match.valid
+                        && final_match.first
+                        && (final_match.cls == CLASS_W'(cls));
+        assign accept_pointer_next[matching][input_port][cls] = update ? next_port(
+            final_match.port
+        ) : accept_pointer_q[matching][input_port][cls];
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            accept_pointer_q[matching][input_port][cls] <= '0;
+          end else if (update) begin
+            accept_pointer_q[matching][input_port][cls] <= next_port(final_match.port);
+          end
         end
       end
     end
@@ -302,15 +421,88 @@ module lx_ucm
       assign update = pointer_enable[output_port/STROBE_GROUP] && out_grant.valid
                       && !out_grant.mc && source_valid && source_first
                       && (source_class == CLASS_W'(cls));
+      assign grant_pointer_next[0][output_port][cls] = update ? next_port(
+          out_grant.source
+      ) : grant_pointer_q[0][output_port][cls];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          grant_pointer_q[output_port][cls] <= '0;
+          grant_pointer_q[0][output_port][cls] <= '0;
         end else if (update) begin
-          grant_pointer_q[output_port][cls] <= next_port(out_grant.source);
+          grant_pointer_q[0][output_port][cls] <= next_port(out_grant.source);
         end
       end
     end
+  end
+
+  if (SPEEDUP_AVAILABLE) begin : g_second_pointer
+    // merge_all_out_grant names the sub-slot 0 source only, so the source of
+    // an output in sub-slot 1 is found as the one input whose uc[1] names it.
+    for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_grant_pointer
+      port_vec_t source_hit;
+      port_t     source;
+      class_t    source_class;
+
+      always_comb begin
+        source       = '0;
+        source_class = '0;
+        for (int input_port = 0; input_port < PORTS; input_port++) begin
+          source_hit[input_port] = merge_all_in_grant[input_port].uc[1].valid
+                                   && merge_all_in_grant[input_port].uc[1].first
+                                   && (merge_all_in_grant[input_port].uc[1].port
+                                       == PORT_W'(output_port));
+          if (source_hit[input_port]) begin
+            source       = source | PORT_W'(input_port);
+            source_class = source_class | merge_all_in_grant[input_port].uc[1].cls;
+          end
+        end
+      end
+
+      for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
+        logic update;
+
+        assign update = pointer_enable[output_port/STROBE_GROUP] && (|source_hit)
+                        && (source_class == CLASS_W'(cls));
+        assign grant_pointer_next[1][output_port][cls] = update ? next_port(
+            source
+        ) : grant_pointer_q[1][output_port][cls];
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            grant_pointer_q[1][output_port][cls] <= '0;
+          end else if (update) begin
+            grant_pointer_q[1][output_port][cls] <= next_port(source);
+          end
+        end
+      end
+    end
+
+    // Active pointer copies
+    // The arbiters read one copy, loaded with set 0 at b(m) and with set 1
+    // when M(m,1) starts, to keep a set select off the arbiter paths.
+    port_t [PORTS-1:0][CLASSES-1:0] grant_pointer_active_q;
+    port_t [PORTS-1:0][CLASSES-1:0] accept_pointer_active_q;
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_active
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grant_pointer_active_q[port]  <= '0;
+          accept_pointer_active_q[port] <= '0;
+        end else if (pointer_strobe_q[port/STROBE_GROUP]) begin
+          grant_pointer_active_q[port]  <= grant_pointer_next[0][port];
+          accept_pointer_active_q[port] <= accept_pointer_next[0][port];
+        end else if (restart_q) begin
+          grant_pointer_active_q[port]  <= grant_pointer_q[1][port];
+          accept_pointer_active_q[port] <= accept_pointer_q[1][port];
+        end
+      end
+    end
+
+    assign grant_pointer_active  = grant_pointer_active_q;
+    assign accept_pointer_active = accept_pointer_active_q;
+  end else begin : g_one_pointer_set
+    assign grant_pointer_active  = grant_pointer_q[0];
+    assign accept_pointer_active = accept_pointer_q[0];
   end
 
 endmodule

@@ -4,30 +4,45 @@
 
 module lx_ucm_chk
   import lx_pkg::*;
-(
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input lx_timebase_t                                  slot_all_ahead,
-    input voq_row_t     [        PORTS-1:0]              voq_ucm_request,
-    input port_vec_t                                     cred_ucm_in_mask_next,
-    input port_vec_t                                     cred_all_out_mask,
-    input lx_uc_match_t [        PORTS-1:0]              ucm_merge_match,
-    input port_t        [        PORTS-1:0][CLASSES-1:0] grant_pointer_q,
-    input port_t        [        PORTS-1:0][CLASSES-1:0] accept_pointer_q,
-    input port_vec_t    [        PORTS-1:0]              grant_onehot_q,
-    input port_vec_t    [STROBE_COPIES-1:0]              in_matched_q,
-    input port_vec_t    [STROBE_COPIES-1:0]              in_mask_q,
-    input logic         [STROBE_COPIES-1:0]              capture_q,
-    input logic                                          clear_enable_q,
-    input logic                                          grant_enable_q,
-    input logic                                          accept_enable_q,
-    input logic                                          first_iteration_q,
-    input logic         [STROBE_COPIES-1:0]              pointer_strobe_q
+#(
+    localparam int unsigned MATCHINGS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input lx_timebase_t                                               slot_all_ahead,
+    // Only the speedup bit is read from the configuration.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_cfg_t                                                    csr_all_cfg_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input voq_row_t     [        PORTS-1:0]                           voq_ucm_request,
+    input voq_row_t     [        PORTS-1:0]                           voq_ucm_request_second,
+    input port_vec_t                                                  cred_ucm_in_mask_next,
+    input port_vec_t                                                  cred_all_out_mask,
+    input port_vec_t                                                  cred_all_out_mask_second,
+    input lx_uc_match_t [     SUBSLOTS-1:0][  PORTS-1:0]              ucm_merge_match,
+    input port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] grant_pointer_q,
+    input port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] accept_pointer_q,
+    input port_t        [        PORTS-1:0][CLASSES-1:0]              grant_pointer_active,
+    input port_t        [        PORTS-1:0][CLASSES-1:0]              accept_pointer_active,
+    input port_vec_t    [        PORTS-1:0]                           grant_onehot_q,
+    input port_vec_t    [STROBE_COPIES-1:0]                           in_matched_q,
+    input port_vec_t    [STROBE_COPIES-1:0]                           in_mask_q,
+    input logic         [STROBE_COPIES-1:0]                           capture_q,
+    input logic                                                       speedup_q,
+    input logic                                                       clear_enable_q,
+    input logic                                                       grant_enable_q,
+    input logic                                                       accept_enable_q,
+    input logic                                                       first_iteration_q,
+    input logic                                                       second_q,
+    input logic                                                       restart_q,
+    input logic         [STROBE_COPIES-1:0]                           pointer_strobe_q
 );
 
   localparam int unsigned LAST_GRANT_CYCLE = 2 * UC_ITERATIONS - 1;
   localparam int unsigned LAST_ACCEPT_CYCLE = 2 * UC_ITERATIONS;
   localparam int unsigned FIRST_ACCEPT_CYCLE = 2;
+  localparam int unsigned RESTART_CYCLE = 2 * UC_ITERATIONS_FIRST;
+  localparam int unsigned SECOND_ACCEPT_CYCLE = RESTART_CYCLE + FIRST_ACCEPT_CYCLE;
 
   // ---------------------------------------------------------------------------
   // Timebase of this cycle
@@ -56,6 +71,33 @@ module lx_ucm_chk
   assign merge_cycle = running && (cycle == CYCLE_W'(MERGE_CYCLE));
 
   // ---------------------------------------------------------------------------
+  // Mode
+  // ---------------------------------------------------------------------------
+  // The strobes of this cycle were formed from the mode of the previous one.
+  logic speedup_expected_q;
+  logic strobe_mode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      speedup_expected_q <= 1'b0;
+      strobe_mode_q      <= 1'b0;
+    end else begin
+      speedup_expected_q <= SPEEDUP_AVAILABLE && csr_all_cfg_ahead.speedup;
+      strobe_mode_q      <= speedup_q;
+    end
+  end
+
+  a_speedup_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) speedup_q == speedup_expected_q);
+
+  a_speedup_held :
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+      running
+  ) |-> $stable(
+      speedup_q
+  ));
+
+  // ---------------------------------------------------------------------------
   // Input mask
   // ---------------------------------------------------------------------------
   // The checker keeps its own register of the mask, loaded like the mask of
@@ -81,89 +123,168 @@ module lx_ucm_chk
     assert property (@(posedge clk) disable iff (!rst_n) in_mask_q[copy] == in_mask_expected_q);
   end
 
+  // The second-request flag of a VOQ implies its request flag
+  a_second_request_subset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && (cycle != '0) |-> (voq_ucm_request_second & ~voq_ucm_request) == '0);
+
   // ---------------------------------------------------------------------------
-  // Match bookkeeping
+  // Requests and eligible outputs of each matching
   // ---------------------------------------------------------------------------
-  port_vec_t output_used;
-  logic      output_twice;
-  port_vec_t pair_requested;
-  port_vec_t pair_eligible;
-  port_vec_t pair_top_class;
-  logic      pointer_range_error;
+  voq_row_t  [SUBSLOTS-1:0][PORTS-1:0] subslot_request;
+  port_vec_t [SUBSLOTS-1:0]            subslot_out_mask;
+
+  always_comb begin
+    subslot_out_mask[0] = cred_all_out_mask;
+    subslot_out_mask[1] = cred_all_out_mask_second;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          logic first_granted;
+          first_granted = ucm_merge_match[0][input_port].valid
+                          && (ucm_merge_match[0][input_port].port == PORT_W'(output_port))
+                          && (ucm_merge_match[0][input_port].cls == CLASS_W'(cls));
+          subslot_request[0][input_port][output_port][cls] =
+              voq_ucm_request[input_port][output_port][cls];
+          subslot_request[1][input_port][output_port][cls] =
+              voq_ucm_request_second[input_port][output_port][cls]
+              || (voq_ucm_request[input_port][output_port][cls] && !first_granted);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Match bookkeeping per sub-slot
+  // ---------------------------------------------------------------------------
+  port_vec_t [SUBSLOTS-1:0] output_used;
+  logic      [SUBSLOTS-1:0] output_twice;
+  port_vec_t [SUBSLOTS-1:0] pair_requested;
+  port_vec_t [SUBSLOTS-1:0] pair_eligible;
+  port_vec_t [SUBSLOTS-1:0] pair_top_class;
+  port_vec_t                single_cell_twice;
+  port_vec_t [SUBSLOTS-1:0] match_valid;
+  logic                     pointer_range_error;
 
   always_comb begin
     output_used  = '0;
-    output_twice = 1'b0;
+    output_twice = '0;
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        port_t      match_port;
+        class_t     match_class;
+        class_vec_t pair_request;
+        match_port   = ucm_merge_match[subslot][input_port].port;
+        match_class  = ucm_merge_match[subslot][input_port].cls;
+        pair_request = '0;
+        for (int output_port = 0; output_port < PORTS; output_port++) begin
+          if (match_port == PORT_W'(output_port)) begin
+            pair_request = subslot_request[subslot][input_port][output_port];
+          end
+        end
+
+        match_valid[subslot][input_port] = ucm_merge_match[subslot][input_port].valid;
+        pair_requested[subslot][input_port] = pair_request[match_class];
+        pair_top_class[subslot][input_port] = 1'b1;
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          if ((CLASS_W'(cls) > match_class) && pair_request[cls]) begin
+            pair_top_class[subslot][input_port] = 1'b0;
+          end
+        end
+        pair_eligible[subslot][input_port] = in_mask_expected_q[input_port]
+                                             && (32'(match_port) < PORTS)
+                                             && subslot_out_mask[subslot][match_port];
+
+        if (ucm_merge_match[subslot][input_port].valid && (32'(match_port) < PORTS)) begin
+          if (output_used[subslot][match_port]) begin
+            output_twice[subslot] = 1'b1;
+          end
+          output_used[subslot][match_port] = 1'b1;
+        end
+      end
+    end
+
     for (int input_port = 0; input_port < PORTS; input_port++) begin
-      port_t      match_port;
-      class_t     match_class;
-      class_vec_t pair_request;
-      match_port   = ucm_merge_match[input_port].port;
-      match_class  = ucm_merge_match[input_port].cls;
-      pair_request = '0;
+      port_t  match_port;
+      class_t match_class;
+      logic   two_cells;
+      match_port  = ucm_merge_match[1][input_port].port;
+      match_class = ucm_merge_match[1][input_port].cls;
+      two_cells   = 1'b0;
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         if (match_port == PORT_W'(output_port)) begin
-          pair_request = voq_ucm_request[input_port][output_port];
+          two_cells = voq_ucm_request_second[input_port][output_port][match_class];
         end
       end
-
-      pair_requested[input_port] = pair_request[match_class];
-      pair_top_class[input_port] = 1'b1;
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        if ((CLASS_W'(cls) > match_class) && pair_request[cls]) begin
-          pair_top_class[input_port] = 1'b0;
-        end
-      end
-      pair_eligible[input_port] = in_mask_expected_q[input_port]
-                                  && (32'(match_port) < PORTS)
-                                  && cred_all_out_mask[match_port];
-
-      if (ucm_merge_match[input_port].valid && (32'(match_port) < PORTS)) begin
-        if (output_used[match_port]) begin
-          output_twice = 1'b1;
-        end
-        output_used[match_port] = 1'b1;
-      end
+      single_cell_twice[input_port] = ucm_merge_match[0][input_port].valid
+                                      && ucm_merge_match[1][input_port].valid
+                                      && (ucm_merge_match[0][input_port].port == match_port)
+                                      && (ucm_merge_match[0][input_port].cls == match_class)
+                                      && !two_cells;
     end
 
     pointer_range_error = 1'b0;
-    for (int port = 0; port < PORTS; port++) begin
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        if ((32'(grant_pointer_q[port][cls]) >= PORTS)
-            || (32'(accept_pointer_q[port][cls]) >= PORTS)) begin
-          pointer_range_error = 1'b1;
+    for (int matching = 0; matching < MATCHINGS; matching++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          if ((32'(grant_pointer_q[matching][port][cls]) >= PORTS)
+              || (32'(accept_pointer_q[matching][port][cls]) >= PORTS)) begin
+            pointer_range_error = 1'b1;
+          end
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Matched pairs
+  // Matched pairs per sub-slot
   // ---------------------------------------------------------------------------
-  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
-    a_pair_requested :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle && ucm_merge_match[input_port].valid |-> pair_requested[input_port]);
+  // Each input holds one pair per sub-slot, so one output per input and
+  // sub-slot needs no check of its own.
+  for (genvar subslot = 0; subslot < SUBSLOTS; subslot++) begin : g_subslot
+    for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
+      a_pair_requested :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_cycle && match_valid[subslot][input_port]
+          |-> pair_requested[subslot][input_port]);
 
-    a_pair_top_class :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle && ucm_merge_match[input_port].valid |-> pair_top_class[input_port]);
+      // No grant goes below a class that the input still requests there
+      a_pair_top_class :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_cycle && match_valid[subslot][input_port]
+          |-> pair_top_class[subslot][input_port]);
 
-    a_pair_eligible :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle && ucm_merge_match[input_port].valid |-> pair_eligible[input_port]);
+      a_pair_eligible :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_cycle && match_valid[subslot][input_port]
+          |-> pair_eligible[subslot][input_port]);
 
-    a_match_class_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ucm_merge_match[input_port].valid |-> 32'(ucm_merge_match[input_port].cls) < CLASSES);
+      a_match_class_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          match_valid[subslot][input_port]
+          |-> 32'(ucm_merge_match[subslot][input_port].cls) < CLASSES);
+    end
+
+    a_output_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !output_twice[subslot]);
   end
 
-  // ---------------------------------------------------------------------------
-  // Exclusive outputs and pointer range
-  // ---------------------------------------------------------------------------
-  a_output_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !output_twice);
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_single_cell
+    a_single_cell_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle |-> !single_cell_twice[input_port]);
+  end
 
+  a_second_empty_in_normal_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !speedup_q && !strobe_mode_q |-> ucm_merge_match[1] == '0);
+
+  a_held_through_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> $stable(ucm_merge_match));
+
+  // ---------------------------------------------------------------------------
+  // Pointers and one-hot grants
+  // ---------------------------------------------------------------------------
   a_pointer_range :
   assert property (@(posedge clk) disable iff (!rst_n) !pointer_range_error);
 
@@ -172,17 +293,45 @@ module lx_ucm_chk
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_onehot_q[output_port]));
   end
 
-  port_vec_t match_valid;
+  // The arbiters read set 1 from the start of M(m,1) to the next pointer update
+  logic pointer_second_q;
 
-  always_comb begin
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      match_valid[input_port] = ucm_merge_match[input_port].valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_second_q <= 1'b0;
+    end else if (pointer_strobe_q[0]) begin
+      pointer_second_q <= 1'b0;
+    end else if (restart_q) begin
+      pointer_second_q <= 1'b1;
+    end
+  end
+
+  a_pointer_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pointer_second_q ? (grant_pointer_active == grant_pointer_q[MATCHINGS-1])
+                         && (accept_pointer_active == accept_pointer_q[MATCHINGS-1])
+                       : (grant_pointer_active == grant_pointer_q[0])
+                         && (accept_pointer_active == accept_pointer_q[0]));
+
+  // ---------------------------------------------------------------------------
+  // Matched copies follow the matching in progress
+  // ---------------------------------------------------------------------------
+  logic matched_second_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      matched_second_q <= 1'b0;
+    end else if (clear_enable_q) begin
+      matched_second_q <= 1'b0;
+    end else if (restart_q) begin
+      matched_second_q <= 1'b1;
     end
   end
 
   for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_matched_copy
     a_matched_copy :
-    assert property (@(posedge clk) disable iff (!rst_n) in_matched_q[copy] == match_valid);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_matched_q[copy] == (matched_second_q ? match_valid[1] : match_valid[0]));
   end
 
   a_idle_when_stopped :
@@ -210,7 +359,16 @@ module lx_ucm_chk
 
   a_first_iteration :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_iteration_q == (cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE)));
+      first_iteration_q == ((cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE))
+                            || (strobe_mode_q && (cycle == CYCLE_W'(SECOND_ACCEPT_CYCLE)))));
+
+  a_second_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_q == (strobe_mode_q && (cycle > CYCLE_W'(RESTART_CYCLE))));
+
+  a_restart_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_q == (strobe_mode_q && running && (cycle == CYCLE_W'(RESTART_CYCLE))));
 
   a_pointer_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,22 +377,30 @@ module lx_ucm_chk
 endmodule
 
 bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .slot_all_ahead       (slot_all_ahead),
-    .voq_ucm_request      (voq_ucm_request),
-    .cred_ucm_in_mask_next(cred_ucm_in_mask_next),
-    .cred_all_out_mask    (cred_all_out_mask),
-    .ucm_merge_match      (ucm_merge_match),
-    .grant_pointer_q      (grant_pointer_q),
-    .accept_pointer_q     (accept_pointer_q),
-    .grant_onehot_q       (grant_onehot_q),
-    .in_matched_q         (in_matched_q),
-    .in_mask_q            (in_mask_q),
-    .capture_q            (capture_q),
-    .clear_enable_q       (clear_enable_q),
-    .grant_enable_q       (grant_enable_q),
-    .accept_enable_q      (accept_enable_q),
-    .first_iteration_q    (first_iteration_q),
-    .pointer_strobe_q     (pointer_strobe_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .slot_all_ahead          (slot_all_ahead),
+    .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+    .voq_ucm_request         (voq_ucm_request),
+    .voq_ucm_request_second  (voq_ucm_request_second),
+    .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
+    .cred_all_out_mask       (cred_all_out_mask),
+    .cred_all_out_mask_second(cred_all_out_mask_second),
+    .ucm_merge_match         (ucm_merge_match),
+    .grant_pointer_q         (grant_pointer_q),
+    .accept_pointer_q        (accept_pointer_q),
+    .grant_pointer_active    (grant_pointer_active),
+    .accept_pointer_active   (accept_pointer_active),
+    .grant_onehot_q          (grant_onehot_q),
+    .in_matched_q            (in_matched_q),
+    .in_mask_q               (in_mask_q),
+    .capture_q               (capture_q),
+    .speedup_q               (speedup_q),
+    .clear_enable_q          (clear_enable_q),
+    .grant_enable_q          (grant_enable_q),
+    .accept_enable_q         (accept_enable_q),
+    .first_iteration_q       (first_iteration_q),
+    .second_q                (second_q),
+    .restart_q               (restart_q),
+    .pointer_strobe_q        (pointer_strobe_q)
 );

@@ -10,7 +10,7 @@ SEED      ?= 1
 SLOTS     ?= 2000
 
 # PORTS CLASSES SLOT_CYCLES, with the 64-port build in make -C dv test-long
-CONFIGS ?= 8_1_10 8_4_16 24_1_13 24_4_11
+CONFIGS ?= 8_1_10 8_4_16 16_4_12 24_1_13 24_4_11
 
 SOURCES := $(RTL_DIR)/lx_pkg.sv \
 	       $(RTL_DIR)/lx_stage_strobe.sv \

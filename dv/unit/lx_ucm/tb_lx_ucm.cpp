@@ -32,7 +32,10 @@ constexpr int kPorts = LX_PORTS;
 constexpr int kClasses = LX_CLASSES;
 constexpr int kSlotCycles = LX_SLOT_CYCLES;
 constexpr int kIterations = (kSlotCycles - 3) / 2;
+constexpr int kFirstIterations = (kIterations + 1) / 2;
 constexpr int kMergeCycle = kSlotCycles - 2;
+constexpr bool kSpeedupAvailable = kSlotCycles >= 12;
+constexpr int kSubslots = 2;
 
 constexpr int bits_for(int count) {
   int width = 0;
@@ -43,8 +46,23 @@ constexpr int bits_for(int count) {
 constexpr int kPortW = bits_for(kPorts);
 constexpr int kClassW = bits_for(kClasses);
 constexpr int kMatchW = 1 + kPortW + kClassW + 1;
-constexpr int kInGrantW = kPorts + kMatchW;
 constexpr int kOutGrantW = 1 + 1 + kPortW;
+
+// lx_in_grant_t from the least significant end: uc[0], uc[1], mc_subslot, mc_served
+constexpr int kInGrantMcSubslot = kSubslots * kMatchW;
+constexpr int kInGrantMcServed = kInGrantMcSubslot + kSubslots;
+constexpr int kInGrantW = kInGrantMcServed + kPorts;
+
+// lx_cfg_t from the least significant end: launch_offset, out_enable,
+// in_enable, 21 bits of slot ratio and weights, mc_j, 21 bits of lead, delay
+// and sync fields, then speedup and enable
+constexpr int kCfgSpeedup = 8 * kPorts + 21 + 7 + 21;
+constexpr int kCfgW = kCfgSpeedup + 2;
+
+template <typename T>
+constexpr int words_of() {
+  return static_cast<int>((sizeof(T) + 3) / 4);
+}
 
 // ---- Reference matcher -----------------------------------------------------------
 struct Pair {
@@ -54,21 +72,25 @@ struct Pair {
   bool first = false;
 };
 
+using Matrix = std::vector<std::vector<uint8_t>>;
+using Pairs = std::vector<Pair>;
+
 struct Reference {
-  std::vector<std::vector<int>> grant_pointer;   // [output][class]
-  std::vector<std::vector<int>> accept_pointer;  // [input][class]
+  // One pointer set per sub-slot, [set][output or input][class]
+  std::vector<std::vector<std::vector<int>>> grant_pointer;
+  std::vector<std::vector<std::vector<int>>> accept_pointer;
 
   Reference() { reset(); }
 
   void reset() {
-    grant_pointer.assign(kPorts, std::vector<int>(kClasses, 0));
-    accept_pointer.assign(kPorts, std::vector<int>(kClasses, 0));
+    const std::vector<std::vector<int>> zero(kPorts, std::vector<int>(kClasses, 0));
+    grant_pointer.assign(kSubslots, zero);
+    accept_pointer.assign(kSubslots, zero);
   }
 
   // request[i][o] holds one bit per class
-  std::vector<Pair> match(const std::vector<std::vector<uint8_t>>& request,
-                          const std::vector<bool>& in_eligible,
-                          const std::vector<bool>& out_eligible) const {
+  Pairs match(const Matrix& request, const std::vector<bool>& in_eligible,
+              const std::vector<bool>& out_eligible, int set, int iterations) const {
     std::vector<Pair> result(kPorts);
     std::vector<bool> out_matched(kPorts, false);
 
@@ -86,7 +108,7 @@ struct Reference {
       }
     }
 
-    for (int iteration = 1; iteration <= kIterations; iteration++) {
+    for (int iteration = 1; iteration <= iterations; iteration++) {
       // Grant: per output, the highest class, then round robin from g[o][c]
       std::vector<int> granted_input(kPorts, -1);
       for (int o = 0; o < kPorts; o++) {
@@ -97,7 +119,7 @@ struct Reference {
         }
         if (best < 0) continue;
         for (int step = 0; step < kPorts; step++) {
-          const int i = (grant_pointer[o][best] + step) % kPorts;
+          const int i = (grant_pointer[set][o][best] + step) % kPorts;
           if (!result[i].valid && top[i][o] == best) {
             granted_input[o] = i;
             break;
@@ -114,7 +136,7 @@ struct Reference {
         }
         if (best < 0) continue;
         for (int step = 0; step < kPorts; step++) {
-          const int o = (accept_pointer[i][best] + step) % kPorts;
+          const int o = (accept_pointer[set][i][best] + step) % kPorts;
           if (granted_input[o] == i && top[i][o] == best) {
             result[i] = Pair{true, o, best, iteration == 1};
             out_matched[o] = true;
@@ -126,47 +148,91 @@ struct Reference {
     return result;
   }
 
-  // Only first-iteration pairs of the final matching move pointers
-  void update(const std::vector<Pair>& final_pairs) {
+  // M(m,1) requests every VOQ with two cells and every other VOQ that M(m,0) left alone
+  static Matrix second_request(const Matrix& request, const Matrix& second, const Pairs& first) {
+    Matrix result(kPorts, std::vector<uint8_t>(kPorts, 0));
     for (int i = 0; i < kPorts; i++) {
-      const Pair& pair = final_pairs[i];
-      if (!pair.valid || !pair.first) continue;
-      grant_pointer[pair.port][pair.cls] = (i + 1) % kPorts;
-      accept_pointer[i][pair.cls] = (pair.port + 1) % kPorts;
+      for (int o = 0; o < kPorts; o++) {
+        uint8_t taken = 0;
+        if (first[i].valid && first[i].port == o) taken = static_cast<uint8_t>(1u << first[i].cls);
+        result[i][o] = static_cast<uint8_t>(second[i][o] | (request[i][o] & ~taken));
+      }
+    }
+    return result;
+  }
+
+  // Normal mode runs every iteration as M(m,0) and leaves M(m,1) empty
+  std::vector<Pairs> slot(bool speedup, const Matrix& request, const Matrix& second,
+                          const std::vector<bool>& in_eligible,
+                          const std::vector<bool>& out_eligible,
+                          const std::vector<bool>& out_eligible_second) const {
+    std::vector<Pairs> result(kSubslots, Pairs(kPorts));
+    if (!speedup) {
+      result[0] = match(request, in_eligible, out_eligible, 0, kIterations);
+      return result;
+    }
+    result[0] = match(request, in_eligible, out_eligible, 0, kFirstIterations);
+    result[1] = match(second_request(request, second, result[0]), in_eligible,
+                      out_eligible_second, 1, kIterations - kFirstIterations);
+    return result;
+  }
+
+  // Only first-iteration pairs of the final matching move the set of their sub-slot
+  void update(const std::vector<Pairs>& final_pairs) {
+    for (int set = 0; set < kSubslots; set++) {
+      for (int i = 0; i < kPorts; i++) {
+        const Pair& pair = final_pairs[set][i];
+        if (!pair.valid || !pair.first) continue;
+        grant_pointer[set][pair.port][pair.cls] = (i + 1) % kPorts;
+        accept_pointer[set][i][pair.cls] = (pair.port + 1) % kPorts;
+      }
     }
   }
 };
 
 // ---- Final matching as lx_merge would present it ---------------------------------
+// Multicast grants and out_source describe sub-slot 0 only, as merge_all_out_grant does.
 struct FinalMatching {
   bool valid = false;
   bool owns_slot = false;
-  std::vector<Pair> uc = std::vector<Pair>(kPorts);
+  std::vector<Pairs> uc = std::vector<Pairs>(kSubslots, Pairs(kPorts));
   std::vector<uint64_t> mc_served = std::vector<uint64_t>(kPorts, 0);
   std::vector<int> out_source = std::vector<int>(kPorts, -1);
   std::vector<bool> out_mc = std::vector<bool>(kPorts, false);
 };
 
+// ---- Stimulus of one slot ----------------------------------------------------------
+struct Load {
+  Matrix request = Matrix(kPorts, std::vector<uint8_t>(kPorts, 0));
+  Matrix second = Matrix(kPorts, std::vector<uint8_t>(kPorts, 0));
+  std::vector<bool> in_mask = std::vector<bool>(kPorts, true);
+  std::vector<bool> out_mask = std::vector<bool>(kPorts, true);
+  std::vector<bool> out_mask_second = std::vector<bool>(kPorts, true);
+};
+
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : random_(seed), dut_(new Vlx_ucm) {}
+  explicit Bench(uint32_t seed) : random_(seed), dut_(new Vlx_ucm) {
+    static_assert(words_of<decltype(Vlx_ucm::csr_all_cfg_ahead)>() == (kCfgW + 31) / 32,
+                  "lx_cfg_t width differs from the bench layout");
+    static_assert(words_of<decltype(Vlx_ucm::merge_all_in_grant)>() ==
+                      (kPorts * kInGrantW + 31) / 32,
+                  "lx_in_grant_t width differs from the bench layout");
+    static_assert(words_of<decltype(Vlx_ucm::ucm_merge_match)>() ==
+                      (kSubslots * kPorts * kMatchW + 31) / 32,
+                  "unicast match width differs from the bench layout");
+  }
 
   int errors() const { return errors_; }
   int checks() const { return checks_; }
+  int speedup_slots() const { return speedup_slots_; }
 
   void run(int slots) {
-    reset(3);
-    for (int slot = 0; slot < 4; slot++) idle_slot(slot == 3);
-    running_ = true;
-    slot_number_ = 0;
+    start_run(3, true);
+    directed_cases();
     for (int slot = 0; slot < slots && errors_ < 10; slot++) {
-      if (slot > 0 && random_() % 400 == 0) {
-        reset(1 + random_() % 4);
-        for (int idle = 0; idle < 2; idle++) idle_slot(idle == 1);
-        running_ = true;
-        slot_number_ = 0;
-      }
-      running_slot();
+      if (slot > 0 && random_() % 400 == 0) start_run(1 + random_() % 4, chance(60));
+      running_slot(make_load());
     }
   }
 
@@ -176,11 +242,14 @@ class Bench {
   Reference reference_;
   FinalMatching final_;
   bool running_ = false;
+  bool speedup_bit_ = false;
   uint32_t slot_number_ = 0;
   int errors_ = 0;
   int checks_ = 0;
+  int speedup_slots_ = 0;
 
   bool chance(int percent) { return static_cast<int>(random_() % 100) < percent; }
+  bool speedup() const { return kSpeedupAvailable && speedup_bit_; }
 
   // The ahead view is the timebase of the next cycle. The slot after this one
   // runs when next_running is set and then carries next_slot.
@@ -198,6 +267,12 @@ class Bench {
     dut_->slot_all_ahead = ahead;
   }
 
+  // Every field but speedup carries noise, and builds without the mode see the bit too
+  void drive_config(bool speedup_bit) {
+    put_noise(dut_->csr_all_cfg_ahead, 0, kCfgW);
+    put_bits(dut_->csr_all_cfg_ahead, kCfgSpeedup, 1, speedup_bit);
+  }
+
   void clock() {
     dut_->clk = 1;
     dut_->eval();
@@ -212,17 +287,30 @@ class Bench {
     dut_->rst_n = 0;
     dut_->clk = 0;
     drive_final(true);
+    drive_config(random_() & 1);
     dut_->eval();
     for (int cycle = 0; cycle < cycles; cycle++) clock();
     dut_->rst_n = 1;
     dut_->eval();
   }
 
+  // The mode is written while stopped and holds from the last stopped slot on
+  void start_run(int reset_cycles, bool speedup_bit) {
+    reset(reset_cycles);
+    speedup_bit_ = speedup_bit;
+    const int idle_slots = 2 + static_cast<int>(random_() % 3);
+    for (int idle = 0; idle < idle_slots; idle++) idle_slot(idle == idle_slots - 1);
+    running_ = true;
+    slot_number_ = 0;
+  }
+
   // ---- Stimulus ----------------------------------------------------------------
-  void drive_request(const std::vector<std::vector<uint8_t>>& request) {
+  void drive_matrix(const Matrix& request, const Matrix& second) {
     for (int i = 0; i < kPorts; i++) {
       for (int o = 0; o < kPorts; o++) {
-        put_bits(dut_->voq_ucm_request, (i * kPorts + o) * kClasses, kClasses, request[i][o]);
+        const int lsb = (i * kPorts + o) * kClasses;
+        put_bits(dut_->voq_ucm_request, lsb, kClasses, request[i][o]);
+        put_bits(dut_->voq_ucm_request_second, lsb, kClasses, second[i][o]);
       }
     }
   }
@@ -234,19 +322,23 @@ class Bench {
     }
   }
 
-  void drive_out_mask(const std::vector<bool>& out_mask) {
+  void drive_out_masks(const Load& load) {
     for (int port = 0; port < kPorts; port++) {
-      put_bits(dut_->cred_all_out_mask, port, 1, out_mask[port]);
+      put_bits(dut_->cred_all_out_mask, port, 1, load.out_mask[port]);
+      put_bits(dut_->cred_all_out_mask_second, port, 1, load.out_mask_second[port]);
     }
   }
 
   void drive_noise() {
     for (int i = 0; i < kPorts; i++) {
       for (int o = 0; o < kPorts; o++) {
-        put_bits(dut_->voq_ucm_request, (i * kPorts + o) * kClasses, kClasses, random_());
+        const int lsb = (i * kPorts + o) * kClasses;
+        put_bits(dut_->voq_ucm_request, lsb, kClasses, random_());
+        put_bits(dut_->voq_ucm_request_second, lsb, kClasses, random_());
       }
       put_bits(dut_->cred_ucm_in_mask_next, i, 1, random_() & 1);
       put_bits(dut_->cred_all_out_mask, i, 1, random_() & 1);
+      put_bits(dut_->cred_all_out_mask_second, i, 1, random_() & 1);
     }
   }
 
@@ -265,15 +357,20 @@ class Bench {
     put_bits(dut_->merge_all_info, 33, 1, info_owns);
     for (int i = 0; i < kPorts; i++) {
       const int base = i * kInGrantW;
-      const Pair& pair = final_.uc[i];
-      if (real) {
-        put_bits(dut_->merge_all_in_grant, base + kMatchW, kPorts, final_.mc_served[i]);
-        put_bits(dut_->merge_all_in_grant, base + 1 + kClassW + kPortW, 1, pair.valid);
-        put_bits(dut_->merge_all_in_grant, base + 1 + kClassW, kPortW, pair.valid ? pair.port : 0);
-        put_bits(dut_->merge_all_in_grant, base + 1, kClassW, pair.valid ? pair.cls : 0);
-        put_bits(dut_->merge_all_in_grant, base, 1, pair.valid && pair.first);
-      } else {
+      if (!real) {
         put_noise(dut_->merge_all_in_grant, base, kInGrantW);
+        continue;
+      }
+      put_bits(dut_->merge_all_in_grant, base + kInGrantMcServed, kPorts, final_.mc_served[i]);
+      put_bits(dut_->merge_all_in_grant, base + kInGrantMcSubslot, kSubslots,
+               final_.mc_served[i] ? 1 : 0);
+      for (int subslot = 0; subslot < kSubslots; subslot++) {
+        const int lsb = base + subslot * kMatchW;
+        const Pair& pair = final_.uc[subslot][i];
+        put_bits(dut_->merge_all_in_grant, lsb + 1 + kClassW + kPortW, 1, pair.valid);
+        put_bits(dut_->merge_all_in_grant, lsb + 1 + kClassW, kPortW, pair.valid ? pair.port : 0);
+        put_bits(dut_->merge_all_in_grant, lsb + 1, kClassW, pair.valid ? pair.cls : 0);
+        put_bits(dut_->merge_all_in_grant, lsb, 1, pair.valid && pair.first);
       }
     }
     for (int o = 0; o < kPorts; o++) {
@@ -290,35 +387,46 @@ class Bench {
   }
 
   // ---- Checks --------------------------------------------------------------------
+  Pair read_match(int subslot, int i) {
+    const int base = (subslot * kPorts + i) * kMatchW;
+    Pair actual;
+    actual.valid = get_bits(dut_->ucm_merge_match, base + kMatchW - 1, 1);
+    actual.port = static_cast<int>(get_bits(dut_->ucm_merge_match, base + 1 + kClassW, kPortW));
+    actual.cls = static_cast<int>(get_bits(dut_->ucm_merge_match, base + 1, kClassW));
+    actual.first = get_bits(dut_->ucm_merge_match, base, 1);
+    return actual;
+  }
+
   void check_idle(const char* where) {
-    for (int i = 0; i < kPorts; i++) {
-      checks_++;
-      if (get_bits(dut_->ucm_merge_match, i * kMatchW + kMatchW - 1, 1)) {
-        report(where, i, "match valid while stopped");
+    for (int subslot = 0; subslot < kSubslots; subslot++) {
+      for (int i = 0; i < kPorts; i++) {
+        checks_++;
+        if (read_match(subslot, i).valid) report(where, i, "match valid while stopped");
       }
     }
   }
 
-  void check_match(const std::vector<Pair>& expected, int cycle) {
-    for (int i = 0; i < kPorts; i++) {
-      const int base = i * kMatchW;
-      Pair actual;
-      actual.valid = get_bits(dut_->ucm_merge_match, base + kMatchW - 1, 1);
-      actual.port = static_cast<int>(get_bits(dut_->ucm_merge_match, base + 1 + kClassW, kPortW));
-      actual.cls = static_cast<int>(get_bits(dut_->ucm_merge_match, base + 1, kClassW));
-      actual.first = get_bits(dut_->ucm_merge_match, base, 1);
-      const Pair& want = expected[i];
-      checks_++;
-      const bool same = (actual.valid == want.valid) &&
-                        (!want.valid || (actual.port == want.port && actual.cls == want.cls &&
-                                         actual.first == want.first));
-      if (!same) {
-        char text[160];
-        std::snprintf(text, sizeof text,
-                      "cycle %d: got valid %d port %d class %d first %d, expected %d %d %d %d",
-                      cycle, actual.valid, actual.port, actual.cls, actual.first, want.valid,
-                      want.port, want.cls, want.first);
-        report("match", i, text);
+  static bool same_pair(const Pair& actual, const Pair& want) {
+    return (actual.valid == want.valid) &&
+           (!want.valid ||
+            (actual.port == want.port && actual.cls == want.cls && actual.first == want.first));
+  }
+
+  void check_match(const std::vector<Pairs>& expected, int cycle) {
+    for (int subslot = 0; subslot < kSubslots; subslot++) {
+      for (int i = 0; i < kPorts; i++) {
+        const Pair actual = read_match(subslot, i);
+        const Pair& want = expected[subslot][i];
+        checks_++;
+        if (!same_pair(actual, want)) {
+          char text[192];
+          std::snprintf(text, sizeof text,
+                        "sub-slot %d cycle %d: got valid %d port %d class %d first %d, "
+                        "expected %d %d %d %d",
+                        subslot, cycle, actual.valid, actual.port, actual.cls, actual.first,
+                        want.valid, want.port, want.cls, want.first);
+          report("match", i, text);
+        }
       }
     }
   }
@@ -338,11 +446,13 @@ class Bench {
     return kSlotCycles;
   }
 
-  // The sync pulse that starts the scheduler may cut the stopped slot short
+  // The sync pulse that starts the scheduler may cut the stopped slot short.
+  // The mode bit is noise until the last stopped slot.
   void idle_slot(bool next_running) {
     const int length = next_running ? 1 + static_cast<int>(random_() % kSlotCycles) : kSlotCycles;
     for (int cycle = 0; cycle < length; cycle++) {
       drive_ahead(cycle, length, next_running, 0);
+      drive_config(next_running ? speedup_bit_ : (random_() & 1));
       drive_noise();
       drive_final(false);
       dut_->eval();
@@ -351,10 +461,14 @@ class Bench {
     }
   }
 
-  void make_load(std::vector<std::vector<uint8_t>>& request, std::vector<bool>& in_mask,
-                 std::vector<bool>& out_mask) {
+  Load make_load() {
     static const int kDensity[] = {3, 10, 30, 60, 95};
+    static const int kSecondDensity[] = {0, 20, 50, 100};
+    static const int kCreditTwo[] = {0, 50, 90, 100};
+    Load load;
     const int density = kDensity[random_() % 5];
+    const int second_density = kSecondDensity[random_() % 4];
+    const int credit_two = kCreditTwo[random_() % 4];
     const int hole = chance(30) ? 10 : 0;
     const uint8_t class_mask = static_cast<uint8_t>((1u << kClasses) - 1);
     const bool single_class = chance(25);
@@ -367,33 +481,37 @@ class Bench {
                               : static_cast<uint8_t>(random_() & class_mask);
           if (bits == 0) bits = 1;
         }
-        request[i][o] = bits;
+        load.request[i][o] = bits;
+        for (int c = 0; c < kClasses; c++) {
+          if (((bits >> c) & 1) && chance(second_density)) load.second[i][o] |= 1u << c;
+        }
       }
-      in_mask[i] = !chance(hole);
-      out_mask[i] = !chance(hole);
+      load.in_mask[i] = !chance(hole);
+      load.out_mask[i] = !chance(hole);
+      load.out_mask_second[i] = load.out_mask[i] && chance(credit_two);
     }
+    return load;
   }
 
-  void running_slot() {
+  std::vector<Pairs> running_slot(const Load& load) {
     const int length = slot_length();
-    std::vector<std::vector<uint8_t>> request(kPorts, std::vector<uint8_t>(kPorts, 0));
-    std::vector<bool> in_mask(kPorts, true);
-    std::vector<bool> out_mask(kPorts, true);
-    make_load(request, in_mask, out_mask);
 
     // Pointers move at b(m) from the final matching of M(m - 1)
     if (final_.valid) reference_.update(final_.uc);
-    const std::vector<Pair> expected = reference_.match(request, in_mask, out_mask);
+    const std::vector<Pairs> expected = reference_.slot(
+        speedup(), load.request, load.second, load.in_mask, load.out_mask, load.out_mask_second);
+    if (speedup()) speedup_slots_++;
 
     for (int cycle = 0; cycle < length; cycle++) {
       drive_ahead(cycle, length, true, (slot_number_ + 1) & 0xFFFF);
+      drive_config(speedup_bit_);
       drive_noise();
       if (cycle == 0) {
-        drive_in_mask(in_mask);
+        drive_in_mask(load.in_mask);
         drive_final(true);
       } else {
-        drive_request(request);
-        drive_out_mask(out_mask);
+        drive_matrix(load.request, load.second);
+        drive_out_masks(load);
         drive_final(false);
       }
       dut_->eval();
@@ -403,10 +521,11 @@ class Bench {
 
     build_final(expected);
     slot_number_ = (slot_number_ + 1) & 0xFFFF;
+    return expected;
   }
 
   // Drop some pairs and add multicast grants as a merge would
-  void build_final(const std::vector<Pair>& matched) {
+  void build_final(const std::vector<Pairs>& matched) {
     final_ = FinalMatching();
     final_.valid = true;
     final_.owns_slot = !chance(5);
@@ -414,11 +533,13 @@ class Bench {
     const int drop = chance(50) ? 0 : 30;
     std::vector<bool> out_used(kPorts, false);
     std::vector<bool> in_used(kPorts, false);
-    for (int i = 0; i < kPorts; i++) {
-      if (matched[i].valid && !chance(drop)) {
-        final_.uc[i] = matched[i];
-        final_.out_source[matched[i].port] = i;
-        out_used[matched[i].port] = true;
+    for (int subslot = 0; subslot < kSubslots; subslot++) {
+      for (int i = 0; i < kPorts; i++) {
+        if (!matched[subslot][i].valid || chance(drop)) continue;
+        final_.uc[subslot][i] = matched[subslot][i];
+        if (subslot != 0) continue;
+        final_.out_source[matched[subslot][i].port] = i;
+        out_used[matched[subslot][i].port] = true;
         in_used[i] = true;
       }
     }
@@ -430,6 +551,48 @@ class Bench {
       final_.out_source[o] = i;
       final_.out_mc[o] = true;
     }
+  }
+
+  // ---- Directed cases --------------------------------------------------------------
+  // Output 5 has credit 2. Input 0 holds class-high cells for it and input 1
+  // one class-mid cell. With two cells input 0 must win both sub-slots, with
+  // one cell input 1 takes sub-slot 1.
+  void class_priority_case(int high_cells, bool own_low_cell) {
+    const int high = kClasses - 1;
+    const int mid = kClasses >= 3 ? 1 : 0;
+    Load load;
+    load.request[0][5] = static_cast<uint8_t>((1u << high) | (own_low_cell ? 1u : 0u));
+    load.second[0][5] = static_cast<uint8_t>(high_cells >= 2 ? 1u << high : 0u);
+    load.request[1][5] = static_cast<uint8_t>(1u << mid);
+    const std::vector<Pairs> result = running_slot(load);
+
+    const Pair& first = result[0][0];
+    const Pair& second_zero = result[1][0];
+    const Pair& second_one = result[1][1];
+    checks_++;
+    const bool first_ok = first.valid && first.port == 5 && first.cls == high;
+    const bool second_ok = (high_cells >= 2)
+                               ? (second_zero.valid && second_zero.port == 5 &&
+                                  second_zero.cls == high && !second_one.valid)
+                               : (!second_zero.valid && second_one.valid &&
+                                  second_one.port == 5 && second_one.cls == mid);
+    if (!first_ok || !second_ok || result[0][1].valid) {
+      char text[96];
+      std::snprintf(text, sizeof text, "class priority case, %d cells, low cell %d", high_cells,
+                    own_low_cell);
+      report("directed", 0, text);
+    }
+  }
+
+  void directed_cases() {
+    if (!speedup() || kPorts < 6 || kClasses < 2) {
+      std::printf("directed class priority cases need speedup mode, 6 ports and 2 classes\n");
+      return;
+    }
+    class_priority_case(2, false);
+    class_priority_case(2, true);
+    class_priority_case(1, false);
+    if (kClasses >= 3) class_priority_case(1, true);
   }
 };
 
@@ -448,8 +611,10 @@ int main(int argc, char** argv) {
   Bench bench(seed);
   bench.run(slots);
 
-  std::printf("lx_ucm PORTS %d CLASSES %d SLOT_CYCLES %d seed %u: %d checks, %d errors\n", kPorts,
-              kClasses, kSlotCycles, seed, bench.checks(), bench.errors());
+  std::printf("lx_ucm PORTS %d CLASSES %d SLOT_CYCLES %d seed %u: %d checks, %d speedup slots, "
+              "%d errors\n",
+              kPorts, kClasses, kSlotCycles, seed, bench.checks(), bench.speedup_slots(),
+              bench.errors());
   const bool pass = bench.errors() == 0 && bench.checks() > 0;
   std::printf("%d passed, %d failed\n", pass ? 1 : 0, pass ? 0 : 1);
   return pass ? 0 : 1;
