@@ -76,7 +76,10 @@ module lx_top
   port_vec_t                                         mcib_csr_event;
 
   port_vec_t      [            PORTS-1:0]            mcsel_merge_grant;
+  // lx_merge reads sub-slot 0 only until it merges both sub-slots
+  /* verilator lint_off UNUSEDSIGNAL */
   lx_uc_match_t   [         SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lx_match_info_t                                    merge_all_info;
   lx_in_grant_t   [            PORTS-1:0]            merge_all_in_grant;
@@ -193,8 +196,11 @@ module lx_top
   voq_row_t  [PORTS-1:0] voq_ucm_request_second;
   port_vec_t             cred_all_out_mask_second;
 
-  assign voq_ucm_request_second   = '0;
   assign cred_all_out_mask_second = '0;
+
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_request_second
+    assign voq_ucm_request_second[input_port] = '0;
+  end
 
   lx_ucm u_ucm (
       .clk                     (clk),

@@ -243,8 +243,11 @@ module lx_ucm
       end
     end
   end else begin : g_first_request
-    assign request_allowed = '1;
-    assign out_free        = cred_all_out_mask & ~out_taken[0];
+    assign out_free = cred_all_out_mask & ~out_taken[0];
+
+    for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
+      assign request_allowed[input_port] = '1;
+    end
   end
 
   // ---------------------------------------------------------------------------

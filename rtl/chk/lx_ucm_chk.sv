@@ -124,9 +124,12 @@ module lx_ucm_chk
   end
 
   // The second-request flag of a VOQ implies its request flag
-  a_second_request_subset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      running && (cycle != '0) |-> (voq_ucm_request_second & ~voq_ucm_request) == '0);
+  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_second_request
+    a_second_request_subset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running && (cycle != '0)
+        |-> (voq_ucm_request_second[input_port] & ~voq_ucm_request[input_port]) == '0);
+  end
 
   // ---------------------------------------------------------------------------
   // Requests and eligible outputs of each matching
