@@ -383,8 +383,10 @@ module lx_ucm
   for (genvar matching = 0; matching < MATCHINGS; matching++) begin : g_accept_set
     for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_accept_pointer
       lx_uc_match_t final_match;
+      port_t        following;
 
       assign final_match = merge_all_in_grant[input_port].uc[matching];
+      assign following   = next_port(final_match.port);
 
       for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
         logic update;
@@ -392,15 +394,15 @@ module lx_ucm
         assign update = pointer_enable[input_port/STROBE_GROUP] && final_match.valid
                         && final_match.first
                         && (final_match.cls == CLASS_W'(cls));
-        assign accept_pointer_next[matching][input_port][cls] = update ? next_port(
-            final_match.port
-        ) : accept_pointer_q[matching][input_port][cls];
+
+        assign accept_pointer_next[matching][input_port][cls] =
+            update ? following : accept_pointer_q[matching][input_port][cls];
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             accept_pointer_q[matching][input_port][cls] <= '0;
           end else if (update) begin
-            accept_pointer_q[matching][input_port][cls] <= next_port(final_match.port);
+            accept_pointer_q[matching][input_port][cls] <= following;
           end
         end
       end
@@ -412,8 +414,10 @@ module lx_ucm
     logic          source_valid;
     logic          source_first;
     class_t        source_class;
+    port_t         following;
 
     assign out_grant    = merge_all_out_grant[output_port];
+    assign following    = next_port(out_grant.source);
     assign source_valid = merge_all_in_grant[out_grant.source].uc[0].valid;
     assign source_first = merge_all_in_grant[out_grant.source].uc[0].first;
     assign source_class = merge_all_in_grant[out_grant.source].uc[0].cls;
@@ -424,15 +428,15 @@ module lx_ucm
       assign update = pointer_enable[output_port/STROBE_GROUP] && out_grant.valid
                       && !out_grant.mc && source_valid && source_first
                       && (source_class == CLASS_W'(cls));
-      assign grant_pointer_next[0][output_port][cls] = update ? next_port(
-          out_grant.source
-      ) : grant_pointer_q[0][output_port][cls];
+
+      assign grant_pointer_next[0][output_port][cls] =
+          update ? following : grant_pointer_q[0][output_port][cls];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           grant_pointer_q[0][output_port][cls] <= '0;
         end else if (update) begin
-          grant_pointer_q[0][output_port][cls] <= next_port(out_grant.source);
+          grant_pointer_q[0][output_port][cls] <= following;
         end
       end
     end
@@ -466,6 +470,7 @@ module lx_ucm
 
         assign update = pointer_enable[output_port/STROBE_GROUP] && (|source_hit)
                         && (source_class == CLASS_W'(cls));
+
         assign grant_pointer_next[1][output_port][cls] = update ? next_port(
             source
         ) : grant_pointer_q[1][output_port][cls];
