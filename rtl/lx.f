@@ -16,6 +16,7 @@ lx_mcib_input.sv
 lx_mcib.sv
 lx_mcsel_rank.sv
 lx_mcsel_pick.sv
+lx_mcsel_pick_pair.sv
 lx_mcsel_threshold.sv
 lx_mcsel.sv
 lx_ucm_ppe.sv

@@ -5,15 +5,19 @@
 module lx_mcsel
   import lx_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // Only running, cycle and MC_J are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t               slot_all_ahead,
-    input  lx_cfg_t                    csr_all_cfg_ahead,
+    input  lx_timebase_t                             slot_all_ahead,
+    input  lx_cfg_t                                  csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lx_mc_request_t [PORTS-1:0] mcib_mcsel_request,
-    output port_vec_t      [PORTS-1:0] mcsel_merge_grant
+    input  lx_mc_request_t [   PORTS-1:0]            mcib_mcsel_request,
+    // Sub-slot 1 eligibility is read only where speedup mode is built
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  port_vec_t                                cred_all_out_mask_second,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output port_vec_t      [SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant
 );
 
   // ---------------------------------------------------------------------------
@@ -23,16 +27,24 @@ module lx_mcsel
   // registered at the end of c8 and held until the merge at c(S - 2). The
   // compare, tree and pick strobes each enable thousands of flops, so they
   // have one copy per group of inputs (compare) or outputs (tree and pick).
+  //
+  // Where speedup mode is built (S >= 12) every output has up to two places.
+  // The roots are then registered at c5 and the stages after them move one
+  // cycle later, into the cycle that these slots leave before the merge. This
+  // holds in normal mode as well, so the mode never changes the schedule.
+  localparam bit CAPACITY = SPEEDUP_AVAILABLE;
   localparam int unsigned CYCLE_BOUNDARY = 0;
   localparam int unsigned CYCLE_POINTER = 1;
   localparam int unsigned CYCLE_COMPARE = 2;
   localparam int unsigned CYCLE_RANK = 3;
   localparam int unsigned CYCLE_TREE = 4;
   localparam int unsigned CYCLE_ROOT = 5;
-  localparam int unsigned CYCLE_COUNT = 6;
-  localparam int unsigned CYCLE_WINDOW = 7;
-  localparam int unsigned CYCLE_PICK = 8;
+  localparam int unsigned CYCLE_EFFECTIVE = CAPACITY ? 6 : 5;
+  localparam int unsigned CYCLE_COUNT = CYCLE_EFFECTIVE + 1;
+  localparam int unsigned CYCLE_WINDOW = CYCLE_EFFECTIVE + 2;
+  localparam int unsigned CYCLE_PICK = CYCLE_EFFECTIVE + 3;
   localparam bit GRANT_REGISTERED = MERGE_CYCLE > CYCLE_PICK;
+  localparam int unsigned ROOTS = CAPACITY ? SUBSLOTS * PORTS : PORTS;
 
   logic                     boundary_stage_q;
   logic                     pointer_stage_q;
@@ -40,6 +52,7 @@ module lx_mcsel
   logic                     rank_stage_q;
   logic [STROBE_COPIES-1:0] tree_stage_q;
   logic                     root_stage_q;
+  logic                     effective_stage_q;
   logic                     count_stage_q;
   logic                     window_stage_q;
   logic [STROBE_COPIES-1:0] pick_stage_q;
@@ -100,6 +113,20 @@ module lx_mcsel
       .stage_q       (root_stage_q)
   );
 
+  // The effective ranks share the root strobe unless the roots are registered
+  if (CAPACITY) begin : g_effective_strobe
+    lx_stage_strobe #(
+        .CYCLE(CYCLE_EFFECTIVE)
+    ) u_effective_strobe (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .slot_all_ahead(slot_all_ahead),
+        .stage_q       (effective_stage_q)
+    );
+  end else begin : g_effective_root
+    assign effective_stage_q = root_stage_q;
+  end
+
   lx_stage_strobe #(
       .CYCLE(CYCLE_COUNT)
   ) u_count_strobe (
@@ -117,6 +144,21 @@ module lx_mcsel
       .slot_all_ahead(slot_all_ahead),
       .stage_q       (window_stage_q)
   );
+
+  // The two-place pick loads thousands of flops in the window cycle
+  if (CAPACITY) begin : g_weighted_strobe
+    logic [STROBE_COPIES-1:0] weighted_stage_q;
+
+    lx_stage_strobe #(
+        .COPIES(STROBE_COPIES),
+        .CYCLE (CYCLE_WINDOW)
+    ) u_weighted_strobe (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .slot_all_ahead(slot_all_ahead),
+        .stage_q       (weighted_stage_q)
+    );
+  end
 
   // At S = 10 the pick goes straight to the merge and has no strobe
   if (GRANT_REGISTERED) begin : g_pick_strobe
@@ -201,11 +243,14 @@ module lx_mcsel
   );
 
   // ---------------------------------------------------------------------------
-  // Roots and pick per output (c4, c5, c7, c8)
+  // Roots and pick per output
   // ---------------------------------------------------------------------------
+  // Root o is the least-rank requester of output o. Where speedup mode is
+  // built, root PORTS + o is its second-least requester, kept only where
+  // output o has two places.
   port_vec_t                         request_valid;
-  port_vec_t                         root_valid;
-  logic      [PORTS-1:0][PORT_W-1:0] root_rank;
+  logic      [ROOTS-1:0]             root_valid;
+  logic      [ROOTS-1:0][PORT_W-1:0] root_rank;
   port_vec_t                         rank_weighted_q;
   port_vec_t                         opi_after_q;
 
@@ -227,32 +272,63 @@ module lx_mcsel
       end
     end
 
-    lx_mcsel_pick #(
-        .GRANT_REGISTERED(GRANT_REGISTERED)
-    ) u_pick (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .tree_stage    (tree_stage_q[GROUP]),
-        .root_stage    (root_stage_q),
-        .weighted_stage(window_stage_q),
-        .pick_stage    (pick_stage_q[GROUP]),
-        .column        (column),
-        .rank          (rank_q),
-        .rank_weighted (rank_weighted_q),
-        .pointer_after (opi_after_q),
-        .root_valid    (root_valid[output_port]),
-        .root_rank     (root_rank[output_port]),
-        .grant         (mcsel_merge_grant[output_port])
-    );
+    if (CAPACITY) begin : g_pair
+      port_vec_t [SUBSLOTS-1:0] grant;
+
+      lx_mcsel_pick_pair u_pick (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .tree_stage     (tree_stage_q[GROUP]),
+          .root_stage     (root_stage_q),
+          .weighted_stage (g_weighted_strobe.weighted_stage_q[GROUP]),
+          .pick_stage     (pick_stage_q[GROUP]),
+          .column         (column),
+          .rank           (rank_q),
+          .second_eligible(cred_all_out_mask_second[output_port]),
+          .rank_weighted  (rank_weighted_q),
+          .pointer_after  (opi_after_q),
+          .root_valid     (root_valid[output_port]),
+          .root_rank      (root_rank[output_port]),
+          .second_valid   (root_valid[PORTS+output_port]),
+          .second_rank    (root_rank[PORTS+output_port]),
+          .grant          (grant)
+      );
+
+      for (genvar subslot = 0; subslot < SUBSLOTS; subslot++) begin : g_subslot
+        assign mcsel_merge_grant[subslot][output_port] = grant[subslot];
+      end
+    end else begin : g_single
+      lx_mcsel_pick #(
+          .GRANT_REGISTERED(GRANT_REGISTERED)
+      ) u_pick (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .tree_stage    (tree_stage_q[GROUP]),
+          .root_stage    (root_stage_q),
+          .weighted_stage(window_stage_q),
+          .pick_stage    (pick_stage_q[GROUP]),
+          .column        (column),
+          .rank          (rank_q),
+          .rank_weighted (rank_weighted_q),
+          .pointer_after (opi_after_q),
+          .root_valid    (root_valid[output_port]),
+          .root_rank     (root_rank[output_port]),
+          .grant         (mcsel_merge_grant[0][output_port])
+      );
+
+      assign mcsel_merge_grant[1][output_port] = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Threshold and output pointer index (c5 to c7)
+  // Threshold and output pointer index (c5 to c7, c6 to c8 at S >= 12)
   // ---------------------------------------------------------------------------
-  lx_mcsel_threshold u_threshold (
+  lx_mcsel_threshold #(
+      .ROOTS(ROOTS)
+  ) u_threshold (
       .clk            (clk),
       .rst_n          (rst_n),
-      .effective_stage(root_stage_q),
+      .effective_stage(effective_stage_q),
       .count_stage    (count_stage_q),
       .window_stage   (window_stage_q),
       .root_valid     (root_valid),

@@ -4,14 +4,16 @@
 
 module lx_mcsel_threshold
   import lx_pkg::*;
-(
+#(
+    parameter int unsigned ROOTS = PORTS
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               effective_stage,
     input  logic                               count_stage,
     input  logic                               window_stage,
-    input  port_vec_t                          root_valid,
-    input  logic      [ PORTS-1:0][PORT_W-1:0] root_rank,
+    input  logic      [ ROOTS-1:0]             root_valid,
+    input  logic      [ ROOTS-1:0][PORT_W-1:0] root_rank,
     input  port_vec_t                          request_valid,
     input  logic      [ PORTS-1:0][PORT_W-1:0] rank,
     input  logic      [MC_J_W-1:0]             iterations,
@@ -28,7 +30,7 @@ module lx_mcsel_threshold
   localparam int unsigned RANKS = 1 << PORT_W;
 
   // ---------------------------------------------------------------------------
-  // Effective ranks (c5)
+  // Effective ranks (c5, c6 at S >= 12)
   // ---------------------------------------------------------------------------
   port_vec_t                         effective;
   port_vec_t                         effective_q;
@@ -41,14 +43,14 @@ module lx_mcsel_threshold
   always_comb begin
     effective = '0;
     for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
-      for (int output_port = 0; output_port < PORTS; output_port++) begin
+      for (int root = 0; root < ROOTS; root++) begin
         effective[rank_value] = effective[rank_value] ||
-            (root_valid[output_port] && (root_rank[output_port] == PORT_W'(rank_value)));
+            (root_valid[root] && (root_rank[root] == PORT_W'(rank_value)));
       end
     end
   end
 
-  // Effective ranks are also counted in pairs, which halves the sums of c6
+  // Effective ranks are also counted in pairs, which halves the later sums
   assign effective_padded = (BLOCKS * BLOCK)'(effective);
 
   always_comb begin
@@ -72,7 +74,7 @@ module lx_mcsel_threshold
   end
 
   // ---------------------------------------------------------------------------
-  // Weighted ranks and threshold (c6)
+  // Weighted ranks and threshold (c6, c7 at S >= 12)
   // ---------------------------------------------------------------------------
   logic      [ BLOCKS*BLOCK-1:0]                         counted_padded;
   logic      [         BLOCKS:0][SUM_W-1:0]              block_base;
@@ -154,15 +156,16 @@ module lx_mcsel_threshold
   end
 
   // ---------------------------------------------------------------------------
-  // Output pointer index and its window (c7)
+  // Output pointer index and its window (c7, c8 at S >= 12)
   // ---------------------------------------------------------------------------
   logic      [        PORTS-1:0][PORT_W-1:0] window_rank_q;
   logic      [STROBE_COPIES-1:0][ RANKS-1:0] threshold_padded;
   port_vec_t                                 opi_onehot;
 
-  // The ranks are copied at c6 so that the window starts at its own flops and
-  // not at the rank register, which also loads every pick tree. The copy uses
-  // the count enable because one with the rank enable would be merged back.
+  // The ranks are copied with the threshold so that the window starts at its
+  // own flops and not at the rank register, which also loads every pick tree.
+  // The copy uses the count enable because one with the rank enable would be
+  // merged back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_rank_q <= '0;

@@ -69,13 +69,17 @@ module lx_top
   port_vec_t                                         cred_all_in_mask;
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
+  port_vec_t                                         cred_all_out_mask_second;
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
   lx_mc_status_t  [            PORTS-1:0]            mcib_ctx_status;
   port_vec_t                                         mcib_csr_event;
 
-  port_vec_t      [            PORTS-1:0]            mcsel_merge_grant;
+  // Sub-slot 1 grants have no reader until lx_merge takes both sub-slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_vec_t      [         SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
   lx_uc_match_t   [            PORTS-1:0]            ucm_merge_match;
 
   lx_match_info_t                                    merge_all_info;
@@ -175,13 +179,17 @@ module lx_top
       .mcib_csr_event    (mcib_csr_event)
   );
 
+  // lx_cred gives no sub-slot 1 eligibility yet. It is 0 in normal mode.
+  assign cred_all_out_mask_second = '0;
+
   lx_mcsel u_mcsel (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .slot_all_ahead    (slot_all_ahead),
-      .csr_all_cfg_ahead (csr_all_cfg_ahead),
-      .mcib_mcsel_request(mcib_mcsel_request),
-      .mcsel_merge_grant (mcsel_merge_grant)
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .slot_all_ahead          (slot_all_ahead),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+      .mcib_mcsel_request      (mcib_mcsel_request),
+      .cred_all_out_mask_second(cred_all_out_mask_second),
+      .mcsel_merge_grant       (mcsel_merge_grant)
   );
 
   // ---------------------------------------------------------------------------
@@ -209,7 +217,7 @@ module lx_top
       .slot_all_delay      (slot_all_delay),
       .csr_merge_rise_ahead(csr_merge_rise_ahead),
       .ucm_merge_match     (ucm_merge_match),
-      .mcsel_merge_grant   (mcsel_merge_grant),
+      .mcsel_merge_grant   (mcsel_merge_grant[0]),
       .cred_all_in_mask    (cred_all_in_mask),
       .cred_all_out_mask   (cred_all_out_mask),
       .crx_all_live        (crx_all_live),

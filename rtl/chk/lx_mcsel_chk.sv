@@ -13,7 +13,11 @@ module lx_mcsel_chk
     input lx_cfg_t                                        csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input lx_mc_request_t [        PORTS-1:0]             mcib_mcsel_request,
-    input port_vec_t      [        PORTS-1:0]             mcsel_merge_grant,
+    // Sub-slot 1 eligibility is read only where speedup mode is built
+    /* verilator lint_off UNUSEDSIGNAL */
+    input port_vec_t                                      cred_all_out_mask_second,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input port_vec_t      [     SUBSLOTS-1:0][ PORTS-1:0] mcsel_merge_grant,
     input logic           [        PORTS-1:0][PORT_W-1:0] rank_q,
     input port_t                                          rotate_q,
     input logic           [       MC_J_W-1:0]             iterations_q,
@@ -28,14 +32,20 @@ module lx_mcsel_chk
     input logic                                           rank_stage_q,
     input logic           [STROBE_COPIES-1:0]             tree_stage_q,
     input logic                                           root_stage_q,
+    input logic                                           effective_stage_q,
     input logic                                           count_stage_q,
     input logic                                           window_stage_q,
     input logic           [STROBE_COPIES-1:0]             pick_stage_q,
     input logic           [       MC_J_W-1:0]             mc_j_q
 );
 
-  localparam int unsigned WINDOW_CYCLE = 7;
-  localparam int unsigned PICK_CYCLE = 8;
+  // Builds with speedup mode register the roots and run the later stages one
+  // cycle later, in either mode
+  localparam bit CAPACITY = SPEEDUP_AVAILABLE;
+  localparam int unsigned EFFECTIVE_CYCLE = CAPACITY ? 6 : 5;
+  localparam int unsigned COUNT_CYCLE = EFFECTIVE_CYCLE + 1;
+  localparam int unsigned WINDOW_CYCLE = EFFECTIVE_CYCLE + 2;
+  localparam int unsigned PICK_CYCLE = EFFECTIVE_CYCLE + 3;
 
   // ---------------------------------------------------------------------------
   // Timebase seen by the unit
@@ -74,8 +84,15 @@ module lx_mcsel_chk
   root_strobe_matches :
   assert property (@(posedge clk) disable iff (!rst_n) root_stage_q == at_cycle(cycle_t'(5)));
 
+  effective_strobe_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) effective_stage_q == at_cycle(
+      cycle_t'(EFFECTIVE_CYCLE)
+  ));
+
   count_strobe_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) count_stage_q == at_cycle(cycle_t'(6)));
+  assert property (@(posedge clk) disable iff (!rst_n) count_stage_q == at_cycle(
+      cycle_t'(COUNT_CYCLE)
+  ));
 
   window_strobe_matches :
   assert property (@(posedge clk) disable iff (!rst_n) window_stage_q == at_cycle(
@@ -119,20 +136,23 @@ module lx_mcsel_chk
   // ---------------------------------------------------------------------------
   // Reference selection
   // ---------------------------------------------------------------------------
-  port_vec_t             request_valid;
-  int                    rank_expected          [PORTS];
-  int                    root_input             [PORTS];
-  logic                  rank_effective         [PORTS];
-  int                    threshold;
-  logic                  threshold_is_rank;
-  int                    opi;
-  port_vec_t [PORTS-1:0] grant_expected;
-  port_vec_t [PORTS-1:0] column;
-  logic      [PORTS-1:0] weighted_expected;
-  port_vec_t             effective_expected;
-  port_vec_t             threshold_expected;
-  port_vec_t             rank_weighted_expected;
-  port_vec_t             window_expected;
+  port_vec_t                           request_valid;
+  int                                  rank_expected            [PORTS];
+  int                                  root_input               [PORTS];
+  int                                  second_input             [PORTS];
+  int                                  places                   [PORTS];
+  logic                                rank_effective           [PORTS];
+  int                                  threshold;
+  logic                                threshold_is_rank;
+  int                                  opi;
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] grant_expected;
+  port_vec_t [   PORTS-1:0]            column;
+  logic      [   PORTS-1:0]            weighted_expected;
+  logic      [   PORTS-1:0]            second_weighted_expected;
+  port_vec_t                           effective_expected;
+  port_vec_t                           threshold_expected;
+  port_vec_t                           rank_weighted_expected;
+  port_vec_t                           window_expected;
 
   function automatic logic beats(input int first, input int second);
     int first_distance;
@@ -161,22 +181,37 @@ module lx_mcsel_chk
       end
     end
 
-    // Least-rank requester of each output
+    // Least and second-least requester of each output
     for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
       rank_effective[rank_value] = 1'b0;
     end
     for (int output_port = 0; output_port < PORTS; output_port++) begin
-      root_input[output_port] = -1;
+      places[output_port]       = (CAPACITY && cred_all_out_mask_second[output_port]) ? 2 : 1;
+      root_input[output_port]   = -1;
+      second_input[output_port] = -1;
       for (int input_port = 0; input_port < PORTS; input_port++) begin
         column[output_port][input_port] = request_valid[input_port] &&
             mcib_mcsel_request[input_port].request[output_port];
-        if (column[output_port][input_port] && ((root_input[output_port] < 0) ||
-            (rank_expected[input_port] < rank_expected[root_input[output_port]]))) begin
-          root_input[output_port] = input_port;
+        if (!column[output_port][input_port]) begin
+          continue;
         end
+        if ((root_input[output_port] < 0) ||
+            (rank_expected[input_port] < rank_expected[root_input[output_port]])) begin
+          second_input[output_port] = root_input[output_port];
+          root_input[output_port]   = input_port;
+        end else if ((second_input[output_port] < 0) ||
+                     (rank_expected[input_port] < rank_expected[second_input[output_port]])) begin
+          second_input[output_port] = input_port;
+        end
+      end
+      if (places[output_port] < 2) begin
+        second_input[output_port] = -1;
       end
       if (root_input[output_port] >= 0) begin
         rank_effective[rank_expected[root_input[output_port]]] = 1'b1;
+      end
+      if (second_input[output_port] >= 0) begin
+        rank_effective[rank_expected[second_input[output_port]]] = 1'b1;
       end
     end
 
@@ -215,19 +250,32 @@ module lx_mcsel_chk
       window_expected[input_port] = input_port > opi;
     end
 
-    // Weighted stage, then round robin from OPI + 1
+    // Weighted places, then round robin from OPI + 1 into the places left
     for (int output_port = 0; output_port < PORTS; output_port++) begin
-      grant_expected[output_port] = '0;
+      int filled;
+
+      grant_expected[0][output_port] = '0;
+      grant_expected[1][output_port] = '0;
+      filled = 0;
       weighted_expected[output_port] = (root_input[output_port] >= 0) &&
           (rank_expected[root_input[output_port]] <= threshold);
+      second_weighted_expected[output_port] = (second_input[output_port] >= 0) &&
+          (rank_expected[second_input[output_port]] <= threshold);
       if (weighted_expected[output_port]) begin
-        grant_expected[output_port][root_input[output_port]] = 1'b1;
-      end else begin
-        for (int step = PORTS; step >= 1; step--) begin
-          if (column[output_port][(opi+step)%PORTS]) begin
-            grant_expected[output_port] = '0;
-            grant_expected[output_port][(opi+step)%PORTS] = 1'b1;
-          end
+        grant_expected[0][output_port][root_input[output_port]] = 1'b1;
+        filled = 1;
+      end
+      if (second_weighted_expected[output_port]) begin
+        grant_expected[1][output_port][second_input[output_port]] = 1'b1;
+        filled = 2;
+      end
+      for (int step = 1; step <= PORTS; step++) begin
+        port_t candidate;
+        candidate = port_t'((opi + step) % PORTS);
+        if ((filled < places[output_port]) && column[output_port][candidate] &&
+            !grant_expected[0][output_port][candidate]) begin
+          grant_expected[filled][output_port][candidate] = 1'b1;
+          filled++;
         end
       end
     end
@@ -266,33 +314,66 @@ module lx_mcsel_chk
   // Grants per output
   // ---------------------------------------------------------------------------
   for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
-    one_input_per_output :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mcsel_merge_grant[output_port]));
+    for (genvar subslot = 0; subslot < SUBSLOTS; subslot++) begin : g_subslot
+      one_input_per_output :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          mcsel_merge_grant[subslot][output_port]
+      ));
 
-    grant_is_valid_request :
+      grant_is_valid_request :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_cycle |-> (mcsel_merge_grant[subslot][output_port] & ~column[output_port]) == '0);
+    end
+
+    input_once_per_output :
     assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle |-> (mcsel_merge_grant[output_port] & ~column[output_port]) == '0);
+        (mcsel_merge_grant[0][output_port] & mcsel_merge_grant[1][output_port]) == '0);
+
+    sub_slot_zero_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mcsel_merge_grant[0][output_port] == '0 |-> mcsel_merge_grant[1][output_port] == '0);
+
+    capacity_respected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && (places[output_port] < 2) |-> mcsel_merge_grant[1][output_port] == '0);
 
     requested_output_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        merge_cycle && (column[output_port] != '0) |-> mcsel_merge_grant[output_port] != '0);
+        merge_cycle && (column[output_port] != '0) |-> mcsel_merge_grant[0][output_port] != '0);
+
+    second_place_filled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && (places[output_port] == 2) && ($countones(
+        column[output_port]
+    ) > 1) |-> mcsel_merge_grant[1][output_port] != '0);
 
     weighted_stage_up_to_threshold :
     assert property (@(posedge clk) disable iff (!rst_n)
         merge_cycle && weighted_expected[output_port] |->
-        mcsel_merge_grant[output_port] == grant_expected[output_port]);
+        mcsel_merge_grant[0][output_port] == grant_expected[0][output_port]);
 
     round_robin_after_opi :
     assert property (@(posedge clk) disable iff (!rst_n)
         merge_cycle && !weighted_expected[output_port] |->
-        mcsel_merge_grant[output_port] == grant_expected[output_port]);
+        mcsel_merge_grant[0][output_port] == grant_expected[0][output_port]);
+
+    second_weighted_up_to_threshold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && second_weighted_expected[output_port] |->
+        mcsel_merge_grant[1][output_port] == grant_expected[1][output_port]);
+
+    second_round_robin_after_opi :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle && !second_weighted_expected[output_port] |->
+        mcsel_merge_grant[1][output_port] == grant_expected[1][output_port]);
   end
 
   // ---------------------------------------------------------------------------
   // Grant register
   // ---------------------------------------------------------------------------
-  // Where the merge comes after c8 the grant loads only at the edge ending c8,
-  // so the merge sees the pick of its own slot whatever the slot length.
+  // Where the merge comes after the pick the grant loads only at the edge
+  // ending the pick cycle, so the merge sees the pick of its own slot whatever
+  // the slot length.
   if (MERGE_CYCLE > PICK_CYCLE) begin : g_registered
     logic pick_cycle;
 
@@ -307,28 +388,30 @@ module lx_mcsel_chk
 endmodule
 
 bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .slot_all_ahead    (slot_all_ahead),
-    .csr_all_cfg_ahead (csr_all_cfg_ahead),
-    .mcib_mcsel_request(mcib_mcsel_request),
-    .mcsel_merge_grant (mcsel_merge_grant),
-    .rank_q            (rank_q),
-    .rotate_q          (rotate_q),
-    .iterations_q      (iterations_q),
-    .effective_q       (u_threshold.effective_q),
-    .threshold_q       (u_threshold.threshold_q),
-    .rank_weighted_q   (rank_weighted_q),
-    .window_rank_q     (u_threshold.window_rank_q),
-    .opi_after_q       (opi_after_q),
-    .boundary_stage_q  (boundary_stage_q),
-    .pointer_stage_q   (pointer_stage_q),
-    .compare_stage_q   (compare_stage_q),
-    .rank_stage_q      (rank_stage_q),
-    .tree_stage_q      (tree_stage_q),
-    .root_stage_q      (root_stage_q),
-    .count_stage_q     (count_stage_q),
-    .window_stage_q    (window_stage_q),
-    .pick_stage_q      (pick_stage_q),
-    .mc_j_q            (mc_j_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .slot_all_ahead          (slot_all_ahead),
+    .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+    .mcib_mcsel_request      (mcib_mcsel_request),
+    .cred_all_out_mask_second(cred_all_out_mask_second),
+    .mcsel_merge_grant       (mcsel_merge_grant),
+    .rank_q                  (rank_q),
+    .rotate_q                (rotate_q),
+    .iterations_q            (iterations_q),
+    .effective_q             (u_threshold.effective_q),
+    .threshold_q             (u_threshold.threshold_q),
+    .rank_weighted_q         (rank_weighted_q),
+    .window_rank_q           (u_threshold.window_rank_q),
+    .opi_after_q             (opi_after_q),
+    .boundary_stage_q        (boundary_stage_q),
+    .pointer_stage_q         (pointer_stage_q),
+    .compare_stage_q         (compare_stage_q),
+    .rank_stage_q            (rank_stage_q),
+    .tree_stage_q            (tree_stage_q),
+    .root_stage_q            (root_stage_q),
+    .effective_stage_q       (effective_stage_q),
+    .count_stage_q           (count_stage_q),
+    .window_stage_q          (window_stage_q),
+    .pick_stage_q            (pick_stage_q),
+    .mc_j_q                  (mc_j_q)
 );
