@@ -9,13 +9,13 @@ ROOT      ?= $(abspath ../../..)
 RTL_DIR   ?= $(ROOT)/rtl
 BUILD_DIR ?= $(ROOT)/build/mcsel
 JOBS      ?= 2
-SEED      ?= 1
+SEEDS     ?= 1 2 3
 SLOTS     ?= 2000
 
 # ---- Builds ------------------------------------------------------------------
 # Each build is named ports_classes_slotcycles. The 64-port build runs in
-# make -C dv test-long.
-CONFIGS ?= 8_1_10 24_2_16
+# make -C dv test-long. Builds of 12 cycles and more have speedup mode.
+CONFIGS ?= 8_1_10 16_1_12 24_2_16
 
 # Builds listed here leave out the bound checker, for quick local runs. The
 # default keeps it in every build, although at 64 ports it lengthens the
@@ -70,10 +70,16 @@ $(BUILD_DIR)/%/Vlx_mcsel: $(DESIGN) $(CHECKER) $(BENCH)
 	  exit 1; \
 	fi
 
-# A run that crashes or stops early leaves no closing count, which the test
-# summary takes as a failure.
+# Each seed runs on its own. A run that crashes or stops early leaves no
+# closing count, which is then counted as a failure.
 $(BUILD_DIR)/%/run.log: $(BUILD_DIR)/%/Vlx_mcsel FORCE
-	@$(BUILD_DIR)/$*/Vlx_mcsel +seed=$(SEED) +slots=$(SLOTS) > $@ 2>&1 || true
+	@: > $@; \
+	for seed in $(SEEDS); do \
+	  log=$(BUILD_DIR)/$*/run_$$seed.log; \
+	  $(BUILD_DIR)/$*/Vlx_mcsel +seed=$$seed +slots=$(SLOTS) > $$log 2>&1 || true; \
+	  cat $$log >> $@; \
+	  grep -qE '^[0-9]+ passed, [0-9]+ failed' $$log || echo "0 passed, 1 failed" >> $@; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)

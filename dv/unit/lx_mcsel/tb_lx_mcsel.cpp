@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -32,6 +33,11 @@ constexpr int kSlotCycles = LX_SLOT_CYCLES;
 constexpr int kRequestCycle = 2;
 constexpr int kMergeCycle = kSlotCycles - 2;
 constexpr int kSlotNumbers = 1 << 16;
+constexpr int kSubslots = 2;
+
+// Builds of 12 cycles and more have speedup mode and read the sub-slot 1
+// eligibility. Other builds must ignore it.
+constexpr bool kSpeedup = kSlotCycles >= 12;
 
 // ---- Wire formats from lx_pkg ------------------------------------------------------
 constexpr int kWeightW = 14;
@@ -69,27 +75,36 @@ struct Request {
   int weight = 0;
 };
 
+using Places = std::array<int, kSubslots>;
+
 struct Selection {
-  std::vector<int> grant = std::vector<int>(kPorts, -1);
+  std::vector<Places> grant = std::vector<Places>(kPorts, Places{-1, -1});
   int valid_count = 0;
   int iterations = 0;
   int skipped = 0;
   int opi = 0;
+  int weighted_pairs = 0;
+  int round_robin_pairs = 0;
 };
 
-// Sequential comparator: each iteration grants the heaviest input every output
-// still in its masked request row, then masks those outputs out of every row.
-// An input left with an empty row is passed over and spends no iteration.
-// Round robin from the input after the OPI completes the grant array.
-Selection select_wrrm(const std::vector<Request>& request, int mc_j, int rp) {
+// Sequential comparator: each iteration gives the heaviest input one place at
+// every requested output that still has one, and an input with no such output
+// is passed over and spends no iteration. An output has two places where its
+// sub-slot 1 eligibility is set in a speedup build, and one otherwise. Round
+// robin from the input after the OPI then fills the places left, never with an
+// input the output already took. Places fill sub-slot 0 first.
+Selection select_wrrm(const std::vector<Request>& request, Row second_mask, int mc_j, int rp) {
   Selection result;
   const int j = std::min(mc_j, kMcJMax);
 
-  std::vector<Row> masked(kPorts, 0);
+  std::vector<int> places(kPorts, 1);
+  std::vector<int> filled(kPorts, 0);
+  Row open = kAllOutputs;
+  for (int o = 0; o < kPorts; o++) {
+    if (kSpeedup && ((second_mask >> o) & 1)) places[o] = 2;
+  }
   for (int i = 0; i < kPorts; i++) {
-    if (!request[i].valid) continue;
-    masked[i] = request[i].row;
-    result.valid_count++;
+    if (request[i].valid) result.valid_count++;
   }
 
   auto ahead = [&](int first, int second) {
@@ -101,12 +116,13 @@ Selection select_wrrm(const std::vector<Request>& request, int mc_j, int rp) {
 
   std::vector<bool> chosen(kPorts, false);
   std::vector<bool> passed_over(kPorts, false);
+  auto wants = [&](int i) { return request[i].valid && !chosen[i] && (request[i].row & open) != 0; };
   int last = -1;
   while (result.iterations < j) {
     int heaviest = -1;
     for (int step = 0; step < kPorts; step++) {
       const int i = (rp + step) % kPorts;
-      if (masked[i] != 0 && (heaviest < 0 || request[i].weight > request[heaviest].weight)) {
+      if (wants(i) && (heaviest < 0 || request[i].weight > request[heaviest].weight)) {
         heaviest = i;
       }
     }
@@ -119,11 +135,12 @@ Selection select_wrrm(const std::vector<Request>& request, int mc_j, int rp) {
       }
     }
 
-    const Row won = masked[heaviest];
+    const Row won = request[heaviest].row & open;
     for (int o = 0; o < kPorts; o++) {
-      if ((won >> o) & 1) result.grant[o] = heaviest;
+      if (!((won >> o) & 1)) continue;
+      result.grant[o][filled[o]++] = heaviest;
+      if (filled[o] == places[o]) open &= ~(Row(1) << o);
     }
-    for (Row& row : masked) row &= ~won;
     chosen[heaviest] = true;
     last = heaviest;
     result.iterations++;
@@ -133,12 +150,12 @@ Selection select_wrrm(const std::vector<Request>& request, int mc_j, int rp) {
   // The pointer stays at rp when the inputs ran out before j iterations
   result.opi = (j > 0 && result.iterations == j) ? last : rp;
   for (int o = 0; o < kPorts; o++) {
-    if (result.grant[o] >= 0) continue;
-    for (int step = 1; step <= kPorts; step++) {
+    if (filled[o] == 2) result.weighted_pairs++;
+    for (int step = 1; step <= kPorts && filled[o] < places[o]; step++) {
       const int i = (result.opi + step) % kPorts;
-      if (request[i].valid && ((request[i].row >> o) & 1)) {
-        result.grant[o] = i;
-        break;
+      if (request[i].valid && ((request[i].row >> o) & 1) && result.grant[o][0] != i) {
+        result.grant[o][filled[o]++] = i;
+        if (filled[o] == 2) result.round_robin_pairs++;
       }
     }
   }
@@ -148,6 +165,7 @@ Selection select_wrrm(const std::vector<Request>& request, int mc_j, int rp) {
 // ---- Slot stimulus -----------------------------------------------------------------
 struct SlotPlan {
   std::vector<Request> request = std::vector<Request>(kPorts);
+  Row second_mask = 0;
   int mc_j = 0;
 };
 
@@ -164,7 +182,7 @@ class Bench {
                       (kPorts * kRequestW + 31) / 32,
                   "lx_mc_request_t width differs from the bench layout");
     static_assert(words_of<decltype(Vlx_mcsel::mcsel_merge_grant)>() ==
-                      (kPorts * kPorts + 31) / 32,
+                      (kSubslots * kPorts * kPorts + 31) / 32,
                   "grant width differs from the bench layout");
   }
 
@@ -209,6 +227,51 @@ class Bench {
     scenario("j_zero_one", directed, [&](int index) {
       SlotPlan plan = (index % 4 < 2) ? collide_plan(index % 4 == 1) : random_plan();
       plan.mc_j = index % 2;
+      return plan;
+    });
+
+    // Outputs with sub-slot 1 eligibility have two places. Builds without
+    // speedup mode see the same masks and must ignore them, so the directed
+    // cases are required only where the mode is built.
+    const auto required = [](std::function<bool(const Selection&)> test) -> Exercised {
+      return [test](const SlotPlan&, const Selection& expected) {
+        return !kSpeedup || test(expected);
+      };
+    };
+    scenario("second_random", slots, [&](int) { return with_second_mask(random_plan()); });
+    scenario("second_all", slots / 2, [&](int) {
+      SlotPlan plan = random_plan();
+      plan.second_mask = kAllOutputs;
+      return plan;
+    });
+    scenario("second_equal", slots / 2, [&](int) { return with_second_mask(equal_weight_plan()); });
+    scenario("second_few_weights", slots / 4,
+             [&](int) { return with_second_mask(few_weight_plan()); });
+    scenario("second_broadcast", slots / 4,
+             [&](int index) { return with_second_mask(broadcast_plan(index)); });
+    scenario("second_single_valid", slots / 8,
+             [&](int) { return with_second_mask(single_valid_plan()); });
+    scenario("second_j_sweep", 256, [&](int index) {
+      SlotPlan plan = with_second_mask(random_plan());
+      plan.mc_j = index % 128;
+      return plan;
+    });
+    scenario("second_j_zero", directed, [&](int) { return dense_second_plan(0); },
+             required([](const Selection& expected) { return expected.round_robin_pairs > 0; }));
+    scenario("second_j_one", directed, [&](int) { return dense_second_plan(1); },
+             required([](const Selection& expected) { return expected.round_robin_pairs > 0; }));
+    scenario("second_j_max", directed, [&](int) { return dense_second_plan(kMcJMax); },
+             required([](const Selection& expected) { return expected.weighted_pairs > 0; }));
+    scenario("second_equal_broadcast", directed, [&](int index) {
+      SlotPlan plan = equal_weight_plan();
+      for (Request& request : plan.request) request.row = kAllOutputs;
+      plan.second_mask = (index % 2) ? kAllOutputs : random_row();
+      plan.mc_j = (index % 3 == 0) ? kMcJMax : random_j();
+      return plan;
+    });
+    scenario("second_collide", directed, [&](int index) {
+      SlotPlan plan = collide_plan(index % 2 == 1);
+      plan.second_mask = random_row();
       return plan;
     });
     reset_scenario(slots / 4);
@@ -337,7 +400,7 @@ class Bench {
 
   Selection running_slot(const SlotPlan& plan, bool check) {
     const int length = slot_length();
-    const Selection expected = select_wrrm(plan.request, plan.mc_j, rp_);
+    const Selection expected = select_wrrm(plan.request, plan.second_mask, plan.mc_j, rp_);
 
     drive_config(plan.mc_j);
     for (int cycle = 0; cycle < length; cycle++) {
@@ -347,6 +410,9 @@ class Bench {
       } else {
         drive_noise();
       }
+      // The eligibility masks hold from c1 to the end of the slot
+      put_bits(dut_->cred_all_out_mask_second, 0, kPorts,
+               (cycle == 0) ? random_row() : plan.second_mask);
       dut_->eval();
       if (check && cycle == kMergeCycle) compare(plan, expected);
       end_cycle();
@@ -360,26 +426,30 @@ class Bench {
   // ---- Checks --------------------------------------------------------------------
   void compare(const SlotPlan& plan, const Selection& expected) {
     bool slot_reported = false;
-    for (int o = 0; o < kPorts; o++) {
-      const Row seen = get_bits(dut_->mcsel_merge_grant, o * kPorts, kPorts);
-      const int want = expected.grant[o];
-      const Row want_row = (want < 0) ? 0 : (Row(1) << want);
-      if (seen == want_row) continue;
-      mismatches_++;
-      if (mismatches_ > 20) continue;
-      if (!slot_reported) {
-        std::printf("ERROR slot %u rp %d MC_J %d: %d valid inputs, %d weighted iterations, OPI %d\n",
-                    slot_number_, rp_, plan.mc_j, expected.valid_count, expected.iterations,
-                    expected.opi);
-        for (int i = 0; i < kPorts; i++) {
-          if (!plan.request[i].valid) continue;
-          std::printf("      input %2d weight %5d row %016llx\n", i, plan.request[i].weight,
-                      static_cast<unsigned long long>(plan.request[i].row));
+    for (int subslot = 0; subslot < kSubslots; subslot++) {
+      for (int o = 0; o < kPorts; o++) {
+        const Row seen = get_bits(dut_->mcsel_merge_grant, (subslot * kPorts + o) * kPorts, kPorts);
+        const int want = expected.grant[o][subslot];
+        const Row want_row = (want < 0) ? 0 : (Row(1) << want);
+        if (seen == want_row) continue;
+        mismatches_++;
+        if (mismatches_ > 20) continue;
+        if (!slot_reported) {
+          std::printf(
+              "ERROR slot %u rp %d MC_J %d second mask %016llx: %d valid inputs, %d weighted "
+              "iterations, OPI %d\n",
+              slot_number_, rp_, plan.mc_j, static_cast<unsigned long long>(plan.second_mask),
+              expected.valid_count, expected.iterations, expected.opi);
+          for (int i = 0; i < kPorts; i++) {
+            if (!plan.request[i].valid) continue;
+            std::printf("      input %2d weight %5d row %016llx\n", i, plan.request[i].weight,
+                        static_cast<unsigned long long>(plan.request[i].row));
+          }
+          slot_reported = true;
         }
-        slot_reported = true;
+        std::printf("ERROR slot %u output %d sub-slot %d: expected input %d, seen grant %016llx\n",
+                    slot_number_, o, subslot, want, static_cast<unsigned long long>(seen));
       }
-      std::printf("ERROR slot %u output %d: expected input %d, seen grant %016llx\n", slot_number_,
-                  o, want, static_cast<unsigned long long>(seen));
     }
   }
 
@@ -400,7 +470,7 @@ class Bench {
 
   void finish(const char* name, int slots, int mismatches, uint64_t assertions, int missed = 0) {
     const bool pass = mismatches == 0 && assertions == 0 && missed == 0 && slots > 0;
-    std::printf("%s %-17s %6d slots, %d mismatches, %llu assertion failures", pass ? "PASS" : "FAIL",
+    std::printf("%s %-22s %6d slots, %d mismatches, %llu assertion failures", pass ? "PASS" : "FAIL",
                 name, slots, mismatches, static_cast<unsigned long long>(assertions));
     if (missed > 0) std::printf(", %d slots miss the case", missed);
     std::printf("\n");
@@ -494,6 +564,30 @@ class Bench {
       request.weight = random_weight();
     }
     plan.mc_j = random_j();
+    return plan;
+  }
+
+  SlotPlan with_second_mask(SlotPlan plan) {
+    static const int kShare[] = {0, 10, 50, 90, 100};
+    const int share = kShare[random_int(0, 4)];
+    plan.second_mask = 0;
+    for (int o = 0; o < kPorts; o++) {
+      if (chance(share)) plan.second_mask |= Row(1) << o;
+    }
+    return plan;
+  }
+
+  // Many valid inputs on dense rows, so that outputs see two requesters or more
+  SlotPlan dense_second_plan(int mc_j) {
+    SlotPlan plan;
+    const int density = random_int(20, 80);
+    for (Request& request : plan.request) {
+      request.valid = chance(75);
+      request.row = random_row_with(density);
+      request.weight = chance(25) ? random_int(0, 3) : random_weight();
+    }
+    plan.second_mask = chance(50) ? kAllOutputs : random_row();
+    plan.mc_j = mc_j;
     return plan;
   }
 
@@ -619,7 +713,7 @@ class Bench {
         request.row = random_row_with(density);
         request.weight = chance(30) ? random_int(0, 3) : random_weight();
       }
-      full = select_wrrm(plan.request, kMcJMax, rp_);
+      full = select_wrrm(plan.request, 0, kMcJMax, rp_);
     } while (full.iterations == full.valid_count);
     plan.mc_j = std::min(127, full.iterations + random_int(1, 4));
     return plan;
