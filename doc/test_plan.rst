@@ -967,25 +967,27 @@ undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails the target.
 
 Every task is listed in the table below. The build is given as ports_classes_slotcycles. The
 depth is the length of the induction, or of the cover search, in cycles, and a slot is at most
-S + 1 = 11 cycles. Every engine is smtbmc.
+S + 1 cycles (11 at S = 10 and 13 at S = 12). Every engine is smtbmc.
 
-===================  ========  =====  ========  ======================
-Task                 Build     Depth  Solver    Target
-===================  ========  =====  ========  ======================
-lx_voq_bank prove    4_2_10    13     Yices     ``make formal``
-lx_voq_bank cover    4_2_10    36     Yices     ``make formal``
-lx_crx_lane prove    8_2_10    24     Yices     ``make formal``
-lx_crx_lane cover    8_2_10    48     Yices     ``make formal``
-lx_ctx_port prove    8_1_10    16     Yices     ``make formal``
-lx_ctx_port cover    8_1_10    48     Yices     ``make formal``
-lx_merge prove       8_4_10    24     Yices     ``make formal``
-lx_merge cover       8_4_10    24     Yices     ``make formal``
-lx_mcsel prove       4_1_10    14     Bitwuzla  ``make formal``
-lx_mcsel prove8      8_1_10    14     Bitwuzla  ``make formal-long``
-lx_mcsel cover       8_1_10    24     Bitwuzla  ``make formal``
-===================  ========  =====  ========  ======================
+======================  ========  =====  ========  ======================
+Task                    Build     Depth  Solver    Target
+======================  ========  =====  ========  ======================
+lx_voq_bank prove       4_2_10    13     Yices     ``make formal``
+lx_voq_bank cover       4_2_10    36     Yices     ``make formal``
+lx_crx_lane prove       8_2_10    24     Yices     ``make formal``
+lx_crx_lane cover       8_2_10    48     Yices     ``make formal``
+lx_ctx_port prove       8_1_10    16     Yices     ``make formal``
+lx_ctx_port cover       8_1_10    48     Yices     ``make formal``
+lx_merge prove          8_4_10    24     Yices     ``make formal``
+lx_merge cover          8_4_10    24     Yices     ``make formal``
+lx_mcsel prove          4_1_10    14     Bitwuzla  ``make formal``
+lx_mcsel prove8         8_1_10    14     Bitwuzla  ``make formal-long``
+lx_mcsel cover          8_1_10    24     Bitwuzla  ``make formal``
+lx_mcsel_speedup prove  4_1_12    16     Bitwuzla  ``make formal``
+lx_mcsel_speedup cover  4_1_12    30     Bitwuzla  ``make formal``
+======================  ========  =====  ========  ======================
 
-The sizes of 4_2_10 and 4_1_10 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
+The sizes of 4_2_10, 4_1_10 and 4_1_12 are below the shipped range of 8 to 64 ports. Sections 5.1 and 5.2
 give the reason for each.
 
 The task times of the run of ``make formal`` on commit c14ae24 are given in the table below.
@@ -1078,10 +1080,18 @@ before the stage strobes, the induction step passed after six minutes and the ba
 29 minutes, so it runs in ``make formal-long``. It also passes on the current RTL (section 5).
 The cover task reaches a merge in which the first and the last output take different inputs.
 
+The lx_mcsel_speedup tasks run the same harness at 4_1_12, where speedup mode is built and an
+output whose sub-slot 1 eligibility is set has two places. The sub-slot 1 mask is a free input
+that holds from c2 to the end of the slot. The proof adds the second-least root of each output,
+the effective ranks of both roots and every grant of both sub-slots. It also shows one input per
+output and sub-slot, no input twice at one output, sub-slot 1 empty where sub-slot 0 is empty, and
+sub-slot 1 empty at every output with one place. The cover task reaches a merge in which the first
+and the last output both fill sub-slot 1.
+
 The harness drives the ports of lx_mcsel and reads, inside it, the pointer and j registers, the
-pairwise beats of lx_mcsel_rank, the ranks, the roots that leave each lx_mcsel_pick, the
+pairwise beats of lx_mcsel_rank, the ranks, the roots that leave each pick module, the
 effective-rank and threshold registers of lx_mcsel_threshold, the weighted ranks and the OPI window.
-It reads no state inside lx_mcsel_pick and checks the grant only in the merge cycle c(S − 2), so the
+It reads no state inside the pick and checks the grant only in the merge cycle c(S − 2), so the
 pick can be restructured or registered without a change to the proof. Every property of the harness
 is also an assertion of lx_mcsel_chk, which runs in the lx_mcsel testbench against a sequential
 comparator and in every top-level test.

@@ -27,8 +27,8 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-ports4: read_slang -D LX_PORTS=4 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_formal lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel_threshold.sv lx_stage_strobe.sv lx_mcsel.sv lx_formal_timebase.sv lx_mcsel_formal.sv
-ports8: read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_formal lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel_threshold.sv lx_stage_strobe.sv lx_mcsel.sv lx_formal_timebase.sv lx_mcsel_formal.sv
+ports4: read_slang -D LX_PORTS=4 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_formal lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel_pick_pair.sv lx_mcsel_threshold.sv lx_stage_strobe.sv lx_mcsel.sv lx_formal_timebase.sv lx_mcsel_formal.sv
+ports8: read_slang -D LX_PORTS=8 -D LX_CLASSES=1 -D LX_SLOT_CYCLES=10 --top lx_mcsel_formal lx_pkg.sv lx_mc_popcount.sv lx_mcsel_rank.sv lx_mcsel_pick.sv lx_mcsel_pick_pair.sv lx_mcsel_threshold.sv lx_stage_strobe.sv lx_mcsel.sv lx_formal_timebase.sv lx_mcsel_formal.sv
 prep -top lx_mcsel_formal
 
 [files]
@@ -36,6 +36,7 @@ prep -top lx_mcsel_formal
 ../rtl/lx_mc_popcount.sv
 ../rtl/lx_mcsel_rank.sv
 ../rtl/lx_mcsel_pick.sv
+../rtl/lx_mcsel_pick_pair.sv
 ../rtl/lx_mcsel_threshold.sv
 ../rtl/lx_stage_strobe.sv
 ../rtl/lx_mcsel.sv

@@ -6,9 +6,15 @@
 // runs in simulation:
 //   output_at_most_one           one_input_per_output
 //   grant_was_requested          grant_is_valid_request
+//   input_once_at_output         input_once_per_output
+//   sub_slot_zero_first          sub_slot_zero_first
+//   capacity_respected           capacity_respected
 //   requested_is_granted         requested_output_granted
+//   second_place_is_filled       second_place_filled
 //   weighted_up_to_t             weighted_stage_up_to_threshold
 //   round_robin_from_opi         round_robin_after_opi
+//   second_weighted_up_to_t      second_weighted_up_to_threshold
+//   second_round_robin_from_opi  second_round_robin_after_opi
 //   rank_is_reference            rank_follows_weight
 //   effective_is_reference       effective_ranks_follow_roots
 //   weighted_ranks_are_reference threshold_at_jth_effective_rank
@@ -16,8 +22,8 @@
 //   window_is_reference          window_after_opi
 //   mc_j_copy_matches            mc_j_copy_follows_ahead
 //   each *_strobe_matches        the assertion of the same name
-// beats_are_reference and root_is_reference only split the proof, and the
-// rank and grant assertions cover them. The roots are read where they leave
+// beats_are_reference, root_is_reference and second_is_reference only split
+// the proof, and the rank and grant assertions cover them. The roots are read where they leave
 // lx_mcsel_pick, and no state inside the pick is read.
 // rotate_matches, started_matches and iterations_match tie the harness's own
 // rp and j to the design.
@@ -29,19 +35,26 @@ module lx_mcsel_formal
     input logic                       start_request,
     input logic           [      1:0] length_choice,
     input lx_cfg_t                    cfg_ahead,
-    input lx_mc_request_t [PORTS-1:0] request_in
+    input lx_mc_request_t [PORTS-1:0] request_in,
+    input port_vec_t                  second_mask_in
 );
 
   localparam int unsigned WEIGHT_LIMIT = 15 * AGE_MAX + 15 * (PORTS - 1);
 
-  logic                       rst_n;
-  lx_timebase_t               timebase;
-  lx_timebase_t               ahead;
-  port_vec_t      [PORTS-1:0] grant;
-  lx_cfg_t                    cfg_q;
-  lx_mc_request_t [PORTS-1:0] request_q;
-  logic                       request_window;
-  logic                       merge_cycle;
+  // Builds with speedup mode have two places per output and register the
+  // roots, so the stages after them run one cycle later
+  localparam bit CAPACITY = SPEEDUP_AVAILABLE;
+  localparam int unsigned EFFECTIVE_CYCLE = CAPACITY ? 6 : 5;
+
+  logic                                     rst_n;
+  lx_timebase_t                             timebase;
+  lx_timebase_t                             ahead;
+  port_vec_t      [SUBSLOTS-1:0][PORTS-1:0] grant;
+  lx_cfg_t                                  cfg_q;
+  lx_mc_request_t [   PORTS-1:0]            request_q;
+  port_vec_t                                second_mask_q;
+  logic                                     request_window;
+  logic                                     merge_cycle;
 
   lx_formal_timebase u_timebase (
       .clk          (clk),
@@ -53,12 +66,13 @@ module lx_mcsel_formal
   );
 
   lx_mcsel u_mcsel (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .slot_all_ahead    (ahead),
-      .csr_all_cfg_ahead (cfg_ahead),
-      .mcib_mcsel_request(request_in),
-      .mcsel_merge_grant (grant)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slot_all_ahead          (ahead),
+      .csr_all_cfg_ahead       (cfg_ahead),
+      .mcib_mcsel_request      (request_in),
+      .cred_all_out_mask_second(second_mask_in),
+      .mcsel_merge_grant       (grant)
   );
 
   // ---------------------------------------------------------------------------
@@ -75,8 +89,8 @@ module lx_mcsel_formal
   logic counted;
 
   assign ranked  = request_window && (timebase.cycle >= CYCLE_W'(4));
-  assign rooted  = request_window && (timebase.cycle >= CYCLE_W'(6));
-  assign counted = request_window && (timebase.cycle >= CYCLE_W'(7));
+  assign rooted  = request_window && (timebase.cycle >= CYCLE_W'(EFFECTIVE_CYCLE + 1));
+  assign counted = request_window && (timebase.cycle >= CYCLE_W'(EFFECTIVE_CYCLE + 2));
 
   // The active configuration, which starts at its reset value
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,17 +102,22 @@ module lx_mcsel_formal
   end
 
   always_ff @(posedge clk) begin
-    request_q <= request_in;
+    request_q     <= request_in;
+    second_mask_q <= second_mask_in;
   end
 
   // Active registers change only at a boundary. Requests hold from c2 to the
   // merge, and a valid input has a nonempty row and a weight lx_mcib can form.
+  // The sub-slot 1 mask holds from c1 to the end of the slot.
   always_comb begin
     if (rst_n && !ahead.start) begin
       assume (cfg_ahead == cfg_q);
     end
     if (rst_n && request_window && (timebase.cycle != CYCLE_W'(2))) begin
       assume (request_in == request_q);
+    end
+    if (rst_n && timebase.running && (timebase.cycle >= CYCLE_W'(2))) begin
+      assume (second_mask_in == second_mask_q);
     end
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       if (rst_n && request_window && request_in[input_port].valid) begin
@@ -156,10 +175,14 @@ module lx_mcsel_formal
       rank_strobe_matches : assert (u_mcsel.rank_stage_q == at_cycle(3));
       tree_strobe_matches : assert (u_mcsel.tree_stage_q == {STROBE_COPIES{at_cycle(4)}});
       root_strobe_matches : assert (u_mcsel.root_stage_q == at_cycle(5));
-      count_strobe_matches : assert (u_mcsel.count_stage_q == at_cycle(6));
-      window_strobe_matches : assert (u_mcsel.window_stage_q == at_cycle(7));
+      effective_strobe_matches : assert (u_mcsel.effective_stage_q == at_cycle(EFFECTIVE_CYCLE));
+      count_strobe_matches : assert (u_mcsel.count_stage_q == at_cycle(EFFECTIVE_CYCLE + 1));
+      window_strobe_matches : assert (u_mcsel.window_stage_q == at_cycle(EFFECTIVE_CYCLE + 2));
       pick_strobe_matches :
-      assert (u_mcsel.pick_stage_q == {STROBE_COPIES{(MERGE_CYCLE > 8) && at_cycle(8)}});
+      assert (u_mcsel.pick_stage_q == {STROBE_COPIES{(MERGE_CYCLE > EFFECTIVE_CYCLE + 3)
+                                                     && at_cycle(
+          EFFECTIVE_CYCLE + 3
+      )}});
       mc_j_copy_matches : assert (u_mcsel.mc_j_q == cfg_q.mc_j);
     end
   end
@@ -215,35 +238,54 @@ module lx_mcsel_formal
   // ---------------------------------------------------------------------------
   // The selection is taken from the design's ranks, which rank_is_reference
   // ties to the reference rank, so that each proof stays small.
-  logic      [PORTS-1:0][PORT_W-1:0] rank_seen;
-  port_vec_t                         root_found;
-  logic      [PORTS-1:0][PORT_W-1:0] root_input;
-  port_vec_t                         rank_effective;
-  port_t                             opi;
-  port_vec_t                         weighted;
-  port_vec_t [PORTS-1:0]             grant_reference;
-  port_vec_t                         rank_weighted_reference;
-  port_vec_t                         threshold_reference;
-  port_vec_t                         window_reference;
+  logic      [   PORTS-1:0][PORT_W-1:0] rank_seen;
+  port_vec_t                            root_found;
+  logic      [   PORTS-1:0][PORT_W-1:0] root_input;
+  port_vec_t                            second_found;
+  logic      [   PORTS-1:0][PORT_W-1:0] second_input;
+  port_vec_t                            two_places;
+  port_vec_t                            rank_effective;
+  port_t                                opi;
+  port_vec_t                            weighted;
+  port_vec_t                            second_weighted;
+  port_vec_t [SUBSLOTS-1:0][ PORTS-1:0] grant_reference;
+  port_vec_t                            rank_weighted_reference;
+  port_vec_t                            threshold_reference;
+  port_vec_t                            window_reference;
 
-  assign rank_seen = u_mcsel.rank_q;
+  assign rank_seen  = u_mcsel.rank_q;
+  assign two_places = CAPACITY ? second_mask_in : '0;
 
   always_comb begin
     logic [MC_J_W-1:0] effective_count;
 
     rank_effective = '0;
     for (int output_port = 0; output_port < PORTS; output_port++) begin
-      root_found[output_port] = 1'b0;
-      root_input[output_port] = '0;
+      root_found[output_port]   = 1'b0;
+      root_input[output_port]   = '0;
+      second_found[output_port] = 1'b0;
+      second_input[output_port] = '0;
       for (int input_port = 0; input_port < PORTS; input_port++) begin
-        if (column[output_port][input_port] && (!root_found[output_port] ||
-            (rank_seen[input_port] < rank_seen[root_input[output_port]]))) begin
-          root_found[output_port] = 1'b1;
-          root_input[output_port] = PORT_W'(input_port);
+        if (column[output_port][input_port]) begin
+          if (!root_found[output_port] ||
+              (rank_seen[input_port] < rank_seen[root_input[output_port]])) begin
+            second_found[output_port] = root_found[output_port];
+            second_input[output_port] = root_input[output_port];
+            root_found[output_port]   = 1'b1;
+            root_input[output_port]   = PORT_W'(input_port);
+          end else if (!second_found[output_port] ||
+                       (rank_seen[input_port] < rank_seen[second_input[output_port]])) begin
+            second_found[output_port] = 1'b1;
+            second_input[output_port] = PORT_W'(input_port);
+          end
         end
       end
+      second_found[output_port] = second_found[output_port] && two_places[output_port];
       if (root_found[output_port]) begin
         rank_effective[rank_seen[root_input[output_port]]] = 1'b1;
+      end
+      if (second_found[output_port]) begin
+        rank_effective[rank_seen[second_input[output_port]]] = 1'b1;
       end
     end
 
@@ -270,17 +312,35 @@ module lx_mcsel_formal
       window_reference[input_port] = PORT_W'(input_port) > opi;
     end
 
+    // Weighted places first, then round robin from OPI + 1 into the rest
     for (int output_port = 0; output_port < PORTS; output_port++) begin
+      logic [1:0] filled;
+
       weighted[output_port] = root_found[output_port]
           && rank_weighted_reference[rank_seen[root_input[output_port]]];
-      grant_reference[output_port] = '0;
+      second_weighted[output_port] = second_found[output_port]
+          && rank_weighted_reference[rank_seen[second_input[output_port]]];
+      grant_reference[0][output_port] = '0;
+      grant_reference[1][output_port] = '0;
+      filled = 2'd0;
       if (weighted[output_port]) begin
-        grant_reference[output_port][root_input[output_port]] = 1'b1;
-      end else begin
-        for (int step = PORTS; step >= 1; step--) begin
-          if (column[output_port][(int'(opi)+step)%PORTS]) begin
-            grant_reference[output_port] = '0;
-            grant_reference[output_port][(int'(opi)+step)%PORTS] = 1'b1;
+        grant_reference[0][output_port][root_input[output_port]] = 1'b1;
+        filled = 2'd1;
+      end
+      if (second_weighted[output_port]) begin
+        grant_reference[1][output_port][second_input[output_port]] = 1'b1;
+        filled = 2'd2;
+      end
+      for (int step = 1; step <= PORTS; step++) begin
+        port_t candidate;
+        candidate = port_t'((int'(opi) + step) % PORTS);
+        if (column[output_port][candidate] && !grant_reference[0][output_port][candidate]) begin
+          if (filled == 2'd0) begin
+            grant_reference[0][output_port][candidate] = 1'b1;
+            filled = 2'd1;
+          end else if ((filled == 2'd1) && two_places[output_port]) begin
+            grant_reference[1][output_port][candidate] = 1'b1;
+            filled = 2'd2;
           end
         end
       end
@@ -323,15 +383,46 @@ module lx_mcsel_formal
                  (u_mcsel.root_rank[output_port] == rank_seen[root_input[output_port]])));
       end
       if (rst_n) begin
-        output_at_most_one : assert ((grant[output_port] & (grant[output_port] - 1'b1)) == '0);
+        output_at_most_one :
+        assert (((grant[0][output_port] & (grant[0][output_port] - 1'b1)) == '0) &&
+                ((grant[1][output_port] & (grant[1][output_port] - 1'b1)) == '0));
+        input_once_at_output : assert ((grant[0][output_port] & grant[1][output_port]) == '0);
+        sub_slot_zero_first :
+        assert ((grant[0][output_port] != '0) || (grant[1][output_port] == '0));
       end
       if (rst_n && merge_cycle) begin
-        grant_was_requested : assert ((grant[output_port] & ~column[output_port]) == '0);
-        requested_is_granted : assert ((column[output_port] == '0) || (grant[output_port] != '0));
+        grant_was_requested :
+        assert (((grant[0][output_port] | grant[1][output_port]) & ~column[output_port]) == '0);
+        capacity_respected : assert (two_places[output_port] || (grant[1][output_port] == '0));
+        requested_is_granted :
+        assert ((column[output_port] == '0) || (grant[0][output_port] != '0));
+        second_place_is_filled :
+        assert (!two_places[output_port] || ($countones(
+            column[output_port]
+        ) < 2) || (grant[1][output_port] != '0));
         if (weighted[output_port]) begin
-          weighted_up_to_t : assert (grant[output_port] == grant_reference[output_port]);
+          weighted_up_to_t : assert (grant[0][output_port] == grant_reference[0][output_port]);
         end else begin
-          round_robin_from_opi : assert (grant[output_port] == grant_reference[output_port]);
+          round_robin_from_opi : assert (grant[0][output_port] == grant_reference[0][output_port]);
+        end
+        if (second_weighted[output_port]) begin
+          second_weighted_up_to_t :
+          assert (grant[1][output_port] == grant_reference[1][output_port]);
+        end else begin
+          second_round_robin_from_opi :
+          assert (grant[1][output_port] == grant_reference[1][output_port]);
+        end
+      end
+    end
+
+    // The second roots exist where speedup mode is built
+    if (CAPACITY) begin : g_second
+      always_comb begin
+        if (rst_n && rooted) begin
+          second_is_reference :
+          assert ((u_mcsel.root_valid[PORTS+output_port] == second_found[output_port]) &&
+                  (!second_found[output_port] ||
+                   (u_mcsel.root_rank[PORTS+output_port] == rank_seen[second_input[output_port]])));
         end
       end
     end
@@ -344,7 +435,17 @@ module lx_mcsel_formal
   always_comb begin
     if (rst_n && merge_cycle) begin
       merge_with_grants :
-      cover ((grant[0] != '0) && (grant[PORTS-1] != '0) && (grant[0] != grant[PORTS-1]));
+      cover ((grant[0][0] != '0) && (grant[0][PORTS-1] != '0)
+             && (grant[0][0] != grant[0][PORTS-1]));
+    end
+  end
+
+  // Where outputs have two places, both must be reachable at once
+  if (CAPACITY) begin : g_second_cover
+    always_comb begin
+      if (rst_n && merge_cycle) begin
+        merge_with_second_places : cover ((grant[1][0] != '0) && (grant[1][PORTS-1] != '0));
+      end
     end
   end
 
