@@ -97,20 +97,23 @@ if {$cfg_bits == 0} {
 # with a single copy counts one bit: three in lx_voq and lx_cred, two in
 # lx_merge and six in lx_mcsel. The pick strobe of lx_mcsel exists only in
 # slots of eleven cycles or more, and lx_mcsel keeps a PORTS-bit copy of its
-# threshold for every group of eight inputs. lx_ucm keeps its pointer strobe,
+# threshold for every group of eight inputs. Where speedup mode is built
+# (twelve cycles or more) lx_mcsel adds an effective-rank strobe and a
+# weighted-place strobe per group of outputs. lx_ucm keeps its pointer strobe,
 # capture strobe, match valid bits and input mask once per port group.
 set ports       $::env(ELAB_PORTS)
 set slot_cycles $::env(ELAB_SLOT_CYCLES)
 set copies      [expr {($ports + 7) / 8}]
 set banks       [expr {($ports + 1) / 2}]
 set pick_copies [expr {$slot_cycles > 10 ? $copies : 0}]
+set pair_strobes [expr {$slot_cycles >= 12 ? 1 + $copies : 0}]
 set expected_bits [dict create \
   u_slot  [expr {22 + 6 * $ports}] \
   u_crx   [expr {4 * $copies + 8}] \
   u_voq   [expr {$copies + 3 + $banks}] \
   u_cred  [expr {2 * $copies + 3 + 2 * $ports}] \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
-  u_mcsel [expr {6 + 2 * $copies + $pick_copies + 7 + $copies * $ports}] \
+  u_mcsel [expr {6 + 2 * $copies + $pick_copies + $pair_strobes + 7 + $copies * $ports}] \
   u_ucm   [expr {2 * $copies * (1 + $ports)}] \
   u_merge [expr {$copies + 2 + 5}] \
   u_xcfg  $copies \
