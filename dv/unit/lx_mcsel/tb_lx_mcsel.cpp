@@ -577,7 +577,8 @@ class Bench {
     return plan;
   }
 
-  // Many valid inputs on dense rows, so that outputs see two requesters or more
+  // Many valid inputs on dense rows, and at least one output with two places
+  // and two requesters
   SlotPlan dense_second_plan(int mc_j) {
     SlotPlan plan;
     const int density = random_int(20, 80);
@@ -586,7 +587,12 @@ class Bench {
       request.row = random_row_with(density);
       request.weight = chance(25) ? random_int(0, 3) : random_weight();
     }
-    plan.second_mask = chance(50) ? kAllOutputs : random_row();
+    const int output = random_int(0, kPorts - 1);
+    for (int input : distinct_inputs(2)) {
+      plan.request[input].valid = true;
+      plan.request[input].row |= Row(1) << output;
+    }
+    plan.second_mask = (chance(50) ? kAllOutputs : random_row()) | (Row(1) << output);
     plan.mc_j = mc_j;
     return plan;
   }
