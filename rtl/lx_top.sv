@@ -63,36 +63,27 @@ module lx_top
   logic           [      LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event;
 
   voq_row_t       [            PORTS-1:0]            voq_ucm_request;
-  // The second unicast matching that reads it is not in this build yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   voq_row_t       [            PORTS-1:0]            voq_ucm_request_second;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                              voq_csr_init_busy;
   logic           [                  1:0][PORTS-1:0] voq_csr_event;
 
   port_vec_t                                         cred_all_in_mask;
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
-  // Sub-slot 1 eligibility, read by no unit until the matchers take sub-slot 1
-  /* verilator lint_off UNUSEDSIGNAL */
   port_vec_t                                         cred_all_out_mask_second;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
   lx_mc_status_t  [            PORTS-1:0]            mcib_ctx_status;
   port_vec_t                                         mcib_csr_event;
 
-  port_vec_t      [            PORTS-1:0]            mcsel_merge_grant;
-  // lx_merge reads sub-slot 0 only until it merges both sub-slots
-  /* verilator lint_off UNUSEDSIGNAL */
+  port_vec_t      [         SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant;
   lx_uc_match_t   [         SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   lx_match_info_t                                    merge_all_info;
   lx_in_grant_t   [            PORTS-1:0]            merge_all_in_grant;
-  lx_out_grant_t  [            PORTS-1:0]            merge_all_out_grant;
-  port_vec_t                                         merge_all_idle;
+  lx_out_grant_t  [         SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant;
+  port_vec_t      [         SUBSLOTS-1:0]            merge_all_idle;
   port_vec_t                                         merge_all_live;
   slot_t                                             merge_csr_reserved;
 
@@ -162,7 +153,7 @@ module lx_top
       .crx_all_update          (crx_all_update),
       .crx_all_live            (crx_all_live),
       .merge_all_info          (merge_all_info),
-      .merge_all_out_grant     ({{PORTS{lx_out_grant_t'('0)}}, merge_all_out_grant}),
+      .merge_all_out_grant     (merge_all_out_grant),
       .cred_all_in_mask        (cred_all_in_mask),
       .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
       .cred_all_out_mask       (cred_all_out_mask),
@@ -189,29 +180,18 @@ module lx_top
   );
 
   lx_mcsel u_mcsel (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .slot_all_ahead    (slot_all_ahead),
-      .csr_all_cfg_ahead (csr_all_cfg_ahead),
-      .mcib_mcsel_request(mcib_mcsel_request),
-      .mcsel_merge_grant (mcsel_merge_grant)
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .slot_all_ahead          (slot_all_ahead),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+      .mcib_mcsel_request      (mcib_mcsel_request),
+      .cred_all_out_mask_second(cred_all_out_mask_second),
+      .mcsel_merge_grant       (mcsel_merge_grant)
   );
 
   // ---------------------------------------------------------------------------
   // Unicast matching and merge
   // ---------------------------------------------------------------------------
-  // Sub-slot 1 requests and eligibility
-  // Tied off until lx_voq and lx_cred drive them. lx_ucm reads neither in
-  // normal mode.
-  voq_row_t  [PORTS-1:0] voq_ucm_request_second;
-  port_vec_t             cred_all_out_mask_second;
-
-  assign cred_all_out_mask_second = '0;
-
-  for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_request_second
-    assign voq_ucm_request_second[input_port] = '0;
-  end
-
   lx_ucm u_ucm (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
@@ -224,44 +204,35 @@ module lx_top
       .cred_all_out_mask       (cred_all_out_mask),
       .merge_all_info          (merge_all_info),
       .merge_all_in_grant      (merge_all_in_grant),
-      .merge_all_out_grant     (merge_all_out_grant),
+      .merge_all_out_grant     (merge_all_out_grant[0]),
       .ucm_merge_match         (ucm_merge_match)
   );
 
   lx_merge u_merge (
-      .clk                 (clk),
-      .rst_n               (core_rst_n),
-      .slot_all_timebase   (slot_all_timebase),
-      .slot_all_ahead      (slot_all_ahead),
-      .csr_all_cfg_ahead   (csr_all_cfg_ahead),
-      .slot_all_delay      (slot_all_delay),
-      .csr_merge_rise_ahead(csr_merge_rise_ahead),
-      .ucm_merge_match     (ucm_merge_match[0]),
-      .mcsel_merge_grant   (mcsel_merge_grant),
-      .cred_all_in_mask    (cred_all_in_mask),
-      .cred_all_out_mask   (cred_all_out_mask),
-      .crx_all_live        (crx_all_live),
-      .merge_all_info      (merge_all_info),
-      .merge_all_in_grant  (merge_all_in_grant),
-      .merge_all_out_grant (merge_all_out_grant),
-      .merge_all_idle      (merge_all_idle),
-      .merge_all_live      (merge_all_live),
-      .merge_csr_reserved  (merge_csr_reserved)
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .slot_all_timebase       (slot_all_timebase),
+      .slot_all_ahead          (slot_all_ahead),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+      .slot_all_delay          (slot_all_delay),
+      .csr_merge_rise_ahead    (csr_merge_rise_ahead),
+      .ucm_merge_match         (ucm_merge_match),
+      .mcsel_merge_grant       (mcsel_merge_grant),
+      .cred_all_out_mask_second(cred_all_out_mask_second),
+      .cred_all_in_mask        (cred_all_in_mask),
+      .cred_all_out_mask       (cred_all_out_mask),
+      .crx_all_live            (crx_all_live),
+      .merge_all_info          (merge_all_info),
+      .merge_all_in_grant      (merge_all_in_grant),
+      .merge_all_out_grant     (merge_all_out_grant),
+      .merge_all_idle          (merge_all_idle),
+      .merge_all_live          (merge_all_live),
+      .merge_csr_reserved      (merge_csr_reserved)
   );
 
   // ---------------------------------------------------------------------------
   // Crossbar configuration and grant links
   // ---------------------------------------------------------------------------
-  // lx_merge drives sub-slot 0 only, so sub-slot 1 is tied to an empty
-  // matching, which leaves every input idle
-  lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] merge_xcfg_out_grant;
-  port_vec_t     [SUBSLOTS-1:0]            merge_xcfg_idle;
-
-  assign merge_xcfg_out_grant[0] = merge_all_out_grant;
-  assign merge_xcfg_out_grant[1] = '0;
-  assign merge_xcfg_idle[0]      = merge_all_idle;
-  assign merge_xcfg_idle[1]      = '1;
-
   lx_xcfg u_xcfg (
       .clk                (clk),
       .rst_n              (core_rst_n),
@@ -270,8 +241,8 @@ module lx_top
       .slot_xcfg_data_slot(slot_xcfg_data_slot),
       .csr_all_cfg_ahead  (csr_all_cfg_ahead),
       .merge_all_info     (merge_all_info),
-      .merge_all_out_grant(merge_xcfg_out_grant),
-      .merge_all_idle     (merge_xcfg_idle),
+      .merge_all_out_grant(merge_all_out_grant),
+      .merge_all_idle     (merge_all_idle),
       .xcfg_select_o      (xcfg_select_o),
       .xcfg_parity_o      (xcfg_parity_o),
       .xcfg_valid_o       (xcfg_valid_o)
