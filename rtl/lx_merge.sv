@@ -5,29 +5,33 @@
 module lx_merge
   import lx_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // The timebase gives only the slot number and the ahead view only running,
-    // start and cycle. MC_SLOTS is the only configuration field read, because
-    // lx_cred applies the enables.
+    // start and cycle. MC_SLOTS and SPEEDUP are the only configuration fields
+    // read, because lx_cred applies the enables.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                 slot_all_timebase,
-    input  lx_timebase_t                 slot_all_ahead,
-    input  lx_cfg_t                      csr_all_cfg_ahead,
+    input  lx_timebase_t                             slot_all_timebase,
+    input  lx_timebase_t                             slot_all_ahead,
+    input  lx_cfg_t                                  csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [DELAY_W-1:0] slot_all_delay,
-    input  logic                         csr_merge_rise_ahead,
-    input  lx_uc_match_t   [  PORTS-1:0] ucm_merge_match,
-    input  port_vec_t      [  PORTS-1:0] mcsel_merge_grant,
-    input  port_vec_t                    cred_all_in_mask,
-    input  port_vec_t                    cred_all_out_mask,
-    input  port_vec_t                    crx_all_live,
-    output lx_match_info_t               merge_all_info,
-    output lx_in_grant_t   [  PORTS-1:0] merge_all_in_grant,
-    output lx_out_grant_t  [  PORTS-1:0] merge_all_out_grant,
-    output port_vec_t                    merge_all_idle,
-    output port_vec_t                    merge_all_live,
-    output slot_t                        merge_csr_reserved
+    input  logic           [ DELAY_W-1:0]            slot_all_delay,
+    input  logic                                     csr_merge_rise_ahead,
+    // Sub-slot 1 is read only in builds that have the speedup mode
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_uc_match_t   [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match,
+    input  port_vec_t      [SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant,
+    input  port_vec_t                                cred_all_out_mask_second,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  port_vec_t                                cred_all_in_mask,
+    input  port_vec_t                                cred_all_out_mask,
+    input  port_vec_t                                crx_all_live,
+    output lx_match_info_t                           merge_all_info,
+    output lx_in_grant_t   [   PORTS-1:0]            merge_all_in_grant,
+    output lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
+    output port_vec_t      [SUBSLOTS-1:0]            merge_all_idle,
+    output port_vec_t                                merge_all_live,
+    output slot_t                                    merge_csr_reserved
 );
 
   localparam int unsigned PLAN_CYCLE = 1;
@@ -55,6 +59,26 @@ module lx_merge
       ratio_enable_q <= ratio_next;
       mc_slots_q     <= csr_all_cfg_ahead.mc_slots;
     end
+  end
+
+  // Builds without the mode tie it low, so their merge keeps one sub-slot
+  logic speedup;
+
+  if (SPEEDUP_AVAILABLE) begin : g_mode
+    logic speedup_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        speedup_q <= CFG_RESET.speedup;
+      end else begin
+        speedup_q <= csr_all_cfg_ahead.speedup;
+      end
+    end
+
+    assign speedup = speedup_q;
+  end else begin : g_no_mode
+    assign speedup = 1'b0;
   end
 
   lx_stage_strobe #(
@@ -176,89 +200,174 @@ module lx_merge
   assign merge_csr_reserved = reserved_q;
 
   // ---------------------------------------------------------------------------
-  // Eligible grants and sources
+  // Eligible pairs and unicast sources
   // ---------------------------------------------------------------------------
   // The multicast pick arrives late in this cycle, and at S = 10 it comes
   // straight from the pick logic. Everything taken from the unicast match and
   // the masks is formed beside it, the sources of both sides included.
-  port_vec_t [PORTS-1:0] eligible;
-  port_vec_t [PORTS-1:0] mc_allowed;
-  port_vec_t [PORTS-1:0] mc_grant;
-  port_vec_t [PORTS-1:0] uc_target;
-  port_vec_t [PORTS-1:0] uc_source;
-  port_vec_t             uc_valid;
-  port_vec_t             mc_in;
-  port_vec_t             mc_out;
-  port_vec_t             uc_out;
-  port_t     [PORTS-1:0] mc_index;
-  port_t     [PORTS-1:0] uc_index;
+  port_vec_t [SUBSLOTS-1:0]            out_eligible;
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] eligible;
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] uc_target;
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] uc_source;
+  port_vec_t [SUBSLOTS-1:0]            uc_valid;
+  port_vec_t [SUBSLOTS-1:0]            uc_out;
+  port_t     [SUBSLOTS-1:0][PORTS-1:0] uc_index;
+
+  assign out_eligible[0] = cred_all_out_mask;
+  assign out_eligible[1] = speedup ? cred_all_out_mask_second : '0;
 
   always_comb begin
-    for (int output_port = 0; output_port < PORTS; output_port++) begin
-      for (int input_port = 0; input_port < PORTS; input_port++) begin
-        eligible[output_port][input_port] = owns_slot_q && cred_all_in_mask[input_port]
-            && cred_all_out_mask[output_port];
-        uc_target[input_port][output_port] = eligible[output_port][input_port]
-            && ucm_merge_match[input_port].valid
-            && (ucm_merge_match[input_port].port == PORT_W'(output_port));
-        uc_source[output_port][input_port] = uc_target[input_port][output_port];
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        for (int input_port = 0; input_port < PORTS; input_port++) begin
+          eligible[subslot][output_port][input_port] = owns_slot_q && cred_all_in_mask[input_port]
+              && out_eligible[subslot][output_port];
+          uc_target[subslot][input_port][output_port] = eligible[subslot][output_port][input_port]
+              && ucm_merge_match[subslot][input_port].valid
+              && (ucm_merge_match[subslot][input_port].port == PORT_W'(output_port));
+          uc_source[subslot][output_port][input_port] = uc_target[subslot][input_port][output_port];
+        end
       end
-    end
 
-    mc_in  = '0;
-    uc_out = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      uc_valid[port] = |uc_target[port];
-      for (int other = 0; other < PORTS; other++) begin
-        uc_out[port] = uc_out[port] | uc_target[other][port];
-      end
-    end
-
-    // A unicast-first slot keeps a multicast grant only off every unicast pair
-    for (int output_port = 0; output_port < PORTS; output_port++) begin
-      for (int input_port = 0; input_port < PORTS; input_port++) begin
-        mc_allowed[output_port][input_port] = eligible[output_port][input_port]
-            && (mc_first_q || (!uc_out[output_port] && !uc_valid[input_port]));
-      end
-      mc_grant[output_port] = mcsel_merge_grant[output_port] & eligible[output_port];
-      mc_out[output_port]   = |mc_grant[output_port];
-      mc_index[output_port] = one_hot_index(mc_grant[output_port]);
-      uc_index[output_port] = one_hot_index(uc_source[output_port]);
-    end
-    for (int port = 0; port < PORTS; port++) begin
-      for (int other = 0; other < PORTS; other++) begin
-        mc_in[port] = mc_in[port] | mc_grant[other][port];
+      uc_out[subslot] = '0;
+      for (int port = 0; port < PORTS; port++) begin
+        uc_valid[subslot][port] = |uc_target[subslot][port];
+        for (int other = 0; other < PORTS; other++) begin
+          uc_out[subslot][port] = uc_out[subslot][port] | uc_target[subslot][other][port];
+        end
+        uc_index[subslot][port] = one_hot_index(uc_source[subslot][port]);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Conflict resolution
+  // Multicast grants in their own sub-slots
   // ---------------------------------------------------------------------------
-  // A multicast-first slot drops a unicast pair whose input or output took a
-  // multicast grant. The input view and the output view are each formed from
-  // the multicast rows and columns, so neither waits for the other.
-  port_vec_t [PORTS-1:0] mc_keep;
-  port_vec_t             mc_keep_out;
-  port_vec_t             uc_keep;
-  port_vec_t             uc_keep_out;
+  // Pick 0 of an output is its heavier grant and comes in sub-slot 0, pick 1
+  // in sub-slot 1.
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] mc_allowed;
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] mc_grant;
+  port_vec_t [SUBSLOTS-1:0]            mc_in;
+  port_vec_t [SUBSLOTS-1:0]            mc_out;
+  port_t     [SUBSLOTS-1:0][PORTS-1:0] mc_index;
 
   always_comb begin
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      if (mc_first_q) begin
-        uc_keep[input_port] = uc_valid[input_port] && !mc_in[input_port]
-                              && !(|(uc_target[input_port] & mc_out));
-      end else begin
-        uc_keep[input_port] = uc_valid[input_port];
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      // A unicast-first slot keeps a multicast grant only off every unicast pair
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        for (int input_port = 0; input_port < PORTS; input_port++) begin
+          mc_allowed[subslot][output_port][input_port] = eligible[subslot][output_port][input_port]
+              && (mc_first_q || (!uc_out[subslot][output_port] && !uc_valid[subslot][input_port]));
+        end
+        mc_grant[subslot][output_port] = mcsel_merge_grant[subslot][output_port]
+            & eligible[subslot][output_port];
+        mc_out[subslot][output_port] = |mc_grant[subslot][output_port];
+        mc_index[subslot][output_port] = one_hot_index(mcsel_merge_grant[subslot][output_port]);
+      end
+
+      mc_in[subslot] = '0;
+      for (int port = 0; port < PORTS; port++) begin
+        for (int other = 0; other < PORTS; other++) begin
+          mc_in[subslot][port] = mc_in[subslot][port] | mc_grant[subslot][other][port];
+        end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multicast placement
+  // ---------------------------------------------------------------------------
+  // A pick fits a sub-slot when the sub-slot allows its pair. In a
+  // unicast-first slot the first fitting placement stands, in the order
+  // (0 to 0, 1 to 1), (0 to 1, 1 to 0), 0 to 0, 0 to 1, 1 to 0, 1 to 1.
+  // The choice is formed apart from the fit and the kept grant is masked by the
+  // allowed pairs again, so in builds without the mode the pick passes one gate.
+  logic      [SUBSLOTS-1:0][SUBSLOTS-1:0][PORTS-1:0] mc_fit;
+  logic      [SUBSLOTS-1:0][SUBSLOTS-1:0][PORTS-1:0] mc_choice;
+  port_vec_t                                         pair_straight;
+  port_vec_t                                         pair_swapped;
+  port_vec_t [SUBSLOTS-1:0][   PORTS-1:0]            mc_keep;
+  port_vec_t [SUBSLOTS-1:0]                          mc_keep_out;
+  port_t     [SUBSLOTS-1:0][   PORTS-1:0]            mc_source;
+  port_vec_t [SUBSLOTS-1:0]                          mc_sent;
+
+  always_comb begin
     for (int output_port = 0; output_port < PORTS; output_port++) begin
-      mc_keep[output_port]     = mcsel_merge_grant[output_port] & mc_allowed[output_port];
-      mc_keep_out[output_port] = |mc_keep[output_port];
-      if (mc_first_q) begin
-        uc_keep_out[output_port] = !mc_out[output_port] && (|(uc_source[output_port] & ~mc_in));
-      end else begin
-        uc_keep_out[output_port] = uc_out[output_port];
+      for (int pick = 0; pick < SUBSLOTS; pick++) begin
+        for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+          mc_fit[pick][subslot][output_port] = |(mcsel_merge_grant[pick][output_port]
+              & mc_allowed[subslot][output_port]);
+        end
+      end
+      pair_straight[output_port] = mc_fit[0][0][output_port] && mc_fit[1][1][output_port];
+      pair_swapped[output_port] = !pair_straight[output_port] && mc_fit[0][1][output_port]
+          && mc_fit[1][0][output_port];
+
+      mc_choice[0][0][output_port] = mc_first_q || !pair_swapped[output_port];
+      mc_choice[0][1][output_port] = !mc_first_q
+          && (pair_swapped[output_port] || !mc_fit[0][0][output_port]);
+      mc_choice[1][0][output_port] = speedup && !mc_first_q && (pair_swapped[output_port]
+          || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]));
+      mc_choice[1][1][output_port] = speedup && (mc_first_q || pair_straight[output_port]
+          || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]
+              && !mc_fit[1][0][output_port]));
+
+      for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+        mc_keep[subslot][output_port] = '0;
+        mc_keep_out[subslot][output_port] = 1'b0;
+        mc_source[subslot][output_port] = '0;
+        for (int pick = 0; pick < SUBSLOTS; pick++) begin
+          if (mc_choice[pick][subslot][output_port]) begin
+            mc_keep[subslot][output_port] = mc_keep[subslot][output_port]
+                | (mcsel_merge_grant[pick][output_port] & mc_allowed[subslot][output_port]);
+          end
+          if (mc_choice[pick][subslot][output_port] && mc_fit[pick][subslot][output_port]) begin
+            mc_keep_out[subslot][output_port] = 1'b1;
+            mc_source[subslot][output_port] = mc_source[subslot][output_port]
+                | mc_index[pick][output_port];
+          end
+        end
+      end
+    end
+
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      mc_sent[subslot] = '0;
+      for (int port = 0; port < PORTS; port++) begin
+        for (int other = 0; other < PORTS; other++) begin
+          mc_sent[subslot][port] = mc_sent[subslot][port] | mc_keep[subslot][other][port];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unicast conflicts
+  // ---------------------------------------------------------------------------
+  // A multicast-first slot drops a unicast pair whose input or output took a
+  // multicast grant in the same sub-slot. The input view and the output view
+  // are each formed from the multicast rows and columns, so neither waits for
+  // the other.
+  port_vec_t [SUBSLOTS-1:0] uc_keep;
+  port_vec_t [SUBSLOTS-1:0] uc_keep_out;
+
+  always_comb begin
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        if (mc_first_q) begin
+          uc_keep[subslot][input_port] = uc_valid[subslot][input_port]
+              && !mc_in[subslot][input_port]
+              && !(|(uc_target[subslot][input_port] & mc_out[subslot]));
+        end else begin
+          uc_keep[subslot][input_port] = uc_valid[subslot][input_port];
+        end
+      end
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        if (mc_first_q) begin
+          uc_keep_out[subslot][output_port] = !mc_out[subslot][output_port]
+              && (|(uc_source[subslot][output_port] & ~mc_in[subslot]));
+        end else begin
+          uc_keep_out[subslot][output_port] = uc_out[subslot][output_port];
+        end
       end
     end
   end
@@ -266,31 +375,37 @@ module lx_merge
   // ---------------------------------------------------------------------------
   // Final matching, both views
   // ---------------------------------------------------------------------------
-  lx_in_grant_t  [PORTS-1:0] in_grant_d;
-  lx_out_grant_t [PORTS-1:0] out_grant_d;
-  port_vec_t                 idle_d;
+  lx_in_grant_t  [   PORTS-1:0]            in_grant_d;
+  lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] out_grant_d;
+  port_vec_t     [SUBSLOTS-1:0]            idle_d;
 
   always_comb begin
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       for (int output_port = 0; output_port < PORTS; output_port++) begin
-        in_grant_d[input_port].mc_served[output_port] = mc_keep[output_port][input_port];
+        in_grant_d[input_port].mc_served[output_port] = mc_keep[0][output_port][input_port]
+            || mc_keep[1][output_port][input_port];
       end
-      in_grant_d[input_port].mc_subslot = '0;
-      in_grant_d[input_port].uc[1] = '0;
-      if (uc_keep[input_port]) begin
-        in_grant_d[input_port].uc[0] = ucm_merge_match[input_port];
-      end else begin
-        in_grant_d[input_port].uc[0] = '0;
+      for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+        in_grant_d[input_port].mc_subslot[subslot] = speedup && mc_sent[subslot][input_port];
+        if (uc_keep[subslot][input_port]) begin
+          in_grant_d[input_port].uc[subslot] = ucm_merge_match[subslot][input_port];
+        end else begin
+          in_grant_d[input_port].uc[subslot] = '0;
+        end
+        idle_d[subslot][input_port] = !uc_keep[subslot][input_port]
+            && !mc_sent[subslot][input_port];
       end
-      idle_d[input_port] = !uc_keep[input_port] && !(|in_grant_d[input_port].mc_served);
     end
 
     // At most one side stands, so the two sources are merged by an OR
-    for (int output_port = 0; output_port < PORTS; output_port++) begin
-      out_grant_d[output_port].valid = mc_keep_out[output_port] || uc_keep_out[output_port];
-      out_grant_d[output_port].mc = mc_keep_out[output_port];
-      out_grant_d[output_port].source = (mc_keep_out[output_port] ? mc_index[output_port] : '0)
-          | (uc_keep_out[output_port] ? uc_index[output_port] : '0);
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        out_grant_d[subslot][output_port].valid = mc_keep_out[subslot][output_port]
+            || uc_keep_out[subslot][output_port];
+        out_grant_d[subslot][output_port].mc = mc_keep_out[subslot][output_port];
+        out_grant_d[subslot][output_port].source = mc_source[subslot][output_port]
+            | (uc_keep_out[subslot][output_port] ? uc_index[subslot][output_port] : '0);
+      end
     end
   end
 
@@ -312,15 +427,19 @@ module lx_merge
   for (genvar port = 0; port < PORTS; port++) begin : g_final
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        merge_all_in_grant[port]  <= '0;
-        merge_all_out_grant[port] <= '0;
-        merge_all_idle[port]      <= 1'b1;
-        merge_all_live[port]      <= 1'b0;
+        merge_all_in_grant[port] <= '0;
+        merge_all_live[port]     <= 1'b0;
+        for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+          merge_all_out_grant[subslot][port] <= '0;
+          merge_all_idle[subslot][port]      <= 1'b1;
+        end
       end else if (merge_strobe_q[port/STROBE_GROUP]) begin
-        merge_all_in_grant[port]  <= in_grant_d[port];
-        merge_all_out_grant[port] <= out_grant_d[port];
-        merge_all_idle[port]      <= idle_d[port];
-        merge_all_live[port]      <= crx_all_live[port];
+        merge_all_in_grant[port] <= in_grant_d[port];
+        merge_all_live[port]     <= crx_all_live[port];
+        for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+          merge_all_out_grant[subslot][port] <= out_grant_d[subslot][port];
+          merge_all_idle[subslot][port]      <= idle_d[subslot][port];
+        end
       end
     end
   end

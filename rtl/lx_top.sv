@@ -69,19 +69,23 @@ module lx_top
   port_vec_t                                         cred_all_in_mask;
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
+  port_vec_t                                         cred_all_out_mask_second;
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
   lx_mc_status_t  [            PORTS-1:0]            mcib_ctx_status;
   port_vec_t                                         mcib_csr_event;
 
-  port_vec_t      [            PORTS-1:0]            mcsel_merge_grant;
-  lx_uc_match_t   [            PORTS-1:0]            ucm_merge_match;
+  port_vec_t      [         SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant;
+  lx_uc_match_t   [         SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match;
 
   lx_match_info_t                                    merge_all_info;
   lx_in_grant_t   [            PORTS-1:0]            merge_all_in_grant;
-  lx_out_grant_t  [            PORTS-1:0]            merge_all_out_grant;
-  port_vec_t                                         merge_all_idle;
+  // Sub-slot 1 of the final matching has no reader until lx_xcfg takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_out_grant_t  [         SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant;
+  port_vec_t      [         SUBSLOTS-1:0]            merge_all_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
   port_vec_t                                         merge_all_live;
   slot_t                                             merge_csr_reserved;
 
@@ -150,7 +154,7 @@ module lx_top
       .crx_all_update       (crx_all_update),
       .crx_all_live         (crx_all_live),
       .merge_all_info       (merge_all_info),
-      .merge_all_out_grant  (merge_all_out_grant),
+      .merge_all_out_grant  (merge_all_out_grant[0]),
       .cred_all_in_mask     (cred_all_in_mask),
       .cred_ucm_in_mask_next(cred_ucm_in_mask_next),
       .cred_all_out_mask    (cred_all_out_mask),
@@ -181,7 +185,7 @@ module lx_top
       .slot_all_ahead    (slot_all_ahead),
       .csr_all_cfg_ahead (csr_all_cfg_ahead),
       .mcib_mcsel_request(mcib_mcsel_request),
-      .mcsel_merge_grant (mcsel_merge_grant)
+      .mcsel_merge_grant (mcsel_merge_grant[0])
   );
 
   // ---------------------------------------------------------------------------
@@ -196,29 +200,36 @@ module lx_top
       .cred_all_out_mask    (cred_all_out_mask),
       .merge_all_info       (merge_all_info),
       .merge_all_in_grant   (merge_all_in_grant),
-      .merge_all_out_grant  (merge_all_out_grant),
-      .ucm_merge_match      (ucm_merge_match)
+      .merge_all_out_grant  (merge_all_out_grant[0]),
+      .ucm_merge_match      (ucm_merge_match[0])
   );
 
+  // lx_ucm, lx_mcsel and lx_cred issue no sub-slot 1 yet, so it holds its
+  // normal-mode value.
+  assign ucm_merge_match[1]       = '0;
+  assign mcsel_merge_grant[1]     = '0;
+  assign cred_all_out_mask_second = '0;
+
   lx_merge u_merge (
-      .clk                 (clk),
-      .rst_n               (core_rst_n),
-      .slot_all_timebase   (slot_all_timebase),
-      .slot_all_ahead      (slot_all_ahead),
-      .csr_all_cfg_ahead   (csr_all_cfg_ahead),
-      .slot_all_delay      (slot_all_delay),
-      .csr_merge_rise_ahead(csr_merge_rise_ahead),
-      .ucm_merge_match     (ucm_merge_match),
-      .mcsel_merge_grant   (mcsel_merge_grant),
-      .cred_all_in_mask    (cred_all_in_mask),
-      .cred_all_out_mask   (cred_all_out_mask),
-      .crx_all_live        (crx_all_live),
-      .merge_all_info      (merge_all_info),
-      .merge_all_in_grant  (merge_all_in_grant),
-      .merge_all_out_grant (merge_all_out_grant),
-      .merge_all_idle      (merge_all_idle),
-      .merge_all_live      (merge_all_live),
-      .merge_csr_reserved  (merge_csr_reserved)
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .slot_all_timebase       (slot_all_timebase),
+      .slot_all_ahead          (slot_all_ahead),
+      .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+      .slot_all_delay          (slot_all_delay),
+      .csr_merge_rise_ahead    (csr_merge_rise_ahead),
+      .ucm_merge_match         (ucm_merge_match),
+      .mcsel_merge_grant       (mcsel_merge_grant),
+      .cred_all_in_mask        (cred_all_in_mask),
+      .cred_all_out_mask       (cred_all_out_mask),
+      .cred_all_out_mask_second(cred_all_out_mask_second),
+      .crx_all_live            (crx_all_live),
+      .merge_all_info          (merge_all_info),
+      .merge_all_in_grant      (merge_all_in_grant),
+      .merge_all_out_grant     (merge_all_out_grant),
+      .merge_all_idle          (merge_all_idle),
+      .merge_all_live          (merge_all_live),
+      .merge_csr_reserved      (merge_csr_reserved)
   );
 
   // ---------------------------------------------------------------------------
@@ -231,8 +242,8 @@ module lx_top
       .slot_xcfg_prelaunch(slot_xcfg_prelaunch),
       .slot_xcfg_data_slot(slot_xcfg_data_slot),
       .merge_all_info     (merge_all_info),
-      .merge_all_out_grant(merge_all_out_grant),
-      .merge_all_idle     (merge_all_idle),
+      .merge_all_out_grant(merge_all_out_grant[0]),
+      .merge_all_idle     (merge_all_idle[0]),
       .xcfg_select_o      (xcfg_select_o),
       .xcfg_parity_o      (xcfg_parity_o),
       .xcfg_valid_o       (xcfg_valid_o)

@@ -96,7 +96,8 @@ if {$cfg_bits == 0} {
 # and the launch offsets (22 bits and OFFSET_W per port). A strobe
 # with a single copy counts one bit: three in lx_voq and lx_cred, two in
 # lx_merge and six in lx_mcsel. The pick strobe of lx_mcsel exists only in
-# slots of eleven cycles or more, and lx_mcsel keeps a PORTS-bit copy of its
+# slots of eleven cycles or more, and the SPEEDUP copy of lx_merge only in
+# slots of twelve cycles or more. lx_mcsel keeps a PORTS-bit copy of its
 # threshold for every group of eight inputs. lx_ucm keeps its pointer strobe,
 # capture strobe, match valid bits and input mask once per port group.
 set ports       $::env(ELAB_PORTS)
@@ -104,6 +105,7 @@ set slot_cycles $::env(ELAB_SLOT_CYCLES)
 set copies      [expr {($ports + 7) / 8}]
 set banks       [expr {($ports + 1) / 2}]
 set pick_copies [expr {$slot_cycles > 10 ? $copies : 0}]
+set mode_bits   [expr {$slot_cycles >= 12 ? 1 : 0}]
 set expected_bits [dict create \
   u_slot  [expr {22 + 6 * $ports}] \
   u_crx   [expr {4 * $copies + 8}] \
@@ -112,7 +114,7 @@ set expected_bits [dict create \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
   u_mcsel [expr {6 + 2 * $copies + $pick_copies + 7 + $copies * $ports}] \
   u_ucm   [expr {2 * $copies * (1 + $ports)}] \
-  u_merge [expr {$copies + 2 + 5}] \
+  u_merge [expr {$copies + 2 + 5 + $mode_bits}] \
   u_xcfg  $copies \
   u_ctx   $copies \
   u_csr   $cfg_bits]
