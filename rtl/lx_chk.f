@@ -10,6 +10,8 @@ chk/lx_mcib_input_chk.sv
 chk/lx_mcib_chk.sv
 chk/lx_mcsel_chk.sv
 chk/lx_ucm_chk.sv
+chk/lx_merge_ref.sv
+chk/lx_merge_view.sv
 chk/lx_merge_chk.sv
 chk/lx_xcfg_chk.sv
 chk/lx_ctx_port_chk.sv

@@ -5,32 +5,34 @@
 module lx_merge_chk
   import lx_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
+    input logic                                          clk,
+    input logic                                          rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                       slot_all_timebase,
+    input lx_timebase_t                                  slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [      DELAY_W-1:0] slot_all_delay,
-    input lx_uc_match_t   [        PORTS-1:0] ucm_merge_match,
-    input port_vec_t      [        PORTS-1:0] mcsel_merge_grant,
-    input port_vec_t                          cred_all_in_mask,
-    input port_vec_t                          cred_all_out_mask,
-    input logic                               owns_slot,
-    input logic                               mc_first,
-    input lx_match_info_t                     merge_all_info,
-    input lx_in_grant_t   [        PORTS-1:0] merge_all_in_grant,
-    input lx_out_grant_t  [        PORTS-1:0] merge_all_out_grant,
-    input port_vec_t                          merge_all_idle,
-    // Only MC_SLOTS is compared
+    input logic           [      DELAY_W-1:0]            slot_all_delay,
+    input lx_uc_match_t   [     SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match,
+    input port_vec_t      [     SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant,
+    input port_vec_t                                     cred_all_in_mask,
+    input port_vec_t                                     cred_all_out_mask,
+    input port_vec_t                                     cred_all_out_mask_second,
+    input logic                                          owns_slot,
+    input logic                                          mc_first,
+    input logic                                          speedup,
+    input lx_match_info_t                                merge_all_info,
+    input lx_in_grant_t   [        PORTS-1:0]            merge_all_in_grant,
+    input lx_out_grant_t  [     SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
+    input port_vec_t      [     SUBSLOTS-1:0]            merge_all_idle,
+    // Only MC_SLOTS and SPEEDUP are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_cfg_t                            csr_all_cfg_ahead,
+    input lx_cfg_t                                       csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                               ratio_enable_q,
-    input logic                               plan_enable_q,
-    input logic           [STROBE_COPIES-1:0] merge_strobe_q,
-    input logic           [   MC_SLOTS_W-1:0] mc_slots_q,
-    input logic                               reserve,
-    input slot_t                              merge_csr_reserved
+    input logic                                          ratio_enable_q,
+    input logic                                          plan_enable_q,
+    input logic           [STROBE_COPIES-1:0]            merge_strobe_q,
+    input logic           [   MC_SLOTS_W-1:0]            mc_slots_q,
+    input logic                                          reserve,
+    input slot_t                                         merge_csr_reserved
 );
 
   localparam int unsigned PLAN_CYCLE = 1;
@@ -54,74 +56,36 @@ module lx_merge_chk
   // ---------------------------------------------------------------------------
   // Views of the final matching
   // ---------------------------------------------------------------------------
-  port_vec_t in_granted;
-  port_vec_t out_granted;
-  logic      any_grant;
-  logic      output_twice;
-  logic      input_both;
-  logic      views_differ;
-  logic      idle_wrong;
+  port_vec_t [SUBSLOTS-1:0] in_granted;
+  port_vec_t [SUBSLOTS-1:0] out_granted;
+  logic                     any_grant;
+  logic                     output_twice;
+  logic                     input_both;
+  logic                     views_differ;
+  logic                     subslot_wrong;
+  logic                     union_wrong;
+  logic                     copy_twice;
+  logic                     idle_wrong;
 
-  always_comb begin
-    out_granted  = '0;
-    output_twice = 1'b0;
-    input_both   = 1'b0;
-    views_differ = 1'b0;
-    idle_wrong   = 1'b0;
-
-    // Input view
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      lx_in_grant_t grant;
-      grant                  = merge_all_in_grant[input_port];
-      in_granted[input_port] = grant.uc[0].valid || (grant.mc_served != '0);
-      if (grant.uc[0].valid && (grant.mc_served != '0)) begin
-        input_both = 1'b1;
-      end
-      if (merge_all_idle[input_port] == in_granted[input_port]) begin
-        idle_wrong = 1'b1;
-      end
-      for (int output_port = 0; output_port < PORTS; output_port++) begin
-        logic claims;
-        claims = grant.mc_served[output_port]
-                 || (grant.uc[0].valid && (grant.uc[0].port == PORT_W'(output_port)));
-        if (claims) begin
-          if (out_granted[output_port]) begin
-            output_twice = 1'b1;
-          end
-          out_granted[output_port] = 1'b1;
-        end
-      end
-      if (grant.uc[0].valid && (32'(grant.uc[0].port) >= PORTS)) begin
-        views_differ = 1'b1;
-      end
-    end
-
-    // Output view against the input view
-    for (int output_port = 0; output_port < PORTS; output_port++) begin
-      lx_out_grant_t out_grant;
-      lx_in_grant_t  source_grant;
-      out_grant    = merge_all_out_grant[output_port];
-      source_grant = merge_all_in_grant[out_grant.source];
-      if (out_grant.valid != out_granted[output_port]) begin
-        views_differ = 1'b1;
-      end
-      if (out_grant.valid) begin
-        if (32'(out_grant.source) >= PORTS) begin
-          views_differ = 1'b1;
-        end else if (out_grant.mc && !source_grant.mc_served[output_port]) begin
-          views_differ = 1'b1;
-        end else if (!out_grant.mc && !(source_grant.uc[0].valid
-                                        && (source_grant.uc[0].port == PORT_W'(output_port)))) begin
-          views_differ = 1'b1;
-        end
-      end
-    end
-
-    any_grant = (in_granted != '0) || (out_granted != '0);
-  end
+  lx_merge_view u_view (
+      .speedup            (speedup),
+      .merge_all_in_grant (merge_all_in_grant),
+      .merge_all_out_grant(merge_all_out_grant),
+      .merge_all_idle     (merge_all_idle),
+      .in_granted         (in_granted),
+      .out_granted        (out_granted),
+      .any_grant          (any_grant),
+      .output_twice       (output_twice),
+      .input_both         (input_both),
+      .views_differ       (views_differ),
+      .subslot_wrong      (subslot_wrong),
+      .union_wrong        (union_wrong),
+      .copy_twice         (copy_twice),
+      .idle_wrong         (idle_wrong)
+  );
 
   // ---------------------------------------------------------------------------
-  // Conflicts and consistency
+  // Conflicts and consistency, per sub-slot
   // ---------------------------------------------------------------------------
   a_output_once :
   assert property (@(posedge clk) disable iff (!rst_n) !output_twice);
@@ -132,78 +96,77 @@ module lx_merge_chk
   a_views_agree :
   assert property (@(posedge clk) disable iff (!rst_n) !views_differ);
 
+  a_mc_subslot :
+  assert property (@(posedge clk) disable iff (!rst_n) !subslot_wrong);
+
+  a_mc_served_union :
+  assert property (@(posedge clk) disable iff (!rst_n) !union_wrong);
+
+  a_mc_copy_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !copy_twice);
+
   a_idle_vector :
   assert property (@(posedge clk) disable iff (!rst_n) !idle_wrong);
+
+  a_normal_one_subslot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !speedup |-> (out_granted[1] == '0) && (in_granted[1] == '0));
 
   // ---------------------------------------------------------------------------
   // Reference merge
   // ---------------------------------------------------------------------------
-  // Formed from the inputs of the merge cycle in the order of the slot ratio
-  // rule, one side after the other.
-  lx_in_grant_t [PORTS-1:0] in_grant_expected;
+  lx_in_grant_t  [   PORTS-1:0]            in_grant_expected;
+  lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] out_grant_expected;
+  port_vec_t     [SUBSLOTS-1:0]            idle_expected;
 
-  always_comb begin
-    port_vec_t [PORTS-1:0] mc_eligible;
-    port_vec_t             uc_eligible;
-    port_vec_t             mc_input_used;
-    port_vec_t             mc_output_used;
-    port_vec_t             uc_input_used;
-    port_vec_t             uc_output_used;
-
-    mc_input_used  = '0;
-    mc_output_used = '0;
-    uc_input_used  = '0;
-    uc_output_used = '0;
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      uc_eligible[input_port] = owns_slot && ucm_merge_match[input_port].valid
-          && (32'(ucm_merge_match[input_port].port) < PORTS) && cred_all_in_mask[input_port]
-          && cred_all_out_mask[ucm_merge_match[input_port].port];
-      for (int output_port = 0; output_port < PORTS; output_port++) begin
-        mc_eligible[output_port][input_port] = owns_slot
-            && mcsel_merge_grant[output_port][input_port]
-            && cred_all_in_mask[input_port] && cred_all_out_mask[output_port];
-        if (mc_eligible[output_port][input_port]) begin
-          mc_input_used[input_port]   = 1'b1;
-          mc_output_used[output_port] = 1'b1;
-        end
-      end
-      if (uc_eligible[input_port]) begin
-        uc_input_used[input_port] = 1'b1;
-        uc_output_used[ucm_merge_match[input_port].port] = 1'b1;
-      end
-    end
-
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      logic uc_stands;
-      uc_stands = uc_eligible[input_port] && (!mc_first || (!mc_input_used[input_port]
-          && !mc_output_used[ucm_merge_match[input_port].port]));
-      in_grant_expected[input_port].mc_subslot = '0;
-      in_grant_expected[input_port].uc[1] = '0;
-      in_grant_expected[input_port].uc[0] = uc_stands ? ucm_merge_match[input_port] : '0;
-      for (int output_port = 0; output_port < PORTS; output_port++) begin
-        in_grant_expected[input_port].mc_served[output_port] =
-            mc_eligible[output_port][input_port] && (mc_first
-            || (!uc_input_used[input_port] && !uc_output_used[output_port]));
-      end
-    end
-  end
+  lx_merge_ref u_reference (
+      .owns_slot               (owns_slot),
+      .mc_first                (mc_first),
+      .speedup                 (speedup),
+      .ucm_merge_match         (ucm_merge_match),
+      .mcsel_merge_grant       (mcsel_merge_grant),
+      .cred_all_in_mask        (cred_all_in_mask),
+      .cred_all_out_mask       (cred_all_out_mask),
+      .cred_all_out_mask_second(cred_all_out_mask_second),
+      .in_grant_expected       (in_grant_expected),
+      .out_grant_expected      (out_grant_expected),
+      .idle_expected           (idle_expected)
+  );
 
   a_reference_merge :
   assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> merge_all_in_grant == $past(
       in_grant_expected
   ));
 
+  a_reference_out_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> merge_all_out_grant == $past(
+      out_grant_expected
+  ) && merge_all_idle == $past(
+      idle_expected
+  ));
+
   // ---------------------------------------------------------------------------
   // Eligibility, seen against the masks of the merge cycle
   // ---------------------------------------------------------------------------
+  port_vec_t in_granted_any;
+  port_vec_t out_eligible_second;
+
+  assign in_granted_any      = in_granted[0] | in_granted[1];
+  assign out_eligible_second = speedup ? cred_all_out_mask_second : '0;
+
   a_inputs_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (in_granted & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (in_granted_any & ~$past(
       cred_all_in_mask
   )) == '0);
 
   a_outputs_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (out_granted & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (out_granted[0] & ~$past(
       cred_all_out_mask
+  )) == '0);
+
+  a_outputs_eligible_second :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (out_granted[1] & ~$past(
+      out_eligible_second
   )) == '0);
 
   // ---------------------------------------------------------------------------
@@ -321,28 +284,36 @@ module lx_merge_chk
       csr_all_cfg_ahead.mc_slots
   ));
 
+  a_speedup_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      speedup == (SPEEDUP_AVAILABLE && armed_q && $past(
+      csr_all_cfg_ahead.speedup
+  )));
+
 endmodule
 
 bind lx_merge lx_merge_chk u_lx_merge_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .slot_all_timebase  (slot_all_timebase),
-    .slot_all_delay     (slot_all_delay),
-    .ucm_merge_match    (ucm_merge_match),
-    .mcsel_merge_grant  (mcsel_merge_grant),
-    .cred_all_in_mask   (cred_all_in_mask),
-    .cred_all_out_mask  (cred_all_out_mask),
-    .owns_slot          (owns_slot_q),
-    .mc_first           (mc_first_q),
-    .merge_all_info     (merge_all_info),
-    .merge_all_in_grant (merge_all_in_grant),
-    .merge_all_out_grant(merge_all_out_grant),
-    .merge_all_idle     (merge_all_idle),
-    .csr_all_cfg_ahead  (csr_all_cfg_ahead),
-    .ratio_enable_q     (ratio_enable_q),
-    .plan_enable_q      (plan_enable_q),
-    .merge_strobe_q     (merge_strobe_q),
-    .mc_slots_q         (mc_slots_q),
-    .reserve            (reserve_q),
-    .merge_csr_reserved (merge_csr_reserved)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .slot_all_timebase       (slot_all_timebase),
+    .slot_all_delay          (slot_all_delay),
+    .ucm_merge_match         (ucm_merge_match),
+    .mcsel_merge_grant       (mcsel_merge_grant),
+    .cred_all_in_mask        (cred_all_in_mask),
+    .cred_all_out_mask       (cred_all_out_mask),
+    .cred_all_out_mask_second(cred_all_out_mask_second),
+    .owns_slot               (owns_slot_q),
+    .mc_first                (mc_first_q),
+    .speedup                 (speedup),
+    .merge_all_info          (merge_all_info),
+    .merge_all_in_grant      (merge_all_in_grant),
+    .merge_all_out_grant     (merge_all_out_grant),
+    .merge_all_idle          (merge_all_idle),
+    .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+    .ratio_enable_q          (ratio_enable_q),
+    .plan_enable_q           (plan_enable_q),
+    .merge_strobe_q          (merge_strobe_q),
+    .mc_slots_q              (mc_slots_q),
+    .reserve                 (reserve_q),
+    .merge_csr_reserved      (merge_csr_reserved)
 );
