@@ -1,11 +1,12 @@
 # =============================================================================
-# lx_merge.sby : lx_merge exclusion and ownership properties at eight ports
+# lx_merge.sby : lx_merge data slot ownership at eight ports
 # =============================================================================
 
 # The prove task is a k-induction proof whose base case runs 24 steps, more
-# than two slots of S + 1 cycles. The cover task shows that a merge with
-# grants and a reserved data slot above the meant one are reached, so the
-# proof is not vacuous.
+# than two slots of S + 1 cycles. It covers data slot ownership, the reserved
+# slot, the stage strobes and the configuration copies, and lx_merge_matching
+# covers the final matching. The cover task shows that a reserved data slot
+# above the meant one is reached, so the proof is not vacuous.
 
 [tasks]
 prove

@@ -2,10 +2,23 @@
 // lx_merge_formal.sv : lx_merge proof harness
 // =============================================================================
 
-// Each assertion below is also a concurrent assertion of lx_merge_chk, which
-// runs in simulation:
-//   output_one_source  a_output_once
+// LX_MERGE_MATCHING selects the final matching properties, and without it
+// the data slot ownership, stage strobes and configuration copies are proved.
+// The two sets need different solvers. Each assertion below is also a
+// concurrent assertion of lx_merge_chk, which runs in simulation:
+//   output_once        a_output_once
 //   input_one_kind     a_input_one_kind
+//   views_agree        a_views_agree
+//   mc_subslot         a_mc_subslot
+//   mc_served_union    a_mc_served_union
+//   mc_copy_once       a_mc_copy_once
+//   idle_vector        a_idle_vector
+//   normal_one_subslot a_normal_one_subslot
+//   stopped_empty      a_no_grant_stopped, a_valid_while_running
+//   reference_merge    a_reference_merge, a_reference_out_grant
+//   inputs_eligible    a_inputs_eligible
+//   outputs_eligible   a_outputs_eligible, a_outputs_eligible_second
+//   speedup_copy       a_speedup_copy
 //   ratio_strobe       a_ratio_strobe
 //   plan_strobe        a_plan_strobe
 //   merge_strobe       a_merge_strobe
@@ -18,31 +31,32 @@
 module lx_merge_formal
   import lx_pkg::*;
 (
-    input logic                       clk,
-    input logic                       start_request,
-    input logic         [        1:0] length_choice,
-    input lx_cfg_t                    cfg_ahead_in,
-    input logic         [DELAY_W-1:0] delay_in,
-    input logic                       rise_ahead_in,
-    input lx_uc_match_t [  PORTS-1:0] match_in,
-    input port_vec_t    [  PORTS-1:0] mc_grant_in,
-    input port_vec_t                  in_mask_in,
-    input port_vec_t                  out_mask_in,
-    input port_vec_t                  live_in
+    input logic                                   clk,
+    input logic                                   start_request,
+    input logic         [         1:0]            length_choice,
+    input lx_cfg_t                                cfg_ahead_in,
+    input logic         [ DELAY_W-1:0]            delay_in,
+    input logic                                   rise_ahead_in,
+    input lx_uc_match_t [SUBSLOTS-1:0][PORTS-1:0] match_in,
+    input port_vec_t    [SUBSLOTS-1:0][PORTS-1:0] mc_grant_in,
+    input port_vec_t                              in_mask_in,
+    input port_vec_t                              out_mask_in,
+    input port_vec_t                              out_mask_second_in,
+    input port_vec_t                              live_in
 );
 
-  logic                         rst_n;
-  lx_timebase_t                 timebase;
-  lx_timebase_t                 ahead;
-  lx_match_info_t               info;
-  lx_in_grant_t   [  PORTS-1:0] in_grant;
-  lx_out_grant_t  [  PORTS-1:0] out_grant;
-  port_vec_t                    idle;
-  port_vec_t                    live;
-  slot_t                        reserved;
-  lx_cfg_t                      cfg_q;
-  logic           [DELAY_W-1:0] delay_q;
-  logic                         merge_cycle;
+  logic                                     rst_n;
+  lx_timebase_t                             timebase;
+  lx_timebase_t                             ahead;
+  lx_match_info_t                           info;
+  lx_in_grant_t   [   PORTS-1:0]            in_grant;
+  lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0] out_grant;
+  port_vec_t      [SUBSLOTS-1:0]            idle;
+  port_vec_t                                live;
+  slot_t                                    reserved;
+  lx_cfg_t                                  cfg_q;
+  logic           [ DELAY_W-1:0]            delay_q;
+  logic                                     merge_cycle;
 
   lx_formal_timebase u_timebase (
       .clk          (clk),
@@ -54,30 +68,38 @@ module lx_merge_formal
   );
 
   lx_merge u_merge (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .slot_all_timebase   (timebase),
-      .slot_all_ahead      (ahead),
-      .csr_all_cfg_ahead   (cfg_ahead_in),
-      .slot_all_delay      (delay_in),
-      .csr_merge_rise_ahead(rise_ahead_in),
-      .ucm_merge_match     (match_in),
-      .mcsel_merge_grant   (mc_grant_in),
-      .cred_all_in_mask    (in_mask_in),
-      .cred_all_out_mask   (out_mask_in),
-      .crx_all_live        (live_in),
-      .merge_all_info      (info),
-      .merge_all_in_grant  (in_grant),
-      .merge_all_out_grant (out_grant),
-      .merge_all_idle      (idle),
-      .merge_all_live      (live),
-      .merge_csr_reserved  (reserved)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slot_all_timebase       (timebase),
+      .slot_all_ahead          (ahead),
+      .csr_all_cfg_ahead       (cfg_ahead_in),
+      .slot_all_delay          (delay_in),
+      .csr_merge_rise_ahead    (rise_ahead_in),
+      .ucm_merge_match         (match_in),
+      .mcsel_merge_grant       (mc_grant_in),
+      .cred_all_in_mask        (in_mask_in),
+      .cred_all_out_mask       (out_mask_in),
+      .cred_all_out_mask_second(out_mask_second_in),
+      .crx_all_live            (live_in),
+      .merge_all_info          (info),
+      .merge_all_in_grant      (in_grant),
+      .merge_all_out_grant     (out_grant),
+      .merge_all_idle          (idle),
+      .merge_all_live          (live),
+      .merge_csr_reserved      (reserved)
   );
 
   // ---------------------------------------------------------------------------
   // Input constraints
   // ---------------------------------------------------------------------------
   assign merge_cycle = timebase.running && (timebase.cycle == CYCLE_W'(MERGE_CYCLE));
+
+  // The constraints follow the load strobe of the final matching, which the
+  // ownership proof shows to be the merge cycle, so that the matching proof
+  // needs no timebase invariant.
+  logic merge_load;
+
+  assign merge_load = u_merge.merge_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,13 +113,16 @@ module lx_merge_formal
     delay_q <= delay_in;
   end
 
-  // Registers and D(m) change only at a boundary, so the next configuration
-  // differs from the active one only before a start cycle. At the merge the
-  // unicast pairs form a matching and each multicast column is one-hot or
-  // empty.
+  // Registers and D(m) change only at a boundary, and SPEEDUP only before the
+  // first one. At the merge the unicast pairs of each sub-slot form a
+  // matching, each multicast column is one-hot or empty, and the two picks of
+  // an output come from different inputs.
   always_comb begin
     if (rst_n && !ahead.start) begin
       assume (cfg_ahead_in == cfg_q);
+    end
+    if (rst_n && timebase.running) begin
+      assume (cfg_ahead_in.speedup == cfg_q.speedup);
     end
     if (rst_n && !timebase.start) begin
       assume (delay_in == delay_q);
@@ -106,42 +131,171 @@ module lx_merge_formal
       assume (delay_in >= DELAY_W'(DELAY_MIN));
     end
     for (int output_port = 0; output_port < PORTS; output_port++) begin
-      if (rst_n && merge_cycle) begin
-        assume ((mc_grant_in[output_port] & (mc_grant_in[output_port] - 1'b1)) == '0);
+      if (rst_n && merge_load) begin
+        for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+          assume ((mc_grant_in[subslot][output_port]
+                   & (mc_grant_in[subslot][output_port] - 1'b1)) == '0);
+        end
+        assume ((mc_grant_in[0][output_port] & mc_grant_in[1][output_port]) == '0);
       end
     end
-    for (int first = 0; first < PORTS; first++) begin
-      for (int second = first + 1; second < PORTS; second++) begin
-        if (rst_n && merge_cycle && match_in[first].valid && match_in[second].valid) begin
-          assume (match_in[first].port != match_in[second].port);
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int first = 0; first < PORTS; first++) begin
+        for (int second = first + 1; second < PORTS; second++) begin
+          if (rst_n && merge_load && match_in[subslot][first].valid
+              && match_in[subslot][second].valid) begin
+            assume (match_in[subslot][first].port != match_in[subslot][second].port);
+          end
         end
       end
     end
   end
 
+`ifdef LX_MERGE_MATCHING
   // ---------------------------------------------------------------------------
   // Final matching properties
   // ---------------------------------------------------------------------------
-  port_vec_t [PORTS-1:0] claims;
+  port_vec_t [SUBSLOTS-1:0] in_granted;
+  port_vec_t [SUBSLOTS-1:0] out_granted;
+  logic                     any_grant;
+  logic                     output_twice;
+  logic                     input_both;
+  logic                     views_differ;
+  logic                     subslot_wrong;
+  logic                     union_wrong;
+  logic                     copy_twice;
+  logic                     idle_wrong;
+
+  lx_merge_view u_view (
+      .speedup            (u_merge.speedup),
+      .merge_all_in_grant (in_grant),
+      .merge_all_out_grant(out_grant),
+      .merge_all_idle     (idle),
+      .in_granted         (in_granted),
+      .out_granted        (out_granted),
+      .any_grant          (any_grant),
+      .output_twice       (output_twice),
+      .input_both         (input_both),
+      .views_differ       (views_differ),
+      .subslot_wrong      (subslot_wrong),
+      .union_wrong        (union_wrong),
+      .copy_twice         (copy_twice),
+      .idle_wrong         (idle_wrong)
+  );
 
   always_comb begin
-    for (int output_port = 0; output_port < PORTS; output_port++) begin
-      for (int input_port = 0; input_port < PORTS; input_port++) begin
-        claims[output_port][input_port] = in_grant[input_port].mc_served[output_port]
-            || (in_grant[input_port].uc[0].valid
-                && (in_grant[input_port].uc[0].port == PORT_W'(output_port)));
+    if (rst_n) begin
+      output_once : assert (!output_twice);
+      input_one_kind : assert (!input_both);
+      views_agree : assert (!views_differ);
+      mc_subslot : assert (!subslot_wrong);
+      mc_served_union : assert (!union_wrong);
+      mc_copy_once : assert (!copy_twice);
+      idle_vector : assert (!idle_wrong);
+      normal_one_subslot :
+      assert (u_merge.speedup || ((out_granted[1] == '0) && (in_granted[1] == '0)));
+    end
+
+    // Holds by construction and keeps SPEEDUP from changing under a matching
+    if (rst_n && !timebase.running) begin
+      stopped_empty : assert (!info.valid && (in_grant == '0) && (out_grant == '0) && (idle == '1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference merge and eligibility
+  // ---------------------------------------------------------------------------
+  // The expected matching and the masks are taken in the merge cycle and
+  // compared with the final matching in the cycle after it.
+  lx_in_grant_t  [   PORTS-1:0]            in_grant_expected;
+  lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] out_grant_expected;
+  port_vec_t     [SUBSLOTS-1:0]            idle_expected;
+  logic                                    merge_seen_q;
+  lx_in_grant_t  [   PORTS-1:0]            in_grant_expected_q;
+  lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] out_grant_expected_q;
+  port_vec_t     [SUBSLOTS-1:0]            idle_expected_q;
+  port_vec_t                               in_mask_q;
+  port_vec_t     [SUBSLOTS-1:0]            out_mask_q;
+
+  lx_merge_ref u_reference (
+      .owns_slot               (u_merge.owns_slot_q),
+      .mc_first                (u_merge.mc_first_q),
+      .speedup                 (u_merge.speedup),
+      .ucm_merge_match         (match_in),
+      .mcsel_merge_grant       (mc_grant_in),
+      .cred_all_in_mask        (in_mask_in),
+      .cred_all_out_mask       (out_mask_in),
+      .cred_all_out_mask_second(out_mask_second_in),
+      .in_grant_expected       (in_grant_expected),
+      .out_grant_expected      (out_grant_expected),
+      .idle_expected           (idle_expected)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_seen_q <= 1'b0;
+    end else begin
+      merge_seen_q <= merge_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_load) begin
+      in_grant_expected_q  <= in_grant_expected;
+      out_grant_expected_q <= out_grant_expected;
+      idle_expected_q      <= idle_expected;
+      in_mask_q            <= in_mask_in;
+      out_mask_q[0]        <= out_mask_in;
+      out_mask_q[1]        <= u_merge.speedup ? out_mask_second_in : '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && merge_seen_q) begin
+      reference_merge :
+      assert (in_grant == in_grant_expected_q && out_grant == out_grant_expected_q
+              && idle == idle_expected_q);
+      inputs_eligible : assert (((in_granted[0] | in_granted[1]) & ~in_mask_q) == '0);
+      outputs_eligible :
+      assert (((out_granted[0] & ~out_mask_q[0]) == '0)
+              && ((out_granted[1] & ~out_mask_q[1]) == '0));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // A final matching that mixes both kinds must be reachable, and where the
+  // mode exists a unicast-first matching that moves the heavier pick of an
+  // output to sub-slot 1, so that the proof is not vacuous.
+  always_comb begin
+    if (rst_n && info.valid) begin
+      mixed_matching : cover (in_grant[0].uc[0].valid && (in_grant[1].mc_served != '0));
+    end
+  end
+
+  if (SPEEDUP_AVAILABLE) begin : g_subslot_cover
+    port_vec_t heavier_pick_q;
+
+    always_ff @(posedge clk) begin
+      if (merge_load) begin
+        heavier_pick_q <= mc_grant_in[0][0];
+      end
+    end
+
+    always_comb begin
+      if (rst_n && info.valid) begin
+        both_subslots : cover (in_grant[0].uc[1].valid && (in_grant[1].mc_subslot == '1));
+        pick_moved :
+        cover (!info.mc_first && out_grant[1][0].valid && out_grant[1][0].mc
+               && (heavier_pick_q != '0) && (out_grant[1][0].source == one_hot_index(
+            heavier_pick_q
+        )));
       end
     end
   end
 
-  for (genvar port = 0; port < PORTS; port++) begin : g_port
-    always_comb begin
-      if (rst_n) begin
-        output_one_source : assert ((claims[port] & (claims[port] - 1'b1)) == '0);
-        input_one_kind : assert (!(in_grant[port].uc[0].valid && (in_grant[port].mc_served != '0)));
-      end
-    end
-  end
+`else
 
   // ---------------------------------------------------------------------------
   // Data slot ownership
@@ -197,21 +351,16 @@ module lx_merge_formal
       assert (u_merge.plan_enable_q == (timebase.running && (timebase.cycle == CYCLE_W'(1))));
       merge_strobe : assert (u_merge.merge_strobe_q == {STROBE_COPIES{merge_cycle}});
       mc_slots_copy : assert (u_merge.mc_slots_q == cfg_q.mc_slots);
+      speedup_copy : assert (u_merge.speedup == (SPEEDUP_AVAILABLE && cfg_q.speedup));
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Reachability
-  // ---------------------------------------------------------------------------
-  // A final matching that mixes both kinds must be reachable, so that the
-  // proof is not vacuous.
+  // A reserved data slot above the meant one must be reachable
   always_comb begin
-    if (rst_n && info.valid) begin
-      mixed_matching : cover (in_grant[0].uc[0].valid && (in_grant[1].mc_served != '0));
-    end
     if (rst_n && merge_cycle) begin
       reserve_above_meant : cover (u_merge.reserve_q && !meant_above);
     end
   end
+`endif
 
 endmodule
