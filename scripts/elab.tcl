@@ -99,15 +99,16 @@ if {$cfg_bits == 0} {
 # slots of eleven cycles or more, and lx_mcsel keeps a PORTS-bit copy of its
 # threshold for every group of eight inputs. Where speedup mode is built
 # (twelve cycles or more) lx_mcsel adds an effective-rank strobe and a
-# weighted-place strobe per group of outputs, and lx_cred keeps a copy of the
-# mode per port group. lx_ucm keeps its pointer strobe, capture strobe, match
-# valid bits and input mask once per port group.
+# weighted-place strobe per group of outputs, lx_cred keeps a copy of the mode
+# per port group and lx_merge one copy. lx_ucm keeps its pointer strobe,
+# capture strobe, match valid bits and input mask once per port group.
 set ports       $::env(ELAB_PORTS)
 set slot_cycles $::env(ELAB_SLOT_CYCLES)
 set copies      [expr {($ports + 7) / 8}]
 set banks       [expr {($ports + 1) / 2}]
 set pick_copies [expr {$slot_cycles > 10 ? $copies : 0}]
 set mode_copies [expr {$slot_cycles >= 12 ? $copies : 0}]
+set mode_bits   [expr {$slot_cycles >= 12 ? 1 : 0}]
 set pair_strobes [expr {$slot_cycles >= 12 ? 1 + $copies : 0}]
 set expected_bits [dict create \
   u_slot  [expr {22 + 6 * $ports}] \
@@ -117,7 +118,7 @@ set expected_bits [dict create \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
   u_mcsel [expr {6 + 2 * $copies + $pick_copies + $pair_strobes + 7 + $copies * $ports}] \
   u_ucm   [expr {2 * $copies * (1 + $ports)}] \
-  u_merge [expr {$copies + 2 + 5}] \
+  u_merge [expr {$copies + 2 + 5 + $mode_bits}] \
   u_xcfg  $copies \
   u_ctx   $copies \
   u_csr   $cfg_bits]
