@@ -964,42 +964,52 @@ c2              unicast accept 1; multicast pairwise compare
 c3 to c7        multicast rank (c3), least-rank requester of each output (c4, c5), effective ranks
                 and threshold (c6), OPI, weighted stage and early pick (c7)
 c3 to c(2·U)    further unicast iterations, grant at odd and accept at even cycles
-c8              multicast round-robin completion and final pick
+c8              multicast round-robin completion and final pick (c9 where S ≥ 12)
 c(S − 2)        merge; final matching of M(m) registered at the edge ending this cycle
-c0 to c8        VOQ RAM read-modify-writes of slot m, flags valid by the edge ending c(S − 2)
+c0 to c8        VOQ RAM read-modify-writes of slot m (c0 to c10 where S ≥ 12), flags valid by
+                the edge ending c(S − 2)
 ==============  ================================================================================
 
 Where S ≥ 11 the multicast grant is registered at the end of c8 and the merge reads flops only.
-At S = 10 the merge falls in c8, so the final pick and the merge share that cycle. The cycle at
+Where S ≥ 12 the selection with capacity of section 20.6 takes the spare cycle before the merge,
+so from the roots on every stage of ``lx_mcsel`` loads one cycle later, in both modes. At S = 10
+the merge falls in c8, so the final pick and the merge share that cycle. The cycle at
 whose ending edge each register of the loop loads is given in the table below for every slot
 length. Grant and accept registers of ``lx_ucm`` load in every odd and every even cycle of their
 range, and the unicast match is also cleared at c0.
 
-==============================================  ========  ========  ========  =========  =========  =========  =========
-Register                                        S = 10    S = 11    S = 12    S = 13     S = 14     S = 15     S = 16
-==============================================  ========  ========  ========  =========  =========  =========  =========
-lx_voq request matrix                           c0        c0        c0        c0         c0         c0         c0
-lx_voq RAM writes and request flags             c1 to c8  c1 to c8  c1 to c8  c1 to c8   c1 to c8   c1 to c8   c1 to c8
-lx_cred credits and eligibility masks           c0        c0        c0        c0         c0         c0         c0
-lx_cred report window, count and balance        c1 to c3  c1 to c3  c1 to c3  c1 to c3   c1 to c3   c1 to c3   c1 to c3
-lx_mcib HOL cell, fanout count and age term     c0        c0        c0        c0         c0         c0         c0
-lx_mcib valid, request row and weight           c1        c1        c1        c1         c1         c1         c1
-lx_mcsel rp, j                                  c0        c0        c0        c0         c0         c0         c0
-lx_mcsel rp thermometers                        c1        c1        c1        c1         c1         c1         c1
-lx_mcsel pairwise compare, valid flags          c2        c2        c2        c2         c2         c2         c2
-lx_mcsel rank                                   c3        c3        c3        c3         c3         c3         c3
-lx_mcsel lower levels of the minimum trees      c4        c4        c4        c4         c4         c4         c4
-lx_mcsel roots, effective ranks and pair sums   c5        c5        c5        c5         c5         c5         c5
-lx_mcsel threshold, weighted ranks              c6        c6        c6        c6         c6         c6         c6
-lx_mcsel OPI window, weighted flag, early pick  c7        c7        c7        c7         c7         c7         c7
-lx_mcsel multicast grant                        none      c8        c8        c8         c8         c8         c8
-lx_ucm pointers                                 c0        c0        c0        c0         c0         c0         c0
-lx_ucm grants                                   c1 to c5  c1 to c7  c1 to c7  c1 to c9   c1 to c9   c1 to c11  c1 to c11
-lx_ucm accepts and unicast match                c2 to c6  c2 to c8  c2 to c8  c2 to c10  c2 to c10  c2 to c12  c2 to c12
-lx_merge slot ratio accumulator                 c0        c0        c0        c0         c0         c0         c0
-lx_merge data slot, ownership, reserved slot    c1        c1        c1        c1         c1         c1         c1
-lx_merge final matching                         c8        c9        c10       c11        c12        c13        c14
-==============================================  ========  ========  ========  =========  =========  =========  =========
+==============================================  ========  ========  =========  =========  =========  =========  =========
+Register                                        S = 10    S = 11    S = 12     S = 13     S = 14     S = 15     S = 16
+==============================================  ========  ========  =========  =========  =========  =========  =========
+lx_voq request matrix                           c0        c0        c0         c0         c0         c0         c0
+lx_voq RAM writes and request levels            c1 to c8  c1 to c8  c1 to c10  c1 to c10  c1 to c10  c1 to c10  c1 to c10
+lx_cred credits and eligibility masks           c0        c0        c0         c0         c0         c0         c0
+lx_cred report window, count and balance        c1 to c3  c1 to c3  c1 to c3   c1 to c3   c1 to c3   c1 to c3   c1 to c3
+lx_mcib HOL cell, fanout count and age term     c0        c0        c0         c0         c0         c0         c0
+lx_mcib valid, request row and weight           c1        c1        c1         c1         c1         c1         c1
+lx_mcsel rp, j                                  c0        c0        c0         c0         c0         c0         c0
+lx_mcsel rp thermometers                        c1        c1        c1         c1         c1         c1         c1
+lx_mcsel pairwise compare, valid flags          c2        c2        c2         c2         c2         c2         c2
+lx_mcsel rank                                   c3        c3        c3         c3         c3         c3         c3
+lx_mcsel lower levels of the minimum trees      c4        c4        c4         c4         c4         c4         c4
+lx_mcsel roots                                  c5        c5        c5         c5         c5         c5         c5
+lx_mcsel effective ranks and pair sums          c5        c5        c6         c6         c6         c6         c6
+lx_mcsel threshold, weighted ranks              c6        c6        c7         c7         c7         c7         c7
+lx_mcsel OPI window, weighted flag, early pick  c7        c7        c8         c8         c8         c8         c8
+lx_mcsel multicast grant                        none      c8        c9         c9         c9         c9         c9
+lx_ucm pointers                                 c0        c0        c0         c0         c0         c0         c0
+lx_ucm grants                                   c1 to c5  c1 to c7  c1 to c7   c1 to c9   c1 to c9   c1 to c11  c1 to c11
+lx_ucm accepts and unicast match                c2 to c6  c2 to c8  c2 to c8   c2 to c10  c2 to c10  c2 to c12  c2 to c12
+lx_merge slot ratio accumulator                 c0        c0        c0         c0         c0         c0         c0
+lx_merge data slot, ownership, reserved slot    c1        c1        c1         c1         c1         c1         c1
+lx_merge final matching                         c8        c9        c10        c11        c12        c13        c14
+==============================================  ========  ========  =========  =========  =========  =========  =========
+
+In speedup mode ``lx_ucm`` runs M(m,0) in the first ceil(U / 2) iterations and M(m,1) in the
+rest, on the cycles of the table, so the match of sub-slot 0 is final at the edge ending
+c(2·ceil(U / 2)) and that of sub-slot 1 at the edge ending c(2·U). The second-least rank trees
+of ``lx_mcsel`` load with the minimum trees, and in S ≥ 12 builds the early pick gives way to the
+round-robin candidates at c8.
 
 The default build and every build with S ≥ 11 are timed at 585.9375 MHz. A build with S = 10 is
 timed at 488.28 MHz (a 2,048 ps period), so that its slot of ten cycles also lasts 20.48 ns. The
@@ -1039,20 +1049,22 @@ lx_crx     crx_csr_phase               cycle_t [PORTS]                LANE_PHASE
 lx_crx     crx_csr_phase_valid         port_vec_t                     LANE_PHASE VALID bits
 lx_crx     crx_csr_event               logic [4:0][PORTS-1:0]         CRC_ERROR to FIELD_ERROR, per lane
 lx_voq     voq_ucm_request             voq_row_t [PORTS]              requests of M(m), from c1 to the slot end
+lx_voq     voq_ucm_request_second      voq_row_t [PORTS]              counts of two or more after M(m − 1), same timing
 lx_voq     voq_csr_init_busy           logic                          RAM clear running
 lx_voq     voq_csr_event               logic [1:0][PORTS-1:0]         REFRESH_DROP, VOQ_CLAMP, one bit per source
 lx_cred    cred_all_in_mask            port_vec_t                     eligible inputs of M(m), c1 to slot end
 lx_cred    cred_all_out_mask           port_vec_t                     eligible outputs of M(m), c1 to slot end
+lx_cred    cred_all_out_mask_second    port_vec_t                     outputs eligible in sub-slot 1, same timing
 lx_cred    cred_csr_event              logic [1:0][PORTS-1:0]         CREDIT_DROP, CREDIT_CLIP per output
 lx_mcib    mcib_mcsel_request          lx_mc_request_t [PORTS]        from c2 to c(S − 2)
 lx_mcib    mcib_ctx_status             lx_mc_status_t [PORTS]         status of M(m), start cycle b(m + 1)
 lx_mcib    mcib_csr_event              port_vec_t                     ANNOUNCE_DROP per input
-lx_mcsel   mcsel_merge_grant           port_vec_t [PORTS]             one-hot input per output, from c9 to c(S − 2), in c8 at S = 10
-lx_ucm     ucm_merge_match             lx_uc_match_t [PORTS]          unicast pair per input, in c(S − 2)
+lx_mcsel   mcsel_merge_grant           port_vec_t [2][PORTS]          one-hot input per sub-slot and output, from c10 (c9 at S = 11, c8 at S = 10) to c(S − 2)
+lx_ucm     ucm_merge_match             lx_uc_match_t [2][PORTS]       unicast pair per sub-slot and input, in c(S − 2)
 lx_merge   merge_all_info              lx_match_info_t                final matching, from c(S − 1) to next merge
 lx_merge   merge_all_in_grant          lx_in_grant_t [PORTS]          final grants per input, same timing
-lx_merge   merge_all_out_grant         lx_out_grant_t [PORTS]         final grant per output, same timing
-lx_merge   merge_all_idle              port_vec_t                     inputs granted nothing, same timing
+lx_merge   merge_all_out_grant         lx_out_grant_t [2][PORTS]      final grant per sub-slot and output, same timing
+lx_merge   merge_all_idle              port_vec_t [2]                 inputs granted nothing in each sub-slot, same timing
 lx_merge   merge_all_live              port_vec_t                     ports live in this matching, same timing
 lx_merge   merge_csr_reserved          slot_t                         x0 of the last CFG_LEAD rise, from c2 of its slot
 lx_ctx     ctx_csr_event               port_vec_t                     LAUNCH_LATE per port, cycle E of section 15.1
@@ -1060,7 +1072,10 @@ lx_csr     csr_all_cfg_ahead           lx_cfg_t                       active reg
 lx_csr     csr_merge_rise_ahead        logic                          1 in the last cycle before a boundary that takes a rise
 =========  ==========================  =============================  ==========================================
 
-The final matching registers hold an empty matching with ``valid`` 0 until M(0) is merged.
+Sub-slot 1 of every matching port is empty in normal mode, and its idle vector then holds every
+input. ``lx_in_grant_t`` carries the union served set, the two multicast sub-slot bits and one
+unicast pair per sub-slot. The final matching registers hold an empty matching with ``valid`` 0
+until M(0) is merged.
 Consumers that need a value latched at b(m) while they work on M(m) in slot m + 1 keep their own
 copy, because the active registers may change at b(m + 1). The event vectors of ``lx_csr`` count
 one per set bit per cycle.
@@ -1114,7 +1129,8 @@ sub-slot.
 -------------------
 
 The mode is set by MODE.SPEEDUP (register MODE at 0x028, bit 0, reset 0), which is not staged. A
-write of MODE completes with no wait state and is never held by COMMIT_PENDING. A write while
+write of MODE completes with no wait state, is never held by COMMIT_PENDING and never raises
+PSLVERR. Bit 0 takes PSTRB[0] as any field, and bits 31:1 read 0. A write while
 STATUS.RUNNING is 1 is ignored without error, so MODE always reads back the acting mode. The mode
 of a run is the value of MODE in cycle b(0): a write that completes in the cycle before b(0) sets
 the mode of the run, and a write that completes in b(0) or later is ignored. The scheduler stops
