@@ -810,6 +810,57 @@ A first run at 16_4_12 with ``fibers_skew_cancelled_reset_24_4_16`` still includ
 passed and 10 failed, the ten being that test on seeds 1001 to 1010, each stopped at cycle 0 by its
 fiber skew.
 
+2.3 Speedup-Two Mode
+--------------------
+
+Every scenario of the harness takes ``--speedup``, which writes MODE.SPEEDUP before the start and
+checks its read-back. In speedup mode a line card sends the unicast cell of each sub-slot and its
+HOL cell in each sub-slot that word 2 of its grant message names. The crossbar model pairs the two
+configuration words of a data slot, checks every cell against the word of its sub-slot and checks
+that every multicast copy arrives exactly once over the two sub-slots. An egress buffer takes up
+to two cells per slot and drains one, and its credit reports follow from that. The scoreboard
+checks, in every matching and sub-slot, one input per output, one cell per input, sub-slot 1
+eligibility within that of sub-slot 0, strict class priority and disjoint multicast sub-slots
+whose union is the served set. It also recomputes the merge of both sub-slots, the unicast-first
+placement order included, from the unit results of the model. Word 1 must be launched exactly H
+cycles after word 0, and the new fields of word 2 must be 0 in normal mode. The tests are given in
+the table below.
+
+=============================================  ==================================================================
+Test                                           What it checks
+=============================================  ==================================================================
+``speedup_unicast_bernoulli_*``                Unicast at load 0.9 at 16_4_12, 24_4_16 and 64_4_12, with sub-slot 1
+                                               grants and VOQs granted in both sub-slots
+``speedup_latency_fixed_16_4_12``              Request to earliest grant stays three slots
+``speedup_mixed_traffic_64_4_12``              Unicast and multicast mixed, both merge orders
+``speedup_mc_unicast_first_24_4_16``           Every matching unicast-first, placement against the recomputed merge
+``speedup_mc_multicast_first_16_4_12``         Every matching multicast-first, unicast pairs dropped per sub-slot
+``speedup_mc_broadcast_all_outputs``           Broadcast to all 64 outputs, outputs serving two inputs
+``speedup_mc_all_equal_weights``               All-equal weights, ties with capacity two
+``speedup_mc_age_saturation``                  Age saturation at 1023
+``speedup_mc_credits_mid_residue``             Credits exhausted mid-residue, credits of exactly one and two
+``speedup_credits_exhausted_slow_egress``      Slow egress, eligibility at credit one and two, no egress overflow
+``speedup_lost_requests_healed*``              Lost request messages healed by refresh with two grants per slot
+``speedup_lost_grant_messages_healed``         Lost grant messages healed
+``speedup_mc_j_changed_under_traffic``         j stepped through 8, 0, 64, 1 and 3 under traffic
+``speedup_register_changes_*``                 Offsets, CFG_DELAY and CFG_LEAD changes, the lead limited to H − 2
+``speedup_delay_alternate_24_4_16``            CFG_DELAY falls and rises in turn
+``speedup_lead_rises_*``                       A lead rise reserves a data slot whose two words are empty
+``speedup_lead_rise_in_slew_16_4_12``          A lead rise during a slew
+``speedup_resync_*``                           Slews lengthen and shorten the word of sub-slot 1
+``speedup_reset_mid_traffic_*``                Resets in mid-traffic, MODE written again after each
+``speedup_mode_reset_other_mode_*``            Reset under traffic, then a start in the other mode
+``speedup_mode_writes_*``                      MODE written before the start, behind a pending commit, in the cycle
+                                               before b(0), in b(0) and while running (row R22)
+``speedup_mode_absent_8_1_10``, ``_13_2_11``   BUILD bit 24 is 0 and MODE stays 0 where S < 12
+``speedup_directed_*``                         Rows R23 and R24 with their variants, a VOQ of one cell granted once,
+                                               a sub-slot 0 grant dropped by the merge and not requested again
+``speedup_port_enables_24_4_16``               Port enables and pause in both sub-slots
+``speedup_fibers_skew_cancelled_16_4_12``      Fiber skew cancelled, with slews
+``voq_clamp_cycle_speedup_16_4_12``            VOQ_CLAMP on its cycle for operations 1 to 4
+``speedup_target_*_short``                     The targets of section 2.4 on 3,000 slots
+=============================================  ==================================================================
+
 3 Cover Points
 ==============
 
