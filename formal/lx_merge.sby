@@ -4,9 +4,10 @@
 
 # The prove task is a k-induction proof whose base case runs 24 steps, more
 # than two slots of S + 1 cycles. It covers data slot ownership, the reserved
-# slot, the stage strobes and the configuration copies, and lx_merge_matching
-# covers the final matching. The cover task shows that a reserved data slot
-# above the meant one is reached, so the proof is not vacuous.
+# slot, the stage strobes and the configuration copies. The final matching is
+# proved by lx_merge_matching and lx_merge_matching_ten. The cover task shows
+# that a reserved data slot above the meant one is reached, so the proof is
+# not vacuous.
 
 [tasks]
 prove
