@@ -39,7 +39,11 @@ module lx_cover
     input logic                                     csr_lead_rise,
     input logic                                     csr_lead_pending,
     input logic                                     csr_delay_fall,
-    input logic                                     merge_reserve
+    input logic                                     merge_reserve,
+    input lx_in_grant_t   [   PORTS-1:0]            merge_all_in_grant,
+    input lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
+    input port_vec_t      [SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant,
+    input logic                                     csr_mode_write
 );
 
   // ---------------------------------------------------------------------------
@@ -135,6 +139,33 @@ module lx_cover
 
   assign uc_dropped = (merge_uc_valid & ~merge_uc_keep) != '0;
   assign mc_dropped = merge_mc_grant != merge_mc_keep;
+
+  // ---------------------------------------------------------------------------
+  // Sub-slots of the final matching, seen at the boundary after the merge
+  // ---------------------------------------------------------------------------
+  port_vec_t second_unicast;
+  port_vec_t same_voq_twice;
+  port_vec_t hol_both_subslots;
+  port_vec_t second_multicast;
+  port_vec_t output_both_subslots;
+  port_vec_t heavier_moved;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_subslot
+    lx_uc_match_t first_pair;
+    lx_uc_match_t second_pair;
+
+    assign first_pair = merge_all_in_grant[port].uc[0];
+    assign second_pair = merge_all_in_grant[port].uc[1];
+    assign second_unicast[port] = second_pair.valid;
+    assign same_voq_twice[port] = first_pair.valid && second_pair.valid
+        && (first_pair.port == second_pair.port) && (first_pair.cls == second_pair.cls);
+    assign hol_both_subslots[port] = merge_all_in_grant[port].mc_subslot == '1;
+    assign second_multicast[port] = merge_all_out_grant[1][port].mc;
+    assign output_both_subslots[port] = merge_all_out_grant[0][port].valid
+        && merge_all_out_grant[1][port].valid;
+    assign heavier_moved[port] = merge_all_out_grant[1][port].mc
+        && mcsel_merge_grant[0][port][merge_all_out_grant[1][port].source];
+  end
 
   // ---------------------------------------------------------------------------
   // Slot timebase
@@ -254,6 +285,42 @@ module lx_cover
   cover property (@(posedge clk) disable iff (!rst_n) merge_enable && !merge_mc_first && mc_dropped);
 
   // ---------------------------------------------------------------------------
+  // Speedup-two mode
+  // ---------------------------------------------------------------------------
+  c_speedup_run :
+  cover property (@(posedge clk) disable iff (!rst_n) running && start && csr_all_cfg.speedup);
+
+  c_mode_set_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !running && !csr_all_cfg.speedup ##1 csr_all_cfg.speedup);
+
+  c_mode_cleared_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !running && csr_all_cfg.speedup ##1 !csr_all_cfg.speedup);
+
+  c_mode_write_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n) running && csr_mode_write);
+
+  c_second_unicast :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (second_unicast != '0));
+
+  c_same_voq_both_subslots :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (same_voq_twice != '0));
+
+  c_second_multicast :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (second_multicast != '0));
+
+  c_hol_both_subslots :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (hol_both_subslots != '0));
+
+  c_output_both_subslots :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (output_both_subslots != '0));
+
+  c_heavier_grant_moved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start && !merge_all_info.mc_first && (heavier_moved != '0));
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   c_pause :
@@ -290,36 +357,40 @@ module lx_cover
 endmodule
 
 bind lx_top lx_cover u_lx_cover (
-    .clk               (clk),
-    .rst_n             (core_rst_n),
-    .slot_all_timebase (slot_all_timebase),
-    .csr_all_cfg       (u_csr.active_q),
-    .crx_all_update    (crx_all_update),
-    .merge_all_info    (merge_all_info),
-    .slot_csr_sync_lost(slot_csr_sync_lost),
-    .slot_csr_slewing  (slot_csr_slewing),
-    .slot_ctx_offset   (slot_ctx_offset),
-    .crx_csr_event     (crx_csr_event),
-    .voq_csr_event     (voq_csr_event),
-    .cred_csr_event    (cred_csr_event),
-    .apb_access        (apb_psel_i && apb_penable_i),
-    .irq               (irq_o),
-    .offset_update     (u_slot.offset_update),
-    .mcib_commit_stage (u_mcib.group_commit_stage[0]),
-    .mcsel_tree_stage  (u_mcsel.tree_stage_q[0]),
-    .mcsel_iterations  (u_mcsel.iterations_q),
-    .mcsel_valid_count (lx_pkg::FANOUT_W'($countones(u_mcsel.request_valid))),
-    .merge_enable      (u_merge.merge_enable),
-    .merge_mc_first    (u_merge.mc_first_q),
-    .merge_uc_valid    (u_merge.uc_valid[0]),
-    .merge_uc_keep     (u_merge.uc_keep[0]),
-    .merge_mc_grant    (u_merge.mc_grant[0]),
-    .merge_mc_keep     (u_merge.mc_keep[0]),
-    .csr_commit_apply  (u_csr.commit_apply),
-    .csr_hold          (u_csr.hold),
-    .csr_commit_pending(u_csr.commit_pending_q),
-    .csr_lead_rise     (u_csr.lead_rise),
-    .csr_lead_pending  (u_csr.lead_pending_q),
-    .csr_delay_fall    (u_csr.active_d.cfg_delay < u_csr.active_q.cfg_delay),
-    .merge_reserve     (u_merge.reserve_q)
+    .clk                (clk),
+    .rst_n              (core_rst_n),
+    .slot_all_timebase  (slot_all_timebase),
+    .csr_all_cfg        (u_csr.active_q),
+    .crx_all_update     (crx_all_update),
+    .merge_all_info     (merge_all_info),
+    .slot_csr_sync_lost (slot_csr_sync_lost),
+    .slot_csr_slewing   (slot_csr_slewing),
+    .slot_ctx_offset    (slot_ctx_offset),
+    .crx_csr_event      (crx_csr_event),
+    .voq_csr_event      (voq_csr_event),
+    .cred_csr_event     (cred_csr_event),
+    .apb_access         (apb_psel_i && apb_penable_i),
+    .irq                (irq_o),
+    .offset_update      (u_slot.offset_update),
+    .mcib_commit_stage  (u_mcib.group_commit_stage[0]),
+    .mcsel_tree_stage   (u_mcsel.tree_stage_q[0]),
+    .mcsel_iterations   (u_mcsel.iterations_q),
+    .mcsel_valid_count  (lx_pkg::FANOUT_W'($countones(u_mcsel.request_valid))),
+    .merge_enable       (u_merge.merge_enable),
+    .merge_mc_first     (u_merge.mc_first_q),
+    .merge_uc_valid     (u_merge.uc_valid[0]),
+    .merge_uc_keep      (u_merge.uc_keep[0]),
+    .merge_mc_grant     (u_merge.mc_grant[0]),
+    .merge_mc_keep      (u_merge.mc_keep[0]),
+    .csr_commit_apply   (u_csr.commit_apply),
+    .csr_hold           (u_csr.hold),
+    .csr_commit_pending (u_csr.commit_pending_q),
+    .csr_lead_rise      (u_csr.lead_rise),
+    .csr_lead_pending   (u_csr.lead_pending_q),
+    .csr_delay_fall     (u_csr.active_d.cfg_delay < u_csr.active_q.cfg_delay),
+    .merge_reserve      (u_merge.reserve_q),
+    .merge_all_in_grant (merge_all_in_grant),
+    .merge_all_out_grant(merge_all_out_grant),
+    .mcsel_merge_grant  (mcsel_merge_grant),
+    .csr_mode_write     (u_csr.mode_write_q)
 );
