@@ -204,7 +204,7 @@ module lx_top
       .cred_all_out_mask       (cred_all_out_mask),
       .merge_all_info          (merge_all_info),
       .merge_all_in_grant      (merge_all_in_grant),
-      .merge_all_out_grant     (merge_all_out_grant[0]),
+      .merge_all_out_grant     (merge_all_out_grant),
       .ucm_merge_match         (ucm_merge_match)
   );
 

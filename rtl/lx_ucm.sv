@@ -26,7 +26,10 @@ module lx_ucm
     input  lx_match_info_t                           merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lx_in_grant_t   [   PORTS-1:0]            merge_all_in_grant,
-    input  lx_out_grant_t  [   PORTS-1:0]            merge_all_out_grant,
+    // Builds without the speedup mode ignore sub-slot 1
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
     output lx_uc_match_t   [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match
 );
 
@@ -373,10 +376,11 @@ module lx_ucm
     return (port == PORT_W'(PORTS - 1)) ? '0 : port + 1'b1;
   endfunction
 
-  // Next pointer values feed the active copies of speedup builds only
+  // Sub-slot 0 values load the active copies at b(m), which only builds with
+  // the speedup mode keep
   /* verilator lint_off UNUSEDSIGNAL */
-  port_t [MATCHINGS-1:0][PORTS-1:0][CLASSES-1:0] grant_pointer_next;
-  port_t [MATCHINGS-1:0][PORTS-1:0][CLASSES-1:0] accept_pointer_next;
+  port_t [PORTS-1:0][CLASSES-1:0] grant_pointer_next;
+  port_t [PORTS-1:0][CLASSES-1:0] accept_pointer_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Accept pointers of sub-slot k move with uc[k] of their own input
@@ -395,8 +399,10 @@ module lx_ucm
                         && final_match.first
                         && (final_match.cls == CLASS_W'(cls));
 
-        assign accept_pointer_next[matching][input_port][cls] =
-            update ? following : accept_pointer_q[matching][input_port][cls];
+        if (matching == 0) begin : g_next
+          assign accept_pointer_next[input_port][cls] =
+              update ? following : accept_pointer_q[0][input_port][cls];
+        end
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -409,82 +415,45 @@ module lx_ucm
     end
   end
 
-  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_grant_pointer
-    lx_out_grant_t out_grant;
-    logic          source_valid;
-    logic          source_first;
-    class_t        source_class;
-    port_t         following;
+  // Grant pointers of sub-slot k move with the unicast source of output o in k
+  for (genvar matching = 0; matching < MATCHINGS; matching++) begin : g_grant_set
+    for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_grant_pointer
+      lx_out_grant_t out_grant;
+      logic          source_valid;
+      logic          source_first;
+      class_t        source_class;
+      port_t         following;
 
-    assign out_grant    = merge_all_out_grant[output_port];
-    assign following    = next_port(out_grant.source);
-    assign source_valid = merge_all_in_grant[out_grant.source].uc[0].valid;
-    assign source_first = merge_all_in_grant[out_grant.source].uc[0].first;
-    assign source_class = merge_all_in_grant[out_grant.source].uc[0].cls;
+      assign out_grant    = merge_all_out_grant[matching][output_port];
+      assign source_valid = merge_all_in_grant[out_grant.source].uc[matching].valid;
+      assign source_first = merge_all_in_grant[out_grant.source].uc[matching].first;
+      assign source_class = merge_all_in_grant[out_grant.source].uc[matching].cls;
+      assign following    = next_port(out_grant.source);
 
-    for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
-      logic update;
+      for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
+        logic update;
 
-      assign update = pointer_enable[output_port/STROBE_GROUP] && out_grant.valid
-                      && !out_grant.mc && source_valid && source_first
-                      && (source_class == CLASS_W'(cls));
+        assign update = pointer_enable[output_port/STROBE_GROUP] && out_grant.valid
+                        && !out_grant.mc && source_valid && source_first
+                        && (source_class == CLASS_W'(cls));
 
-      assign grant_pointer_next[0][output_port][cls] =
-          update ? following : grant_pointer_q[0][output_port][cls];
+        if (matching == 0) begin : g_next
+          assign grant_pointer_next[output_port][cls] =
+              update ? following : grant_pointer_q[0][output_port][cls];
+        end
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          grant_pointer_q[0][output_port][cls] <= '0;
-        end else if (update) begin
-          grant_pointer_q[0][output_port][cls] <= following;
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            grant_pointer_q[matching][output_port][cls] <= '0;
+          end else if (update) begin
+            grant_pointer_q[matching][output_port][cls] <= following;
+          end
         end
       end
     end
   end
 
-  if (SPEEDUP_AVAILABLE) begin : g_second_pointer
-    // merge_all_out_grant names the sub-slot 0 source only, so the source of
-    // an output in sub-slot 1 is found as the one input whose uc[1] names it.
-    for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_grant_pointer
-      port_vec_t source_hit;
-      port_t     source;
-      class_t    source_class;
-
-      always_comb begin
-        source       = '0;
-        source_class = '0;
-        for (int input_port = 0; input_port < PORTS; input_port++) begin
-          source_hit[input_port] = merge_all_in_grant[input_port].uc[1].valid
-                                   && merge_all_in_grant[input_port].uc[1].first
-                                   && (merge_all_in_grant[input_port].uc[1].port
-                                       == PORT_W'(output_port));
-          if (source_hit[input_port]) begin
-            source       = source | PORT_W'(input_port);
-            source_class = source_class | merge_all_in_grant[input_port].uc[1].cls;
-          end
-        end
-      end
-
-      for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
-        logic update;
-
-        assign update = pointer_enable[output_port/STROBE_GROUP] && (|source_hit)
-                        && (source_class == CLASS_W'(cls));
-
-        assign grant_pointer_next[1][output_port][cls] = update ? next_port(
-            source
-        ) : grant_pointer_q[1][output_port][cls];
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            grant_pointer_q[1][output_port][cls] <= '0;
-          end else if (update) begin
-            grant_pointer_q[1][output_port][cls] <= next_port(source);
-          end
-        end
-      end
-    end
-
+  if (SPEEDUP_AVAILABLE) begin : g_active_pointer
     // Active pointer copies
     // The arbiters read one copy, loaded with set 0 at b(m) and with set 1
     // when M(m,1) starts, to keep a set select off the arbiter paths.
@@ -497,8 +466,8 @@ module lx_ucm
           grant_pointer_active_q[port]  <= '0;
           accept_pointer_active_q[port] <= '0;
         end else if (pointer_strobe_q[port/STROBE_GROUP]) begin
-          grant_pointer_active_q[port]  <= grant_pointer_next[0][port];
-          accept_pointer_active_q[port] <= accept_pointer_next[0][port];
+          grant_pointer_active_q[port]  <= grant_pointer_next[port];
+          accept_pointer_active_q[port] <= accept_pointer_next[port];
         end else if (restart_q) begin
           grant_pointer_active_q[port]  <= grant_pointer_q[1][port];
           accept_pointer_active_q[port] <= accept_pointer_q[1][port];

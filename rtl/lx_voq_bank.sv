@@ -37,9 +37,10 @@ module lx_voq_bank
   // Constants and types
   // ---------------------------------------------------------------------------
   // Operations of one input, in schedule order. A merged entry is written by
-  // its last operation, so the refresh always writes its own entry and has the
-  // longest time for its correction. The second grant of a slot joins the
-  // first grant's entry when both name one output and takes the fifth place
+  // its last operation. The refresh comes last of the first four to give its
+  // correction the longest time, and a second grant to the refreshed output
+  // writes that entry after it. The second grant of a slot joins the first
+  // grant's entry when both name one output and takes the fifth place
   // otherwise, so normal mode keeps the schedule of four.
   localparam int unsigned OPERATIONS = SPEEDUP_AVAILABLE ? 5 : 4;
   localparam int unsigned OP_GRANT = 0;

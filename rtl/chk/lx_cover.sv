@@ -40,9 +40,12 @@ module lx_cover
     input logic                                     csr_lead_pending,
     input logic                                     csr_delay_fall,
     input logic                                     merge_reserve,
-    input lx_in_grant_t   [   PORTS-1:0]            merge_all_in_grant,
     input lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
+    // Only a few grant fields and sub-slot 0 of the selection are covered
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_in_grant_t   [   PORTS-1:0]            merge_all_in_grant,
     input port_vec_t      [SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                     csr_mode_write
 );
 
@@ -151,14 +154,11 @@ module lx_cover
   port_vec_t heavier_moved;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_subslot
-    lx_uc_match_t first_pair;
-    lx_uc_match_t second_pair;
-
-    assign first_pair = merge_all_in_grant[port].uc[0];
-    assign second_pair = merge_all_in_grant[port].uc[1];
-    assign second_unicast[port] = second_pair.valid;
-    assign same_voq_twice[port] = first_pair.valid && second_pair.valid
-        && (first_pair.port == second_pair.port) && (first_pair.cls == second_pair.cls);
+    assign second_unicast[port] = merge_all_in_grant[port].uc[1].valid;
+    assign same_voq_twice[port] = merge_all_in_grant[port].uc[0].valid
+        && merge_all_in_grant[port].uc[1].valid
+        && (merge_all_in_grant[port].uc[0].port == merge_all_in_grant[port].uc[1].port)
+        && (merge_all_in_grant[port].uc[0].cls == merge_all_in_grant[port].uc[1].cls);
     assign hol_both_subslots[port] = merge_all_in_grant[port].mc_subslot == '1;
     assign second_multicast[port] = merge_all_out_grant[1][port].mc;
     assign output_both_subslots[port] = merge_all_out_grant[0][port].valid

@@ -191,13 +191,14 @@ struct Reference {
 };
 
 // ---- Final matching as lx_merge would present it ---------------------------------
-// Multicast grants and out_source describe sub-slot 0 only, as merge_all_out_grant does.
+// Multicast grants are made in sub-slot 0 only.
 struct FinalMatching {
   bool valid = false;
   bool owns_slot = false;
   std::vector<Pairs> uc = std::vector<Pairs>(kSubslots, Pairs(kPorts));
   std::vector<uint64_t> mc_served = std::vector<uint64_t>(kPorts, 0);
-  std::vector<int> out_source = std::vector<int>(kPorts, -1);
+  std::vector<std::vector<int>> out_source =
+      std::vector<std::vector<int>>(kSubslots, std::vector<int>(kPorts, -1));
   std::vector<bool> out_mc = std::vector<bool>(kPorts, false);
 };
 
@@ -373,15 +374,19 @@ class Bench {
         put_bits(dut_->merge_all_in_grant, lsb, 1, pair.valid && pair.first);
       }
     }
-    for (int o = 0; o < kPorts; o++) {
-      const int base = o * kOutGrantW;
-      if (real) {
-        const bool valid = final_.out_source[o] >= 0;
-        put_bits(dut_->merge_all_out_grant, base + 1 + kPortW, 1, valid);
-        put_bits(dut_->merge_all_out_grant, base + kPortW, 1, valid && final_.out_mc[o]);
-        put_bits(dut_->merge_all_out_grant, base, kPortW, valid ? final_.out_source[o] : 0);
-      } else {
-        put_noise(dut_->merge_all_out_grant, base, kOutGrantW);
+    for (int subslot = 0; subslot < kSubslots; subslot++) {
+      for (int o = 0; o < kPorts; o++) {
+        const int base = (subslot * kPorts + o) * kOutGrantW;
+        if (real) {
+          const int source = final_.out_source[subslot][o];
+          const bool valid = source >= 0;
+          const bool mc = valid && subslot == 0 && final_.out_mc[o];
+          put_bits(dut_->merge_all_out_grant, base + 1 + kPortW, 1, valid);
+          put_bits(dut_->merge_all_out_grant, base + kPortW, 1, mc);
+          put_bits(dut_->merge_all_out_grant, base, kPortW, valid ? source : 0);
+        } else {
+          put_noise(dut_->merge_all_out_grant, base, kOutGrantW);
+        }
       }
     }
   }
@@ -537,8 +542,8 @@ class Bench {
       for (int i = 0; i < kPorts; i++) {
         if (!matched[subslot][i].valid || chance(drop)) continue;
         final_.uc[subslot][i] = matched[subslot][i];
+        final_.out_source[subslot][matched[subslot][i].port] = i;
         if (subslot != 0) continue;
-        final_.out_source[matched[subslot][i].port] = i;
         out_used[matched[subslot][i].port] = true;
         in_used[i] = true;
       }
@@ -548,7 +553,7 @@ class Bench {
       const int i = static_cast<int>(random_() % kPorts);
       if (in_used[i]) continue;
       final_.mc_served[i] |= 1ull << o;
-      final_.out_source[o] = i;
+      final_.out_source[0][o] = i;
       final_.out_mc[o] = true;
     }
   }
