@@ -327,10 +327,7 @@ module lx_csr
   // Speedup mode limits the lead to SPEEDUP_LEAD_MAX
   function automatic logic [LEAD_W-1:0] lead_limit(input logic [LEAD_W-1:0] lead,
                                                    input logic speedup);
-    if (speedup && (lead > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
-      return LEAD_W'(SPEEDUP_LEAD_MAX);
-    end
-    return lead;
+    return (speedup && (lead > LEAD_W'(SPEEDUP_LEAD_MAX))) ? LEAD_W'(SPEEDUP_LEAD_MAX) : lead;
   endfunction
 
   // A MODE write is decoded in the cycle before it completes, which keeps the

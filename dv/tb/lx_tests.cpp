@@ -5192,7 +5192,7 @@ const GrantMessage& logged(GrantLog& log, int port, int64_t slot) {
 
 // MODE.SPEEDUP is sampled in b(0) and a write while running is ignored (design review R22). Each
 // round resets the drained block and writes MODE at one point: before the commit of ENABLE
-// (before), while that commit is pending (pending), completing in the cycle before b(0) (last) or
+// (before), set and cleared again before it (changed), while that commit is pending (pending), completing in the cycle before b(0) (last) or
 // in b(0) (first), or once running, set (running) or cleared (cleared). A write of MODE is never
 // held, so the one behind a pending commit completes without a wait state. The acting mode is read
 // back from MODE and must show in the matchings, which the bench checks in the mode it expects:
@@ -5228,7 +5228,7 @@ bool speedup_mode_writes(Bench& bench, const Args& args) {
   };
 
   int rounds = 0;
-  for (const std::string& round : name_list(args, "rounds", "before,pending,last,first,running,cleared")) {
+  for (const std::string& round : name_list(args, "rounds", "before,changed,pending,last,first,running,cleared")) {
     if (!reset_drained(bench, args)) return false;
     bench.context.speedup = false;
     const uint64_t second_before = second_subslot_grants(bench);
@@ -5237,6 +5237,13 @@ bool speedup_mode_writes(Bench& bench, const Args& args) {
       if (!write_mode(kModeSpeedup, round)) return false;
       bench.context.speedup = available;
       if (!expect_mode(bench, "before the start") || !bench.write(kRegCtrl, 1) || !bench.commit()) return false;
+      bench.start_sync(1, 7);
+      if (!start(round)) return false;
+    } else if (round == "changed") {
+      if (!write_mode(kModeSpeedup, round) || !write_mode(0, round)) return false;
+      if (!expect_mode(bench, "after the mode was set and cleared") || !bench.write(kRegCtrl, 1) || !bench.commit()) {
+        return false;
+      }
       bench.start_sync(1, 7);
       if (!start(round)) return false;
     } else if (round == "pending") {
