@@ -579,3 +579,25 @@ jobs, builds and the WBA study included, beside layouts and a 64-port synthesis.
 lx_mcsel proof of ``make formal-long``, are given in sections 2 and 5 of the Landler-XBS Crossbar
 Scheduler Test Plan. The link protocol model of ``make model`` takes about four minutes. The times
 of synthesis and layout are given with their runs in sections 3 to 7.
+
+10 Speedup-Two Mode
+===================
+
+Every synthesis and layout figure of sections 3 to 6 is that of the release design, without
+speedup-two mode. The mode changes lx_csr, lx_cred, lx_voq, lx_ucm, lx_mcsel, lx_merge, lx_xcfg
+and lx_ctx, and lx_mcib only through the wider grant record that it reads. One run of
+``make synth-units`` at 64/4/12 was started on an early commit of the mode. It stopped when the
+synthesis of lx_voq was killed at a peak of 9.2 GB while top-level builds shared the machine, and
+its second start would have synthesized lx_mcsel again for about 50 minutes, so it was ended. No
+timing or cell count of the mode is therefore given here, and no unit with the mode has been laid
+out. The new logic that these runs must time is listed below.
+
+* lx_merge places the multicast grants of a unicast-first slot into the sub-slots in the merge
+  cycle, about 21 gate levels against 14 before, by its designer's count.
+* lx_mcsel keeps the least and the second-least rank per output and picks up to two round-robin
+  requesters. From the roots on, its stages load one cycle later at S ≥ 12, in both modes.
+* lx_ucm masks the requests of M(m,1) with the grants of M(m,0) in the first gate of its grant
+  and accept arbiters, a path that had the least margin of the block.
+* lx_cred subtracts up to two grants per data slot and selects among three balances, on a path
+  that had +339 ps.
+* lx_voq keeps a level of three bits per counter and runs ten bank operations per slot.

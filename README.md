@@ -5,7 +5,8 @@ request message from each of PORTS control links, keeps the request state of eve
 queue, every egress credit and every multicast head-of-line cell, computes one unicast-and-multicast
 matching, and sends one grant message on every grant link and one configuration word to the
 crossbar. The default build has 64 ports, four classes and a slot of twelve cycles at
-585.9375 MHz (20.48 ns).
+585.9375 MHz (20.48 ns). In speedup-two mode the crossbar runs at twice the port rate, and every
+slot yields two matchings and two configuration words.
 
 The block is specified in the Landler-XBS Crossbar Scheduler Interface Specification. Its tests
 and their results are given in the Landler-XBS Crossbar Scheduler Test Plan, the review findings
@@ -53,22 +54,31 @@ Crossbar Scheduler Test Plan.
   interrupt. Every output comes from a flop.
 - A decision loop that closes within the slot at every S. The build with S = 10 is clocked at
   488.28 MHz, so its slot also lasts 20.48 ns.
+- Speedup-two mode in builds with S ≥ 12, chosen by MODE.SPEEDUP before the start. Each slot
+  gives two matchings on the same engines: sub-slot eligibility from the egress credits, a VOQ of
+  two cells granted in both sub-slots with strict class priority in each, multicast selection
+  with an output capacity of two, a merge that moves multicast grants into the sub-slots that
+  unicast left free, two configuration words per data slot, and the second unicast grant and
+  the multicast sub-slots in word 2 of the grant message.
 - Stage strobes and configuration fields held in flops of each unit, so none is broadcast from
   lx_slot or lx_csr. `make elab` fails when a unit's kept flop count differs from the count that
   its build parameters give.
 
 ## 3 Measured results
 
-This is release 1.0. Its design is that of commit 735f1ec, on which the release runs of the
-table below were made. Later commits change documents, the timing report of
-`make synth-units` and one form of lx_slot that `make equiv` proves unchanged. Each figure names the make target that measured it and the commit of the RTL
-it ran on. Runs on the default build are at 64/4/12. Figures of earlier commits were not measured
-again, and the design changes since them leave every cycle at the ports of lx_top unchanged.
+Release 1.0 is the design of commit 735f1ec, on which its release runs were made. Speedup-two
+mode was added after it, and every test of the release passes unchanged, cycle for cycle, in
+normal mode. Each figure names the make target that measured it and the commit of the RTL it ran
+on. Runs on the default build are at 64/4/12. Figures of earlier commits were not measured again.
+The synthesis and layout rows are those of the release design, without the mode (section 4).
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
 | Grant words, configuration bus and `irq_o` equal to the reference model on every cycle | 253 passed, 0 failed (178 top-level, the match-size report and the unit testbenches), the two listed known issues failing as listed | `make test` | af11c37 |
 | Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
+| Speedup mode: uniform unicast at 99 % load, 3,000 slots, accepted ≥ 98 % of offered | 0.9958 of offered (normal mode on the same arrivals, reference model: 0.9804), mean VOQ occupancy 10.9 and 16.4 cells per input (first and second half), largest egress buffer 23 of 32 | `make test` (`speedup_target_uniform_99_short`) | HEADCOMMIT |
+| Speedup mode: 2/3 of each input's load to output i and 1/3 to i + 1, 95 % load, 3,000 slots, accepted ≥ 98 % | 1.0000 of offered (normal mode 0.9156), mean VOQ occupancy 3.8 cells per input in both halves | `make test` (`speedup_target_own_output_95_short`) | HEADCOMMIT |
+| Speedup mode: multicast, mean fanout four, load 0.748, j = 8, mean cell delay at most half of normal mode's | 1.326 slots against 11.68 slots (0.114) | `make test` (`speedup_target_mc_delay_j8_short`) | HEADCOMMIT |
 | Request-to-earliest-grant latency fixed, at most three slots | three slots for every isolated request | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
 | No word that carries cells held short across CFG_LEAD rises | none in any top-level test | `make test` (`lead_*` and the harness word check) | 6b4de81 |
 | Unicast at 95 % load, 4,000 slots, accepted ≥ 94 % of offered | 0.9986, mean VOQ occupancy 23.8 and 26.7 cells per input (first and second half) | `make test` (`throughput_uniform_95_load_short`) | 6b4de81 |
@@ -123,6 +133,18 @@ them apart and do not fail on them.
 - The line cards of the harness are given their own fiber delays, so the way a line card learns
   them is not modelled. While it acknowledges a restart, a line card sends its first four
   announces in turn rather than one announce in every message.
+- Speedup-two mode is not yet synthesized at 64 ports or laid out at 16 ports, and
+  `make netlist-sim` has no speedup-mode test. The merge of a unicast-first slot is about 21 gate
+  levels by its designer's count (14 before), and lx_mcsel and lx_ucm gained logic in stages that
+  had little margin, so the mode's timing at 585.9375 MHz is unmeasured.
+- In the speedup targets the normal-mode figures come from the reference model on the same
+  arrivals, not from a second RTL run. The model matches the RTL on every cycle in normal mode in
+  every test.
+- At 99 % uniform load the random draw offers some outputs more than one cell per slot, so the
+  VOQ occupancy of speedup mode still grows slowly over the short run (10.9 to 16.4 cells per
+  input). The harness bound on it (second-half mean at most 1.5 times the first plus one) holds.
+- The egress model of the harness takes both cells of a slot before it drains one, which is the
+  largest occupancy that the specification allows.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2). The
