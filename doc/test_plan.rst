@@ -861,6 +861,32 @@ Test                                           What it checks
 ``speedup_target_*_short``                     The targets of section 2.4 on 3,000 slots
 =============================================  ==================================================================
 
+2.4 Speedup Targets
+-------------------
+
+The targets of speedup-two mode are measured at 64/4/12 by ``speedup_target_*``. Each run sends
+the same arrivals through the RTL in speedup mode and through the reference model in normal mode,
+whose results equal those of the RTL in normal mode, and prints both. The short runs take 3,000
+slots after a warm-up of 500 and run in ``make test``, and the runs of 20,000 slots are in
+``dv/tests/cases/long.list``. VOQ occupancy counts as bounded when the mean of the second half of
+the run is at most 1.5 times that of the first half plus one cell and no input holds more than
+1,000 cells. The results of the short runs on commit 1da3dac are given in the table below. The
+runs of 20,000 slots have not yet been run on the RTL.
+
+======================================  ==========================  ==================  ===================
+Load                                    Target                      Speedup mode (RTL)  Normal mode (model)
+======================================  ==========================  ==================  ===================
+Uniform unicast, 99 %                   accepted ≥ 98 % of offered  0.9958              0.9804
+2/3 to i and 1/3 to i + 1, 95 %         accepted ≥ 98 % of offered  1.0000              0.9156
+Multicast, fanout 4, load 0.748, j = 8  mean cell delay ≤ half      1.326 slots         11.68 slots
+======================================  ==========================  ==================  ===================
+
+In the uniform run the mean VOQ occupancy was 10.9 and 16.4 cells per input in the two halves,
+the largest input held 35 cells and the largest egress buffer 23 of 32. The random draw offered
+output 11 1.032 cells per slot, more than it can take, so the occupancy still grows slowly. In
+normal mode on the same arrivals it was 47.0 and 75.2 cells. In the run with two outputs per input
+it was 3.8 cells in both halves, against 107 and 228 in normal mode.
+
 3 Cover Points
 ==============
 
@@ -938,6 +964,27 @@ port is hit when any port meets the condition.
      - A multicast-first merge removes a unicast pair.
    * - ``c_uc_first_conflict``
      - A unicast-first merge removes a multicast grant.
+   * - ``c_speedup_run``
+     - A running slot starts in speedup mode.
+   * - ``c_mode_set_stopped``
+     - MODE.SPEEDUP is set while the scheduler is stopped.
+   * - ``c_mode_cleared_stopped``
+     - MODE.SPEEDUP is cleared while the scheduler is stopped.
+   * - ``c_mode_write_ignored``
+     - A MODE write completes while the scheduler runs and is ignored.
+   * - ``c_second_unicast``
+     - A final matching holds a unicast pair in sub-slot 1.
+   * - ``c_same_voq_both_subslots``
+     - A final matching grants one VOQ in both sub-slots.
+   * - ``c_second_multicast``
+     - A final matching holds a multicast grant in sub-slot 1.
+   * - ``c_hol_both_subslots``
+     - An input sends its HOL cell in both sub-slots.
+   * - ``c_output_both_subslots``
+     - An output is granted in both sub-slots.
+   * - ``c_heavier_grant_moved``
+     - A unicast-first merge moves the grant that the selection put into sub-slot 0 to
+       sub-slot 1 (design review row R24).
    * - ``c_pause``
      - A running slot starts with ENABLE at 0.
    * - ``c_write_held``
@@ -979,17 +1026,16 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
-on commit af11c37, whose RTL is the release RTL of 735f1ec, from a clean clone on eight cores
-shared with the other five targets. Every test of the list at 8_1_10 and 24_4_16 passed and was
-merged.
+on commit 1da3dac, with speedup-two mode, from a clean clone on eight cores shared with the other
+five targets. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               465          465         100.0%
-Branches            468          468         100.0%
+Lines               561          561         100.0%
+Branches            536          536         100.0%
 Excluded points     18
-Cover points hit    34           34
+Cover points hit    44           44
 ==================  ===========  ==========  ========
 
 Every line and branch is covered after exclusions. The line of lx_voq_bank.sv that a VOQ
@@ -1021,7 +1067,32 @@ Every task is listed in the table below. The build is given as ports_classes_slo
 depth is the length of the induction, or of the cover search, in cycles, and a slot is at most
 S + 1 cycles (11 at S = 10, 13 at S = 12). Every engine is smtbmc.
 
-=========================  ========  =====  ========  ===============give the reason for each.
+===========================  ======  =====  ========  ====================
+Task                         Build   Depth  Solver    Target
+===========================  ======  =====  ========  ====================
+lx_voq_bank prove            4_2_10  13     Yices     ``make formal``
+lx_voq_bank cover            4_2_10  36     Yices     ``make formal``
+lx_voq_bank_speedup prove    4_2_12  15     Yices     ``make formal``
+lx_voq_bank_speedup cover    4_2_12  40     Yices     ``make formal``
+lx_crx_lane prove            8_2_10  24     Yices     ``make formal``
+lx_crx_lane cover            8_2_10  48     Yices     ``make formal``
+lx_ctx_port prove            8_1_10  16     Yices     ``make formal``
+lx_ctx_port cover            8_1_10  48     Yices     ``make formal``
+lx_merge prove               8_4_10  24     Yices     ``make formal``
+lx_merge cover               8_4_10  24     Yices     ``make formal``
+lx_merge_matching prove      8_4_12  4      Bitwuzla  ``make formal``
+lx_merge_matching cover      8_4_12  28     Yices     ``make formal``
+lx_merge_matching_ten prove  8_4_10  4      Bitwuzla  ``make formal``
+lx_merge_matching_ten cover  8_4_10  28     Yices     ``make formal``
+lx_mcsel prove               4_1_10  14     Bitwuzla  ``make formal``
+lx_mcsel prove8              8_1_10  14     Bitwuzla  ``make formal-long``
+lx_mcsel cover               8_1_10  24     Bitwuzla  ``make formal``
+lx_mcsel_speedup prove       4_1_12  16     Bitwuzla  ``make formal``
+lx_mcsel_speedup cover       4_1_12  30     Bitwuzla  ``make formal``
+===========================  ======  =====  ========  ====================
+
+The sizes of 4_2_10, 4_2_12, 4_1_10 and 4_1_12 are below the shipped range of 8 to 64 ports.
+Sections 5.1 and 5.2 give the reason for each.
 
 The task times of the run of ``make formal`` on commit c14ae24 are given in the table below.
 ``.ci/run`` ran it restricted to two cores and beside the other five targets, with FORMAL_JOBS at
@@ -1139,6 +1210,15 @@ shows, with a CFG_LEAD rise allowed at any boundary, that no data slot is owned 
 matching is empty only when its data slot is already owned or reserved, and that each rise
 reserves the data slot of section 11.2 of the specification and leaves its matching empty.
 
+The lx_merge_matching tasks prove the final matching of both sub-slots at 8_4_12, with SPEEDUP
+free until the first boundary so that both modes are covered, and again at 8_4_10, where the mode
+is not built. The harness compares every grant with a reference merge (``rtl/chk/lx_merge_ref.sv``,
+also used by lx_merge_chk) that lists the six placements of a unicast-first matching in their
+order, and shows one input per output and sub-slot, one cell per input and sub-slot, eligibility
+per sub-slot and the served set as the union of both sub-slots. The final matching is loaded in
+the merge cycle and held, so an induction of depth 4 is complete. Yices took minutes per step
+after the first merge and PDR left the sub-slot properties open, so Bitwuzla proves these tasks.
+
 5.3 Mutant Equivalence
 ----------------------
 
@@ -1201,7 +1281,10 @@ m36      proved      39              46
 m16 has since left the table, because lx_ucm now registers its unicast grants one-hot per output
 and the mutated line is gone. Its proof and environment were removed with it. Rows m02, m12, m19,
 m21, m22 and m27 also left the table with their lines, and m31 to m37 were drawn in place of the
-seven rows.
+seven rows. Rows m20, m23, m30 and m34 left the table with their lines when speedup-two mode was
+built, and m38 to m47 were drawn from the lines changed for it (``scripts/mutants.py draw --count
+36 --since 810a62d``). The line of m03 moved one generate level deeper, so its row follows the same
+statement with two more spaces of indent.
 
 6 Gate-Level Checks
 ===================
