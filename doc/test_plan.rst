@@ -870,19 +870,21 @@ whose results equal those of the RTL in normal mode, and prints both. The short 
 slots after a warm-up of 500 and run in ``make test``, and the runs of 20,000 slots are in
 ``dv/tests/cases/long.list``. VOQ occupancy counts as bounded when the mean of the second half of
 the run is at most 1.5 times that of the first half plus one cell and no input holds more than
-1,000 cells. The results of the short runs on commit 1da3dac are given in the table below. The
-runs of 20,000 slots have not yet been run on the RTL.
+1,000 cells. The results on commit 1da3dac are given in the table below, the short run first and
+the run of 20,000 slots (``make -C dv test-long``) second in each cell.
 
 ======================================  ==========================  ==================  ===================
 Load                                    Target                      Speedup mode (RTL)  Normal mode (model)
 ======================================  ==========================  ==================  ===================
-Uniform unicast, 99 %                   accepted ≥ 98 % of offered  0.9958              0.9804
-2/3 to i and 1/3 to i + 1, 95 %         accepted ≥ 98 % of offered  1.0000              0.9156
-Multicast, fanout 4, load 0.748, j = 8  mean cell delay ≤ half      1.326 slots         11.68 slots
+Uniform unicast, 99 %                   accepted ≥ 98 % of offered  0.9958, 0.9986      0.9804, 0.9717
+2/3 to i and 1/3 to i + 1, 95 %         accepted ≥ 98 % of offered  1.0000, 1.0000      0.9156, 0.9155
+Multicast, fanout 4, load 0.748, j = 8  mean cell delay ≤ half      1.326, 1.323 slots  11.68, 11.61 slots
 ======================================  ==========================  ==================  ===================
 
-In the uniform run the mean VOQ occupancy was 10.9 and 16.4 cells per input in the two halves,
-the largest input held 35 cells and the largest egress buffer 23 of 32. The random draw offered
+In the short uniform run the mean VOQ occupancy was 10.9 and 16.4 cells per input in the two
+halves, the largest input held 35 cells and the largest egress buffer 23 of 32. Over 20,000 slots
+it was 23.4 and 30.2 cells, 59 at most, and 23 of 32 in the egress buffers. In the short run the
+random draw offered
 output 11 1.032 cells per slot, more than it can take, so the occupancy still grows slowly. In
 normal mode on the same arrivals it was 47.0 and 75.2 cells. In the run with two outputs per input
 it was 3.8 cells in both halves, against 107 and 228 in normal mode.

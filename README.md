@@ -79,6 +79,7 @@ The synthesis and layout rows are those of the release design, without the mode 
 | Speedup mode: uniform unicast at 99 % load, 3,000 slots, accepted ≥ 98 % of offered | 0.9958 of offered (normal mode on the same arrivals, reference model: 0.9804), mean VOQ occupancy 10.9 and 16.4 cells per input (first and second half), largest egress buffer 23 of 32 | `make test` (`speedup_target_uniform_99_short`) | 1da3dac |
 | Speedup mode: 2/3 of each input's load to output i and 1/3 to i + 1, 95 % load, 3,000 slots, accepted ≥ 98 % | 1.0000 of offered (normal mode 0.9156), mean VOQ occupancy 3.8 cells per input in both halves | `make test` (`speedup_target_own_output_95_short`) | 1da3dac |
 | Speedup mode: multicast, mean fanout four, load 0.748, j = 8, mean cell delay at most half of normal mode's | 1.326 slots against 11.68 slots (0.114) | `make test` (`speedup_target_mc_delay_j8_short`) | 1da3dac |
+| The three speedup targets over 20,000 slots | uniform 99 %: 0.9986 of offered (normal 0.9717), mean VOQ occupancy 23.4 and 30.2 cells per input; two outputs per input: 1.0000 (normal 0.9155), 3.8 cells in both halves; multicast: 1.323 slots against 11.61 (0.114) | `make -C dv test-long` (`speedup_target_*`) | 1da3dac |
 | Request-to-earliest-grant latency fixed, at most three slots | three slots for every isolated request | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
 | No word that carries cells held short across CFG_LEAD rises | none in any top-level test | `make test` (`lead_*` and the harness word check) | 6b4de81 |
 | Unicast at 95 % load, 4,000 slots, accepted ≥ 94 % of offered | 0.9986, mean VOQ occupancy 23.8 and 26.7 cells per input (first and second half) | `make test` (`throughput_uniform_95_load_short`) | 6b4de81 |
@@ -141,8 +142,8 @@ them apart and do not fail on them.
   arrivals, not from a second RTL run. The model matches the RTL on every cycle in normal mode in
   every test.
 - At 99 % uniform load the random draw offers some outputs more than one cell per slot, so the
-  VOQ occupancy of speedup mode still grows slowly over the short run (10.9 to 16.4 cells per
-  input). The harness bound on it (second-half mean at most 1.5 times the first plus one) holds.
+  VOQ occupancy of speedup mode still grows slowly (23.4 to 30.2 cells per input over 20,000
+  slots). The harness bound on it (second-half mean at most 1.5 times the first plus one) holds.
 - The egress model of the harness takes both cells of a slot before it drains one, which is the
   largest occupancy that the specification allows.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
