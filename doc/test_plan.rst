@@ -884,9 +884,8 @@ Multicast, fanout 4, load 0.748, j = 8  mean cell delay ≤ half      1.326, 1.3
 In the short uniform run the mean VOQ occupancy was 10.9 and 16.4 cells per input in the two
 halves, the largest input held 35 cells and the largest egress buffer 23 of 32. Over 20,000 slots
 it was 23.4 and 30.2 cells, 59 at most, and 23 of 32 in the egress buffers. In the short run the
-random draw offered
-output 11 1.032 cells per slot, more than it can take, so the occupancy still grows slowly. In
-normal mode on the same arrivals it was 47.0 and 75.2 cells. In the run with two outputs per input
+random draw offered output 11 1.032 cells per slot, more than it can take, so the occupancy still
+grows slowly. In normal mode on the same arrivals it was 47.0 and 75.2 cells. In the run with two outputs per input
 it was 3.8 cells in both halves, against 107 and 228 in normal mode.
 
 3 Cover Points
