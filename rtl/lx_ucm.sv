@@ -205,25 +205,52 @@ module lx_ucm
   // Requests of M(m,1)
   // ---------------------------------------------------------------------------
   // M(m,1) drops the VOQ that M(m,0) granted unless that VOQ holds two cells.
-  // The grant of M(m,0) is kept one-hot per input, so that this mask is one
-  // gate from flops and the grant and accept paths gain only an AND input.
   // voq_ucm_request_second implies voq_ucm_request, which lx_voq guarantees.
+  // The grant of M(m,0) is kept one-hot per input, and its class one-hot once
+  // per group of outputs, so that the mask is one gate from flops of small
+  // fanout and the grant and accept paths gain only an AND input. An input
+  // accepts at most once per matching, so the accepts of M(m,0) gather by an
+  // OR under a strobe from flops, and the pick's valid bit enables no flop.
   if (SPEEDUP_AVAILABLE) begin : g_second_request
-    port_vec_t  [PORTS-1:0] first_granted_q;
-    class_vec_t [PORTS-1:0] first_class_q;
+    logic                                      first_accept_q;
+    port_vec_t  [        PORTS-1:0]            first_granted_q;
+    class_vec_t [STROBE_COPIES-1:0][PORTS-1:0] first_class_q;
+    class_vec_t [        PORTS-1:0]            accept_class_onehot;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_accept_q <= 1'b0;
+      end else begin
+        first_accept_q <= speedup_q && accept_next && !second_next;
+      end
+    end
 
     for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
+      assign accept_class_onehot[input_port] =
+          {CLASSES{accept_pick_valid[input_port]}} & (CLASSES'(1) << accept_pick_class[input_port]);
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           first_granted_q[input_port] <= '0;
-          first_class_q[input_port]   <= '0;
         end else if (clear_enable_q) begin
           first_granted_q[input_port] <= '0;
-          first_class_q[input_port]   <= '0;
-        end else if (speedup_q && accept_enable_q && !second_q
-                     && accept_pick_valid[input_port]) begin
-          first_granted_q[input_port] <= accept_pick_onehot[input_port];
-          first_class_q[input_port]   <= CLASSES'(1) << accept_pick_class[input_port];
+        end else if (first_accept_q) begin
+          first_granted_q[input_port] <= first_granted_q[input_port]
+                                         | accept_pick_onehot[input_port];
+        end
+      end
+
+      for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_class_copy
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            first_class_q[copy][input_port] <= '0;
+          end else if (clear_enable_q) begin
+            first_class_q[copy][input_port] <= '0;
+          end else if (first_accept_q) begin
+            first_class_q[copy][input_port] <= first_class_q[copy][input_port]
+                                               | accept_class_onehot[input_port];
+          end
         end
       end
 
@@ -231,7 +258,8 @@ module lx_ucm
         for (int output_port = 0; output_port < PORTS; output_port++) begin
           for (int cls = 0; cls < CLASSES; cls++) begin
             request_allowed[input_port][output_port][cls] =
-                !(first_granted_q[input_port][output_port] && first_class_q[input_port][cls]
+                !(first_granted_q[input_port][output_port]
+                  && first_class_q[output_port/STROBE_GROUP][input_port][cls]
                   && !voq_ucm_request_second[input_port][output_port][cls]);
           end
         end
