@@ -356,18 +356,28 @@ module lx_ucm
         .pick_class (accept_pick_class[input_port])
     );
 
+    // An input accepts at most once per matching, so its match gathers by an
+    // OR and the pick's valid bit masks the record instead of enabling it.
+    lx_uc_match_t accept_match;
+
+    always_comb begin
+      accept_match = '0;
+      if (accept_pick_valid[input_port]) begin
+        accept_match.valid = 1'b1;
+        accept_match.port  = accept_pick_index[input_port];
+        accept_match.cls   = accept_pick_class[input_port];
+        accept_match.first = first_iteration_q;
+      end
+    end
+
     for (genvar matching = 0; matching < MATCHINGS; matching++) begin : g_match
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           match_q[matching][input_port] <= '0;
         end else if (clear_enable_q) begin
           match_q[matching][input_port] <= '0;
-        end else if (accept_enable_q && (second_q == (matching == 1))
-                     && accept_pick_valid[input_port]) begin
-          match_q[matching][input_port].valid <= 1'b1;
-          match_q[matching][input_port].port  <= accept_pick_index[input_port];
-          match_q[matching][input_port].cls   <= accept_pick_class[input_port];
-          match_q[matching][input_port].first <= first_iteration_q;
+        end else if (accept_enable_q && (second_q == (matching == 1))) begin
+          match_q[matching][input_port] <= match_q[matching][input_port] | accept_match;
         end
       end
     end
