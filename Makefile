@@ -428,17 +428,19 @@ pnr: check-flow
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
-# Reset from X in Icarus and one top-level test on the netlist of make synth.
-# NETLIST_TEST runs at the netlist's set. Left empty, the script takes a test
-# with unicast and multicast traffic.
-NETLIST_SET  = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
-NETLIST_DIR  = $(BUILD_ROOT)/syn/results/asap7/$(TOP)_$(NETLIST_SET)/base
-NETLIST      = $(firstword $(wildcard $(NETLIST_DIR)/1_synth.v) $(NETLIST_DIR)/1_2_yosys.v)
-NETLIST_TEST ?=
+# Reset from X in Icarus and top-level tests on the netlist of make synth, one
+# in normal mode and, at SLOT_CYCLES of 12 or more, one in speedup mode. Both
+# run at the netlist's set. Left empty, NETLIST_TEST and NETLIST_SPEEDUP_TEST
+# are taken from the list among tests with unicast and multicast traffic.
+NETLIST_SET          = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
+NETLIST_DIR          = $(BUILD_ROOT)/syn/results/asap7/$(TOP)_$(NETLIST_SET)/base
+NETLIST              = $(firstword $(wildcard $(NETLIST_DIR)/1_synth.v) $(NETLIST_DIR)/1_2_yosys.v)
+NETLIST_TEST         ?=
+NETLIST_SPEEDUP_TEST ?=
 
 netlist-sim: check-flow
 	@dv/gate/netlist_checks.sh $(NETLIST) $(NETLIST_SET) $(BUILD_ROOT)/netlist-sim/$(NETLIST_SET) \
-	  "$(NETLIST_TEST)" $(COMPILE_JOBS)
+	  "$(NETLIST_TEST)" $(COMPILE_JOBS) "$(NETLIST_SPEEDUP_TEST)"
 
 # ---- Equivalence (outside CI) ------------------------------------------------
 # make equiv EQUIV_REF=COMMIT proves each unit of EQUIV_UNITS unchanged between

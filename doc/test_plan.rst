@@ -1313,17 +1313,30 @@ second rising edge after time 0 on it must be 0 or 1. The second edge lets an ou
 reset load a value from reset state. The cell models run without their timing checks, because
 the netlist carries no delays.
 
-6.2 Top-Level Test
-------------------
+6.2 Top-Level Tests
+-------------------
 
-One test of ``dv/tests/cases/top.list`` runs on the harness of section 1, built against the
-netlist. Yosys replaces every cell by the function of its slow-corner Liberty file and flattens
-the design, and Verilator compiles the result with the register-file model. The harness reads
-top-level ports only. The bound checkers are left out, because they bind to RTL modules, so the
-run checks at the pins and against the reference model alone. NETLIST_TEST names the test. Left
-empty, it is the first test at the netlist's set with unicast and multicast traffic, or, where the
-list has none at that set, the first ``mc_bernoulli_fanout4_mixed`` test. The test keeps its seed
-and options and runs at the netlist's set.
+Tests of ``dv/tests/cases/top.list`` run on the harness of section 1, built against the netlist.
+Yosys replaces every cell by the function of its slow-corner Liberty file and flattens the design,
+and Verilator compiles the result with the register-file model. The harness reads top-level ports
+only. The bound checkers are left out, because they bind to RTL modules, so each run checks at the
+pins and against the reference model alone. The harness is built once, and every test runs on the
+same build. Each test keeps its seed and options and runs at the netlist's set.
+
+The second check, after the reset check, runs one test in normal mode. NETLIST_TEST names it.
+Left empty, it is the first test at the netlist's set with unicast and multicast traffic
+(``--scenario multicast`` with ``--uc-load``) that does not set ``--speedup 1``, or, where the
+list has none at that set, the first ``mc_bernoulli_fanout4_mixed`` test.
+
+The third check runs one test in speedup-two mode, and only at a set that has the mode
+(SLOT_CYCLES of 12 or more). NETLIST_SPEEDUP_TEST names it. Left empty, it is the first test at
+the netlist's set with ``--speedup 1`` and unicast and multicast traffic, or, where the list has
+none at that set, the first such test of the list. At 16_4_12 this is
+``speedup_mc_multicast_first_16_4_12``. At a set without the mode the third check is not run and
+is not counted.
+
+A missing list line, a netlist that does not flatten, a harness that does not build and a failing
+run each fail the check of the test concerned.
 
 6.3 Results
 -----------
@@ -1357,6 +1370,9 @@ d55752a  16_4_12   reset from X                                                P
 d55752a  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    351
 735f1ec  16_4_12   reset from X                                                PASS    113
 735f1ec  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    1078
+cc012fc  16_4_12   reset from X                                                PASS    66
+cc012fc  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    5
+cc012fc  16_4_12   speedup test      ``speedup_mc_multicast_first_16_4_12``    PASS    3
 =======  ========  ================  ========================================  ======  ========
 
 In the runs up to commit 3dd8591 every output was known from the first rising edge after time 0,
@@ -1372,3 +1388,14 @@ passed both checks as well, and so did that of commit 105d954 at 16_4_12 (2 pass
 The reset check fails as it should on a copy of the 8-port
 netlist in which the flop of ``irq_o`` has no reset and holds its own value, with ``irq_o``
 unknown from cycle 2 on.
+
+Commit cc012fc is the first with the speedup test, and its run ended with 3 passed and 0 failed.
+Its netlist took 1,090 s in ``make synth`` at 16_4_12. The harness was flattened and built once in
+433 s, and the test times in the table are those of the runs alone. The C++ compile of the harness
+went through the compiler cache, so 433 s is not the time of a cold build. Every output was known
+from cycle 1. The set 16_4_12 has no normal-mode test with unicast and multicast traffic, so the
+second check again ran ``mc_bernoulli_fanout4_mixed_24_4_16``. The speedup test checked 1,516
+matchings in speedup mode, in which 3,508 unicast grants and 832 multicast HOL cells were sent in
+sub-slot 1. The output digests of the two tests were not compared with RTL runs. The 8-port
+netlist, which has no speedup mode, and any 64-port netlist were not checked at cc012fc.
+NETLIST_SPEEDUP_TEST and the choice of a speedup test from another set were not exercised.

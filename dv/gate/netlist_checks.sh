@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # =============================================================================
-# netlist_checks.sh : reset check and top-level test of a gate netlist
+# netlist_checks.sh : reset check and top-level tests of a gate netlist
 # =============================================================================
-# Usage: netlist_checks.sh NETLIST SET WORK_DIR [TEST] [JOBS]
+# Usage: netlist_checks.sh NETLIST SET WORK_DIR [TEST] [JOBS] [SPEEDUP_TEST]
 
 set -uo pipefail
 
@@ -11,6 +11,7 @@ set=$2
 work=$3
 test=${4:-}
 jobs=${5:-2}
+speedup_test=${6:-}
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 list=$root/dv/tests/cases/top.list
@@ -21,6 +22,8 @@ IFS=_ read -r ports classes slot_cycles <<< "$set"
 
 passed=0
 failed=0
+checks=2
+[ "$slot_cycles" -ge 12 ] && checks=3
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 netlist=$(realpath -m "$netlist")
@@ -42,7 +45,7 @@ libs=("$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 [ -f "${libs[0]}" ] || missing="$missing $platform/lib/NLDM/*_RVT_SS_nldm_*.lib"
 if [ -n "$missing" ]; then
   echo "netlist checks: missing$missing"
-  echo "0 passed, 2 failed"
+  echo "0 passed, $checks failed"
   exit 1
 fi
 echo "netlist checks: $netlist at $set"
@@ -62,31 +65,52 @@ fi
 grep -E '^(FAIL|reset check)' "$log" | head -n 24
 record reset "$status" $start "$log"
 
-# ---- Top-level test on the harness -------------------------------------------
+# ---- Top-level tests on the harness ------------------------------------------
 # The harness reads top ports only. It is built from a file list of its own,
 # which names the flattened netlist and the register-file model and no bound
 # checker, because the checkers bind to RTL modules.
 start=$SECONDS
 gate=$work/harness
 log=$work/harness.log
-status=FAIL
 mkdir -p "$gate/rtl"
 : > "$log"
 
-# A test of the list at this set with unicast and multicast traffic, or else
-# the first fanout-four mixed test, run at this set with its own seed and options
+# A normal-mode test of the list at this set with unicast and multicast
+# traffic, or else the first fanout-four mixed test
 if [ -z "$test" ]; then
-  test=$(awk -v set="$set" '$2 == set && /--scenario multicast/ && /--uc-load/ && !/STUDY/ \
-           { print $1; exit }' "$list")
+  test=$(awk -v set="$set" '$2 == set && /--scenario multicast/ && /--uc-load/ \
+           && !/--speedup +[1-9]/ && !/STUDY/ { print $1; exit }' "$list")
 fi
 if [ -z "$test" ]; then
   test=$(awk '$1 ~ /^mc_bernoulli_fanout4_mixed_/ { print $1; exit }' "$list")
 fi
-awk -v name="$test" -v set="$set" '$1 == name { $2 = set; print }' "$list" > "$gate/test.list"
-echo "netlist test: $test at $set, seed and options of its list line" | tee -a "$log"
+tests=("$test")
 
+# The same choice among speedup-mode tests, where the set has the mode
+if [ "$slot_cycles" -ge 12 ]; then
+  if [ -z "$speedup_test" ]; then
+    speedup_test=$(awk -v set="$set" '$2 == set && /--scenario multicast/ && /--uc-load/ \
+                     && /--speedup +[1-9]/ && !/STUDY/ { print $1; exit }' "$list")
+  fi
+  if [ -z "$speedup_test" ]; then
+    speedup_test=$(awk '$1 !~ /^#/ && /--scenario multicast/ && /--uc-load/ \
+                     && /--speedup +[1-9]/ && !/STUDY/ { print $1; exit }' "$list")
+  fi
+  tests+=("$speedup_test")
+else
+  echo "netlist speedup test: not run, set $set has no speedup mode"
+fi
+
+# Every test keeps the seed and options of its list line and runs at this set
+: > "$gate/test.list"
+for name in "${tests[@]}"; do
+  awk -v name="$name" -v set="$set" '$1 == name { $2 = set; print }' "$list" >> "$gate/test.list"
+  echo "netlist test: $name at $set, seed and options of its list line" | tee -a "$log"
+done
+
+built=0
 if [ ! -s "$gate/test.list" ]; then
-  echo "test $test is not in $list" >> "$log"
+  echo "no test of ${tests[*]} is in $list" >> "$log"
 elif ! GATE_LIBS="${libs[*]}" GATE_REGFILE=$regfile GATE_NETLIST=$netlist \
     GATE_OUTPUT=$gate/flat.v TMPDIR=/tmp \
     yosys -q -l "$gate/yosys.log" -c "$root/dv/gate/flatten.tcl" >> "$log" 2>&1; then
@@ -103,22 +127,33 @@ else
   if make --no-print-directory -C "$root/dv" build RTL_DIR="$gate/rtl" BUILD_DIR="$gate/$set" \
       DV_BUILD="$gate" TB_BUILD="$gate/tb" LX_PORTS="$ports" LX_CLASSES="$classes" \
       LX_SLOT_CYCLES="$slot_cycles" JOBS="$jobs" >> "$log" 2>&1 < /dev/null; then
+    built=1
     echo "netlist harness flattened and built in $((SECONDS - start)) s"
-    run_start=$SECONDS
-    test_log=$gate/results/$test.log
-    rm -f "$gate/results/$test.result"
-    TEST_TIMEOUT=${TEST_TIMEOUT:-7200} "$root/dv/tb/run_test.sh" "$gate/test.list" "$test" \
-      "$gate/$set/lx_tb" "$gate/results" >> "$log" 2>&1
-    echo "netlist test ran in $((SECONDS - run_start)) s"
-    [ -f "$gate/results/$test.result" ] && read -r status _ test_log < "$gate/results/$test.result"
-    tail -n 8 "$test_log" >> "$log"
-    tail -n 4 "$test_log"
   else
     tail -n 20 "$log"
     echo "harness build failed"
   fi
 fi
-record "test $test" "$status" $start "$log"
+
+# One run per test on the same harness
+check=("top-level test" "speedup test")
+for index in "${!tests[@]}"; do
+  name=${tests[$index]}
+  status=FAIL
+  run_start=$SECONDS
+  if [ $built -eq 1 ]; then
+    test_log=$gate/results/$name.log
+    rm -f "$gate/results/$name.result"
+    TEST_TIMEOUT=${TEST_TIMEOUT:-7200} "$root/dv/tb/run_test.sh" "$gate/test.list" "$name" \
+      "$gate/$set/lx_tb" "$gate/results" >> "$log" 2>&1
+    [ -f "$gate/results/$name.result" ] && read -r status _ test_log < "$gate/results/$name.result"
+    tail -n 8 "$test_log" >> "$log"
+    tail -n 4 "$test_log"
+  else
+    run_start=$start
+  fi
+  record "${check[$index]} $name" "$status" $run_start "$log"
+done
 
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
