@@ -5,19 +5,19 @@ Landler-XBS Crossbar Scheduler: Design Review
 1 Method
 ========
 
-The plan was read by reviewers who had no part in it, with only the requirements and the plan in
-hand. They worked concrete cases through it, recomputed its budgets and reported only faults that
-they could show with a failing case. The plan was then fixed, and the specification records the
-result. Each finding has one row below with the test or run that covers it. A second reading of
-the plan added the cases F1 to F4, and the link protocol model (``make model``) found the cases
-M1 to M3. The change of the multicast selection to effective iterations was read against the
-requirements and added the rows R9 to R11. The change that registers the multicast grant at the
-end of c8 was read the same way and added the rows R12 to R15. The change that gives every unit
-registered stage strobes and configuration copies (section 19.4 of the specification) added the
-rows R16 and R17. The guard for CFG_LEAD rises and the launch rule of the grant messages were
-read against the requirements and added the rows R18 to R21. The plan of speedup-two mode
-(section 20 of the specification) was reviewed the same way before its design and added the rows
-R22 to R24.
+The plan was reviewed independently of its writing, with only the requirements and the plan as
+input. Concrete cases were worked through it, its budgets were recomputed, and only faults that a
+failing case shows were reported. The plan was then fixed, and the Landler-XBS Crossbar Scheduler
+Interface Specification (the specification below) records the result. Each finding has one row
+below with the test or run that covers it. A second reading of the plan added the cases F1 to F4,
+and the link protocol model (``make model``) found the cases M1 to M3. The change of the multicast
+selection to effective iterations was read against the requirements and added the rows R9 to R11.
+The change that registers the multicast grant at the end of c8 was read the same way and added the
+rows R12 to R15. The change that gives every unit registered stage strobes and configuration copies
+(specification, section 19.4) added the rows R16 and R17. The guard for CFG_LEAD rises and the
+launch rule of the grant messages were read against the requirements and added the rows R18 to R21.
+The plan of speedup-two mode (specification, section 20) was reviewed the same way before its
+design and added the rows R22 to R24.
 
 2 Findings
 ==========
@@ -84,7 +84,8 @@ target is named.
      - high
      - An unmatched output selects an idle input. It keeps its previous select if that input is
        idle and otherwise takes the lowest-numbered idle input.
-     - the select scoreboard of every top-level test, and the ``a_unmatched_idle`` and ``a_no_shared_input`` assertions of lx_xcfg_chk
+     - the select scoreboard of every top-level test, and the ``a_unmatched_idle`` and
+       ``a_no_shared_input`` assertions of lx_xcfg_chk
    * - R6
      - A launch offset falls from 14 to 10 at a commit, and a message due before the boundary
        never leaves. A rise sends one twice, and CFG_LEAD and CFG_DELAY changes skip or double
@@ -122,7 +123,8 @@ target is named.
      - high
      - Slot lengths are fixed eight slots ahead, and each grant message carries ds_delay, the
        exact number of cycles from its first word to the start of its data slot.
-     - the grant-word scoreboard of every top-level test, which checks ds_delay bit for bit against the model, in the resync tests above
+     - the grant-word scoreboard of every top-level test, which checks ds_delay bit for bit against
+       the model, in the resync tests above
    * - F2
      - An offset falling from 24 to 0 shortens eight grant intervals to nine cycles. A line card
        that times its requests from them sends two messages into one slot twice, the lane buffer
@@ -155,8 +157,8 @@ target is named.
      - Found by ``make model``. A port restarts and M(2) grants its one unicast cell. The block is
        reset again before that grant message arrives, and the line card, still acknowledging the
        first restart, sends restart_ack with refresh 1 and free count 1. The new run takes this
-       stale message as its restart: a VOQ count of 1 and a credit of 1 for a line card that has
-       sent its cell and whose egress buffer is full.
+       stale message as its restart and sets a VOQ count of 1 and a credit of 1 for a line card
+       that has sent its cell and whose egress buffer is full.
      - high
      - Lanes ignore every message in the first RESTART_CTRL.QUIET_SLOTS slots after b(0) (reset
        value 16). The value must cover the largest launch offset and the link round trip, so every
@@ -181,8 +183,9 @@ target is named.
        mc.expected_seq of M(m)'s grant message while mc.hol is 0. A line card that reads this as
        "the cell retired" announces it again and it is served twice.
      - high
-     - The line-card rule for mc.hol = 0 is specified: the cell below mc.expected_seq counts as
-       retired only after an earlier grant message showed the same expected number.
+     - The specification gives the line-card rule for mc.hol = 0. The cell below
+       mc.expected_seq counts as retired only after an earlier grant message showed the same
+       expected number.
      - ``make model``, and the line-card model of the harness, which follows the rule in every
        top-level test
    * - R9
@@ -202,7 +205,7 @@ target is named.
        The reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
        8_1_10 and 64_4_10 (S = 10) included, and in the lx_mcsel testbench.
        ``resync_steps_drift_loss_64_4_10`` (``make -C dv test-long``) slews the timebase at S = 10
-       (Test Plan, section 2).
+       (Landler-XBS Crossbar Scheduler Test Plan, section 2).
        Before the multicast grant register of rows R12 to R15, ``make synth-units`` at 64/4/12
        timed the c8 path from lx_mcib through the lx_mcsel pick into lx_merge whole, and it missed
        by 310 ps. The register splits it at S ≥ 11, and ``make synth-units`` at 64/4/12 with every
@@ -254,7 +257,7 @@ target is named.
        windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
        starts at the request flop, so the pick half of the S = 10 path barely shrinks.
      - low
-     - Accepted. At S = 10 the merge side is reduced instead: the input and output views of a
+     - Accepted. At S = 10 the merge side is reduced instead. The input and output views of a
        multicast-first slot are formed side by side from the multicast rows and columns, and
        both source encodes sit beside the conflict logic. The run of row R13 measures the
        remaining margin.
@@ -286,7 +289,7 @@ target is named.
        ``csr_all_cfg_ahead``. ``syn/constraints.sdc`` limits every net to 32 loads, and
        ``repair_design`` buffers each unit before the link. The assigned-delay estimate is gone.
      - The bound checkers assert that every local strobe equals the decode it replaces and every
-       copy its source of the cycle before, in every top-level test at the eight sets of the list.
+       copy its source of the cycle before, in every top-level test at every set of the list.
        The commit tests ``commit_every_cycle_*``, ``enable_toggle_every_cycle_*`` and
        ``start_near_sync_*`` exercise them. ``make synth-units`` at 64/4/12, with the units
        buffered and linked, has no failing endpoint (Landler-XBS Crossbar Scheduler
@@ -302,10 +305,10 @@ target is named.
        ``keep`` attribute on their always_ff. Unused bits of a copy are still removed.
      - ``make elab`` merges equal flops with ``opt_merge`` and fails unless every unit keeps its
        count of kept flop bits at every set of ELAB_BUILDS. Every unit matched its count at the six
-       sets on commit 7e7eb20. ``make synth SYNTH_PORTS=16`` on the RTL of commit 0d1e7d7 (flat,
-       before the single copies of lx_cred, lx_crx, lx_mcsel and lx_merge were kept) gave
-       29,489 flops and no failing endpoint (worst +499.9 ps), and gave the same figures on
-       commit 27e7cbf, on which those copies are kept.
+       sets that ELAB_BUILDS held on commit 7e7eb20. ``make synth SYNTH_PORTS=16`` on the RTL of
+       commit 0d1e7d7 (flat, before the single copies of lx_cred, lx_crx, lx_mcsel and lx_merge
+       were kept) gave 29,489 flops and no failing endpoint (worst +499.9 ps), and gave the same
+       figures on commit 27e7cbf, on which those copies are kept.
 
    * - R18
      - CFG_DELAY falls from 2 to 1 and CFG_LEAD rises from 0 to 4 in the commit at b(c). M(c) is
@@ -362,14 +365,15 @@ target is named.
      - Every entry of lx_ctx_port keeps a due flag, set in the one cycle in which the timer
        equals its stamp and cleared when the entry is popped or rebuilt. A message starts when
        its head entry is due and the sender is free. A start after the stamp raises LAUNCH_LATE
-       (event 12), which the launch rule of specification section 13.1 never allows at the top.
+       (event 12), which the launch rule (specification, section 13.1) never allows at the top.
      - The ``lx_ctx_port`` proof of ``make formal`` (8/1/10, k-induction of depth 16, with an
-       environment that may break the offset rule): every built entry starts exactly once, in
-       order, at its stamp or in the first cycle after the sender is free, and a late start is
-       covered. The ``lx_ctx_port`` unit testbench forces late starts against the rule and checks
-       every start cycle, COUNTER[12], INT_STATUS and ``irq_o``. The ``no_late_launch`` assertion
-       of lx_ctx_chk holds in every top-level test, and the ``resync_*`` tests run the largest
-       offset in shortened slots at S = 10, 11, 13, 14, 15 and 16.
+       environment that may break the offset rule) shows that every built entry starts exactly
+       once, in order, at its stamp or in the first cycle after the sender is free, and its cover
+       task reaches a late start. The ``lx_ctx_port`` unit testbench forces late starts against the
+       rule and checks every start cycle, COUNTER[12], INT_STATUS and ``irq_o``. The
+       ``no_late_launch`` assertion of lx_ctx_chk holds in every top-level test, and the
+       ``resync_*`` tests run the largest offset in shortened slots at S = 10, 11, 13, 14, 15 and
+       16.
    * - R22
      - Software commits ENABLE, then commits ENABLE with a staged SPEEDUP bit while the block
        waits for sync. The pulse makes b(0) fall before the second commit takes effect, so the bit
