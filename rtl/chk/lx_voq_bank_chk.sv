@@ -10,7 +10,8 @@ module lx_voq_bank_chk
     parameter  int unsigned ADDRESS_W = 7,
     parameter  int unsigned WIDTH     = CLASSES * VOQ_COUNT_W,
     localparam int unsigned GRANTS    = SPEEDUP_AVAILABLE ? SUBSLOTS : 1,
-    localparam int unsigned LEVEL_W   = SPEEDUP_AVAILABLE ? VOQ_LEVEL_W : 2
+    localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2,
+    localparam int unsigned LEVEL_W   = $clog2(LEVEL_MAX + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,9 +41,13 @@ module lx_voq_bank_chk
     input logic [MEMBERS-1:0][PORTS-1:0][CLASSES-1:0][LEVEL_W-1:0] level_q
 );
 
-  localparam int unsigned OPERATIONS = 3 + GRANTS;
+  // Operation slots in schedule order
+  localparam int unsigned OP_GRANT = 0;
+  localparam int unsigned OP_INC0 = 1;
+  localparam int unsigned OP_REFRESH = 3;
+  localparam int unsigned OP_SECOND = 4;
+  localparam int unsigned OPERATIONS = SPEEDUP_AVAILABLE ? OP_SECOND + 1 : OP_REFRESH + 1;
   localparam int unsigned LAST_WRITE = 2 * OPERATIONS;
-  localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2;
 
   // Timebase seen by the bank
   // Its slot number and the armed flag are not needed
@@ -171,23 +176,23 @@ module lx_voq_bank_chk
     for (int member = 0; member < MEMBERS; member++) begin
       for (int grant = 0; grant < GRANTS; grant++) begin
         int index;
-        index = (grant == 0) ? 0 : 3 + grant;
+        index = (grant == 0) ? OP_GRANT : OP_SECOND;
         operation_d[member][index].valid = grant_valid[member] && grant_match[member][grant].valid;
         operation_d[member][index].port = grant_match[member][grant].port;
         operation_d[member][index].cls = grant_match[member][grant].cls;
         operation_d[member][index].grant = 1'b1;
       end
       for (int index = 0; index < 2; index++) begin
-        operation_d[member][1+index].valid = member_update[member].valid
-                                          && member_update[member].inc[index].valid;
-        operation_d[member][1+index].port = member_update[member].inc[index].port;
-        operation_d[member][1+index].cls = member_update[member].inc[index].cls;
-        operation_d[member][1+index].count = member_update[member].inc[index].count;
+        operation_d[member][OP_INC0+index].valid = member_update[member].valid
+                                                   && member_update[member].inc[index].valid;
+        operation_d[member][OP_INC0+index].port = member_update[member].inc[index].port;
+        operation_d[member][OP_INC0+index].cls = member_update[member].inc[index].cls;
+        operation_d[member][OP_INC0+index].count = member_update[member].inc[index].count;
       end
-      operation_d[member][3].valid   = refresh_accept[member];
-      operation_d[member][3].port    = member_update[member].refresh.port;
-      operation_d[member][3].cls     = member_update[member].refresh.cls;
-      operation_d[member][3].refresh = 1'b1;
+      operation_d[member][OP_REFRESH].valid   = refresh_accept[member];
+      operation_d[member][OP_REFRESH].port    = member_update[member].refresh.port;
+      operation_d[member][OP_REFRESH].cls     = member_update[member].refresh.cls;
+      operation_d[member][OP_REFRESH].refresh = 1'b1;
     end
   end
 

@@ -27,7 +27,12 @@ module lx_voq_chk
 
   localparam int unsigned CLEAR_LAST = 2 * PORTS - 1;
   localparam int unsigned GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
-  localparam int unsigned LAST_CLAMP = 2 * (3 + GRANTS) + 1;
+
+  // Bank operation slots in schedule order
+  localparam int unsigned OP_REFRESH = 3;
+  localparam int unsigned OP_SECOND = 4;
+  localparam int unsigned OPERATIONS = SPEEDUP_AVAILABLE ? OP_SECOND + 1 : OP_REFRESH + 1;
+  localparam int unsigned LAST_CLAMP = 2 * OPERATIONS + 1;
 
   logic capture;
   logic [PORTS-1:0] field_error;
