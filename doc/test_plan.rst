@@ -83,8 +83,9 @@ Such a test is not failed, because some tests overload an output on purpose.
 ==================
 
 The top-level tests are grouped by the feature that they exercise in the table below. A test
-usually touches several features and is listed under its main one. Every test of both lists is
-named, and the tests of ``dv/tests/cases/long.list`` are marked (long).
+usually touches several features and is listed under its main one. The tests of
+``dv/tests/cases/long.list`` are marked (long). The tests of speedup-two mode are listed by name
+pattern in section 2.3.
 
 .. list-table::
    :header-rows: 1
@@ -641,7 +642,7 @@ On commit fbc8faa ``make test`` gave 237 passed and 0 failed: the 161 top-level 
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
 ways at S = 10 with the bound checkers on. It ran on the RTL of commit 07928e3, before the stage
 strobes and configuration copies of section 19.4 of the specification, and again on commit
-ebb07e4, whose design logic is that of the current RTL, with the same figures. Each run gave 13
+ebb07e4, before the release changes, with the same figures. Each run gave 13
 passed and 0 failed, with
 ``mc_target_cell_delay_j8_long`` failing as a listed known issue. The 13 are the other eight tests
 of the list, the four unit testbenches and the match-size report of
@@ -852,13 +853,14 @@ Test                                           What it checks
 ``speedup_mode_reset_other_mode_*``            Reset under traffic, then a start in the other mode
 ``speedup_mode_writes_*``                      MODE written before the start, behind a pending commit, in the cycle
                                                before b(0), in b(0) and while running (row R22)
-``speedup_mode_absent_8_1_10``, ``_13_2_11``   BUILD bit 24 is 0 and MODE stays 0 where S < 12
+``speedup_mode_absent_*``                      BUILD bit 24 is 0 and MODE stays 0 where S < 12
 ``speedup_directed_*``                         Rows R23 and R24 with their variants, a VOQ of one cell granted once,
                                                a sub-slot 0 grant dropped by the merge and not requested again
 ``speedup_port_enables_24_4_16``               Port enables and pause in both sub-slots
 ``speedup_fibers_skew_cancelled_16_4_12``      Fiber skew cancelled, with slews
 ``voq_clamp_cycle_speedup_16_4_12``            VOQ_CLAMP on its cycle for operations 1 to 4
 ``speedup_target_*_short``                     The targets of section 2.4 on 3,000 slots
+``speedup_target_*`` (long)                    The targets of section 2.4 on 20,000 slots
 =============================================  ==================================================================
 
 2.4 Speedup Targets
@@ -1115,8 +1117,8 @@ lx_mcsel prove       PASS    204       ``make formal``
 lx_mcsel cover       PASS    154       ``make formal``
 ===================  ======  ========  ======================
 
-The eight-port task of ``make formal-long`` was first run on commit 664f70b, whose lx_mcsel is that
-of the current RTL, beside other builds on a machine at a load of 20 to 30 on eight cores. Its
+The eight-port task of ``make formal-long`` was first run on commit 664f70b, before the release changes
+of lx_mcsel, beside other builds on a machine at a load of 20 to 30 on eight cores. Its
 induction step passed after four and a half minutes, but its base case was still at step 11 of 14
 when the limit of 3,600 s stopped it, so the task failed undecided. On commit 105d954, with the
 same lx_mcsel, it passed in 669 s of wall time on a core of its own, while simulation and
@@ -1186,7 +1188,8 @@ already meet j below, at and above the number of effective inputs, ties broken b
 pointer and outputs split between the two stages, so four ports is used although it lies below the
 shipped range. The prove8 task runs the same harness at 8_1_10. In its last pass, on the RTL
 before the stage strobes, the induction step passed after six minutes and the base case after
-29 minutes, so it runs in ``make formal-long``. It also passes on the current RTL (section 5).
+29 minutes, so it runs in ``make formal-long``. It passed again on the release RTL of commit 735f1ec
+(section 5), and it has not been run since lx_mcsel gained its second place per output.
 The cover task reaches a merge in which the first and the last output take different inputs.
 
 The lx_mcsel_speedup tasks run the same harness at 4_1_12, where speedup mode is built and an
@@ -1285,7 +1288,9 @@ m21, m22 and m27 also left the table with their lines, and m31 to m37 were drawn
 seven rows. Rows m20, m23, m30 and m34 left the table with their lines when speedup-two mode was
 built, and m38 to m47 were drawn from the lines changed for it (``scripts/mutants.py draw --count
 36 --since 810a62d``). The line of m03 moved one generate level deeper, so its row follows the same
-statement with two more spaces of indent.
+statement with two more spaces of indent. Row m41 left the table with its line when lx_ucm came
+to gather its M(m,0) accepts by an OR, and m48 and m49 were drawn on the lines of lx_ucm changed
+by that edit and by the masked match record that followed it.
 
 6 Gate-Level Checks
 ===================

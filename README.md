@@ -30,8 +30,8 @@ layout and CI cost in the Landler-XBS Crossbar Scheduler Implementation.
 
 ## 2 Features
 
-Every feature below is built in RTL and covered by the tests of section 2 of the Landler-XBS
-Crossbar Scheduler Test Plan.
+Every feature below is built in RTL and exercised by the tests of section 2 of the Landler-XBS
+Crossbar Scheduler Test Plan. The flop copies of the last item are checked by `make elab`.
 
 - PORTS 8 to 64, CLASSES 1 to 4 and SLOT_CYCLES (S) 10 to 16, set by defines. CI lints the nine
   sets of `BUILDS`, elaborates the eight of `ELAB_BUILDS` and runs tests at nine sets.
@@ -151,7 +151,7 @@ them apart and do not fail on them.
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2). The
   eight-port lx_mcsel proof runs in `make formal-long`, outside CI. lx_voq_hist and the CRC check
   are left to the lx_voq and lx_crx testbenches and the top-level tests.
-- Mutant rows m03, m08, m10 and m33 are found by line number alone, because their text repeats in
+- Mutant rows m03, m08 and m33 are found by line number alone, because their text repeats in
   their files, so an edit above them makes `make mutants` fail on the row.
 - Mutant m06 is proved by a SymbiYosys miter instead of eqy or mcy, because its eqy proof was too
   slow (test plan, section 5.3). The eqy proof of m36 assumes, unchecked, that lx_ctx reads
