@@ -255,9 +255,13 @@ summary:
 
 # ---- Seed sweep, outside CI ---------------------------------------------------------------
 # Each set of SWEEP_SETS runs the list lines of every set mapped to it (listed:run), once for each
-# seed of SWEEP_SEEDS. Tests of SWEEP_EXCLUDE are left out. The lists with the seed column
-# replaced are written under the build folder.
+# seed of SWEEP_SEEDS. Tests of SWEEP_EXCLUDE are left out. SWEEP_TESTS and SWEEP_SKIP are
+# optional awk regular expressions on the test name, the first to keep and the second to leave
+# out. Both go through make and awk, so they must not contain a dollar sign or a backslash. The
+# lists with the seed column replaced are written under the build folder.
 SWEEP_SEEDS   ?=
+SWEEP_TESTS   ?=
+SWEEP_SKIP    ?=
 SWEEP_SETS    ?= 8_1_10 16_4_12 64_4_12
 SWEEP_MAP     ?= 8_1_10:8_1_10 16_4_12:16_4_12 16_4_14:16_4_12 24_4_16:16_4_12 64_4_12:64_4_12
 SWEEP_EXCLUDE ?= $(DV_DIR)/tests/cases/sweep_exclude.list
@@ -269,13 +273,15 @@ sweep:
 	@for set in $(SWEEP_SETS); do \
 	  rm -rf $(SWEEP_DIR)/$$set; \
 	  mkdir -p $(SWEEP_DIR)/$$set; \
-	  awk -v target=$$set -v seeds="$(SWEEP_SEEDS)" -v map="$(SWEEP_MAP)" ' \
+	  awk -v target=$$set -v seeds="$(SWEEP_SEEDS)" -v map="$(SWEEP_MAP)" \
+	      -v keep='$(SWEEP_TESTS)' -v leave='$(SWEEP_SKIP)' ' \
 	    BEGIN { pairs = split(map, pair, " "); \
 	            for (i = 1; i <= pairs; i++) { split(pair[i], sets, ":"); if (sets[2] == target) from[sets[1]] = 1 } \
 	            count = split(seeds, seed, " ") } \
 	    /^[[:space:]]*(#|$$)/ { next } \
 	    FILENAME == ARGV[1] { skip[$$1] = 1; next } \
 	    !($$2 in from) || ($$1 in skip) { next } \
+	    (keep != "" && $$1 !~ keep) || (leave != "" && $$1 ~ leave) { next } \
 	    { options = $$0; \
 	      sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+[^[:space:]]+[[:space:]]+/, "", options); \
 	      for (i = 1; i <= count; i++) printf "%s_seed%s %s %s %s\n", $$1, seed[i], target, seed[i], options }' \
