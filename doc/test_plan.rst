@@ -811,6 +811,33 @@ A first run at 16_4_12 with ``fibers_skew_cancelled_reset_24_4_16`` still includ
 passed and 10 failed, the ten being that test on seeds 1001 to 1010, each stopped at cycle 0 by its
 fiber skew.
 
+The tests of speedup-two mode were swept on the RTL and harness of commit cc012fc at 16_4_12 only,
+with seeds 2001 to 2008, which no list or earlier sweep had used. SWEEP_TESTS and SWEEP_SKIP take
+awk patterns on the test name, so the same pattern selected the speedup tests in one run and left
+them out in the other, as in the commands below. The 64_4_12 harness was not built for it, so no
+64-port test ran::
+
+   make -C dv sweep SWEEP_SETS=16_4_12 SWEEP_SEEDS="2001 2002 2003 2004 2005 2006 2007 2008" \
+     SWEEP_TESTS='^speedup_|^voq_clamp_cycle_speedup' SWEEP_DIR=$PWD/build/dv/sweep-speedup
+   make -C dv sweep SWEEP_SETS=16_4_12 SWEEP_SEEDS="2001 2002 2003" \
+     SWEEP_SKIP='^speedup_|^voq_clamp_cycle_speedup' SWEEP_DIR=$PWD/build/dv/sweep-normal
+
+The results are given in the table below.
+
+===========  =====  ============  ====  ======  ======
+Mode         Tests  Seeds         Runs  Passed  Failed
+===========  =====  ============  ====  ======  ======
+Speedup      29     2001 to 2008  232   232     0
+Normal       62     2001 to 2003  186   186     0
+===========  =====  ============  ====  ======  ======
+
+Thirteen of these tests gave the same output on every seed, because their stimulus is fixed:
+``speedup_directed_16_4_12``, ``speedup_directed_24_4_16``, ``speedup_mc_all_equal_weights``,
+``voq_clamp_cycle_speedup_16_4_12``, both ``clear_meets_event_*``, ``credit_history_edge_24_4_16``,
+``mc_prune_held_hol_24_4_16``, ``mc_threshold_effective_24_4_16``,
+``refresh_history_edge_24_4_16``, ``restart_full_mc_queue_24_4_16`` and both
+``voq_clamp_cycle_*``. They are not yet in the exclude list.
+
 2.3 Speedup-Two Mode
 --------------------
 

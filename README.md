@@ -76,6 +76,7 @@ The synthesis and layout rows are those of the release design, without the mode 
 |---|---|---|---|
 | Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 510 passed, 0 failed (219 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | 1da3dac |
 | Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
+| Speedup-mode tests on 8 fresh seeds and normal-mode tests on 3, at 16/4/12 | 232 and 186 runs, 0 failed | `make -C dv sweep SWEEP_TESTS=... SWEEP_SKIP=...` | cc012fc |
 | Speedup mode: uniform unicast at 99 % load, 3,000 slots, accepted ≥ 98 % of offered | 0.9958 of offered (normal mode on the same arrivals, reference model: 0.9804), mean VOQ occupancy 10.9 and 16.4 cells per input (first and second half), largest egress buffer 23 of 32 | `make test` (`speedup_target_uniform_99_short`) | 1da3dac |
 | Speedup mode: 2/3 of each input's load to output i and 1/3 to i + 1, 95 % load, 3,000 slots, accepted ≥ 98 % | 1.0000 of offered (normal mode 0.9156), mean VOQ occupancy 3.8 cells per input in both halves | `make test` (`speedup_target_own_output_95_short`) | 1da3dac |
 | Speedup mode: multicast, mean fanout four, load 0.748, j = 8, mean cell delay at most half of normal mode's | 1.326 slots against 11.68 slots (0.114) | `make test` (`speedup_target_mc_delay_j8_short`) | 1da3dac |
