@@ -200,7 +200,8 @@ elab:
 elab-%: FORCE
 	@mkdir -p $(ELAB_DIR)/$*
 	@export TMPDIR=/tmp ELAB_TOP=$(TOP) ELAB_RTLIL=$(abspath $(ELAB_DIR)/$*/design.il) \
-	  ELAB_PORTS=$(call build_field,$*,1) ELAB_SLOT_CYCLES=$(call build_field,$*,3); \
+	  ELAB_PORTS=$(call build_field,$*,1) ELAB_CLASSES=$(call build_field,$*,2) \
+	  ELAB_SLOT_CYCLES=$(call build_field,$*,3); \
 	export ELAB_SLANG_ARGS="--top $(TOP) $(SLANG_UNROLL) $(if $(filter $*,$(ELAB_FLAT)),,--keep-hierarchy) \
 	  $(call define_args,-D,$*) -F $(RTL_F)"; \
 	start=$$SECONDS; \
