@@ -111,12 +111,14 @@ pattern in section 2.3.
      -
    * - Egress credits
      - ``credits_exhausted_slow_egress``, ``mc_credits_exhausted_mid_residue``,
-       ``credit_history_edge_8_1_10``, ``credit_history_edge_24_4_16``
+       ``credit_history_edge_8_1_10``, ``credit_history_edge_24_4_16``,
+       ``credit_history_edge_16_4_12``
      -
    * - Control link errors and refresh
      - ``crc_errors_lost_requests_healed``, ``crc_errors_lost_requests_healed_64``,
        ``crc_errors_lost_requests_healed_8_1_10``, ``crc_errors_lost_requests_long`` (long),
-       ``history_edges_13_2_11``, ``refresh_history_edge_8_1_10``, ``refresh_history_edge_24_4_16``
+       ``history_edges_13_2_11``, ``refresh_history_edge_8_1_10``, ``refresh_history_edge_24_4_16``,
+       ``refresh_history_edge_16_4_12``
      - lx_crx and lx_voq testbenches
    * - VOQ counter and request fields at their limits
      - ``voq_counter_limit_16_4_14``, ``voq_counter_exact_limit_8_1_10``,
@@ -141,7 +143,8 @@ pattern in section 2.3.
        ``reset_first_events_24_4_16``, ``reset_first_events_traffic_24_4_16``,
        ``reset_mid_traffic_link_errors_16_4_12``, ``lane_phase_quiet_slots_8_1_10``,
        ``restart_message_burst_8_1_10``, ``restart_message_burst_13_2_11``,
-       ``restart_full_mc_queue_8_1_10``, ``restart_full_mc_queue_24_4_16``
+       ``restart_full_mc_queue_8_1_10``, ``restart_full_mc_queue_24_4_16``,
+       ``restart_full_mc_queue_16_4_12``
      - lx_crx testbench, ``make model``
    * - Sync capture, slew and sync loss
      - ``resync_steps_drift_loss_64_4_12``, ``resync_steps_drift_loss_8_1_10``,
@@ -215,14 +218,15 @@ pattern in section 2.3.
        ``mc_broadcast_all_outputs``, ``mc_all_equal_weights``, ``mc_j_changed_under_traffic``,
        ``mc_j_zero_8_1_10``, ``mc_collide_top_ranked_j2_24_4_16``,
        ``mc_collide_j_above_effective_24_4_16``, ``mc_collide_top_ranked_j3_8_1_10``,
-       ``mc_threshold_effective_8_1_10``, ``mc_threshold_effective_24_4_16``
+       ``mc_threshold_effective_8_1_10``, ``mc_threshold_effective_24_4_16``,
+       ``mc_threshold_effective_16_4_12``
      - lx_mcsel testbench and proof
    * - Multicast queue, age and HOL bound
      - ``mc_age_saturation``, ``mc_hol_bound_classes_r1_24_4_16``, ``mc_hol_bound_64_ports``,
        ``mc_hol_bound_64_ports_long`` (long), ``mc_weight_top_range_16_4_12``,
        ``mc_hol_bound_broadcast_a1_f4_13_2_11``, ``announce_full_queue_at_retire_8_1_10``,
        ``announce_full_queue_at_retire_13_2_11``, ``mc_prune_held_hol_8_1_10``,
-       ``mc_prune_held_hol_24_4_16``
+       ``mc_prune_held_hol_24_4_16``, ``mc_prune_held_hol_16_4_12``
      -
    * - Multicast and unicast merge
      - ``mc_slots_0_mixed_traffic``, ``mc_slots_8_mixed_traffic``, ``mc_slots_16_mixed_traffic``
