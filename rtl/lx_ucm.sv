@@ -160,6 +160,7 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   lx_uc_match_t [    MATCHINGS-1:0][  PORTS-1:0]              match_q;
   port_vec_t    [        PORTS-1:0]                           grant_onehot_q;
+  class_vec_t   [STROBE_COPIES-1:0][  PORTS-1:0]              grant_class_q;
   port_vec_t    [STROBE_COPIES-1:0]                           in_matched_q;
 
   port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] grant_pointer_q;
@@ -208,9 +209,9 @@ module lx_ucm
   // voq_ucm_request_second implies voq_ucm_request, which lx_voq guarantees.
   // The grant of M(m,0) is kept one-hot per input, and its class one-hot once
   // per group of outputs, so that the mask is one gate from flops of small
-  // fanout and the grant and accept paths gain only an AND input. An input
-  // accepts at most once per matching, so the accepts of M(m,0) gather by an
-  // OR under a strobe from flops, and the pick's valid bit enables no flop.
+  // fanout and the grant path gains only an AND input. An input accepts at
+  // most once per matching, so the accepts of M(m,0) gather by an OR under a
+  // strobe from flops, and the pick's valid bit enables no flop.
   if (SPEEDUP_AVAILABLE) begin : g_second_request
     logic                                      first_accept_q;
     port_vec_t  [        PORTS-1:0]            first_granted_q;
@@ -284,13 +285,13 @@ module lx_ucm
   // ---------------------------------------------------------------------------
   // Grant arbiters, one per output
   // ---------------------------------------------------------------------------
-  // Grants are registered one-hot per output, so that the accept arbiters
-  // read them without a decode.
+  // Grants are registered one-hot per output, and their class one-hot once
+  // per group of accept arbiters, so that the accept rows read flops alone.
   port_vec_t [PORTS-1:0] grant_pick_onehot;
+  class_t    [PORTS-1:0] grant_pick_class;
   /* verilator lint_off UNUSEDSIGNAL */
   port_vec_t             grant_pick_valid;
   port_t     [PORTS-1:0] grant_pick_index;
-  class_t    [PORTS-1:0] grant_pick_class;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_grant
@@ -323,6 +324,17 @@ module lx_ucm
                                        & {PORTS{out_free[output_port]}};
       end
     end
+
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_class_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grant_class_q[copy][output_port] <= '0;
+        end else if (grant_enable_q) begin
+          grant_class_q[copy][output_port] <= CLASSES'(1) << grant_pick_class[output_port];
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -332,17 +344,14 @@ module lx_ucm
     port_vec_t               granted;
     port_vec_t [CLASSES-1:0] row_request;
 
-    // The grant carries no class because the granting output chose the
-    // highest class of this input, which the request row alone reproduces.
     always_comb begin
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         granted[output_port] = grant_onehot_q[output_port][input_port];
       end
       for (int cls = 0; cls < CLASSES; cls++) begin
         for (int output_port = 0; output_port < PORTS; output_port++) begin
-          row_request[cls][output_port] = voq_ucm_request[input_port][output_port][cls]
-                                          && granted[output_port]
-                                          && request_allowed[input_port][output_port][cls];
+          row_request[cls][output_port] =
+              granted[output_port] && grant_class_q[input_port/STROBE_GROUP][output_port][cls];
         end
       end
     end

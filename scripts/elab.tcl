@@ -101,8 +101,9 @@ if {$cfg_bits == 0} {
 # (twelve cycles or more) lx_mcsel adds an effective-rank strobe and a
 # weighted-place strobe per group of outputs, lx_cred keeps a copy of the mode
 # per port group and lx_merge one copy. lx_ucm keeps its pointer strobe,
-# capture strobe, match valid bits and input mask once per port group, and
-# with speedup mode the one-hot classes of its M(m,0) accepts as well.
+# capture strobe, match valid bits, input mask and one-hot grant classes once
+# per port group, and with speedup mode the one-hot classes of its M(m,0)
+# accepts as well.
 set ports       $::env(ELAB_PORTS)
 set classes     $::env(ELAB_CLASSES)
 set slot_cycles $::env(ELAB_SLOT_CYCLES)
@@ -119,7 +120,7 @@ set expected_bits [dict create \
   u_cred  [expr {2 * $copies + $mode_copies + 3 + 2 * $ports}] \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
   u_mcsel [expr {6 + 2 * $copies + $pick_copies + $pair_strobes + 7 + $copies * $ports}] \
-  u_ucm   [expr {2 * $copies * (1 + $ports) + $mode_copies * $ports * $classes}] \
+  u_ucm   [expr {2 * $copies * (1 + $ports) + ($copies + $mode_copies) * $ports * $classes}] \
   u_merge [expr {$copies + 2 + 5 + $mode_bits}] \
   u_xcfg  $copies \
   u_ctx   $copies \
