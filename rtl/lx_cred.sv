@@ -222,7 +222,7 @@ module lx_cred
   port_vec_t             drop_event_d;
   port_vec_t             clip_event_d;
   port_vec_t             credit_positive;
-  port_vec_t             credit_two;
+  port_vec_t             credit_over_one;
   port_vec_t             drop_event_q;
   port_vec_t             clip_event_q;
 
@@ -348,7 +348,7 @@ module lx_cred
 
     assign drop_event_d[output_port]    = report_valid_q[output_port] && !report_used;
     assign credit_positive[output_port] = (credit_d != '0);
-    assign credit_two[output_port]      = (credit_d[CREDIT_W-1:1] != '0);
+    assign credit_over_one[output_port] = (credit_d[CREDIT_W-1:1] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -383,7 +383,7 @@ module lx_cred
                            && credit_positive[port];
           out_mask_second_q[port] <= port_speedup[port] && port_enable[port]
                                    && out_enable_q[port] && crx_all_live[port]
-                                   && credit_two[port];
+                                   && credit_over_one[port];
         end
       end
     end

@@ -113,7 +113,7 @@ module lx_merge
   logic [ACC_SUM_W-1:0] accumulator_sum;
   logic                 mc_first_d;
 
-  // lx_csr applies the specification's limit of 16 to MC_SLOTS. The sum has no room for more.
+  // MC_SLOTS is at most 16, so the sum needs one carry bit
   assign accumulator_sum = ACC_SUM_W'(accumulator_q) + ACC_SUM_W'(mc_slots_q);
   assign mc_first_d      = accumulator_sum[ACC_W];
 
@@ -210,7 +210,7 @@ module lx_merge
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] uc_target;
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] uc_source;
   port_vec_t [SUBSLOTS-1:0]            uc_valid;
-  port_vec_t [SUBSLOTS-1:0]            uc_out;
+  port_vec_t [SUBSLOTS-1:0]            uc_output_taken;
   port_t     [SUBSLOTS-1:0][PORTS-1:0] uc_index;
 
   assign out_eligible[0] = cred_all_out_mask;
@@ -229,11 +229,12 @@ module lx_merge
         end
       end
 
-      uc_out[subslot] = '0;
+      uc_output_taken[subslot] = '0;
       for (int port = 0; port < PORTS; port++) begin
         uc_valid[subslot][port] = |uc_target[subslot][port];
         for (int other = 0; other < PORTS; other++) begin
-          uc_out[subslot][port] = uc_out[subslot][port] | uc_target[subslot][other][port];
+          uc_output_taken[subslot][port] = uc_output_taken[subslot][port]
+              | uc_target[subslot][other][port];
         end
         uc_index[subslot][port] = one_hot_index(uc_source[subslot][port]);
       end
@@ -241,34 +242,42 @@ module lx_merge
   end
 
   // ---------------------------------------------------------------------------
-  // Multicast grants in their own sub-slots
+  // Multicast picks
   // ---------------------------------------------------------------------------
-  // Pick 0 of an output is its heavier grant and comes in sub-slot 0, pick 1
-  // in sub-slot 1.
+  // Pick 0 of an output is its heavier grant. The taken views mask pick k by
+  // sub-slot k, which is right because only a multicast-first slot reads them
+  // and it sends pick k in sub-slot k.
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] mc_allowed;
-  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] mc_grant;
-  port_vec_t [SUBSLOTS-1:0]            mc_in;
-  port_vec_t [SUBSLOTS-1:0]            mc_out;
-  port_t     [SUBSLOTS-1:0][PORTS-1:0] mc_index;
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] pick_grant;
+  port_vec_t [SUBSLOTS-1:0]            pick_input_taken;
+  port_vec_t [SUBSLOTS-1:0]            pick_output_taken;
+  port_t     [SUBSLOTS-1:0][PORTS-1:0] pick_index;
 
   always_comb begin
+    // A unicast-first slot keeps a multicast grant only off every unicast pair
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
-      // A unicast-first slot keeps a multicast grant only off every unicast pair
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin
           mc_allowed[subslot][output_port][input_port] = eligible[subslot][output_port][input_port]
-              && (mc_first_q || (!uc_out[subslot][output_port] && !uc_valid[subslot][input_port]));
+              && (mc_first_q || (!uc_output_taken[subslot][output_port]
+                                 && !uc_valid[subslot][input_port]));
         end
-        mc_grant[subslot][output_port] = mcsel_merge_grant[subslot][output_port]
-            & eligible[subslot][output_port];
-        mc_out[subslot][output_port] = |mc_grant[subslot][output_port];
-        mc_index[subslot][output_port] = one_hot_index(mcsel_merge_grant[subslot][output_port]);
+      end
+    end
+
+    for (int pick = 0; pick < SUBSLOTS; pick++) begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        pick_grant[pick][output_port] = mcsel_merge_grant[pick][output_port]
+            & eligible[pick][output_port];
+        pick_output_taken[pick][output_port] = |pick_grant[pick][output_port];
+        pick_index[pick][output_port] = one_hot_index(mcsel_merge_grant[pick][output_port]);
       end
 
-      mc_in[subslot] = '0;
+      pick_input_taken[pick] = '0;
       for (int port = 0; port < PORTS; port++) begin
         for (int other = 0; other < PORTS; other++) begin
-          mc_in[subslot][port] = mc_in[subslot][port] | mc_grant[subslot][other][port];
+          pick_input_taken[pick][port] = pick_input_taken[pick][port]
+              | pick_grant[pick][other][port];
         end
       end
     end
@@ -280,14 +289,12 @@ module lx_merge
   // A pick fits a sub-slot when the sub-slot allows its pair. In a
   // unicast-first slot the first fitting placement stands, in the order
   // (0 to 0, 1 to 1), (0 to 1, 1 to 0), 0 to 0, 0 to 1, 1 to 0, 1 to 1.
-  // The choice is formed apart from the fit and the kept grant is masked by the
-  // allowed pairs again, so in builds without the mode the pick passes one gate.
   logic      [SUBSLOTS-1:0][SUBSLOTS-1:0][PORTS-1:0] mc_fit;
   logic      [SUBSLOTS-1:0][SUBSLOTS-1:0][PORTS-1:0] mc_choice;
   port_vec_t                                         pair_straight;
   port_vec_t                                         pair_swapped;
   port_vec_t [SUBSLOTS-1:0][   PORTS-1:0]            mc_keep;
-  port_vec_t [SUBSLOTS-1:0]                          mc_keep_out;
+  port_vec_t [SUBSLOTS-1:0]                          mc_output_kept;
   port_t     [SUBSLOTS-1:0][   PORTS-1:0]            mc_source;
   port_vec_t [SUBSLOTS-1:0]                          mc_sent;
 
@@ -314,7 +321,7 @@ module lx_merge
 
       for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
         mc_keep[subslot][output_port] = '0;
-        mc_keep_out[subslot][output_port] = 1'b0;
+        mc_output_kept[subslot][output_port] = 1'b0;
         mc_source[subslot][output_port] = '0;
         for (int pick = 0; pick < SUBSLOTS; pick++) begin
           if (mc_choice[pick][subslot][output_port]) begin
@@ -322,9 +329,9 @@ module lx_merge
                 | (mcsel_merge_grant[pick][output_port] & mc_allowed[subslot][output_port]);
           end
           if (mc_choice[pick][subslot][output_port] && mc_fit[pick][subslot][output_port]) begin
-            mc_keep_out[subslot][output_port] = 1'b1;
+            mc_output_kept[subslot][output_port] = 1'b1;
             mc_source[subslot][output_port] = mc_source[subslot][output_port]
-                | mc_index[pick][output_port];
+                | pick_index[pick][output_port];
           end
         end
       end
@@ -344,29 +351,27 @@ module lx_merge
   // Unicast conflicts
   // ---------------------------------------------------------------------------
   // A multicast-first slot drops a unicast pair whose input or output took a
-  // multicast grant in the same sub-slot. The input view and the output view
-  // are each formed from the multicast rows and columns, so neither waits for
-  // the other.
+  // multicast grant in the same sub-slot.
   port_vec_t [SUBSLOTS-1:0] uc_keep;
-  port_vec_t [SUBSLOTS-1:0] uc_keep_out;
+  port_vec_t [SUBSLOTS-1:0] uc_output_kept;
 
   always_comb begin
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       for (int input_port = 0; input_port < PORTS; input_port++) begin
         if (mc_first_q) begin
           uc_keep[subslot][input_port] = uc_valid[subslot][input_port]
-              && !mc_in[subslot][input_port]
-              && !(|(uc_target[subslot][input_port] & mc_out[subslot]));
+              && !pick_input_taken[subslot][input_port]
+              && !(|(uc_target[subslot][input_port] & pick_output_taken[subslot]));
         end else begin
           uc_keep[subslot][input_port] = uc_valid[subslot][input_port];
         end
       end
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         if (mc_first_q) begin
-          uc_keep_out[subslot][output_port] = !mc_out[subslot][output_port]
-              && (|(uc_source[subslot][output_port] & ~mc_in[subslot]));
+          uc_output_kept[subslot][output_port] = !pick_output_taken[subslot][output_port]
+              && (|(uc_source[subslot][output_port] & ~pick_input_taken[subslot]));
         end else begin
-          uc_keep_out[subslot][output_port] = uc_out[subslot][output_port];
+          uc_output_kept[subslot][output_port] = uc_output_taken[subslot][output_port];
         end
       end
     end
@@ -397,14 +402,14 @@ module lx_merge
       end
     end
 
-    // At most one side stands, so the two sources are merged by an OR
+    // At most one side stands
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       for (int output_port = 0; output_port < PORTS; output_port++) begin
-        out_grant_d[subslot][output_port].valid = mc_keep_out[subslot][output_port]
-            || uc_keep_out[subslot][output_port];
-        out_grant_d[subslot][output_port].mc = mc_keep_out[subslot][output_port];
+        out_grant_d[subslot][output_port].valid = mc_output_kept[subslot][output_port]
+            || uc_output_kept[subslot][output_port];
+        out_grant_d[subslot][output_port].mc = mc_output_kept[subslot][output_port];
         out_grant_d[subslot][output_port].source = mc_source[subslot][output_port]
-            | (uc_keep_out[subslot][output_port] ? uc_index[subslot][output_port] : '0);
+            | (uc_output_kept[subslot][output_port] ? uc_index[subslot][output_port] : '0);
       end
     end
   end

@@ -205,23 +205,19 @@ module lx_ucm
   // Requests of M(m,1)
   // ---------------------------------------------------------------------------
   // M(m,1) drops the VOQ that M(m,0) granted unless that VOQ holds two cells.
-  // voq_ucm_request_second implies voq_ucm_request, which lx_voq guarantees.
-  // The grant of M(m,0) is kept one-hot per input, and its class one-hot once
-  // per group of outputs, so that the mask is one gate from flops of small
-  // fanout and the grant and accept paths gain only an AND input. An input
-  // accepts at most once per matching, so the accepts of M(m,0) gather by an
-  // OR under a strobe from flops, and the pick's valid bit enables no flop.
+  // The accepts of M(m,0) gather by an OR, which is safe because an input
+  // accepts at most once per matching.
   if (SPEEDUP_AVAILABLE) begin : g_second_request
-    logic                                      first_accept_q;
-    port_vec_t  [        PORTS-1:0]            first_granted_q;
-    class_vec_t [STROBE_COPIES-1:0][PORTS-1:0] first_class_q;
+    logic                                      subslot0_accept_q;
+    port_vec_t  [        PORTS-1:0]            subslot0_granted_q;
+    class_vec_t [STROBE_COPIES-1:0][PORTS-1:0] subslot0_class_q;
     class_vec_t [        PORTS-1:0]            accept_class_onehot;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        first_accept_q <= 1'b0;
+        subslot0_accept_q <= 1'b0;
       end else begin
-        first_accept_q <= speedup_q && accept_next && !second_next;
+        subslot0_accept_q <= speedup_q && accept_next && !second_next;
       end
     end
 
@@ -231,12 +227,12 @@ module lx_ucm
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          first_granted_q[input_port] <= '0;
+          subslot0_granted_q[input_port] <= '0;
         end else if (clear_enable_q) begin
-          first_granted_q[input_port] <= '0;
-        end else if (first_accept_q) begin
-          first_granted_q[input_port] <= first_granted_q[input_port]
-                                         | accept_pick_onehot[input_port];
+          subslot0_granted_q[input_port] <= '0;
+        end else if (subslot0_accept_q) begin
+          subslot0_granted_q[input_port] <= subslot0_granted_q[input_port]
+                                            | accept_pick_onehot[input_port];
         end
       end
 
@@ -244,12 +240,12 @@ module lx_ucm
         (* keep *)
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            first_class_q[copy][input_port] <= '0;
+            subslot0_class_q[copy][input_port] <= '0;
           end else if (clear_enable_q) begin
-            first_class_q[copy][input_port] <= '0;
-          end else if (first_accept_q) begin
-            first_class_q[copy][input_port] <= first_class_q[copy][input_port]
-                                               | accept_class_onehot[input_port];
+            subslot0_class_q[copy][input_port] <= '0;
+          end else if (subslot0_accept_q) begin
+            subslot0_class_q[copy][input_port] <= subslot0_class_q[copy][input_port]
+                                                  | accept_class_onehot[input_port];
           end
         end
       end
@@ -258,8 +254,8 @@ module lx_ucm
         for (int output_port = 0; output_port < PORTS; output_port++) begin
           for (int cls = 0; cls < CLASSES; cls++) begin
             request_allowed[input_port][output_port][cls] =
-                !(first_granted_q[input_port][output_port]
-                  && first_class_q[output_port/STROBE_GROUP][input_port][cls]
+                !(subslot0_granted_q[input_port][output_port]
+                  && subslot0_class_q[output_port/STROBE_GROUP][input_port][cls]
                   && !voq_ucm_request_second[input_port][output_port][cls]);
           end
         end
@@ -273,7 +269,7 @@ module lx_ucm
         out_free = cred_all_out_mask & ~out_taken[0];
       end
     end
-  end else begin : g_first_request
+  end else begin : g_no_second_request
     assign out_free = cred_all_out_mask & ~out_taken[0];
 
     for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
@@ -414,8 +410,8 @@ module lx_ucm
     return (port == PORT_W'(PORTS - 1)) ? '0 : port + 1'b1;
   endfunction
 
-  // Sub-slot 0 values load the active copies at b(m), which only builds with
-  // the speedup mode keep
+  // Sub-slot 0 next values load the active copies at b(m). Only the speedup
+  // build reads them.
   /* verilator lint_off UNUSEDSIGNAL */
   port_t [PORTS-1:0][CLASSES-1:0] grant_pointer_next;
   port_t [PORTS-1:0][CLASSES-1:0] accept_pointer_next;

@@ -42,13 +42,13 @@ module lx_voq_bank
   // writes that entry after it. The second grant of a slot joins the first
   // grant's entry when both name one output and takes the fifth place
   // otherwise, so normal mode keeps the schedule of four.
-  localparam int unsigned OPERATIONS = SPEEDUP_AVAILABLE ? 5 : 4;
   localparam int unsigned OP_GRANT = 0;
   localparam int unsigned OP_INC0 = 1;
   localparam int unsigned OP_INC1 = 2;
   localparam int unsigned OP_REFRESH = 3;
   localparam int unsigned OP_SECOND = 4;
-  localparam int unsigned OP_INDEX_W = $clog2(OPERATIONS);
+  localparam int unsigned OPERATIONS = SPEEDUP_AVAILABLE ? OP_SECOND + 1 : OP_REFRESH + 1;
+  localparam int unsigned OPERATION_INDEX_W = $clog2(OPERATIONS);
   localparam int unsigned RMW_SLOTS = 2 * OPERATIONS;
   localparam int unsigned DELTA_W = INCREMENT_W + 2;
   localparam int unsigned SUM_W = VOQ_COUNT_W + 2;
@@ -56,12 +56,12 @@ module lx_voq_bank
 
   // Builds without the mode need only min(count, 2) for their requests.
   localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2;
-  localparam int unsigned LEVEL_W = SPEEDUP_AVAILABLE ? VOQ_LEVEL_W : 2;
+  localparam int unsigned LEVEL_W = SPEEDUP_AVAILABLE ? VOQ_LEVEL_W : $clog2(LEVEL_MAX + 1);
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [VOQ_COUNT_W-1:0] count_t;
   typedef logic [LEVEL_W-1:0] level_t;
-  typedef logic [OP_INDEX_W-1:0] op_index_t;
+  typedef logic [OPERATION_INDEX_W-1:0] operation_index_t;
 
   typedef struct packed {
     logic   valid;
@@ -182,16 +182,16 @@ module lx_voq_bank
   // the capture cycle and takes its operations straight from the inputs. Only
   // the scheduled operation is merged with the others of its entry, so one
   // merge serves every slot.
-  logic        slot_member;
-  op_index_t   slot_operation;
-  logic        slot_present;
-  member_ops_t slot_ops;
-  logic        slot_valid;
-  port_t       slot_port;
-  entry_t      slot_entry;
+  logic             slot_member;
+  operation_index_t slot_operation;
+  logic             slot_present;
+  member_ops_t      slot_ops;
+  logic             slot_valid;
+  port_t            slot_port;
+  entry_t           slot_entry;
 
   assign slot_member = cycle_q[0];
-  assign slot_operation = cycle_q[OP_INDEX_W:1];
+  assign slot_operation = cycle_q[OPERATION_INDEX_W:1];
   assign slot_present = (MEMBERS > 1) || !slot_member;
 
   always_comb begin
@@ -209,7 +209,7 @@ module lx_voq_bank
     slot_valid = 1'b0;
     slot_port  = '0;
     for (int op = 0; op < OPERATIONS; op++) begin
-      if (slot_operation == op_index_t'(op)) begin
+      if (slot_operation == operation_index_t'(op)) begin
         slot_valid = slot_ops.op[op].valid;
         slot_port  = slot_ops.op[op].port;
       end
@@ -232,7 +232,7 @@ module lx_voq_bank
         default:             amount = '0;
       endcase
       if (slot_ops.op[other].valid && (slot_ops.op[other].port == slot_port)) begin
-        if (op_index_t'(other) > slot_operation) begin
+        if (operation_index_t'(other) > slot_operation) begin
           slot_entry.leader = 1'b0;
         end
         for (int cls = 0; cls < CLASSES; cls++) begin
@@ -386,14 +386,15 @@ module lx_voq_bank
     end
 
     // Request capture
-    voq_row_t [GRANTS-1:0] granted;
-    voq_row_t              request_next;
+    voq_row_t [GRANTS-1:0]              grant_voq;
+    level_t   [ PORTS-1:0][CLASSES-1:0] taken;
+    voq_row_t                           request_next;
 
     always_comb begin
-      granted = '0;
+      grant_voq = '0;
       for (int grant = 0; grant < GRANTS; grant++) begin
         if (grant_valid[member] && grant_match[member][grant].valid) begin
-          granted[grant][grant_match[member][grant].port][grant_match[member][grant].cls] = 1'b1;
+          grant_voq[grant][grant_match[member][grant].port][grant_match[member][grant].cls] = 1'b1;
         end
       end
     end
@@ -401,12 +402,11 @@ module lx_voq_bank
     always_comb begin
       for (int port = 0; port < PORTS; port++) begin
         for (int cls = 0; cls < CLASSES; cls++) begin
-          level_t taken;
-          taken = '0;
+          taken[port][cls] = '0;
           for (int grant = 0; grant < GRANTS; grant++) begin
-            taken = taken + level_t'(granted[grant][port][cls]);
+            taken[port][cls] = taken[port][cls] + level_t'(grant_voq[grant][port][cls]);
           end
-          request_next[port][cls] = level_q[member][port][cls] > taken;
+          request_next[port][cls] = level_q[member][port][cls] > taken[port][cls];
         end
       end
     end
@@ -428,8 +428,7 @@ module lx_voq_bank
         for (int port = 0; port < PORTS; port++) begin
           for (int cls = 0; cls < CLASSES; cls++) begin
             request_second_next[port][cls] = level_q[member][port][cls]
-                                          > level_t'(granted[0][port][cls])
-                                          + level_t'(granted[GRANTS-1][port][cls]) + level_t'(1);
+                                          > taken[port][cls] + level_t'(1);
           end
         end
       end

@@ -38,7 +38,7 @@ module lx_xcfg
   localparam int unsigned GROUP_W = $clog2(GROUP);
   localparam int unsigned GROUPS = (PORTS + GROUP - 1) / GROUP;
   localparam int unsigned WORDS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
-  localparam int unsigned HALF_W = $clog2(HALF_SLOT_CYCLES);
+  localparam int unsigned HALF_COUNT_W = $clog2(HALF_SLOT_CYCLES);
 
   typedef logic [SELECT_W-1:0] select_t;
 
@@ -113,7 +113,8 @@ module lx_xcfg
     end
   end
 
-  // Payload is qualified by the valid bits above
+  // Payload is not reset, because word 0 is qualified by the valid bits above
+  // and word 1 by second_hit_q, which loads as the prelaunch clears the entry.
   for (genvar entry = 0; entry < HISTORY; entry++) begin : g_entry
     logic [STROBE_COPIES-1:0] load;
 
@@ -149,8 +150,8 @@ module lx_xcfg
   logic                 history_hit;
 
   if (SPEEDUP_AVAILABLE) begin : g_second
-    logic [HALF_W-1:0] half_count_q;
-    logic              second_launch_q;
+    logic [HALF_COUNT_W-1:0] half_count_q;
+    logic                    second_launch_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -164,7 +165,7 @@ module lx_xcfg
       if (!rst_n) begin
         half_count_q <= '0;
       end else if (slot_xcfg_prelaunch && speedup_q) begin
-        half_count_q <= HALF_W'(HALF_SLOT_CYCLES - 1);
+        half_count_q <= HALF_COUNT_W'(HALF_SLOT_CYCLES - 1);
       end else if (half_count_q != '0) begin
         half_count_q <= half_count_q - 1'b1;
       end
@@ -174,7 +175,7 @@ module lx_xcfg
       if (!rst_n) begin
         second_launch_q <= 1'b0;
       end else begin
-        second_launch_q <= (half_count_q == HALF_W'(1));
+        second_launch_q <= (half_count_q == HALF_COUNT_W'(1));
       end
     end
 

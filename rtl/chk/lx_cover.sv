@@ -380,7 +380,7 @@ bind lx_top lx_cover u_lx_cover (
     .merge_mc_first     (u_merge.mc_first_q),
     .merge_uc_valid     (u_merge.uc_valid[0]),
     .merge_uc_keep      (u_merge.uc_keep[0]),
-    .merge_mc_grant     (u_merge.mc_grant[0]),
+    .merge_mc_grant     (u_merge.pick_grant[0]),
     .merge_mc_keep      (u_merge.mc_keep[0]),
     .csr_commit_apply   (u_csr.commit_apply),
     .csr_hold           (u_csr.hold),
