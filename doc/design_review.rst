@@ -16,8 +16,11 @@ The change that registers the multicast grant at the end of c8 was read the same
 rows R12 to R15. The change that gives every unit registered stage strobes and configuration copies
 (specification, section 19.4) added the rows R16 and R17. The guard for CFG_LEAD rises and the
 launch rule of the grant messages were read against the requirements and added the rows R18 to R21.
-The plan of speedup-two mode (specification, section 20) was reviewed the same way before its
-design and added the rows R22 to R24.
+The plan of speedup-two mode (specification, section 20) was read against the requirements before
+its design. Concrete cases of its mode register, its unicast sub-slots and its merge were worked
+through it and added the rows R22 to R24, which are functional cases. No timing or VOQ bank budget
+of the mode is recomputed in these rows. The row R25 was added later, when the iteration count
+of the mode was checked against the requirements.
 
 2 Findings
 ==========
@@ -421,6 +424,22 @@ target is named.
        runs mixed traffic with every matching unicast-first, and the scoreboard recomputes the
        placement of every matching from the unit results and compares it with the final
        matching.
+   * - R25
+     - S = 12 in speedup mode. The four unicast iterations of the slot are split as the plan of
+       the mode sets, ceil(4 / 2) = 2 for M(m,0) and the other two for M(m,1), so each matching
+       gets two request-grant-accept iterations against the three per slot that the requirements
+       ask of lx_ucm. With every pointer at 0, one class and credit at every output, input 0
+       requests outputs 0, 1 and 2, input 1 outputs 1 and 2, and input 2 output 2. M(m,0) matches
+       input 0 to output 0 in its first iteration and input 1 to output 1 in its second, and
+       leaves input 2 and output 2 unmatched in sub-slot 0, which a third iteration would match.
+     - low
+     - Accepted. Per slot lx_ucm runs four iterations, and per matching two. The split of the
+       plan is followed (specification, section 20.5). M(m,1) requests from the grants of M(m,0),
+       so the two matchings run one after the other in the four iterations that the slot
+       schedule holds at S = 12.
+     - No test measures the match-size loss of two iterations per matching. The SciPy match-size
+       report runs only on the dumps of normal-mode tests. The speedup targets are measured with
+       this split by ``speedup_target_*`` (Landler-XBS Crossbar Scheduler Test Plan, section 2.4).
 
 A CFG_LEAD rise in speedup mode could reserve only sub-slot 1 of x0, because only that word is
 shortened. A rise is rare, so the whole data slot stays reserved and both modes keep one rule.

@@ -5,8 +5,9 @@ Landler-XBS Crossbar Scheduler: Test Plan
 1 Verification Approach
 =======================
 
-The block is tested at the top level by a C++ Verilator harness. Its line-card models keep true
-VOQs and multicast FIFOs and follow the line-card protocol of the specification. The grant words
+The block is tested at the top level by a C++ Verilator harness against the Landler-XBS Crossbar
+Scheduler Interface Specification (the specification below). Its line-card models keep true VOQs
+and multicast FIFOs and follow the line-card protocol of the specification. The grant words
 and the configuration bus are compared with the transaction-level reference model in every cycle.
 So are PREADY, PRDATA and PSLVERR, which must be 0 outside the completion cycle of a transfer, and
 a read must return the model's register contents of its last wait state. ``irq_o`` is compared
@@ -14,13 +15,16 @@ with the model in every cycle as well. The model raises each event in the cycle 
 specification gives for it (section 15 of the specification), adds it to its counter and
 INT_STATUS three cycles later and drives ``irq_o`` from INT_STATUS and INT_ENABLE of the cycle
 before, so a read of a counter or of INT_STATUS is exact in every cycle. The scoreboard also
-checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are on in every RTL run. The HOL bound
-assertion of lx_mcib_chk holds only for multicast-only traffic at j = PORTS with credits to spare,
-so the harness turns it on (plusarg ``+lx_hol_bound``) only in the tests that check the bound
-(option ``--hol-bound``).
-Among them, every stage strobe of a unit is asserted equal to the decode of the timebase that it
-replaces, and every configuration copy equal to the next-cycle value of the cycle before
-(section 19.4 of the specification).
+checks the invariants of each matching. The assertions of the bound checkers in ``rtl/chk/`` are
+on in every RTL run. Among them, every stage strobe of a unit is asserted equal to the decode of
+the timebase that it replaces, and every configuration copy equal to the next-cycle value of the
+cycle before (section 19.4 of the specification). The HOL bound assertion of lx_mcib_chk holds
+only for multicast-only traffic at j = PORTS with credits to spare, so the harness turns it on
+(plusarg ``+lx_hol_bound``) only in the tests that check the bound (option ``--hol-bound``).
+
+The synthesis, layout and CI run times of the block are given in the Landler-XBS Crossbar
+Scheduler Implementation (the implementation below). Row numbers such as R22 refer to the findings
+of the Landler-XBS Crossbar Scheduler Design Review (the design review below).
 
 Two checks of the configuration lead are written from the specification and run in every
 top-level test. The grant messages give every boundary (word 0 of the message of M(m) starts
@@ -619,7 +623,7 @@ lead_reset_held_write_release_8_1_10    the same reset asserted at b(x0 + 1), th
 ``lead_reset_held_write_release_8_1_10`` found a fault of the harness, which took the expected
 PREADY from the model before the model saw ``rst_n`` of the cycle and so expected the held write
 to complete in the first cycle of the reset. The harness and the model run as the device under
-test now expect PREADY low in every cycle in which ``rst_n`` is low.
+test were corrected to expect PREADY low in every cycle in which ``rst_n`` is low.
 
 ``start_near_sync_*`` reset the drained block 27 times and start the scheduler with a commit close
 to the first sync pulse, in both orders. T is the cycle in which the pulse is seen, and b(0) must
@@ -638,9 +642,14 @@ Rounds   Case and check
          reaches M(0), a later one M(1).
 =======  ===================================================================================
 
-On commit fbc8faa ``make test`` gave 237 passed and 0 failed: the 161 top-level tests of
-``top.list`` that are not known issues, at all nine sets, the match-size report of
-``unicast_bernoulli_64_4_12`` and the checks of the five unit testbenches.
+On commit 1da3dac ``make test`` gave 510 passed and 0 failed. The passes are the 219 top-level
+tests of ``top.list`` that are not known issues, the match-size report of
+``unicast_bernoulli_64_4_12`` and 290 unit testbench runs. The two known issues of
+``dv/tests/cases/known_issues.list`` that the list runs, ``mc_target_hol_latency_j8`` and
+``mc_target_cell_delay_j8``, failed as listed. The release-era run, on commit fbc8faa before
+speedup-two mode, gave 237 passed and 0 failed, with the 161 top-level tests of that list at all
+nine sets, the same match-size report and the checks of the five unit testbenches. The five
+16_4_12 lines of the edge tests of section 2.1 joined the list after the run of commit 1da3dac.
 
 ``make -C dv test-long`` also builds the unit testbenches at 64_4_12 and runs
 ``resync_steps_drift_loss_64_4_10``, in which the phase steps and the drift slew the timebase both
@@ -664,10 +673,9 @@ Most tests compare the block with the reference model in every cycle, which cann
 that both read the same wrong way. The tests below place one case on an edge of a rule and check
 the outcome on the block's own outputs (grant messages, register reads and ``irq_o``) against a
 value worked out from the specification, besides the model comparison. They carry no random
-traffic. Each runs at 8_1_10 and 24_4_16, and the two timed counter tests also at 16_4_12. The
-line cards set chosen fields of the request message of a chosen slot (ack tag, refresh, free count
-and credit tag), and can hold cells whose increment never reaches the block, as if lost on the
-link. Boundaries b(m) are taken from the grant messages (word 0 in b(m + 1) + 2 + k). A read is
+traffic. Each runs at 8_1_10, 24_4_16 and 16_4_12. The line cards set chosen fields of the
+request message of a chosen slot (ack tag, refresh, free count and credit tag), and can hold cells
+whose increment never reaches the block, as if lost on the link. Boundaries b(m) are taken from the grant messages (word 0 in b(m + 1) + 2 + k). A read is
 placed so that its wait state falls in a chosen cycle, and a write so that it completes in one.
 
 The tests and their expected outcomes are listed in the table below, with the section of the
@@ -770,16 +778,38 @@ the seed and every read is compared with the model, although their output digest
 with it. The tests left out are named in ``dv/tests/cases/sweep_exclude.list`` and in the table
 below.
 
-=======================================  ===========================================================
-Test                                     Reason
-=======================================  ===========================================================
-``mc_all_equal_weights``                 Directed. Every input is given a class 0 broadcast cell
-                                         every 2·PORTS slots, and nothing is drawn from the seed.
-                                         Seeds 1001 and 1002 gave the same output digest at 16_4_12.
-``fibers_skew_cancelled_reset_24_4_16``  Its grant fibers of 7 to 39 cycles skew the ports by 32
-                                         cycles, beyond the launch offset range of 2·S (24 cycles at
-                                         S = 12). The harness stops it at cycle 0 at 16_4_12.
-=======================================  ===========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Test
+     - Reason
+   * - ``mc_all_equal_weights``, ``speedup_mc_all_equal_weights``
+     - Directed. Every input is given a class 0 broadcast cell every 2·PORTS slots, and nothing is
+       drawn from the seed. Seeds 1001 and 1002 gave the same output digest at 16_4_12 for the
+       first, and seeds 2001 to 2008 for the second.
+   * - ``speedup_directed_16_4_12``, ``speedup_directed_24_4_16``
+     - Directed. The cases of design review rows R23 and R24 are set up cell by cell, and nothing
+       is drawn from the seed. Seeds 2001 to 2008 gave the same output.
+   * - ``refresh_history_edge_24_4_16``, ``credit_history_edge_24_4_16``,
+       ``mc_threshold_effective_24_4_16``, ``mc_prune_held_hol_24_4_16``,
+       ``restart_full_mc_queue_24_4_16``, ``voq_clamp_cycle_16_4_12``, ``voq_clamp_cycle_24_4_16``,
+       ``clear_meets_event_16_4_12``, ``clear_meets_event_24_4_16``,
+       ``voq_clamp_cycle_speedup_16_4_12``
+     - Directed edge tests of section 2.1, the last in speedup mode. Their scenarios carry no
+       random traffic and draw nothing from the seed. Seeds 2001 to 2008 gave the same output.
+   * - ``refresh_history_edge_16_4_12``, ``credit_history_edge_16_4_12``,
+       ``mc_threshold_effective_16_4_12``, ``mc_prune_held_hol_16_4_12``,
+       ``restart_full_mc_queue_16_4_12``
+     - Directed edge tests of section 2.1, on the same scenarios as their 24_4_16 lines, which
+       draw nothing from the seed. They joined the list after the last sweep and have not been
+       swept.
+   * - ``fibers_skew_cancelled_reset_24_4_16``
+     - Its grant fibers of 7 to 39 cycles skew the ports by 32 cycles, beyond the launch offset
+       range of 2·S (24 cycles at S = 12). The harness stops it at cycle 0 at 16_4_12.
+
+The 8_1_10 lines of the edge tests and ``speedup_directed_64_4_12`` run the same scenarios and
+draw nothing from the seed either. They are not in the exclude list, so the sweep still runs them.
 
 The last sweep ran on the RTL and harness of commit 6ff2771 with seeds 1001 to 1020, which no list
 had used before, in two batches of ten. The machine was shared with layouts, and three runs went
@@ -835,12 +865,9 @@ Speedup      29     2001 to 2008  232   232     0
 Normal       62     2001 to 2003  186   186     0
 ===========  =====  ============  ====  ======  ======
 
-Thirteen of these tests gave the same output on every seed, because their stimulus is fixed:
-``speedup_directed_16_4_12``, ``speedup_directed_24_4_16``, ``speedup_mc_all_equal_weights``,
-``voq_clamp_cycle_speedup_16_4_12``, both ``clear_meets_event_*``, ``credit_history_edge_24_4_16``,
-``mc_prune_held_hol_24_4_16``, ``mc_threshold_effective_24_4_16``,
-``refresh_history_edge_24_4_16``, ``restart_full_mc_queue_24_4_16`` and both
-``voq_clamp_cycle_*``. They are not yet in the exclude list.
+Thirteen of these tests gave the same output on every seed, because their stimulus is fixed.
+They have since been added to the exclude list and are named in the table of excluded tests
+above, so a later sweep leaves them out.
 
 2.3 Speedup-Two Mode
 --------------------
@@ -883,10 +910,12 @@ Test                                           What it checks
 ``speedup_reset_mid_traffic_*``                Resets in mid-traffic, MODE written again after each
 ``speedup_mode_reset_other_mode_*``            Reset under traffic, then a start in the other mode
 ``speedup_mode_writes_*``                      MODE written before the start, behind a pending commit, in the cycle
-                                               before b(0), in b(0) and while running (row R22)
+                                               before b(0), in b(0) and while running (design review
+                                               row R22)
 ``speedup_mode_absent_*``                      BUILD bit 24 is 0 and MODE stays 0 where S < 12
-``speedup_directed_*``                         Rows R23 and R24 with their variants, a VOQ of one cell granted once,
-                                               a sub-slot 0 grant dropped by the merge and not requested again
+``speedup_directed_*``                         Design review rows R23 and R24 with their variants, a VOQ of one cell
+                                               granted once, a sub-slot 0 grant dropped by the merge and not
+                                               requested again
 ``speedup_port_enables_24_4_16``               Port enables and pause in both sub-slots
 ``speedup_fibers_skew_cancelled_16_4_12``      Fiber skew cancelled, with slews
 ``voq_clamp_cycle_speedup_16_4_12``            VOQ_CLAMP on its cycle for operations 1 to 4
@@ -1073,7 +1102,8 @@ Cover points hit    44           44
 ==================  ===========  ==========  ========
 
 Every line and branch is covered after exclusions. The line of lx_voq_bank.sv that a VOQ
-counter above 4095 reaches, which the run of commit c14ae24 had left uncovered, is now covered.
+counter above 4095 reaches, which the run of commit c14ae24 had left uncovered, is covered in the
+run of commit 1da3dac.
 ``voq_counter_exact_limit_8_1_10``, new at 8_1_10, takes a VOQ counter past 4095.
 ``sync_ctrl_limits_8_1_10`` reaches the three
 points of SYNC_CTRL (CONFIRM 0, LOSS 0 and a saturated loss count) that the run of commit 8c8c10f
@@ -1128,10 +1158,16 @@ lx_mcsel_speedup cover       4_1_12  30     Bitwuzla  ``make formal``
 The sizes of 4_2_10, 4_2_12, 4_1_10 and 4_1_12 are below the shipped range of 8 to 64 ports.
 Sections 5.1 and 5.2 give the reason for each.
 
-The task times of the run of ``make formal`` on commit c14ae24 are given in the table below.
-``.ci/run`` ran it restricted to two cores and beside the other five targets, with FORMAL_JOBS at
-its default. The run on commit 5b8bffe also passed all ten tasks, and its task times are not
-given here (the span of the target is in section 9.2 of the Implementation).
+The last full run of ``make formal`` was made on commit 1da3dac and passed 18 of 18 tasks, which
+are every task of the table above but the eight-port task of ``make formal-long``. Its task times
+are not given here. The commits after it change the design logic of lx_ucm alone, which no task
+reads.
+
+The task times of an earlier run, on commit c14ae24 before speedup-two mode, are given in the
+table below. The target then held ten tasks. ``.ci/run`` ran it restricted to two cores and beside
+the other five targets, with FORMAL_JOBS at its default. The run on commit 5b8bffe also passed all
+ten tasks, and its task times are not given here (the span of the target is in section 9.2 of the
+implementation).
 
 ===================  ======  ========  ======================
 Task                 Result  Time (s)  Target
@@ -1293,14 +1329,14 @@ m36      lx_slot   8_1_10    loaded_q of the environment                        
 
 The environments of lx_cred and lx_mcsel run the free slot timebase of section 5. The lx_xcfg
 environment replaces an empty idle vector of a sub-slot by input 0 while an output of that sub-slot
-is unmatched, which is the rule of section 12.2 of the interface specification. The lx_cred miter
+is unmatched, which is the rule of section 12.2 of the specification. The lx_cred miter
 assumes the rule of section 19.3, an invalid matching until the first capture. lx_slot shows its
 data slot distance only from the edge that ends the first running slot, the first that lx_ctx can
 read, so the lx_slot environment compares that output as 0 until then.
 
-The results of the last run of the five rows are given in the table below. It was
-``scripts/mutants.py run --id m06 m16 m25 m28 m36 --jobs 1`` on commit f62dd7f, at low priority
-beside two layout runs, and took 802 s. The times are wall times of the unmutated proof and of
+The results of the last run of the proved rows alone, five at the time, are given in the table
+below. It was ``scripts/mutants.py run --id m06 m16 m25 m28 m36 --jobs 1`` on commit f62dd7f, at
+low priority beside two layout runs, and took 802 s. The times are wall times of the unmutated proof and of
 the mutant row, which includes its lint check.
 
 =======  ==========  ==============  ==========
@@ -1313,15 +1349,22 @@ m28      proved      291             243
 m36      proved      39              46
 =======  ==========  ==============  ==========
 
-m16 has since left the table, because lx_ucm now registers its unicast grants one-hot per output
-and the mutated line is gone. Its proof and environment were removed with it. Rows m02, m12, m19,
+m16 left the table when lx_ucm came to register its unicast grants one-hot per output, because
+the mutated line was gone. Its proof and environment were removed with it. Rows m02, m12, m19,
 m21, m22 and m27 also left the table with their lines, and m31 to m37 were drawn in place of the
 seven rows. Rows m20, m23, m30 and m34 left the table with their lines when speedup-two mode was
 built, and m38 to m47 were drawn from the lines changed for it (``scripts/mutants.py draw --count
 36 --since 810a62d``). The line of m03 moved one generate level deeper, so its row follows the same
 statement with two more spaces of indent. Row m41 left the table with its line when lx_ucm came
 to gather its M(m,0) accepts by an OR, and m48 and m49 were drawn on the lines of lx_ucm changed
-by that edit and by the masked match record that followed it.
+by that edit and by the masked match record that followed it. m50 was drawn on the accept rows of
+lx_ucm when they came to read the class of each grant from flops. The table now holds 38 rows.
+
+The last full run of ``make mutants`` was made on commit 1da3dac, when the table held 36 rows. It
+killed 32 of them and proved the other four equivalent (m06, m25, m28 and m36), and none was
+waived. Only lx_ucm has changed in its design logic since then. Its six rows (m03, m11, m37, m48,
+m49 and m50) were each run alone by the mutant script (``scripts/mutants.py run --id``) on the
+final lx_ucm, and each was killed by its unit test.
 
 6 Gate-Level Checks
 ===================
