@@ -478,8 +478,8 @@ not broken down as in the tables above.
 8 Gate Netlist Checks
 =====================
 
-``make netlist-sim`` runs the reset check from X in Icarus and one top-level test on the netlist
-that ``make synth`` leaves. Its method and results are given in section 6 of the Landler-XBS
+``make netlist-sim`` runs the reset check from X in Icarus and two top-level tests on the netlist
+that ``make synth`` leaves, one in normal mode and, where S ≥ 12, one in speedup-two mode. Its method and results are given in section 6 of the Landler-XBS
 Crossbar Scheduler Test Plan.
 
 9 CI Cost

@@ -101,8 +101,8 @@ The synthesis and layout rows are those of the release design, without the mode 
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
 | CI on eight cores, within half an hour | 1,204 s (clean clone, empty HOME) | `.ci/run` | 1da3dac |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
-| Gate netlist of the whole top at 16/4/12 | 2 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 735f1ec |
-| Whole top at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +229.0 ps | `make synth SYNTH_PORTS=16` | 735f1ec |
+| Gate netlist of the whole top at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | cc012fc |
+| Whole top at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +156.1 ps | `make synth SYNTH_PORTS=16` | cc012fc |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement | worst setup slack +160.3 ps | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, final port budgets | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
