@@ -74,12 +74,12 @@ The synthesis and layout rows are those of the release design, without the mode 
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
-| Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 510 passed, 0 failed (219 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | 1da3dac |
+| Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 515 passed, 0 failed (224 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | a66a6cf |
 | Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
 | Speedup-mode tests on 8 fresh seeds and normal-mode tests on 3, at 16/4/12 | 232 and 186 runs, 0 failed | `make -C dv sweep SWEEP_TESTS=... SWEEP_SKIP=...` | cc012fc |
-| Speedup mode: uniform unicast at 99 % load, 3,000 slots, accepted ≥ 98 % of offered | 0.9958 of offered (normal mode on the same arrivals, reference model: 0.9804), mean VOQ occupancy 10.9 and 16.4 cells per input (first and second half), largest egress buffer 23 of 32 | `make test` (`speedup_target_uniform_99_short`) | 1da3dac |
-| Speedup mode: 2/3 of each input's load to output i and 1/3 to i + 1, 95 % load, 3,000 slots, accepted ≥ 98 % | 1.0000 of offered (normal mode 0.9156), mean VOQ occupancy 3.8 cells per input in both halves | `make test` (`speedup_target_own_output_95_short`) | 1da3dac |
-| Speedup mode: multicast, mean fanout four, load 0.748, j = 8, mean cell delay at most half of normal mode's | 1.326 slots against 11.68 slots (0.114) | `make test` (`speedup_target_mc_delay_j8_short`) | 1da3dac |
+| Speedup mode: uniform unicast at 99 % load, 3,000 slots, accepted ≥ 98 % of offered | 0.9958 of offered (normal mode on the same arrivals, reference model: 0.9804), mean VOQ occupancy 10.9 and 16.4 cells per input (first and second half), largest egress buffer 23 of 32 | `make test` (`speedup_target_uniform_99_short`) | 1da3dac, a66a6cf |
+| Speedup mode: 2/3 of each input's load to output i and 1/3 to i + 1, 95 % load, 3,000 slots, accepted ≥ 98 % | 1.0000 of offered (normal mode 0.9156), mean VOQ occupancy 3.8 cells per input in both halves | `make test` (`speedup_target_own_output_95_short`) | 1da3dac, a66a6cf |
+| Speedup mode: multicast, mean fanout four, load 0.748, j = 8, mean cell delay at most half of normal mode's | 1.326 slots against 11.68 slots (0.114) | `make test` (`speedup_target_mc_delay_j8_short`) | 1da3dac, a66a6cf |
 | The three speedup targets over 20,000 slots | uniform 99 %: 0.9986 of offered (normal 0.9717), mean VOQ occupancy 23.4 and 30.2 cells per input; two outputs per input: 1.0000 (normal 0.9155), 3.8 cells in both halves; multicast: 1.323 slots against 11.61 (0.114) | `make -C dv test-long` (`speedup_target_*`) | 1da3dac |
 | Request-to-earliest-grant latency fixed, at most three slots | three slots for every isolated request | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
 | No word that carries cells held short across CFG_LEAD rises | none in any top-level test | `make test` (`lead_*` and the harness word check) | 6b4de81 |
@@ -94,12 +94,12 @@ The synthesis and layout rows are those of the release design, without the mode 
 | The same on the RTL, same arrivals, 3,000 slots | 1.208, missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 |
 | The same over 20,000 slots | 1.166, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 735f1ec |
 | Runs of `dv/tests/cases/long.list` and the 64-port unit testbenches | 17 passed, 0 failed | `make -C dv test-long` | 735f1ec |
-| Line and branch coverage after exclusions | 100.0 % of 561 lines, 100.0 % of 536 branches, 44 of 44 cover points | `make coverage` | 1da3dac |
-| Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | 1da3dac |
+| Line and branch coverage after exclusions | 100.0 % of 570 lines, 100.0 % of 544 branches, 44 of 44 cover points | `make coverage` | a66a6cf |
+| Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | a66a6cf |
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 603 s on an idle machine | `make formal-long` | 735f1ec |
-| 36 one-line RTL mutants | 32 killed, 4 proved equivalent, none waived | `make mutants` | 1da3dac |
+| 38 one-line RTL mutants | 34 killed, 4 proved equivalent, none waived | `make mutants` | a66a6cf |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
-| CI on eight cores, within half an hour | 1,204 s (clean clone, empty HOME) | `.ci/run` | 1da3dac |
+| CI on eight cores, within half an hour | 1,543 s (clean clone, empty HOME, beside a 64-port synthesis on one core) | `.ci/run` | a66a6cf |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
 | Gate netlist of the whole top at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | cc012fc |
 | Whole top at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +156.1 ps | `make synth SYNTH_PORTS=16` | cc012fc |
