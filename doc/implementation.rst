@@ -558,8 +558,11 @@ On all eight cores (clean clone, empty HOME) ``.ci/run`` of commit 90198e4 passe
 of the cores for most of that time. The run of commit 6b4de81 passed every target in 630 s, with
 the 64-port sizing run of lx_ucm (three threads) beside it, and the run of commit 56e1f7c in
 560 s, with one niced simulation build beside it. The run of commit af11c37, the release RTL, passed
-every target in 533 s on an otherwise idle machine. The spans of the targets of three of the runs
-are given in the table below.
+every target in 533 s on an otherwise idle machine. With speedup-two mode, the run of commit
+1da3dac passed every target in 1,204 s, and the run of commit a66a6cf in 1,543 s, with a 64-port
+synthesis of lx_merge (one thread) and, for its first 25 minutes, the sizing runs of lx_ucm and
+lx_mcsel (three threads each) beside it. The spans of the targets of four of the runs are given in
+the table below.
 
 ====================  =========  ===================  ========  =======  ============================  =====  ================
 Commit                Wall time  test                 coverage  lint     mutants                       elab   formal
@@ -567,6 +570,7 @@ Commit                Wall time  test                 coverage  lint     mutants
 90198e4, eight cores  1,290 s    1,286 s, 198 passed  1,275 s   1,139 s  1,154 s, 25 killed, 5 proved  980 s  224 s, 10 passed
 6b4de81, eight cores  630 s      573 s, 223 passed    630 s     585 s    521 s, 26 killed, 4 proved    347 s  117 s, 10 passed
 af11c37, eight cores  533 s      488 s, 253 passed    527 s     488 s    433 s, 26 killed, 4 proved    292 s  87 s, 10 passed
+a66a6cf, eight cores  1,543 s    1,492 s, 515 passed  1,532 s   1,520 s  935 s, 34 killed, 4 proved    936 s  293 s, 18 passed
 ====================  =========  ===================  ========  =======  ============================  =====  ================
 
 9.3 Runs Outside CI

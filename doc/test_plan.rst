@@ -642,9 +642,10 @@ Rounds   Case and check
          reaches M(0), a later one M(1).
 =======  ===================================================================================
 
-On commit 1da3dac ``make test`` gave 510 passed and 0 failed. The passes are the 219 top-level
-tests of ``top.list`` that are not known issues, the match-size report of
-``unicast_bernoulli_64_4_12`` and 290 unit testbench runs. The two known issues of
+On commit a66a6cf ``.ci/run`` ran ``make test`` with 515 passed and 0 failed. The passes are the
+224 top-level tests of ``top.list`` that are not known issues, the match-size report of
+``unicast_bernoulli_64_4_12`` and 290 unit testbench runs. On commit 1da3dac it gave 510 passed,
+with 219 top-level tests. The two known issues of
 ``dv/tests/cases/known_issues.list`` that the list runs, ``mc_target_hol_latency_j8`` and
 ``mc_target_cell_delay_j8``, failed as listed. The release-era run, on commit fbc8faa before
 speedup-two mode, gave 237 passed and 0 failed, with the 161 top-level tests of that list at all
@@ -1089,14 +1090,14 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
-on commit 1da3dac, with speedup-two mode, from a clean clone on eight cores shared with the other
+on commit a66a6cf, with speedup-two mode, from a clean clone on eight cores shared with the other
 five targets. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               561          561         100.0%
-Branches            536          536         100.0%
+Lines               570          570         100.0%
+Branches            544          544         100.0%
 Excluded points     18
 Cover points hit    44           44
 ==================  ===========  ==========  ========
@@ -1158,10 +1159,9 @@ lx_mcsel_speedup cover       4_1_12  30     Bitwuzla  ``make formal``
 The sizes of 4_2_10, 4_2_12, 4_1_10 and 4_1_12 are below the shipped range of 8 to 64 ports.
 Sections 5.1 and 5.2 give the reason for each.
 
-The last full run of ``make formal`` was made on commit 1da3dac and passed 18 of 18 tasks, which
-are every task of the table above but the eight-port task of ``make formal-long``. Its task times
-are not given here. The commits after it change the design logic of lx_ucm alone, which no task
-reads.
+The last full run of ``make formal`` was made by ``.ci/run`` on commit a66a6cf and passed 18 of 18
+tasks in 293 s, which are every task of the table above but the eight-port task of
+``make formal-long``. Its task times are not given here.
 
 The task times of an earlier run, on commit c14ae24 before speedup-two mode, are given in the
 table below. The target then held ten tasks. ``.ci/run`` ran it restricted to two cores and beside
@@ -1360,11 +1360,9 @@ to gather its M(m,0) accepts by an OR, and m48 and m49 were drawn on the lines o
 by that edit and by the masked match record that followed it. m50 was drawn on the accept rows of
 lx_ucm when they came to read the class of each grant from flops. The table now holds 38 rows.
 
-The last full run of ``make mutants`` was made on commit 1da3dac, when the table held 36 rows. It
-killed 32 of them and proved the other four equivalent (m06, m25, m28 and m36), and none was
-waived. Only lx_ucm has changed in its design logic since then. Its six rows (m03, m11, m37, m48,
-m49 and m50) were each run alone by the mutant script (``scripts/mutants.py run --id``) on the
-final lx_ucm, and each was killed by its unit test.
+The last full run of ``make mutants`` was made by ``.ci/run`` on commit a66a6cf, with the 38 rows
+of the table. It killed 34 of them and proved the other four equivalent (m06, m25, m28 and m36),
+and none was waived. The run of commit 1da3dac, with 36 rows, killed 32 and proved the same four.
 
 6 Gate-Level Checks
 ===================
