@@ -560,8 +560,8 @@ the 64-port sizing run of lx_ucm (three threads) beside it, and the run of commi
 560 s, with one niced simulation build beside it. The run of commit af11c37, the release RTL, passed
 every target in 533 s on an otherwise idle machine. With speedup-two mode, the run of commit
 1da3dac passed every target in 1,204 s, and the run of commit a66a6cf in 1,543 s, with a 64-port
-synthesis of lx_merge (one thread) and, for its first 25 minutes, the sizing runs of lx_ucm and
-lx_mcsel (three threads each) beside it. The spans of the targets of four of the runs are given in
+synthesis of lx_merge (one thread) beside it and, for its first six minutes, the sizing run of
+lx_mcsel (three threads), which the kernel then stopped for lack of memory. The spans of the targets of four of the runs are given in
 the table below.
 
 ====================  =========  ===================  ========  =======  ============================  =====  ================
