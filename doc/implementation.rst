@@ -589,19 +589,72 @@ of synthesis and layout are given with their runs in sections 3 to 7.
 
 Every synthesis and layout figure of sections 3 to 6 is that of the release design, without
 speedup-two mode. The mode changes lx_csr, lx_cred, lx_voq, lx_ucm, lx_mcsel, lx_merge, lx_xcfg
-and lx_ctx, and lx_mcib only through the wider grant record that it reads. One run of
-``make synth-units`` at 64/4/12 was started on an early commit of the mode. It stopped when the
-synthesis of lx_voq was killed at a peak of 9.2 GB while top-level builds shared the machine, and
-its second start would have synthesized lx_mcsel again for about 50 minutes, so it was ended. No
-timing or cell count of the mode is therefore given here, and no unit with the mode has been laid
-out. The new logic that these runs must time is listed below.
+and lx_ctx, and lx_mcib only through the wider grant record that it reads. This section gives the
+runs made with the mode built in. The new logic that they time is listed below.
 
 * lx_merge places the multicast grants of a unicast-first slot into the sub-slots in the merge
-  cycle, about 21 gate levels against 14 before, by its designer's count.
+  cycle, about 21 gate levels against 14 before, counted in the RTL and not by a timing run.
 * lx_mcsel keeps the least and the second-least rank per output and picks up to two round-robin
   requesters. From the roots on, its stages load one cycle later at S ≥ 12, in both modes.
 * lx_ucm masks the requests of M(m,1) with the grants of M(m,0) in the first gate of its grant
-  and accept arbiters, a path that had the least margin of the block.
+  arbiters, a path that had the least margin of the block.
 * lx_cred subtracts up to two grants per data slot and selects among three balances, on a path
   that had +339 ps.
 * lx_voq keeps a level of three bits per counter and runs ten bank operations per slot.
+
+10.1 Units at 64/4/12
+---------------------
+
+Each unit was synthesized and sized alone at 64/4/12 with the allowance of section 2, as
+``make synth-units`` does before its link. lx_ucm ran on the RTL of commit d4fb7f9 and the other
+units on that of commit 31a4a2b. The later RTL of lx_cred, lx_merge, lx_voq_bank, lx_xcfg and lx_ucm
+differs from it by names and comments only, and ``make equiv`` proves each of those units
+equivalent at 16/4/12 and 8/1/10. The figures are given in the table below beside those of the
+release (section 3.1). "Alone" is register to register in the unit's own sizing run.
+
+========  ========================  =====================  ===========================
+Unit      Cells, release / mode     Flops, release / mode  Slack alone (ps), release /
+                                                           mode
+========  ========================  =====================  ===========================
+lx_mcsel  415,938 / 930,741         12,235 / 23,892        +213.8 / +169.5
+lx_voq    379,644 / 683,143         68,051 / 111,763       +368.6 / +204.7
+lx_ucm    276,843 / 404,743         8,852 / 23,832         +3.6 / +13.1
+lx_ctx    300,822 / 317,841         47,919 / 50,735        +654.0 / +645.3
+lx_mcib   303,638 / 303,638         33,904 / 33,904        +269.9 / +269.9
+lx_crx    214,381 / 214,381         43,132 / 43,132        +656.0 / +656.0
+lx_merge  86,730 / not finished     5,499 / not finished   +314.8 / not finished
+lx_cred   44,956 / 59,222           5,475 / 8,171          +452.3 / +477.7
+lx_xcfg   38,160 / 64,736           4,625 / 8,730          +263.3 / +204.9
+lx_csr    16,067 / 16,357           2,392 / 2,395          +223.5 / +212.4
+lx_slot   6,635 / 6,711             905 / 905              +726.7 / +744.6
+========  ========================  =====================  ===========================
+
+Without lx_merge, the ten units grow from 1,997,084 to 3,001,513 cells. lx_mcsel more than doubles,
+because each output keeps a second-least rank and a second round-robin pick, and lx_voq gains the
+three-bit level of every counter and the fifth bank operation. lx_mcib and lx_crx come out cell for
+cell as in the release.
+
+The synthesis of lx_merge did not finish. Its technology mapping in ABC ran as one flat job for
+two hours (about 1 GB) and was then stopped, so that the layouts of section 10.3 could run, and an
+earlier start had been stopped after an hour in the same step. The whole top with the mode is
+therefore not linked at 64/4/12, and no path between units is timed at that size.
+
+lx_ucm needed three changes to meet the clock alone. The first sizing run missed by 203.9 ps, from
+the class of the M(m,0) grants through the accept arbiter into the enable of the M(m,0) grant
+record. Gathering the
+M(m,0) accepts by an OR under a strobe from flops, with the class kept once per group of outputs,
+left −91.4 ps. Taking the pick's valid bit off the enable of the match record left −21.6 ps, with
+the path still through the M(m,1) mask and the accept arbiter. Each output now registers the class
+of its grant one-hot beside the grant, so the accept rows read flops alone, and the unit meets the
+clock with +13.1 ps. Its worst path is again the release's, from a match valid copy through a
+grant iteration into a grant flop.
+
+10.2 Whole Top at 16/4/12
+-------------------------
+
+``make synth SYNTH_PORTS=16`` on commit cc012fc took 1,090 s and left no failing endpoint at the
+slow corner, with the worst setup slack at +156.1 ps from the start strobe of lx_slot to the
+reserved data slot of lx_merge. Its lx_ucm predates the last two changes of section 10.1.
+``make netlist-sim SYNTH_PORTS=16`` on that netlist passed the reset check and one test in each
+mode (Landler-XBS Crossbar Scheduler Test Plan, section 6). Neither was run again on the final
+lx_ucm.
