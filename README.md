@@ -70,7 +70,8 @@ Release 1.0 is the design of commit 735f1ec, on which its release runs were made
 mode was added after it, and every test of the release passes unchanged, cycle for cycle, in
 normal mode. Each figure names the make target that measured it and the commit of the RTL it ran
 on. Runs on the default build are at 64/4/12. Figures of earlier commits were not measured again.
-The synthesis and layout rows are those of the release design, without the mode (section 4).
+The synthesis and layout rows are those of the release design, without the mode, unless a row
+names the mode (section 4).
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
@@ -101,9 +102,10 @@ The synthesis and layout rows are those of the release design, without the mode 
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
 | CI on eight cores, within half an hour | 1,543 s (clean clone, empty HOME, beside a 64-port synthesis on one core) | `.ci/run` | a66a6cf |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
-| Gate netlist of the whole top at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | cc012fc |
-| Whole top at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +156.1 ps | `make synth SYNTH_PORTS=16` | cc012fc |
+| Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | cc012fc |
+| Whole top with the mode at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +156.1 ps | `make synth SYNTH_PORTS=16` | cc012fc |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
+| Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +13.1 ps (lx_ucm), 3,001,513 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, d4fb7f9 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement | worst setup slack +160.3 ps | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, final port budgets | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
 
@@ -135,10 +137,16 @@ them apart and do not fail on them.
 - The line cards of the harness are given their own fiber delays, so the way a line card learns
   them is not modelled. While it acknowledges a restart, a line card sends its first four
   announces in turn rather than one announce in every message.
-- Speedup-two mode is not yet synthesized at 64 ports or laid out at 16 ports, and
-  `make netlist-sim` has no speedup-mode test. The merge of a unicast-first slot is about 21 gate
-  levels by its designer's count (14 before), and lx_mcsel and lx_ucm gained logic in stages that
-  had little margin, so the mode's timing at 585.9375 MHz is unmeasured.
+- Speedup-two mode is synthesized at 64/4/12 only unit by unit. Every unit but lx_merge meets
+  585.9375 MHz alone, with the least margin in lx_ucm (+13.1 ps). The synthesis of lx_merge did not
+  finish (its mapping in ABC was stopped after two hours), so the whole top with the mode is not
+  linked at 64 ports and no path between units is timed at that size (implementation,
+  section 10.1).
+- The flat 16-port synthesis and its gate netlist checks with the mode ran on commit cc012fc,
+  before the last two timing changes of lx_ucm, and were not run again.
+- In speedup-two mode at S = 12 each matching gets two request-grant-accept iterations, four per
+  slot, as the mode's split sets. No test measures the match size lost to the second matching's
+  shorter run (row R25 of the design review).
 - In the speedup targets the normal-mode figures come from the reference model on the same
   arrivals, not from a second RTL run. The model matches the RTL on every cycle in normal mode in
   every test.
