@@ -658,3 +658,39 @@ reserved data slot of lx_merge. Its lx_ucm predates the last two changes of sect
 ``make netlist-sim SYNTH_PORTS=16`` on that netlist passed the reset check and one test in each
 mode (Landler-XBS Crossbar Scheduler Test Plan, section 6). Neither was run again on the final
 lx_ucm.
+
+10.3 Layout at 16/4/12
+----------------------
+
+The units with the mode were laid out by ``make pnr`` at 16/4/12 on commit f44dad4, whose RTL is
+that of commit a66a6cf, with the method and port budgets of section 6.1. Two runs went at a time on
+four cores each, and the results are given in the table below. The instances are the flow's count
+after routing, without fill cells, and run time is the sum of the flow's step logs.
+
+============  =========  ===========  ===============  =============  ========  =======  ======
+Unit          Instances  Core (um2)   Setup WC / BC    Hold WC / BC   Run time  Peak     Check
+                                      (ps)             (ps)                     memory
+============  =========  ===========  ===============  =============  ========  =======  ======
+lx_ucm        33,696     5,971        −42.1 / +629.8   +70.5 / +38.5  61 min    10.0 GB  fails
+lx_cred       17,891     3,740        +92.6 / +625.5   +73.7 / +34.7  23 min    5.8 GB   clean
+lx_xcfg       11,517     2,530        +2.6 / +654.7    +77.3 / +38.2  18 min    4.5 GB   clean
+lx_csr        8,877      1,715        +24.3 / +377.3   +76.4 / +39.4  13 min    3.6 GB   clean
+lx_voq_bank   7,150      2,484        +229.2 / +754.3  +79.3 / +37.7  11 min    3.4 GB   clean
+lx_slot       2,877      507          +492.6 / +875.9  +76.3 / +37.9  5 min     2.0 GB   clean
+lx_voq_hist   2,241      448          +124.5 / +426.2  +85.8 / +38.7  4 min     2.0 GB   clean
+============  =========  ===========  ===============  =============  ========  =======  ======
+
+lx_ucm misses setup at WC by 42.1 ps, with a total negative slack of 112.6 ps, on its first layout
+with the mode. Its worst path starts at the input ``voq_ucm_request_second`` with the input budget
+of section 6.1, passes the M(m,1) mask and a grant arbiter built of weak, heavily loaded cells
+(slews up to 239 ps) and ends in a grant flop. Every other check of ``scripts/pnr_check.py`` passes
+on it. No second layout of lx_ucm was made.
+
+lx_mcsel, lx_merge and lx_ctx have not been laid out with the mode. The run of lx_mcsel (42,835
+cells after synthesis at 16/4/12, against 23,091 in the release) was stopped during placement,
+because the flow's note on memory puts two units of that size beside each other over the
+machine's 23 GB. The sources of lx_mcib and lx_crx are those of the release, and their 64-port
+synthesis with the mode (section 10.1) comes out cell for cell as in the release. ``make equiv``
+cannot compare them with the release, because the configuration record and the grant record at
+their ports grew with the mode, so their layouts were not run again. lx_xcfg keeps +2.6 ps at WC,
+the least margin among the clean runs.
