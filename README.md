@@ -108,6 +108,7 @@ names the mode (section 4).
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +13.1 ps (lx_ucm), 3,001,513 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, d4fb7f9 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement | worst setup slack +160.3 ps | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, final port budgets | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
+| Layout with the mode at 16/4/12, unit by unit | lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_ucm misses setup at WC by 42.1 ps; lx_mcsel, lx_merge and lx_ctx not laid out | `make pnr` | f44dad4 |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
 Landler-XBS Crossbar Scheduler Test Plan, and every synthesis, layout and CI run in sections 3 to
@@ -142,6 +143,9 @@ them apart and do not fail on them.
   finish (its mapping in ABC was stopped after two hours), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
+- The layout of lx_ucm with the mode at 16/4/12 misses setup at WC by 42.1 ps (total 112.6 ps),
+  from the input `voq_ucm_request_second` through the M(m,1) mask into the grant flops. lx_mcsel,
+  lx_merge and lx_ctx are not laid out with the mode (implementation, section 10.3).
 - The flat 16-port synthesis and its gate netlist checks with the mode ran on commit cc012fc,
   before the last two timing changes of lx_ucm, and were not run again.
 - In speedup-two mode at S = 12 each matching gets two request-grant-accept iterations, four per
