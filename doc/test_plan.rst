@@ -1476,3 +1476,5 @@ matchings in speedup mode, in which 3,508 unicast grants and 832 multicast HOL c
 sub-slot 1. The output digests of the two tests were not compared with RTL runs. The 8-port
 netlist, which has no speedup mode, and any 64-port netlist were not checked at cc012fc.
 NETLIST_SPEEDUP_TEST and the choice of a speedup test from another set were not exercised.
+The two later timing changes of lx_ucm (commits afbaacc and d4fb7f9) have not been through
+``make synth`` or ``make netlist-sim``.
