@@ -56,7 +56,7 @@ module lx_voq_bank
 
   // Builds without the mode need only min(count, 2) for their requests.
   localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2;
-  localparam int unsigned LEVEL_W = SPEEDUP_AVAILABLE ? VOQ_LEVEL_W : $clog2(LEVEL_MAX + 1);
+  localparam int unsigned LEVEL_W = $clog2(LEVEL_MAX + 1);
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [VOQ_COUNT_W-1:0] count_t;
