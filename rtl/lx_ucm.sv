@@ -206,15 +206,19 @@ module lx_ucm
   // Requests of M(m,1)
   // ---------------------------------------------------------------------------
   // M(m,1) drops the VOQ that M(m,0) granted unless that VOQ holds two cells.
-  // The grant of M(m,0) is kept one-hot per input and its class one-hot once
-  // per group of outputs, so that the mask is one gate from flops of small
-  // fanout. The accepts of M(m,0) gather by an OR, which is safe because an
-  // input accepts at most once per matching.
+  // Each input keeps the output of a dropped VOQ one-hot and its class one-hot
+  // once per group of outputs, so that the mask is one gate from flops of
+  // small fanout. The second request is read at the M(m,0) accept instead of
+  // in the M(m,1) grants, which is the same value because lx_voq holds it from
+  // c1 to the slot end, and it keeps that input off the grant arbiters. The
+  // accepts of M(m,0) gather by an OR, which is safe because an input accepts
+  // at most once per matching.
   if (SPEEDUP_AVAILABLE) begin : g_second_request
     logic                                      subslot0_accept_q;
-    port_vec_t  [        PORTS-1:0]            subslot0_granted_q;
+    port_vec_t  [        PORTS-1:0]            subslot0_drop_q;
     class_vec_t [STROBE_COPIES-1:0][PORTS-1:0] subslot0_class_q;
     class_vec_t [        PORTS-1:0]            accept_class_onehot;
+    port_vec_t  [        PORTS-1:0]            grant_second;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -228,14 +232,24 @@ module lx_ucm
       assign accept_class_onehot[input_port] =
           {CLASSES{accept_pick_valid[input_port]}} & (CLASSES'(1) << accept_pick_class[input_port]);
 
+      // Second request of the VOQ that each output's grant stands for
+      always_comb begin
+        for (int output_port = 0; output_port < PORTS; output_port++) begin
+          grant_second[input_port][output_port] =
+              |(grant_class_q[input_port/STROBE_GROUP][output_port]
+                & voq_ucm_request_second[input_port][output_port]);
+        end
+      end
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          subslot0_granted_q[input_port] <= '0;
+          subslot0_drop_q[input_port] <= '0;
         end else if (clear_enable_q) begin
-          subslot0_granted_q[input_port] <= '0;
+          subslot0_drop_q[input_port] <= '0;
         end else if (subslot0_accept_q) begin
-          subslot0_granted_q[input_port] <= subslot0_granted_q[input_port]
-                                            | accept_pick_onehot[input_port];
+          subslot0_drop_q[input_port] <= subslot0_drop_q[input_port]
+                                         | (accept_pick_onehot[input_port]
+                                            & ~grant_second[input_port]);
         end
       end
 
@@ -257,9 +271,8 @@ module lx_ucm
         for (int output_port = 0; output_port < PORTS; output_port++) begin
           for (int cls = 0; cls < CLASSES; cls++) begin
             request_allowed[input_port][output_port][cls] =
-                !(subslot0_granted_q[input_port][output_port]
-                  && subslot0_class_q[output_port/STROBE_GROUP][input_port][cls]
-                  && !voq_ucm_request_second[input_port][output_port][cls]);
+                !(subslot0_drop_q[input_port][output_port]
+                  && subslot0_class_q[output_port/STROBE_GROUP][input_port][cls]);
           end
         end
       end
