@@ -805,12 +805,17 @@ below.
      - Directed edge tests of section 2.1, on the same scenarios as their 24_4_16 lines, which
        draw nothing from the seed. They joined the list after the last sweep and have not been
        swept.
+   * - ``speedup_second_cell_groups_16_4_12``, ``speedup_second_cell_groups_24_4_16``,
+       ``speedup_second_cell_arrivals_16_4_12``, ``speedup_second_cell_arrivals_24_4_16``
+     - Directed. Their cells are placed case by case, and nothing is drawn from the seed. They
+       joined the list after the last sweep and have not been swept.
    * - ``fibers_skew_cancelled_reset_24_4_16``
      - Its grant fibers of 7 to 39 cycles skew the ports by 32 cycles, beyond the launch offset
        range of 2·S (24 cycles at S = 12). The harness stops it at cycle 0 at 16_4_12.
 
-The 8_1_10 lines of the edge tests and ``speedup_directed_64_4_12`` run the same scenarios and
-draw nothing from the seed either. They are not in the exclude list, so the sweep still runs them.
+The 8_1_10 lines of the edge tests, ``speedup_directed_64_4_12`` and the 64_4_12 lines of
+``speedup_second_cell_*`` run the same scenarios and draw nothing from the seed either. They are
+not in the exclude list, so the sweep still runs them.
 
 The last sweep ran on the RTL and harness of commit 6ff2771 with seeds 1001 to 1020, which no list
 had used before, in two batches of ten. The machine was shared with layouts, and three runs went
@@ -920,6 +925,11 @@ Test                                           What it checks
 ``speedup_port_enables_24_4_16``               Port enables and pause in both sub-slots
 ``speedup_fibers_skew_cancelled_16_4_12``      Fiber skew cancelled, with slews
 ``voq_clamp_cycle_speedup_16_4_12``            VOQ_CLAMP on its cycle for operations 1 to 4
+``speedup_second_cell_groups_*``               VOQs of one or two cells in several classes and at contended outputs,
+                                               the M(m,1) request of each VOQ after M(m,0) took one of its cells,
+                                               a second-iteration accept of M(m,0) included
+``speedup_second_cell_arrivals_*``             Counts that go from two to one and back to two in consecutive slots
+                                               on uncontended VOQs, each grant against the rule of section 20.4
 ``speedup_target_*_short``                     The targets of section 2.4 on 3,000 slots
 ``speedup_target_*`` (long)                    The targets of section 2.4 on 20,000 slots
 =============================================  ==================================================================

@@ -5568,6 +5568,437 @@ bool speedup_directed(Bench& bench, const Args& args) {
   return check_healed(bench);
 }
 
+// ---- Second requests of speedup mode ---------------------------------------------------------------
+
+namespace {
+
+// Cells placed in one VOQ
+struct VoqCells {
+  int input;
+  int output;
+  int cls;
+  int cells;
+};
+
+// One unicast grant, by matching offset, sub-slot and output. An input of -1 stands for any input
+// of the group that holds cells of that class for the output.
+struct ExpectedGrant {
+  int matching;
+  int subslot;
+  int output;
+  int input;
+  int cls;
+};
+
+struct SeenGrant {
+  int input;
+  int cls;
+};
+
+using GrantKey = std::array<int, 3>;  // matching offset, sub-slot, output
+
+bool pair_of(const GrantMessage& message, int subslot, int& output, int& cls) {
+  if (subslot == 0 && message.uc_valid) {
+    output = message.uc_port;
+    cls    = message.uc_class;
+    return true;
+  }
+  if (subslot == 1 && message.uc_second_valid) {
+    output = message.uc_second_port;
+    cls    = message.uc_second_class;
+    return true;
+  }
+  return false;
+}
+
+// Credits of several outputs pinned as hold_credit does for one
+bool hold_credits(Bench& bench, const std::vector<int>& outputs) {
+  for (int output : outputs) bench.cards[output].faults.zero_credit_until = INT64_MAX;
+  if (!bench.run_slots(12)) return false;
+  for (int output : outputs) {
+    bench.cards[output].faults.zero_credit_until = 0;
+    bench.cards[output].faults.credit_lag        = 40;
+  }
+  return bench.run_slots(4);
+}
+
+// One report to each output, all of them first seen by the returned matching
+int64_t give_credits(Bench& bench, const std::vector<int>& outputs, int credit, int delay) {
+  int64_t first = -1;
+  for (int output : outputs) {
+    const int64_t seen = give_credit(bench, output, credit, delay);
+    if (first >= 0 && seen != first) {
+      bench.context.fail(strf("output %d takes its credit in M(%lld), output %d in M(%lld)", outputs.front(),
+                              static_cast<long long>(first), output, static_cast<long long>(seen)));
+      return -1;
+    }
+    first = seen;
+  }
+  return first;
+}
+
+bool wait_drained(Bench& bench) {
+  return bench.run_until(
+      [&] {
+        for (const LineCard& card : bench.cards) {
+          if (!card.empty()) return false;
+        }
+        return bench.fabric.idle();
+      },
+      200 * (bench.params.slot_cycles + 1), "the directed cells to drain");
+}
+
+std::string key_text(const GrantKey& key) {
+  return strf("M(f + %d) sub-slot %d output %d", key[0], key[1], key[2]);
+}
+
+// Unicast grants of 'inputs' in M(first) to M(first + matchings - 1) against the expected ones
+bool check_grants(Bench& bench, GrantLog& log, const std::vector<int>& inputs, int64_t first, int matchings,
+                  const std::vector<ExpectedGrant>& expected, const std::vector<VoqCells>& cells,
+                  const std::string& what) {
+  std::map<GrantKey, SeenGrant> seen;
+  for (int input : inputs) {
+    for (int matching = 0; matching < matchings; ++matching) {
+      const GrantMessage* message = log.find(input, first + matching);
+      if (message == nullptr) {
+        bench.context.fail(strf("%s: input %d has no grant message of %s", what.c_str(), input,
+                                matching_name(first + matching).c_str()));
+        return false;
+      }
+      for (int subslot = 0; subslot < 2; ++subslot) {
+        int output = -1, cls = -1;
+        if (pair_of(*message, subslot, output, cls)) seen[{matching, subslot, output}] = {input, cls};
+      }
+    }
+  }
+
+  std::string errors;
+  std::set<GrantKey> wanted;
+  for (const ExpectedGrant& grant : expected) {
+    const GrantKey key = {grant.matching, grant.subslot, grant.output};
+    wanted.insert(key);
+    auto found = seen.find(key);
+    if (found == seen.end()) {
+      errors += strf("; %s: no grant, expected class %d", key_text(key).c_str(), grant.cls);
+    } else if (found->second.cls != grant.cls || (grant.input >= 0 && found->second.input != grant.input)) {
+      errors += strf("; %s: input %d class %d, expected ", key_text(key).c_str(), found->second.input,
+                     found->second.cls);
+      errors += grant.input >= 0 ? strf("input %d class %d", grant.input, grant.cls) : strf("class %d", grant.cls);
+    }
+  }
+  for (const auto& entry : seen) {
+    if (!wanted.count(entry.first)) {
+      errors += strf("; %s: input %d class %d, expected none", key_text(entry.first).c_str(), entry.second.input,
+                     entry.second.cls);
+    }
+  }
+  for (const VoqCells& voq : cells) {
+    int granted = 0;
+    for (const auto& entry : seen) {
+      granted += entry.first[2] == voq.output && entry.second.input == voq.input && entry.second.cls == voq.cls;
+    }
+    if (granted != voq.cells) {
+      errors += strf("; VOQ %d->%d class %d granted %d times, holding %d cells", voq.input, voq.output, voq.cls,
+                     granted, voq.cells);
+    }
+  }
+  printf("figure %-24s %s to %s, %zu grants\n", what.c_str(), matching_name(first).c_str(),
+         matching_name(first + matchings - 1).c_str(), seen.size());
+  if (!errors.empty()) {
+    bench.context.fail(what + errors);
+    return false;
+  }
+  return true;
+}
+
+std::vector<int> shifted_ports(const std::set<int>& ports, int shift, int count) {
+  std::vector<int> result;
+  for (int port : ports) result.push_back((port + shift) % count);
+  return result;
+}
+
+}  // namespace
+
+// Groups of VOQs holding one or two cells each, released together by a credit of 6 to every
+// output of the groups, so every output is eligible in both sub-slots of M(f) to M(f + 2). The
+// grants follow from the counts and strict class priority alone, except where the grant pointers
+// choose among inputs of one class, and there only the class and the cells granted per VOQ are
+// checked.
+//   classes    output 5: input 0 with one class-3 and one class-0 cell, input 1 with one class-2
+//              cell, input 2 with two class-1 cells. M(f) grants input 0 class 3 and then input 1
+//              class 2, M(f + 1) input 2 in both sub-slots, M(f + 2) input 0 class 0.
+//   outputs    input 3 with one class-3 cell for output 6 and two class-1 cells for output 7.
+//              M(f) grants output 6 and then output 7, M(f + 1) output 7 once.
+//   twice      input 4 with two class-3 cells for output 8 and one class-0 cell for output 9, input 5
+//              with one class-1 cell for output 9. M(f) grants 4 -> 8 in both sub-slots and 5 -> 9,
+//              and M(f + 1) grants 4 -> 9.
+//   single     output 10: inputs 6, 7 and 8 with one class-2 cell each. M(f) grants two of them, and
+//              M(f + 1) the third one.
+//   mixed      output 11: input 9 with two class-1 cells, input 10 with one, input 11 with one
+//              class-0 cell. M(f) grants class 1 twice, M(f + 1) the last class-1 cell and then input
+//              11.
+//   lower      input 12 with one class-2 and one class-1 cell for output 12, granted in that order.
+//   under      input 13 with one class-3 and two class-0 cells for output 13: class 3 and class 0 in
+//              M(f), class 0 in M(f + 1).
+//   late       input 14 with two class-3 cells for output 14 and one class-2 cell for output 15,
+//              input 15 with one class-0 cell for output 15. Output 15 grants input 14 first, which
+//              accepts output 14, so M(f) matches 15 -> 15 in its second iteration. That cell is
+//              the last of its VOQ, so output 15 stays unmatched in sub-slot 1, and M(f + 1) grants
+//              14 -> 15.
+// Each value of --shifts is one round with every port of the groups moved up by that value.
+bool speedup_second_cell_groups(Bench& bench, const Args& args) {
+  const int ports  = bench.params.ports;
+  Setup setup      = setup_from(args);
+  setup.speedup    = true;
+  setup.mode_write = true;
+  if (!bench.speedup_available()) {
+    bench.context.fail("the second-cell groups need a build with SLOT_CYCLES of 12 or more");
+    return false;
+  }
+  if (ports < 16 || bench.params.classes < 4) {
+    bench.context.fail("the second-cell groups need 16 ports and 4 classes");
+    return false;
+  }
+  if (!bench.bring_up(setup)) return false;
+  const int delay = std::max(1, setup.cfg_delay);
+  GrantLog log(bench, {});
+  for (int port = 0; port < ports; ++port) log.watch(port);
+
+  const std::vector<VoqCells> cells = {
+      {0, 5, 3, 1},   {0, 5, 0, 1},   {1, 5, 2, 1},   {2, 5, 1, 2},                   // classes
+      {3, 6, 3, 1},   {3, 7, 1, 2},                                                   // outputs
+      {4, 8, 3, 2},   {4, 9, 0, 1},   {5, 9, 1, 1},                                   // twice
+      {6, 10, 2, 1},  {7, 10, 2, 1},  {8, 10, 2, 1},                                  // single
+      {9, 11, 1, 2},  {10, 11, 1, 1}, {11, 11, 0, 1},                                 // mixed
+      {12, 12, 2, 1}, {12, 12, 1, 1},                                                 // lower
+      {13, 13, 3, 1}, {13, 13, 0, 2},                                                 // under
+      {14, 14, 3, 2}, {14, 15, 2, 1}, {15, 15, 0, 1},                                 // late
+  };
+  const std::vector<ExpectedGrant> expected = {
+      {0, 0, 5, 0, 3},    {0, 1, 5, 1, 2},    {1, 0, 5, 2, 1},   {1, 1, 5, 2, 1},   {2, 0, 5, 0, 0},
+      {0, 0, 6, 3, 3},    {0, 1, 7, 3, 1},    {1, 0, 7, 3, 1},
+      {0, 0, 8, 4, 3},    {0, 1, 8, 4, 3},    {0, 0, 9, 5, 1},   {1, 0, 9, 4, 0},
+      {0, 0, 10, -1, 2},  {0, 1, 10, -1, 2},  {1, 0, 10, -1, 2},
+      {0, 0, 11, -1, 1},  {0, 1, 11, -1, 1},  {1, 0, 11, -1, 1}, {1, 1, 11, 11, 0},
+      {0, 0, 12, 12, 2},  {0, 1, 12, 12, 1},
+      {0, 0, 13, 13, 3},  {0, 1, 13, 13, 0},  {1, 0, 13, 13, 0},
+      {0, 0, 14, 14, 3},  {0, 1, 14, 14, 3},  {0, 0, 15, 15, 0}, {1, 0, 15, 14, 2},
+  };
+  std::set<int> inputs, outputs;
+  for (const VoqCells& voq : cells) {
+    inputs.insert(voq.input);
+    outputs.insert(voq.output);
+  }
+
+  int rounds = 0;
+  for (int shift : list_argument(args, "shifts", "0,7,3,12")) {
+    if (!wait_drained(bench)) return false;
+    auto shifted = [&](int port) { return (port + shift) % ports; };
+    const std::vector<int> held = shifted_ports(outputs, shift, ports);
+    if (!hold_credits(bench, held)) return false;
+
+    std::vector<VoqCells> placed;
+    for (const VoqCells& voq : cells) {
+      placed.push_back({shifted(voq.input), shifted(voq.output), voq.cls, voq.cells});
+      LineCard& card = bench.cards[shifted(voq.input)];
+      for (int cell = 0; cell < voq.cells; ++cell) card.add_unicast(shifted(voq.output), voq.cls);
+    }
+    std::vector<ExpectedGrant> wanted;
+    for (const ExpectedGrant& grant : expected) {
+      const int input = grant.input < 0 ? -1 : shifted(grant.input);
+      wanted.push_back({grant.matching, grant.subslot, shifted(grant.output), input, grant.cls});
+    }
+    if (!bench.run_slots(8)) return false;
+
+    const int64_t first = give_credits(bench, held, 6, delay);
+    if (first < 0) return false;
+    const std::vector<int> watched = shifted_ports(inputs, shift, ports);
+    for (int input : watched) {
+      if (!log.wait(input, first + 2, strf("the grant message of %s", matching_name(first + 2).c_str()))) {
+        return false;
+      }
+    }
+    for (int input : watched) {
+      const GrantMessage& before = logged(log, input, first - 1);
+      if (before.uc_valid || before.uc_second_valid) {
+        bench.context.fail(strf("shift %d: input %d is granted in %s, before its outputs have credit", shift, input,
+                                matching_name(first - 1).c_str()));
+        return false;
+      }
+    }
+    if (!check_grants(bench, log, watched, first, 3, wanted, placed, strf("second_cell_groups_shift_%d", shift))) {
+      return false;
+    }
+    for (int output : held) release_credit(bench, output);
+    ++rounds;
+  }
+  bench.print_figures();
+  printf("figure second_cell_rounds     %d\n", rounds);
+  if (!finish(bench, args, kCleanEvents & ~bit(lx::kCreditDrop))) return false;
+  return check_healed(bench);
+}
+
+// Arrivals into VOQs that one input sends to one output alone, so no pointer decides a grant.
+// Every output of the script gets a credit of 40 first, which keeps it eligible in both sub-slots.
+// The script gives the cells of each request message from message t0 on, per VOQ, so that counts
+// go from two to one and back to two in consecutive matchings, three cells give two grants and
+// then one, and a class of one cell sits above a lower class that must take sub-slot 1. The cells
+// of message t are first counted by M(t + 2). The expected grants follow section 20.4: n is the
+// count less the grants of the previous matching, sub-slot 0 grants the highest class with n of at
+// least 1 and sub-slot 1 the highest class with n - g of at least 1. Each value of --shifts is one
+// round with the ports moved up by that value.
+bool speedup_second_cell_arrivals(Bench& bench, const Args& args) {
+  const int ports   = bench.params.ports;
+  const int classes = bench.params.classes;
+  Setup setup       = setup_from(args);
+  setup.speedup     = true;
+  setup.mode_write  = true;
+  if (!bench.speedup_available()) {
+    bench.context.fail("the second-cell arrivals need a build with SLOT_CYCLES of 12 or more");
+    return false;
+  }
+  if (ports < 10 || classes < 4) {
+    bench.context.fail("the second-cell arrivals need 10 ports and 4 classes");
+    return false;
+  }
+  if (!bench.bring_up(setup)) return false;
+  const int delay = std::max(1, setup.cfg_delay);
+  GrantLog log(bench, {});
+  for (int port = 0; port < ports; ++port) log.watch(port);
+
+  // Cells per request message of one VOQ
+  struct Script {
+    int input;
+    int output;
+    int cls;
+    std::vector<int> cells;
+  };
+  const std::vector<Script> scripts = {
+      {0, 5, 2, {2, 1, 2, 0, 3, 0, 1, 0}},
+      {1, 6, 3, {1, 0, 1, 2, 0, 1, 0, 0}},
+      {1, 6, 1, {1, 2, 0, 1, 0, 0, 2, 0}},
+      {2, 7, 2, {2, 1, 0, 0, 2, 1, 0, 0}},
+      {2, 7, 0, {1, 1, 1, 1, 1, 0, 0, 0}},
+      {3, 8, 3, {1, 1, 1, 1, 0, 0, 1, 0}},
+      {3, 8, 2, {2, 0, 2, 0, 1, 1, 0, 0}},
+      {4, 9, 1, {3, 0, 0, 1, 0, 2, 0, 0}},
+      {4, 9, 0, {0, 2, 1, 0, 1, 0, 0, 0}},
+  };
+
+  const int messages  = 8;
+  const int matchings = messages + 8;
+
+  // Expected grants, from the counts alone
+  std::vector<ExpectedGrant> expected;
+  std::vector<VoqCells> totals;
+  std::map<std::pair<int, int>, std::vector<const Script*>> pairs;
+  std::set<int> inputs, outputs;
+  for (const Script& script : scripts) {
+    pairs[{script.input, script.output}].push_back(&script);
+    inputs.insert(script.input);
+    outputs.insert(script.output);
+    int sum = 0;
+    for (int cells : script.cells) sum += cells;
+    totals.push_back({script.input, script.output, script.cls, sum});
+  }
+  for (const auto& pair : pairs) {
+    std::vector<int> count(classes, 0), granted(classes, 0);
+    for (int matching = 0; matching < matchings; ++matching) {
+      for (const Script* script : pair.second) {
+        count[script->cls] += matching < messages ? script->cells[matching] : 0;
+      }
+      for (int level = 0; level < classes; ++level) {
+        count[level] -= granted[level];
+        granted[level] = 0;
+      }
+      for (int subslot = 0; subslot < 2; ++subslot) {
+        for (int level = classes - 1; level >= 0; --level) {
+          if (count[level] - granted[level] < 1) continue;
+          ++granted[level];
+          expected.push_back({matching, subslot, pair.first.second, pair.first.first, level});
+          break;
+        }
+      }
+    }
+    for (int level = 0; level < classes; ++level) {
+      if (count[level] != granted[level]) {
+        bench.context.fail(strf("the script of VOQ %d->%d class %d does not drain in %d matchings", pair.first.first,
+                                pair.first.second, level, matchings));
+        return false;
+      }
+    }
+  }
+
+  int rounds = 0;
+  for (int shift : list_argument(args, "shifts", "0,5,11")) {
+    if (!wait_drained(bench)) return false;
+    auto shifted = [&](int port) { return (port + shift) % ports; };
+    const std::vector<int> held = shifted_ports(outputs, shift, ports);
+    if (!hold_credits(bench, held)) return false;
+    const int64_t credited = give_credits(bench, held, 40, delay);
+    if (credited < 0 || !bench.run_slots(6)) return false;
+
+    // Cells of message t0 + k placed right after message t0 + k - 1 is sent
+    const int anchor = shifted(scripts.front().input);
+    auto sent_next   = [&] {
+      const int64_t sent = bench.cards[anchor].current_slot();
+      return bench.run_until([&] { return bench.cards[anchor].current_slot() != sent; },
+                             4 * (bench.params.slot_cycles + 1), "the next request message");
+    };
+    if (!sent_next()) return false;
+    const int64_t t0 = bench.cards[anchor].current_slot() + 1;
+    if (credited > t0 + 2) {
+      bench.context.fail(strf("shift %d: the credit reaches M(%lld), after the first scripted matching", shift,
+                              static_cast<long long>(credited)));
+      return false;
+    }
+    for (int message = 0; message < messages; ++message) {
+      for (const Script& script : scripts) {
+        LineCard& card = bench.cards[shifted(script.input)];
+        if (card.current_slot() != t0 + message - 1) {
+          bench.context.fail(strf("line card %d has sent message %lld, line card %d message %lld",
+                                  shifted(script.input), static_cast<long long>(card.current_slot()), anchor,
+                                  static_cast<long long>(t0 + message - 1)));
+          return false;
+        }
+        for (int cell = 0; cell < script.cells[message]; ++cell) card.add_unicast(shifted(script.output), script.cls);
+      }
+      if (!sent_next()) return false;
+    }
+
+    std::vector<VoqCells> placed;
+    for (const VoqCells& voq : totals) placed.push_back({shifted(voq.input), shifted(voq.output), voq.cls, voq.cells});
+    std::vector<ExpectedGrant> wanted;
+    for (const ExpectedGrant& grant : expected) {
+      wanted.push_back({grant.matching, grant.subslot, shifted(grant.output), shifted(grant.input), grant.cls});
+    }
+    const int64_t first            = t0 + 2;
+    const std::vector<int> watched = shifted_ports(inputs, shift, ports);
+    for (int input : watched) {
+      if (!log.wait(input, first + matchings - 1,
+                    strf("the grant message of %s", matching_name(first + matchings - 1).c_str()))) {
+        return false;
+      }
+      const GrantMessage& before = logged(log, input, first - 1);
+      if (before.uc_valid || before.uc_second_valid) {
+        bench.context.fail(strf("shift %d: input %d is granted in %s, before its first cell is counted", shift, input,
+                                matching_name(first - 1).c_str()));
+        return false;
+      }
+    }
+    if (!check_grants(bench, log, watched, first, matchings, wanted, placed,
+                      strf("second_cell_arrivals_shift_%d", shift))) {
+      return false;
+    }
+    for (int output : held) release_credit(bench, output);
+    ++rounds;
+  }
+  bench.print_figures();
+  printf("figure second_cell_rounds     %d\n", rounds);
+  if (!finish(bench, args, kCleanEvents & ~bit(lx::kCreditDrop))) return false;
+  return check_healed(bench);
+}
+
 // ---- Speedup targets ------------------------------------------------------------------------------
 
 namespace {
@@ -5786,6 +6217,8 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
       {"speedup_mode_writes", {speedup_mode_writes, options(kSetup | kTraffic | kDrain, {"rounds", "slots"})}},
       {"speedup_mode_reset", {speedup_mode_reset, options(kSetup | kTraffic | kDrain, {"rounds", "slots"})}},
       {"speedup_directed", {speedup_directed, options(kSetup | kDrain, {"cases", "spacing"})}},
+      {"speedup_second_cell_groups", {speedup_second_cell_groups, options(kSetup | kDrain, {"shifts"})}},
+      {"speedup_second_cell_arrivals", {speedup_second_cell_arrivals, options(kSetup | kDrain, {"shifts"})}},
       {"speedup_target", {speedup_target, options(kSetup | kDrain, {
                 "backlog-bound", "load", "max-ratio", "min-accept", "own-share", "pattern", "seed", "slots", "study",
                 "warmup"})}},
