@@ -74,6 +74,13 @@ void traffic_from(Bench& bench, const Args& args) {
   traffic.active       = true;
 }
 
+// Bring-up, then traffic for some slots before the first step of a test
+bool start_traffic(Bench& bench, const Args& args, const Setup& setup, int64_t hold_slots) {
+  if (!bench.bring_up(setup)) return false;
+  traffic_from(bench, args);
+  return bench.run_slots(hold_slots);
+}
+
 int64_t drain_limit(const Bench& bench, const Args& args) {
   const int64_t rotation = int64_t(bench.params.ports) * bench.params.classes;
   return args.integer("drain-slots", 2000 + 2 * rotation);
@@ -557,9 +564,7 @@ bool resync(Bench& bench, const Args& args) {
   const int drift_period = static_cast<int>(args.integer("drift-period", 16));
   if (!args.has("sync-loss")) setup.sync_loss = std::min(255, 2 * std::max(period, drift_period) + 4);
   const int64_t hold    = args.integer("hold-slots", 120);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   // Late and early phase steps
   size_t segment = bench.pulse_boundaries.size();
@@ -697,9 +702,7 @@ bool lane_phase(Bench& bench, const Args& args) {
   // The lane keeps its own slot clock, so slews move its messages against the boundaries.
   bench.cards[port].phase = static_cast<int>(args.integer("lane-phase", bench.params.slot_cycles - 3));
   bench.cards[port].follow_timing = false;
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   // Slews in both directions move the lane's messages across the cut-off
   for (int step : list_argument(args, "steps", "-3,3")) {
@@ -727,9 +730,7 @@ bool registers(Bench& bench, const Args& args) {
   const int slot_cycles = bench.params.slot_cycles;
   const int64_t hold    = args.integer("hold-slots", 60);
   Setup setup           = setup_from(args);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   auto set_offsets = [&](const std::function<int(int)>& value) {
     for (int port = 0; port < ports; ++port) bench.write(uint16_t(kRegOffsetBase + 4 * port), value(port));
@@ -779,6 +780,36 @@ bool registers(Bench& bench, const Args& args) {
 
   bench.print_figures();
   return finish(bench, args, kCleanEvents);
+}
+
+// ---- Slews under test ----------------------------------------------------------------------
+
+// TOLERANCE 0 and CONFIRM 1 unless the options set them, so that a phase step slews after one pulse
+Setup slew_setup_from(const Args& args, bool slew, int loss = 32) {
+  Setup setup = setup_from(args);
+  if (slew) {
+    setup.sync_tolerance = static_cast<int>(args.integer("sync-tolerance", 0));
+    setup.sync_confirm   = static_cast<int>(args.integer("sync-confirm", 1));
+    setup.sync_loss      = static_cast<int>(args.integer("sync-loss", loss));
+  }
+  return setup;
+}
+
+// Largest phase step in cycles
+int max_phase_step(int slot_cycles) { return std::max(1, (slot_cycles - 1) / 2 - 1); }
+
+// Pulses from one phase step to the next, enough for the slew of the step before to end
+int phase_step_pulses(int slot_cycles) { return 12 + max_phase_step(slot_cycles); }
+
+// Phase steps late and early in turn, growing to max_step and back to 1
+void step_phase_in_turn(Bench& bench, int step_pulses) {
+  const int max_step = max_phase_step(bench.params.slot_cycles);
+  bench.on_sync_seen = [&bench, max_step, step_pulses, pulses = int64_t(0), step_index = 0](int64_t) mutable {
+    if (++pulses % step_pulses != 0) return;
+    const int magnitude = 1 + (step_index / 2) % max_step;
+    bench.timing.step_phase(step_index % 2 == 0 ? magnitude : -magnitude);
+    ++step_index;
+  };
 }
 
 // ---- Commits at every cycle of the slot -----------------------------------------------------
@@ -1034,12 +1065,7 @@ bool commit_positions(Bench& bench, const Args& args) {
   const bool slew           = args.integer("slew", 0) != 0;
   const int rounds          = static_cast<int>(args.integer("rounds", 1));
   const int64_t max_commits = args.integer("max-commits", 4000);
-  Setup setup               = setup_from(args);
-  if (slew) {
-    setup.sync_tolerance = static_cast<int>(args.integer("sync-tolerance", 0));
-    setup.sync_confirm   = static_cast<int>(args.integer("sync-confirm", 1));
-    setup.sync_loss      = static_cast<int>(args.integer("sync-loss", 32));
-  }
+  const Setup setup         = slew_setup_from(args, slew);
   std::vector<std::string> changes;
   std::stringstream chosen_changes(args.text("changes", ""));
   for (std::string name; std::getline(chosen_changes, name, ',');) {
@@ -1054,25 +1080,13 @@ bool commit_positions(Bench& bench, const Args& args) {
       if (name != "sync_ctrl" || slew) changes.push_back(name);
     }
   }
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(args.integer("hold-slots", 30))) return false;
+  if (!start_traffic(bench, args, setup, args.integer("hold-slots", 30))) return false;
 
   std::deque<Expected> checks;
 
-  // Phase steps of 1 to max_step cycles, late and early in turn, each after the slew before it
-  const int max_step    = std::max(1, (slot_cycles - 1) / 2 - 1);
-  const int step_pulses = static_cast<int>(args.integer("step-pulses", 12 + max_step));
-  int64_t pulses        = 0;
-  int step_index        = 0;
-  if (slew) {
-    bench.on_sync_seen = [&](int64_t) {
-      if (++pulses % step_pulses != 0) return;
-      const int magnitude = 1 + (step_index / 2) % max_step;
-      bench.timing.step_phase(step_index % 2 == 0 ? magnitude : -magnitude);
-      ++step_index;
-    };
-  }
+  // Phase steps, each after the slew before it
+  const int step_pulses = static_cast<int>(args.integer("step-pulses", phase_step_pulses(slot_cycles)));
+  if (slew) step_phase_in_turn(bench, step_pulses);
 
   // Slot lengths as they start
   std::array<uint64_t, 3> slots_of_length{};
@@ -1276,9 +1290,7 @@ bool start_near_sync(Bench& bench, const Args& args) {
   const std::vector<int> commit_offsets = list_argument(args, "commit-offsets", "-3,-2,-1,0,1");
   const std::string all_cycles = strf("0,1,%d,%d", slot_cycles / 2, slot_cycles - 1);
   const std::vector<int> pulse_cycles = list_argument(args, "pulse-cycles", all_cycles);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(args.integer("slots", 40))) return false;
+  if (!start_traffic(bench, args, setup, args.integer("slots", 40))) return false;
 
   std::deque<Expected> checks;
   bench.on_record = [&](const lx::MatchRecord& record) { check_record(bench, checks, record); };
@@ -1875,9 +1887,7 @@ bool irq_each_event(Bench& bench, const Args& args) {
   const int classes = bench.params.classes;
   const int64_t hold = args.integer("hold-slots", 40);
   Setup setup        = setup_from(args);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   struct Fault {
     int event;
@@ -2071,9 +2081,7 @@ bool reset_stale_restart_ack(Bench& bench, const Args& args) {
     return false;
   }
   bench.set_grant_delay(fiber);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(100)) return false;
+  if (!start_traffic(bench, args, setup, 100)) return false;
   if (!bench.drain(drain_limit(bench, args))) return false;
 
   // Reset 1, with a write in the first cycle after the clear. The port holds one cell and stays
@@ -2507,28 +2515,10 @@ bool commit_pairs(Bench& bench, const Args& args) {
   const int slot_cycles = bench.params.slot_cycles;
   const bool slew       = args.integer("slew", 0) != 0;
   const int rounds      = static_cast<int>(args.integer("rounds", 2));
-  Setup setup           = setup_from(args);
-  if (slew) {
-    setup.sync_tolerance = 0;
-    setup.sync_confirm   = 1;
-    setup.sync_loss      = 32;
-  }
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(args.integer("hold-slots", 30))) return false;
+  const Setup setup     = slew_setup_from(args, slew);
+  if (!start_traffic(bench, args, setup, args.integer("hold-slots", 30))) return false;
 
-  // Phase steps late and early in turn, as in the commit tests
-  const int max_step = std::max(1, (slot_cycles - 1) / 2 - 1);
-  int64_t pulses     = 0;
-  int step_index     = 0;
-  if (slew) {
-    bench.on_sync_seen = [&](int64_t) {
-      if (++pulses % (12 + max_step) != 0) return;
-      const int magnitude = 1 + (step_index / 2) % max_step;
-      bench.timing.step_phase(step_index % 2 == 0 ? magnitude : -magnitude);
-      ++step_index;
-    };
-  }
+  if (slew) step_phase_in_turn(bench, phase_step_pulses(slot_cycles));
   std::deque<Expected> checks;
   bench.on_record = [&](const lx::MatchRecord& record) { check_record(bench, checks, record); };
 
@@ -2943,9 +2933,7 @@ bool commit_zero(Bench& bench, const Args& args) {
   const int output   = static_cast<int>(args.integer("disable-output", 3)) % ports;
   const int64_t hold = args.integer("hold-slots", 40);
   Setup setup        = setup_from(args);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   int64_t granted = 0;
   bench.on_record = [&](const lx::MatchRecord& record) {
@@ -3006,9 +2994,7 @@ bool counter_clear_edge(Bench& bench, const Args& args) {
   LineCard& card     = bench.cards[port];
   PcsLink& link      = bench.links[port];
   Setup setup        = setup_from(args);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   int followed = 0;
   int cleared  = 0;
@@ -3179,9 +3165,7 @@ bool delay_alternate(Bench& bench, const Args& args) {
   const int64_t hold            = args.integer("hold-slots", 300);
   const std::vector<int> delays = list_argument(args, "delays", "1,7");
   Setup setup                   = setup_from(args);
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   int64_t unowned = 0;
   bench.on_record = [&](const lx::MatchRecord& record) {
@@ -3592,15 +3576,8 @@ bool lead_changes(Bench& bench, const Args& args) {
     bench.context.fail("--steps takes delay:lead pairs separated by commas");
     return false;
   }
-  Setup setup = setup_from(args);
-  if (slew) {
-    setup.sync_tolerance = 0;
-    setup.sync_confirm   = 1;
-    setup.sync_loss      = 32;
-  }
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(hold)) return false;
+  const Setup setup = slew_setup_from(args, slew);
+  if (!start_traffic(bench, args, setup, hold)) return false;
 
   // With --start-slot N the first step is written at the start of slot N - 1, so that it takes
   // effect at b(N), b(65536) being the boundary at which the slot number wraps to 0
@@ -3780,6 +3757,15 @@ bool check_rise_words(Bench& bench, uint32_t x0, int old_lead, int new_lead) {
   return true;
 }
 
+// Bring-up with INT_ENABLE set, then traffic for some slots with the rises watched
+bool start_watching_rises(Bench& bench, const Args& args, const Setup& setup, uint32_t irq_events,
+                          int64_t hold_slots, RiseTrack& track, std::map<uint32_t, RecordView>* views = nullptr) {
+  if (!bench.bring_up(setup) || !bench.write(kRegIntEnable, irq_events)) return false;
+  traffic_from(bench, args);
+  watch_rises(bench, track, views);
+  return bench.run_slots(hold_slots);
+}
+
 bool run_to_boundary(Bench& bench, uint32_t slot, const std::string& what) {
   return bench.run_until([&] { return bench.model.slot() == (slot & 0xFFFFu) && bench.model.cycle_in_slot() == 0; },
                          24 * (bench.params.slot_cycles + 1), what);
@@ -3820,11 +3806,8 @@ bool lead_reset(Bench& bench, const Args& args) {
     bench.context.fail("--rise must act above --lead");
     return false;
   }
-  if (!bench.bring_up(setup) || !bench.write(kRegIntEnable, kLaunchLateBit)) return false;
-  traffic_from(bench, args);
   RiseTrack track;
-  watch_rises(bench, track);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_watching_rises(bench, args, setup, kLaunchLateBit, hold, track)) return false;
 
   const std::vector<int> offset_ports = {0, 1, ports / 2, ports - 1};
   for (const std::string& point : points) {
@@ -3974,12 +3957,9 @@ bool lead_with_changes(Bench& bench, const Args& args) {
   const std::vector<int> offset_ports = {0, 1, ports / 2, ports - 1};
   const uint64_t disabled = (1ull << 1) | (1ull << (ports - 2));
 
-  if (!bench.bring_up(setup) || !bench.write(kRegIntEnable, kLaunchLateBit)) return false;
-  traffic_from(bench, args);
   RiseTrack track;
   std::map<uint32_t, RecordView> views;
-  watch_rises(bench, track, &views);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_watching_rises(bench, args, setup, kLaunchLateBit, hold, track, &views)) return false;
 
   uint32_t marker = effective_j(setup.mc_j);
   bool pruning    = false;
@@ -4101,10 +4081,7 @@ bool lead_resync(Bench& bench, const Args& args) {
   const int ports       = bench.params.ports;
   const int slot_cycles = bench.params.slot_cycles;
   const int64_t hold    = args.integer("hold-slots", 40);
-  Setup setup           = setup_from(args);
-  setup.sync_tolerance  = 0;
-  setup.sync_confirm    = 1;
-  setup.sync_loss       = 3;
+  const Setup setup     = slew_setup_from(args, true, 3);
   auto acting           = [&](int lead) { return std::min(lead, slot_cycles - 2); };
   const int low_lead    = acting(setup.cfg_lead);
   const int high_lead   = acting(static_cast<int>(args.integer("rise", slot_cycles - 2)));
@@ -4116,11 +4093,8 @@ bool lead_resync(Bench& bench, const Args& args) {
     bench.context.fail("--rise must act above --lead, and --delay must lie from 2 to 6");
     return false;
   }
-  if (!bench.bring_up(setup) || !bench.write(kRegIntEnable, irq_events)) return false;
-  traffic_from(bench, args);
   RiseTrack track;
-  watch_rises(bench, track);
-  if (!bench.run_slots(hold)) return false;
+  if (!start_watching_rises(bench, args, setup, irq_events, hold, track)) return false;
 
   const std::vector<int> offset_ports = {0, 1, ports / 2, ports - 1};
   const int offset_step = slot_cycles - 1 - kGrantWords;
@@ -5317,9 +5291,7 @@ bool speedup_mode_reset(Bench& bench, const Args& args) {
   const int rounds    = static_cast<int>(args.integer("rounds", 3));
   Setup setup         = setup_from(args);
   setup.mode_write    = true;
-  if (!bench.bring_up(setup)) return false;
-  traffic_from(bench, args);
-  if (!bench.run_slots(slots)) return false;
+  if (!start_traffic(bench, args, setup, slots)) return false;
 
   bool speedup = setup.speedup;
   for (int round = 0; round < rounds && bench.ok(); ++round) {
