@@ -127,15 +127,18 @@ module tb_lx_voq;
       operations   = 0;
       grant_output = -1;
       if (debug_input == i) begin
+        // Counts of output 2 for the classes of the build
+        string counts;
+        counts = "";
+        for (int c = 0; c < CLASSES; c++) counts = {counts, $sformatf(" %0d", count_model[i][2][c])};
         $display(
-            "DBG slot %0d in %0d: g v%0d %0d/%0d uv%0d inc0 %0d %0d/%0d +%0d inc1 %0d %0d/%0d +%0d ref %0d %0d/%0d =%0d ack %0d | o2: %0d %0d %0d %0d",
+            "DBG slot %0d in %0d: g v%0d %0d/%0d uv%0d inc0 %0d %0d/%0d +%0d inc1 %0d %0d/%0d +%0d ref %0d %0d/%0d =%0d ack %0d | o2:%s",
             slot, i, info.valid && in_grant[i].uc[0].valid, in_grant[i].uc[0].port, in_grant[i].uc[0].cls,
             update[i].valid, update[i].inc[0].valid, update[i].inc[0].port, update[i].inc[0].cls,
             update[i].inc[0].count, update[i].inc[1].valid, update[i].inc[1].port,
             update[i].inc[1].cls, update[i].inc[1].count, update[i].refresh.valid,
             update[i].refresh.port, update[i].refresh.cls, update[i].refresh.count,
-            update[i].ack_tag, count_model[i][2][0], count_model[i][2][1], count_model[i][2][2],
-            count_model[i][2][3]);
+            update[i].ack_tag, counts);
       end
       // Operation numbers k: 0 for the grants to the output of the first
       // present grant, 1 and 2 for the increments, 3 for the refresh used and
