@@ -27,6 +27,7 @@ DESIGN  := $(addprefix $(RTL_DIR)/,lx_pkg.sv lx_mc_popcount.sv lx_stage_strobe.s
              $(filter lx_mcsel%,$(shell sed -e 's://.*::' $(RTL_DIR)/lx.f)))
 CHECKER := $(RTL_DIR)/chk/lx_chk_timebase.sv $(RTL_DIR)/chk/lx_mcsel_chk.sv
 BENCH   := $(ROOT)/dv/unit/lx_mcsel/tb_lx_mcsel.cpp
+HEADERS := $(wildcard $(ROOT)/dv/unit/*.h)
 
 include $(ROOT)/dv/unit/rtl_names.mk
 
@@ -57,7 +58,7 @@ test: $(foreach config,$(CONFIGS),$(BUILD_DIR)/$(config)/run.log)
 	  END { printf "%d passed, %d failed\n", passed, failed; exit (failed > 0 || passed == 0) }'
 
 # ---- Build and run each configuration ---------------------------------------
-$(BUILD_DIR)/%/Vlx_mcsel: $(DESIGN) $(CHECKER) $(BENCH)
+$(BUILD_DIR)/%/Vlx_mcsel: $(DESIGN) $(CHECKER) $(BENCH) $(HEADERS)
 	@mkdir -p $(BUILD_DIR)/$*
 	@start=$$SECONDS; \
 	if (cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(BUILD_DIR))/$* $(call defines,$*) \

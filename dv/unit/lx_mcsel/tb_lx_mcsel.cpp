@@ -17,6 +17,7 @@
 #include "Vlx_mcsel.h"
 #include "verilated.h"
 #include "../lx_signal_bits.h"
+#include "../lx_unit_bench.h"
 
 // ---- Build parameters ---------------------------------------------------------
 #ifndef LX_PORTS
@@ -45,11 +46,6 @@ constexpr int kRequestW = 1 + kPorts + kWeightW;
 constexpr int kRequestValid = kRequestW - 1;
 constexpr int kRequestRow = kWeightW;
 
-constexpr int kTimebaseRunning = 23;
-constexpr int kTimebaseStart = 22;
-constexpr int kTimebaseLast = 21;
-constexpr int kTimebaseCycle = 16;
-
 // lx_cfg_t from the least significant end: launch_offset, out_enable,
 // in_enable, quiet_slots, mc_slots, weight_f, weight_a, mc_j and 22 bits above it
 constexpr int kMcJW = 7;
@@ -62,11 +58,6 @@ constexpr int kWeightMax = 15 * 1023 + 15 * (kPorts - 1);
 
 using Row = uint64_t;
 constexpr Row kAllOutputs = (kPorts == 64) ? ~Row(0) : ((Row(1) << kPorts) - 1);
-
-template <typename T>
-constexpr int words_of() {
-  return static_cast<int>((sizeof(T) + 3) / 4);
-}
 
 // ---- Reference WRRM ----------------------------------------------------------------
 struct Request {
@@ -301,12 +292,7 @@ class Bench {
   Row random_row() { return ((static_cast<Row>(random_()) << 32) | random_()) & kAllOutputs; }
 
   // ---- Clock, reset and timebase ------------------------------------------------
-  void clock() {
-    dut_->clk = 1;
-    dut_->eval();
-    dut_->clk = 0;
-    dut_->eval();
-  }
+  void clock() { clock_cycle(*dut_); }
 
   // The edge that ends a cycle is deferred until the next cycle is known,
   // because lx_mcsel samples the timebase and the configuration of the next
@@ -328,14 +314,9 @@ class Bench {
   // Starts a cycle: the pending edge takes this cycle's timebase and
   // configuration as its ahead view.
   void drive_timebase(int cycle, int length) {
-    uint32_t timebase = 0;
-    put_bits(timebase, kTimebaseRunning, 1, running_);
-    put_bits(timebase, kTimebaseStart, 1, cycle == 0);
-    put_bits(timebase, kTimebaseLast, 1, cycle == length - 1);
-    put_bits(timebase, kTimebaseCycle, 5, cycle);
-    put_bits(timebase, 0, 16, running_ ? slot_number_ : 0);
     if (edge_pending_) {
-      dut_->slot_all_ahead = timebase;
+      dut_->slot_all_ahead =
+          timebase_word(running_, cycle == 0, cycle == length - 1, cycle, slot_number_);
       dut_->csr_all_cfg_ahead = config_;
       clock();
       edge_pending_ = false;
@@ -372,12 +353,7 @@ class Bench {
     fill_bits(dut_->mcib_mcsel_request, kPorts * kRequestW, random_);
   }
 
-  int slot_length() {
-    const int roll = random_int(0, 9);
-    if (roll == 0) return kSlotCycles - 1;
-    if (roll == 1) return kSlotCycles + 1;
-    return kSlotCycles;
-  }
+  int slot_length() { return random_slot_length(random_, kSlotCycles); }
 
   // ---- Slot sequences ------------------------------------------------------------
   // The last stopped slot is cut short, as a sync pulse that starts the
@@ -747,11 +723,7 @@ int main(int argc, char** argv) {
 
   uint32_t seed = 1;
   int slots = 2000;
-  for (int index = 1; index < argc; index++) {
-    const std::string argument = argv[index];
-    if (argument.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(argument.substr(6)));
-    if (argument.rfind("+slots=", 0) == 0) slots = std::stoi(argument.substr(7));
-  }
+  read_run_options(argc, argv, seed, slots);
 
   std::printf("lx_mcsel PORTS %d SLOT_CYCLES %d seed %u\n", kPorts, kSlotCycles, seed);
   Bench bench(context.get(), seed);

@@ -20,7 +20,8 @@ SOURCES := $(RTL_DIR)/lx_pkg.sv \
 	       $(RTL_DIR)/chk/lx_chk_timebase.sv \
 	       $(RTL_DIR)/chk/lx_ucm_chk.sv
 
-BENCH := $(ROOT)/dv/unit/lx_ucm/tb_lx_ucm.cpp
+BENCH   := $(ROOT)/dv/unit/lx_ucm/tb_lx_ucm.cpp
+HEADERS := $(wildcard $(ROOT)/dv/unit/*.h)
 
 include $(ROOT)/dv/unit/rtl_names.mk
 
@@ -39,7 +40,7 @@ defines = -DLX_PORTS=$(call word_at,$(1),1) -DLX_CLASSES=$(call word_at,$(1),2) 
 test: $(foreach config,$(CONFIGS),$(BUILD_DIR)/$(config)/result.txt)
 	@cat $^ | awk '/passed,/ {pass += $$1; fail += $$3} END {printf "%d passed, %d failed\n", pass, fail; exit (fail > 0 || NR == 0)}'
 
-$(BUILD_DIR)/%/result.txt: $(SOURCES) $(BENCH)
+$(BUILD_DIR)/%/result.txt: $(SOURCES) $(BENCH) $(HEADERS)
 	@mkdir -p $(BUILD_DIR)/$*
 	(cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(BUILD_DIR))/$* $(call defines,$*) \
 	    -CFLAGS "$(call defines,$*)" $(call rtl_names,$(SOURCES)) $(BENCH)) > $(abspath $(BUILD_DIR))/$*/build.log 2>&1 \

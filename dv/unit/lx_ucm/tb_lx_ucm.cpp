@@ -14,6 +14,7 @@
 #include "Vlx_ucm.h"
 #include "verilated.h"
 #include "../lx_signal_bits.h"
+#include "../lx_unit_bench.h"
 
 // ---- Build parameters ---------------------------------------------------------
 #ifndef LX_PORTS
@@ -58,11 +59,6 @@ constexpr int kInGrantW = kInGrantMcServed + kPorts;
 // and sync fields, then speedup and enable
 constexpr int kCfgSpeedup = 8 * kPorts + 21 + 7 + 21;
 constexpr int kCfgW = kCfgSpeedup + 2;
-
-template <typename T>
-constexpr int words_of() {
-  return static_cast<int>((sizeof(T) + 3) / 4);
-}
 
 // ---- Reference matcher -----------------------------------------------------------
 struct Pair {
@@ -259,13 +255,8 @@ class Bench {
     const bool running = ends ? next_running : running_;
     const int next_cycle = ends ? 0 : cycle + 1;
     const uint32_t slot = ends ? next_slot : slot_number_;
-    uint32_t ahead = 0;
-    put_bits(ahead, 23, 1, running);
-    put_bits(ahead, 22, 1, ends);
-    put_bits(ahead, 21, 1, !ends && next_cycle == length - 1);
-    put_bits(ahead, 16, 5, next_cycle);
-    put_bits(ahead, 0, 16, running ? slot : 0);
-    dut_->slot_all_ahead = ahead;
+    const bool last = !ends && next_cycle == length - 1;
+    dut_->slot_all_ahead = timebase_word(running, ends, last, next_cycle, slot);
   }
 
   // Every field but speedup carries noise, and builds without the mode see the bit too
@@ -274,12 +265,7 @@ class Bench {
     put_bits(dut_->csr_all_cfg_ahead, kCfgSpeedup, 1, speedup_bit);
   }
 
-  void clock() {
-    dut_->clk = 1;
-    dut_->eval();
-    dut_->clk = 0;
-    dut_->eval();
-  }
+  void clock() { clock_cycle(*dut_); }
 
   void reset(int cycles) {
     running_ = false;
@@ -444,12 +430,7 @@ class Bench {
   }
 
   // ---- Slot sequences ------------------------------------------------------------
-  int slot_length() {
-    const int roll = static_cast<int>(random_() % 10);
-    if (roll == 0) return kSlotCycles - 1;
-    if (roll == 1) return kSlotCycles + 1;
-    return kSlotCycles;
-  }
+  int slot_length() { return random_slot_length(random_, kSlotCycles); }
 
   // The sync pulse that starts the scheduler may cut the stopped slot short.
   // The mode bit is noise until the last stopped slot.
@@ -607,11 +588,7 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   int slots = 3000;
-  for (int index = 1; index < argc; index++) {
-    const std::string argument = argv[index];
-    if (argument.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(argument.substr(6)));
-    if (argument.rfind("+slots=", 0) == 0) slots = std::stoi(argument.substr(7));
-  }
+  read_run_options(argc, argv, seed, slots);
 
   Bench bench(seed);
   bench.run(slots);
