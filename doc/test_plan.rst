@@ -789,9 +789,11 @@ below.
      - Directed. Every input is given a class 0 broadcast cell every 2·PORTS slots, and nothing is
        drawn from the seed. Seeds 1001 and 1002 gave the same output digest at 16_4_12 for the
        first, and seeds 2001 to 2008 for the second.
-   * - ``speedup_directed_16_4_12``, ``speedup_directed_24_4_16``
+   * - ``speedup_directed_16_4_12``, ``speedup_directed_24_4_16``, ``speedup_directed_64_4_12``
      - Directed. The cases of design review rows R23 and R24 are set up cell by cell, and nothing
-       is drawn from the seed. Seeds 2001 to 2008 gave the same output.
+       is drawn from the seed. Seeds 2001 to 2008 gave the same output. At 64_4_12 seeds 9001 and
+       9002 were run on the model-only harness and gave the log of the list seed, as they did on
+       the RTL at 16_4_12. The 64-port RTL was not run for this check.
    * - ``refresh_history_edge_24_4_16``, ``credit_history_edge_24_4_16``,
        ``mc_threshold_effective_24_4_16``, ``mc_prune_held_hol_24_4_16``,
        ``restart_full_mc_queue_24_4_16``, ``voq_clamp_cycle_16_4_12``, ``voq_clamp_cycle_24_4_16``,
@@ -805,12 +807,14 @@ below.
      - Directed edge tests of section 2.1, on the same scenarios as their 24_4_16 lines, which
        draw nothing from the seed. They joined the list after the last sweep and have not been
        swept.
+   * - ``refresh_history_edge_8_1_10``, ``credit_history_edge_8_1_10``,
+       ``mc_threshold_effective_8_1_10``, ``mc_prune_held_hol_8_1_10``,
+       ``restart_full_mc_queue_8_1_10``, ``voq_clamp_cycle_8_1_10``, ``clear_meets_event_8_1_10``
+     - The same directed edge tests at 8_1_10. On the RTL, seeds 9001 and 9002 gave logs equal to
+       that of the list seed, output digest included.
    * - ``fibers_skew_cancelled_reset_24_4_16``
      - Its grant fibers of 7 to 39 cycles skew the ports by 32 cycles, beyond the launch offset
        range of 2·S (24 cycles at S = 12). The harness stops it at cycle 0 at 16_4_12.
-
-The 8_1_10 lines of the edge tests and ``speedup_directed_64_4_12`` run the same scenarios and
-draw nothing from the seed either. They are not in the exclude list, so the sweep still runs them.
 
 The last sweep ran on the RTL and harness of commit 6ff2771 with seeds 1001 to 1020, which no list
 had used before, in two batches of ten. The machine was shared with layouts, and three runs went
