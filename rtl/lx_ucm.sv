@@ -40,7 +40,6 @@ module lx_ucm
   // Speedup mode splits the iterations at the last accept of M(m,0)
   localparam int unsigned RESTART_CYCLE = 2 * UC_ITERATIONS_FIRST;
   localparam int unsigned SECOND_ACCEPT_CYCLE = RESTART_CYCLE + FIRST_ACCEPT_CYCLE;
-  localparam int unsigned MATCHINGS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
 
   // ---------------------------------------------------------------------------
   // Speedup mode copy

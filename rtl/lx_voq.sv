@@ -29,7 +29,6 @@ module lx_voq
   localparam int unsigned CLEAR_LAST = 2 * PORTS - 1;
   localparam int unsigned EVENT_REFRESH_DROP = 0;
   localparam int unsigned EVENT_VOQ_CLAMP = 1;
-  localparam int unsigned GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
 
   // ---------------------------------------------------------------------------
   // RAM clear after reset
@@ -104,22 +103,22 @@ module lx_voq
   // Grant and refresh history per input
   // ---------------------------------------------------------------------------
   logic         [PORTS-1:0]                  grant_valid;
-  lx_uc_match_t [PORTS-1:0][     GRANTS-1:0] grant_match;
+  lx_uc_match_t [PORTS-1:0][  MATCHINGS-1:0] grant_match;
   logic         [PORTS-1:0]                  refresh_accept;
   logic         [PORTS-1:0][VOQ_COUNT_W-1:0] refresh_value;
   logic         [PORTS-1:0]                  refresh_clamp;
   port_vec_t                                 refresh_drop;
   port_vec_t                                 clamp_event;
-  logic         [PORTS-1:0][     GRANTS-1:0] history_grant_valid;
-  port_t        [PORTS-1:0][     GRANTS-1:0] history_grant_port;
-  class_t       [PORTS-1:0][     GRANTS-1:0] history_grant_class;
+  logic         [PORTS-1:0][  MATCHINGS-1:0] history_grant_valid;
+  port_t        [PORTS-1:0][  MATCHINGS-1:0] history_grant_port;
+  class_t       [PORTS-1:0][  MATCHINGS-1:0] history_grant_class;
   port_vec_t                                 history_refresh_valid;
 
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
     assign grant_valid[input_port] = merge_all_info.valid;
-    assign grant_match[input_port] = merge_all_in_grant[input_port].uc[GRANTS-1:0];
+    assign grant_match[input_port] = merge_all_in_grant[input_port].uc[MATCHINGS-1:0];
 
-    for (genvar grant = 0; grant < GRANTS; grant++) begin : g_grant
+    for (genvar grant = 0; grant < MATCHINGS; grant++) begin : g_grant
       assign history_grant_valid[input_port][grant] = merge_all_info.valid
           && merge_all_in_grant[input_port].uc[grant].valid;
       assign history_grant_port[input_port][grant] = merge_all_in_grant[input_port].uc[grant].port;

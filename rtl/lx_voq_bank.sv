@@ -8,8 +8,7 @@ module lx_voq_bank
     parameter  int unsigned MEMBERS   = 2,
     localparam int unsigned DEPTH     = MEMBERS * PORTS,
     localparam int unsigned ADDRESS_W = $clog2(DEPTH),
-    localparam int unsigned CLEAR_W   = PORT_W + 1,
-    localparam int unsigned GRANTS    = SPEEDUP_AVAILABLE ? SUBSLOTS : 1
+    localparam int unsigned CLEAR_W   = PORT_W + 1
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -20,7 +19,7 @@ module lx_voq_bank
     input  logic                                        clear_enable,
     input  logic         [CLEAR_W-1:0]                  clear_address,
     input  logic         [MEMBERS-1:0]                  grant_valid,
-    input  lx_uc_match_t [MEMBERS-1:0][     GRANTS-1:0] grant_match,
+    input  lx_uc_match_t [MEMBERS-1:0][  MATCHINGS-1:0] grant_match,
     // Only the message valid, the increments and the refresh are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_update_t   [MEMBERS-1:0]                  member_update,
@@ -124,9 +123,9 @@ module lx_voq_bank
 
   always_comb begin
     for (int member = 0; member < MEMBERS; member++) begin
-      logic [GRANTS-1:0] granted;
+      logic [MATCHINGS-1:0] granted;
 
-      for (int grant = 0; grant < GRANTS; grant++) begin
+      for (int grant = 0; grant < MATCHINGS; grant++) begin
         granted[grant] = grant_valid[member] && grant_match[member][grant].valid;
       end
 
@@ -136,19 +135,19 @@ module lx_voq_bank
       ops_d[member].op[OP_GRANT].cls   = grant_match[member][0].cls;
       ops_d[member].twin_valid         = 1'b0;
       ops_d[member].twin_class         = '0;
-      if (GRANTS > 1) begin
+      if (MATCHINGS > 1) begin
         if (!granted[0]) begin
-          ops_d[member].op[OP_GRANT].port = grant_match[member][GRANTS-1].port;
-          ops_d[member].op[OP_GRANT].cls  = grant_match[member][GRANTS-1].cls;
+          ops_d[member].op[OP_GRANT].port = grant_match[member][MATCHINGS-1].port;
+          ops_d[member].op[OP_GRANT].cls  = grant_match[member][MATCHINGS-1].cls;
         end
         ops_d[member].twin_valid = (&granted)
-                                && (grant_match[member][GRANTS-1].port == grant_match[member][0].port);
-        ops_d[member].twin_class = grant_match[member][GRANTS-1].cls;
+                                && (grant_match[member][MATCHINGS-1].port == grant_match[member][0].port);
+        ops_d[member].twin_class = grant_match[member][MATCHINGS-1].cls;
         // The last operation is OP_SECOND wherever a second grant exists, and
         // this form stays in range in builds of four operations.
         ops_d[member].op[OPERATIONS-1].valid = (&granted) && !ops_d[member].twin_valid;
-        ops_d[member].op[OPERATIONS-1].port = grant_match[member][GRANTS-1].port;
-        ops_d[member].op[OPERATIONS-1].cls = grant_match[member][GRANTS-1].cls;
+        ops_d[member].op[OPERATIONS-1].port = grant_match[member][MATCHINGS-1].port;
+        ops_d[member].op[OPERATIONS-1].cls = grant_match[member][MATCHINGS-1].cls;
       end
 
       // Increments
@@ -386,13 +385,13 @@ module lx_voq_bank
     end
 
     // Request capture
-    voq_row_t [GRANTS-1:0]              grant_voq;
-    level_t   [ PORTS-1:0][CLASSES-1:0] taken;
-    voq_row_t                           request_next;
+    voq_row_t [MATCHINGS-1:0]              grant_voq;
+    level_t   [    PORTS-1:0][CLASSES-1:0] taken;
+    voq_row_t                              request_next;
 
     always_comb begin
       grant_voq = '0;
-      for (int grant = 0; grant < GRANTS; grant++) begin
+      for (int grant = 0; grant < MATCHINGS; grant++) begin
         if (grant_valid[member] && grant_match[member][grant].valid) begin
           grant_voq[grant][grant_match[member][grant].port][grant_match[member][grant].cls] = 1'b1;
         end
@@ -403,7 +402,7 @@ module lx_voq_bank
       for (int port = 0; port < PORTS; port++) begin
         for (int cls = 0; cls < CLASSES; cls++) begin
           taken[port][cls] = '0;
-          for (int grant = 0; grant < GRANTS; grant++) begin
+          for (int grant = 0; grant < MATCHINGS; grant++) begin
             taken[port][cls] = taken[port][cls] + level_t'(grant_voq[grant][port][cls]);
           end
           request_next[port][cls] = level_q[member][port][cls] > taken[port][cls];

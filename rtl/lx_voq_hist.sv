@@ -4,9 +4,7 @@
 
 module lx_voq_hist
   import lx_pkg::*;
-#(
-    localparam int unsigned GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1
-) (
+(
     input  logic                           clk,
     input  logic                           rst_n,
     // Only the slot number of the timebase is read.
@@ -17,9 +15,9 @@ module lx_voq_hist
     input  logic                           match_enable,
     input  logic                           count_enable,
     input  logic                           value_enable,
-    input  logic         [     GRANTS-1:0] grant_valid,
-    input  port_t        [     GRANTS-1:0] grant_port,
-    input  class_t       [     GRANTS-1:0] grant_class,
+    input  logic         [  MATCHINGS-1:0] grant_valid,
+    input  port_t        [  MATCHINGS-1:0] grant_port,
+    input  class_t       [  MATCHINGS-1:0] grant_class,
     input  logic                           refresh_valid,
     input  port_t                          refresh_port,
     input  class_t                         refresh_class,
@@ -35,7 +33,7 @@ module lx_voq_hist
   // Constants and types
   // ---------------------------------------------------------------------------
   localparam int unsigned DISTANCE_W = $clog2(HISTORY_SLOTS + 1);
-  localparam int unsigned GRANTS_W = $clog2(HISTORY_SLOTS * GRANTS + 1);
+  localparam int unsigned GRANTS_W = $clog2(HISTORY_SLOTS * MATCHINGS + 1);
   localparam int unsigned DIFFERENCE_W = VOQ_COUNT_W + 1;
 
   typedef struct packed {
@@ -57,15 +55,15 @@ module lx_voq_hist
   // ---------------------------------------------------------------------------
   // c0 capture
   // ---------------------------------------------------------------------------
-  history_entry_t [HISTORY_SLOTS-1:0][GRANTS-1:0] history_q;
-  history_entry_t [       GRANTS-1:0]             grant_entry;
-  port_t                                          port_q;
-  class_t                                         class_q;
-  logic           [  VOQ_COUNT_W-1:0]             count_q;
-  logic           [   DISTANCE_W-1:0]             distance_q;
+  history_entry_t [HISTORY_SLOTS-1:0][MATCHINGS-1:0] history_q;
+  history_entry_t [    MATCHINGS-1:0]                grant_entry;
+  port_t                                             port_q;
+  class_t                                            class_q;
+  logic           [  VOQ_COUNT_W-1:0]                count_q;
+  logic           [   DISTANCE_W-1:0]                distance_q;
 
   always_comb begin
-    for (int grant = 0; grant < GRANTS; grant++) begin
+    for (int grant = 0; grant < MATCHINGS; grant++) begin
       grant_entry[grant] = {grant_valid[grant], grant_port[grant], grant_class[grant]};
     end
   end
@@ -103,12 +101,12 @@ module lx_voq_hist
   // ---------------------------------------------------------------------------
   // c1 compare
   // ---------------------------------------------------------------------------
-  logic [HISTORY_SLOTS-1:0][GRANTS-1:0] match_d;
-  logic [HISTORY_SLOTS-1:0][GRANTS-1:0] match_q;
+  logic [HISTORY_SLOTS-1:0][MATCHINGS-1:0] match_d;
+  logic [HISTORY_SLOTS-1:0][MATCHINGS-1:0] match_q;
 
   always_comb begin
     for (int entry = 0; entry < HISTORY_SLOTS; entry++) begin
-      for (int grant = 0; grant < GRANTS; grant++) begin
+      for (int grant = 0; grant < MATCHINGS; grant++) begin
         match_d[entry][grant] = history_q[entry][grant].valid
                              && (history_q[entry][grant].port == port_q)
                              && (history_q[entry][grant].cls == class_q)
@@ -134,7 +132,7 @@ module lx_voq_hist
   always_comb begin
     grants_d = '0;
     for (int entry = 0; entry < HISTORY_SLOTS; entry++) begin
-      for (int grant = 0; grant < GRANTS; grant++) begin
+      for (int grant = 0; grant < MATCHINGS; grant++) begin
         grants_d = grants_d + GRANTS_W'(match_q[entry][grant]);
       end
     end

@@ -37,7 +37,6 @@ module lx_xcfg
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUP_W = $clog2(GROUP);
   localparam int unsigned GROUPS = (PORTS + GROUP - 1) / GROUP;
-  localparam int unsigned WORDS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
   localparam int unsigned HALF_COUNT_W = $clog2(HALF_SLOT_CYCLES);
 
   typedef logic [SELECT_W-1:0] select_t;
@@ -69,16 +68,16 @@ module lx_xcfg
   // ---------------------------------------------------------------------------
   // Matching history by data slot
   // ---------------------------------------------------------------------------
-  logic      [      HISTORY-1:0]                       history_valid_q;
-  tag_t      [      HISTORY-1:0]                       history_tag_q;
-  link_t     [      HISTORY-1:0][WORDS-1:0][PORTS-1:0] history_link_q;
-  port_vec_t [      HISTORY-1:0][WORDS-1:0]            history_idle_q;
+  logic      [      HISTORY-1:0]                           history_valid_q;
+  tag_t      [      HISTORY-1:0]                           history_tag_q;
+  link_t     [      HISTORY-1:0][MATCHINGS-1:0][PORTS-1:0] history_link_q;
+  port_vec_t [      HISTORY-1:0][MATCHINGS-1:0]            history_idle_q;
 
-  logic                                                capture;
-  logic      [STROBE_COPIES-1:0]                       capture_group;
-  logic      [    HISTORY_W-1:0]                       capture_index;
-  logic      [    HISTORY_W-1:0]                       launch_index;
-  link_t     [        WORDS-1:0][PORTS-1:0]            live_link;
+  logic                                                    capture;
+  logic      [STROBE_COPIES-1:0]                           capture_group;
+  logic      [    HISTORY_W-1:0]                           capture_index;
+  logic      [    HISTORY_W-1:0]                           launch_index;
+  link_t     [    MATCHINGS-1:0][    PORTS-1:0]            live_link;
 
   // M(m) is final from the cycle after its merge, so b(m + 1) always sees it
   assign capture = capture_group[0];
@@ -87,7 +86,7 @@ module lx_xcfg
   assign launch_index = slot_xcfg_data_slot[HISTORY_W-1:0];
 
   always_comb begin
-    for (int unsigned word = 0; word < WORDS; word++) begin
+    for (int unsigned word = 0; word < MATCHINGS; word++) begin
       for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
         live_link[word][output_port].valid  = merge_all_out_grant[word][output_port].valid;
         live_link[word][output_port].source = merge_all_out_grant[word][output_port].source;
@@ -124,7 +123,7 @@ module lx_xcfg
       if (load[0]) begin
         history_tag_q[entry] <= merge_all_info.data_slot[TAG_W-1:0];
       end
-      for (int unsigned word = 0; word < WORDS; word++) begin
+      for (int unsigned word = 0; word < MATCHINGS; word++) begin
         for (int unsigned port = 0; port < PORTS; port++) begin
           if (load[port/STROBE_GROUP]) begin
             history_link_q[entry][word][port] <= live_link[word][port];
@@ -214,8 +213,8 @@ module lx_xcfg
   always_comb begin
     if (second_launch) begin
       if (second_hit_q) begin
-        word_link = history_link_q[second_index_q][WORDS-1];
-        word_idle = history_idle_q[second_index_q][WORDS-1];
+        word_link = history_link_q[second_index_q][MATCHINGS-1];
+        word_idle = history_idle_q[second_index_q][MATCHINGS-1];
       end else begin
         word_link = '0;
         word_idle = '1;

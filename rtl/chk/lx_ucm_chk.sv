@@ -4,9 +4,7 @@
 
 module lx_ucm_chk
   import lx_pkg::*;
-#(
-    localparam int unsigned MATCHINGS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1
-) (
+(
     input logic                                                       clk,
     input logic                                                       rst_n,
     input lx_timebase_t                                               slot_all_ahead,

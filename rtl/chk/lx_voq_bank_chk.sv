@@ -9,7 +9,6 @@ module lx_voq_bank_chk
     parameter  int unsigned DEPTH     = 2 * PORTS,
     parameter  int unsigned ADDRESS_W = 7,
     parameter  int unsigned WIDTH     = CLASSES * VOQ_COUNT_W,
-    localparam int unsigned GRANTS    = SPEEDUP_AVAILABLE ? SUBSLOTS : 1,
     localparam int unsigned LEVEL_MAX = SPEEDUP_AVAILABLE ? VOQ_LEVEL_MAX : 2,
     localparam int unsigned LEVEL_W   = $clog2(LEVEL_MAX + 1)
 ) (
@@ -24,7 +23,7 @@ module lx_voq_bank_chk
     // The first-iteration flag of the grant and the message fields other than
     // the increments and the refresh are not checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_uc_match_t [MEMBERS-1:0][GRANTS-1:0] grant_match,
+    input lx_uc_match_t [MEMBERS-1:0][MATCHINGS-1:0] grant_match,
     input lx_update_t [MEMBERS-1:0] member_update,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [MEMBERS-1:0] refresh_accept,
@@ -174,7 +173,7 @@ module lx_voq_bank_chk
   always_comb begin
     operation_d = '0;
     for (int member = 0; member < MEMBERS; member++) begin
-      for (int grant = 0; grant < GRANTS; grant++) begin
+      for (int grant = 0; grant < MATCHINGS; grant++) begin
         int index;
         index = (grant == 0) ? OP_GRANT : OP_SECOND;
         operation_d[member][index].valid = grant_valid[member] && grant_match[member][grant].valid;

@@ -26,7 +26,6 @@ module lx_voq_chk
 );
 
   localparam int unsigned CLEAR_LAST = 2 * PORTS - 1;
-  localparam int unsigned GRANTS = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
 
   // Bank operation slots in schedule order
   localparam int unsigned OP_REFRESH = 3;
@@ -56,7 +55,7 @@ module lx_voq_chk
           field_error[port] = 1'b1;
         end
       end
-      for (int grant = 0; grant < GRANTS; grant++) begin
+      for (int grant = 0; grant < MATCHINGS; grant++) begin
         if (merge_all_info.valid && merge_all_in_grant[port].uc[grant].valid
             && ((32'(merge_all_in_grant[port].uc[grant].port) >= PORTS)
                 || (32'(merge_all_in_grant[port].uc[grant].cls) >= CLASSES))) begin
@@ -73,17 +72,17 @@ module lx_voq_chk
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       over_granted[port] = 1'b0;
-      for (int grant = 0; grant < GRANTS; grant++) begin
+      for (int grant = 0; grant < MATCHINGS; grant++) begin
         if (merge_all_in_grant[port].uc[grant].valid
             && !voq_ucm_request[port][merge_all_in_grant[port].uc[grant].port]
                                [merge_all_in_grant[port].uc[grant].cls]) begin
           over_granted[port] = 1'b1;
         end
       end
-      if ((GRANTS > 1) && merge_all_in_grant[port].uc[0].valid
-          && merge_all_in_grant[port].uc[GRANTS-1].valid
-          && (merge_all_in_grant[port].uc[0].port == merge_all_in_grant[port].uc[GRANTS-1].port)
-          && (merge_all_in_grant[port].uc[0].cls == merge_all_in_grant[port].uc[GRANTS-1].cls)
+      if ((MATCHINGS > 1) && merge_all_in_grant[port].uc[0].valid
+          && merge_all_in_grant[port].uc[MATCHINGS-1].valid
+          && (merge_all_in_grant[port].uc[0].port == merge_all_in_grant[port].uc[MATCHINGS-1].port)
+          && (merge_all_in_grant[port].uc[0].cls == merge_all_in_grant[port].uc[MATCHINGS-1].cls)
           && !voq_ucm_request_second[port][merge_all_in_grant[port].uc[0].port]
                                     [merge_all_in_grant[port].uc[0].cls]) begin
         over_granted[port] = 1'b1;
