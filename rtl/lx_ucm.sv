@@ -48,12 +48,16 @@ module lx_ucm
   // may read this copy one cycle ahead of the cycle they serve.
   logic speedup_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      speedup_q <= 1'b0;
-    end else begin
-      speedup_q <= SPEEDUP_AVAILABLE && csr_all_cfg_ahead.speedup;
+  if (SPEEDUP_AVAILABLE) begin : g_mode
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        speedup_q <= CFG_RESET.speedup;
+      end else begin
+        speedup_q <= csr_all_cfg_ahead.speedup;
+      end
     end
+  end else begin : g_no_mode
+    assign speedup_q = 1'b0;
   end
 
   // ---------------------------------------------------------------------------

@@ -154,7 +154,7 @@ module lx_xcfg
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        speedup_q <= 1'b0;
+        speedup_q <= CFG_RESET.speedup;
       end else begin
         speedup_q <= csr_all_cfg_ahead.speedup;
       end
