@@ -35,7 +35,12 @@ module lx_cred
   // ---------------------------------------------------------------------------
   localparam int unsigned WINDOW = HISTORY_SLOTS;
   localparam int unsigned INDEX_W = $clog2(WINDOW);
-  localparam int unsigned GRANTS_W = $clog2(WINDOW * SUBSLOTS);
+
+  // The c1 window holds at most WINDOW - 1 data slots of up to two grants each.
+  // Builds without the mode count one grant per data slot in the same width.
+  localparam int unsigned GRANTS_MAX = (WINDOW - 1) * SUBSLOTS;
+  localparam int unsigned GRANTS_W = $clog2(GRANTS_MAX + 1);
+
   localparam int unsigned BALANCE_W = CREDIT_W + 1;
   localparam int unsigned EVENT_CREDIT_DROP = 0;
   localparam int unsigned EVENT_CREDIT_CLIP = 1;
