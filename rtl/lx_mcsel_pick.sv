@@ -25,12 +25,14 @@ module lx_mcsel_pick
     output port_vec_t                          grant
 );
 
-  // Four-way minimum tree, all levels but the last in c4 and the last in c5.
-  // The c4 register needs a level below the root, so a build of four ports or
+  // Minimum tree, all levels but the last in c4 and the last in c5. The c4
+  // register needs a level below the root, so a build of BRANCHES ports or
   // fewer keeps two levels.
-  localparam int unsigned LEVELS = (PORTS > 4) ? ($clog2(PORTS) + 1) / 2 : 2;
-  localparam int unsigned LEAVES = 1 << (2 * LEVELS);
-  localparam int unsigned INDEX_W = 2 * LEVELS;
+  localparam int unsigned BRANCHES = 4;
+  localparam int unsigned BRANCH_W = $clog2(BRANCHES);
+  localparam int unsigned LEVELS = (PORTS > BRANCHES) ? (PORT_W + BRANCH_W - 1) / BRANCH_W : 2;
+  localparam int unsigned LEAVES = 1 << (BRANCH_W * LEVELS);
+  localparam int unsigned INDEX_W = BRANCH_W * LEVELS;
 
   typedef struct packed {
     logic               valid;
@@ -50,11 +52,11 @@ module lx_mcsel_pick
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Each node takes the least of four keys. Of equal keys the one on the lower
-  // branch wins, so exactly one branch select is set.
-  key_t [LEAVES-1:0] leaves;
-  key_t [       3:0] partial;
-  key_t [       3:0] partial_q;
+  // Each node takes the least of its branch keys. Of equal keys the one on the
+  // lower branch wins, so exactly one branch select is set.
+  key_t [  LEAVES-1:0] leaves;
+  key_t [BRANCHES-1:0] partial;
+  key_t [BRANCHES-1:0] partial_q;
 
   always_comb begin
     leaves = '0;
@@ -66,10 +68,10 @@ module lx_mcsel_pick
   end
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int unsigned NODES = LEAVES >> (2 * (level + 1));
+    localparam int unsigned NODES = LEAVES >> (BRANCH_W * (level + 1));
 
-    key_t [4*NODES-1:0] keys;
-    key_t [  NODES-1:0] least;
+    key_t [BRANCHES*NODES-1:0] keys;
+    key_t [         NODES-1:0] least;
 
     if (level == 0) begin : g_leaves
       assign keys = leaves;
@@ -80,43 +82,28 @@ module lx_mcsel_pick
     end
 
     for (genvar node = 0; node < NODES; node++) begin : g_node
-      key_t [3:0] branch;
-      logic [3:0] wins;
+      key_t [BRANCHES-1:0] branch;
+      logic [BRANCHES-1:0] wins;
+      key_t                chosen;
 
-      assign branch = keys[4*node+:4];
-      assign wins[0] = !precedes(
-          branch[1], branch[0]
-      ) && !precedes(
-          branch[2], branch[0]
-      ) && !precedes(
-          branch[3], branch[0]
-      );
-      assign wins[1] = precedes(
-          branch[1], branch[0]
-      ) && !precedes(
-          branch[2], branch[1]
-      ) && !precedes(
-          branch[3], branch[1]
-      );
-      assign wins[2] = precedes(
-          branch[2], branch[0]
-      ) && precedes(
-          branch[2], branch[1]
-      ) && !precedes(
-          branch[3], branch[2]
-      );
-      assign wins[3] = precedes(
-          branch[3], branch[0]
-      ) && precedes(
-          branch[3], branch[1]
-      ) && precedes(
-          branch[3], branch[2]
-      );
+      assign branch = keys[BRANCHES*node+:BRANCHES];
 
-      assign least[node] = key_t'(({KEY_W{wins[0]}} & branch[0]) |
-                                  ({KEY_W{wins[1]}} & branch[1]) |
-                                  ({KEY_W{wins[2]}} & branch[2]) |
-                                  ({KEY_W{wins[3]}} & branch[3]));
+      always_comb begin
+        chosen = '0;
+        for (int candidate = 0; candidate < BRANCHES; candidate++) begin
+          wins[candidate] = 1'b1;
+          for (int other = 0; other < BRANCHES; other++) begin
+            if (other < candidate) begin
+              wins[candidate] = wins[candidate] && precedes(branch[candidate], branch[other]);
+            end else if (other > candidate) begin
+              wins[candidate] = wins[candidate] && !precedes(branch[other], branch[candidate]);
+            end
+          end
+          chosen = chosen | (branch[candidate] & {KEY_W{wins[candidate]}});
+        end
+      end
+
+      assign least[node] = chosen;
     end
   end
 

@@ -23,11 +23,13 @@ module lx_mcsel_pick_pair
     output port_vec_t [SUBSLOTS-1:0]             grant
 );
 
-  // Four-way tree of least and second-least keys, all levels but the last in
-  // c4 and the last in c5. A build of four ports or fewer keeps two levels.
-  localparam int unsigned LEVELS = (PORTS > 4) ? ($clog2(PORTS) + 1) / 2 : 2;
-  localparam int unsigned LEAVES = 1 << (2 * LEVELS);
-  localparam int unsigned INDEX_W = 2 * LEVELS;
+  // Tree of least and second-least keys, all levels but the last in c4 and
+  // the last in c5. A build of BRANCHES ports or fewer keeps two levels.
+  localparam int unsigned BRANCHES = 4;
+  localparam int unsigned BRANCH_W = $clog2(BRANCHES);
+  localparam int unsigned LEVELS = (PORTS > BRANCHES) ? (PORT_W + BRANCH_W - 1) / BRANCH_W : 2;
+  localparam int unsigned LEAVES = 1 << (BRANCH_W * LEVELS);
+  localparam int unsigned INDEX_W = BRANCH_W * LEVELS;
 
   typedef struct packed {
     logic               valid;
@@ -51,43 +53,51 @@ module lx_mcsel_pick_pair
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Of equal keys the one on the lower branch wins, so exactly one is chosen
-  function automatic logic [3:0] least_of_four(input key_t [3:0] key);
-    logic [3:0] wins;
-    wins[0] = !precedes(key[1], key[0]) && !precedes(key[2], key[0]) && !precedes(key[3], key[0]);
-    wins[1] = precedes(key[1], key[0]) && !precedes(key[2], key[1]) && !precedes(key[3], key[1]);
-    wins[2] = precedes(key[2], key[0]) && precedes(key[2], key[1]) && !precedes(key[3], key[2]);
-    wins[3] = precedes(key[3], key[0]) && precedes(key[3], key[1]) && precedes(key[3], key[2]);
+  function automatic logic [BRANCHES-1:0] least_branch(input key_t [BRANCHES-1:0] key);
+    logic [BRANCHES-1:0] wins;
+    for (int candidate = 0; candidate < BRANCHES; candidate++) begin
+      wins[candidate] = 1'b1;
+      for (int other = 0; other < BRANCHES; other++) begin
+        if (other < candidate) begin
+          wins[candidate] = wins[candidate] && precedes(key[candidate], key[other]);
+        end else if (other > candidate) begin
+          wins[candidate] = wins[candidate] && !precedes(key[other], key[candidate]);
+        end
+      end
+    end
     return wins;
   endfunction
 
-  function automatic key_t chosen_key(input key_t [3:0] key, input logic [3:0] select);
+  function automatic key_t chosen_key(input key_t [BRANCHES-1:0] key,
+                                      input logic [BRANCHES-1:0] select);
     key_t chosen;
     chosen = '0;
-    for (int branch = 0; branch < 4; branch++) begin
+    for (int branch = 0; branch < BRANCHES; branch++) begin
       chosen = chosen | (key[branch] & {$bits(key_t) {select[branch]}});
     end
     return chosen;
   endfunction
 
   // The second least of a node is the least of the other branches' least keys
-  // and the winner's own second. The four candidates are formed beside the
-  // least, so a level only adds one select to the depth of the plain tree.
-  function automatic pair_t merged_pair(input pair_t [3:0] branch);
-    key_t  [3:0] least;
-    logic  [3:0] wins;
-    pair_t       merged;
-    for (int index = 0; index < 4; index++) begin
+  // and the winner's own second. The candidates are formed beside the least,
+  // so a level only adds one select to the depth of the plain tree.
+  function automatic pair_t merged_pair(input pair_t [BRANCHES-1:0] branch);
+    key_t  [BRANCHES-1:0] least;
+    logic  [BRANCHES-1:0] wins;
+    pair_t                merged;
+
+    for (int index = 0; index < BRANCHES; index++) begin
       least[index] = branch[index].least;
     end
-    wins          = least_of_four(least);
+    wins          = least_branch(least);
     merged.least  = chosen_key(least, wins);
     merged.second = '0;
-    for (int winner = 0; winner < 4; winner++) begin
-      key_t [3:0] rest;
+    for (int winner = 0; winner < BRANCHES; winner++) begin
+      key_t [BRANCHES-1:0] rest;
       rest = least;
       rest[winner] = branch[winner].second;
       merged.second = merged.second |
-          (chosen_key(rest, least_of_four(rest)) & {$bits(key_t) {wins[winner]}});
+          (chosen_key(rest, least_branch(rest)) & {$bits(key_t) {wins[winner]}});
     end
     return merged;
   endfunction
@@ -119,9 +129,9 @@ module lx_mcsel_pick_pair
   // ---------------------------------------------------------------------------
   // Lower levels (c4)
   // ---------------------------------------------------------------------------
-  pair_t [LEAVES-1:0] leaves;
-  pair_t [       3:0] partial;
-  pair_t [       3:0] partial_q;
+  pair_t [  LEAVES-1:0] leaves;
+  pair_t [BRANCHES-1:0] partial;
+  pair_t [BRANCHES-1:0] partial_q;
 
   always_comb begin
     leaves = '0;
@@ -133,10 +143,10 @@ module lx_mcsel_pick_pair
   end
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int unsigned NODES = LEAVES >> (2 * (level + 1));
+    localparam int unsigned NODES = LEAVES >> (BRANCH_W * (level + 1));
 
-    pair_t [4*NODES-1:0] pairs;
-    pair_t [  NODES-1:0] merged;
+    pair_t [BRANCHES*NODES-1:0] pairs;
+    pair_t [         NODES-1:0] merged;
 
     if (level == 0) begin : g_leaves
       assign pairs = leaves;
@@ -147,7 +157,7 @@ module lx_mcsel_pick_pair
     end
 
     for (genvar node = 0; node < NODES; node++) begin : g_node
-      assign merged[node] = merged_pair(pairs[4*node+:4]);
+      assign merged[node] = merged_pair(pairs[BRANCHES*node+:BRANCHES]);
     end
   end
 
