@@ -32,19 +32,19 @@ module lx_mcsel
   // The roots are then registered at c5 and the stages after them move one
   // cycle later, into the cycle that these slots leave before the merge. This
   // holds in normal mode as well, so the mode never changes the schedule.
-  localparam bit CAPACITY = SPEEDUP_AVAILABLE;
+  localparam int unsigned PLACES = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
+  localparam int unsigned ROOTS = PLACES * PORTS;
   localparam int unsigned CYCLE_BOUNDARY = 0;
   localparam int unsigned CYCLE_POINTER = 1;
   localparam int unsigned CYCLE_COMPARE = 2;
   localparam int unsigned CYCLE_RANK = 3;
   localparam int unsigned CYCLE_TREE = 4;
   localparam int unsigned CYCLE_ROOT = 5;
-  localparam int unsigned CYCLE_EFFECTIVE = CAPACITY ? 6 : 5;
+  localparam int unsigned CYCLE_EFFECTIVE = (PLACES > 1) ? CYCLE_ROOT + 1 : CYCLE_ROOT;
   localparam int unsigned CYCLE_COUNT = CYCLE_EFFECTIVE + 1;
   localparam int unsigned CYCLE_WINDOW = CYCLE_EFFECTIVE + 2;
   localparam int unsigned CYCLE_PICK = CYCLE_EFFECTIVE + 3;
   localparam bit GRANT_REGISTERED = MERGE_CYCLE > CYCLE_PICK;
-  localparam int unsigned ROOTS = CAPACITY ? SUBSLOTS * PORTS : PORTS;
 
   logic                     boundary_stage_q;
   logic                     pointer_stage_q;
@@ -55,6 +55,7 @@ module lx_mcsel
   logic                     effective_stage_q;
   logic                     count_stage_q;
   logic                     window_stage_q;
+  logic [STROBE_COPIES-1:0] weighted_stage_q;
   logic [STROBE_COPIES-1:0] pick_stage_q;
 
   lx_stage_strobe #(
@@ -114,7 +115,7 @@ module lx_mcsel
   );
 
   // The effective ranks share the root strobe unless the roots are registered
-  if (CAPACITY) begin : g_effective_strobe
+  if (PLACES > 1) begin : g_effective_strobe
     lx_stage_strobe #(
         .CYCLE(CYCLE_EFFECTIVE)
     ) u_effective_strobe (
@@ -146,9 +147,7 @@ module lx_mcsel
   );
 
   // The two-place pick loads thousands of flops in the window cycle
-  if (CAPACITY) begin : g_weighted_strobe
-    logic [STROBE_COPIES-1:0] weighted_stage_q;
-
+  if (PLACES > 1) begin : g_weighted_strobe
     lx_stage_strobe #(
         .COPIES(STROBE_COPIES),
         .CYCLE (CYCLE_WINDOW)
@@ -158,6 +157,8 @@ module lx_mcsel
         .slot_all_ahead(slot_all_ahead),
         .stage_q       (weighted_stage_q)
     );
+  end else begin : g_weighted_window
+    assign weighted_stage_q = {STROBE_COPIES{window_stage_q}};
   end
 
   // At S = 10 the pick goes straight to the merge and has no strobe
@@ -272,7 +273,7 @@ module lx_mcsel
       end
     end
 
-    if (CAPACITY) begin : g_pair
+    if (PLACES > 1) begin : g_pair
       port_vec_t [SUBSLOTS-1:0] grant;
 
       lx_mcsel_pick_pair u_pick (
@@ -280,7 +281,7 @@ module lx_mcsel
           .rst_n          (rst_n),
           .tree_stage     (tree_stage_q[GROUP]),
           .root_stage     (root_stage_q),
-          .weighted_stage (g_weighted_strobe.weighted_stage_q[GROUP]),
+          .weighted_stage (weighted_stage_q[GROUP]),
           .pick_stage     (pick_stage_q[GROUP]),
           .column         (column),
           .rank           (rank_q),
@@ -305,7 +306,7 @@ module lx_mcsel
           .rst_n         (rst_n),
           .tree_stage    (tree_stage_q[GROUP]),
           .root_stage    (root_stage_q),
-          .weighted_stage(window_stage_q),
+          .weighted_stage(weighted_stage_q[GROUP]),
           .pick_stage    (pick_stage_q[GROUP]),
           .column        (column),
           .rank          (rank_q),
