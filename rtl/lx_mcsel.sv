@@ -32,7 +32,7 @@ module lx_mcsel
   // The roots are then registered at c5 and the stages after them move one
   // cycle later, into the cycle that these slots leave before the merge. This
   // holds in normal mode as well, so the mode never changes the schedule.
-  localparam int unsigned PLACES = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
+  localparam int unsigned PLACES = MATCHINGS;
   localparam int unsigned ROOTS = PLACES * PORTS;
   localparam int unsigned CYCLE_BOUNDARY = 0;
   localparam int unsigned CYCLE_POINTER = 1;

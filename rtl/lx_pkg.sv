@@ -62,6 +62,7 @@ package lx_pkg;
   localparam int unsigned LEAD_MAX             = SLOT_CYCLES - 2;
   localparam int unsigned SUBSLOTS             = 2;
   localparam bit          SPEEDUP_AVAILABLE    = (SLOT_CYCLES >= 12);
+  localparam int unsigned MATCHINGS            = SPEEDUP_AVAILABLE ? SUBSLOTS : 1;
   localparam int unsigned HALF_SLOT_CYCLES     = SLOT_CYCLES / 2;
   localparam int unsigned SPEEDUP_LEAD_MAX     = HALF_SLOT_CYCLES - 2;
   localparam int unsigned OFFSET_W             = 6;
