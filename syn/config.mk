@@ -77,6 +77,13 @@ ifeq ($(DESIGN_NAME),lx_voq_bank)
   export CORE_UTILIZATION = 40
 endif
 
+# lx_ucm has more than 3,300 pins at 16 ports, and a square core at 55 %
+# leaves too few pin positions on its edges at two tracks a pin, so it is
+# floorplanned at 50 %.
+ifeq ($(DESIGN_NAME),lx_ucm)
+  export CORE_UTILIZATION = 50
+endif
+
 # ---- Timing repair -----------------------------------------------------------
 # Hold is repaired to 40 ps at every corner, because the fast-corner check of
 # pnr_check.py asks for 30 ps (see the XOR note there) and routing moves short
