@@ -127,6 +127,26 @@ module lx_merge
     end
   end
 
+  // The placement and conflict logic of each port group reads its own copy of
+  // the slot's order, because one flop cannot drive every port in the cycle.
+  logic [STROBE_COPIES-1:0] mc_first_copy_q;
+  port_vec_t                mc_first_port;
+
+  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_mc_first_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mc_first_copy_q[copy] <= 1'b0;
+      end else if (ratio_enable_q) begin
+        mc_first_copy_q[copy] <= mc_first_d;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_mc_first_port
+    assign mc_first_port[port] = mc_first_copy_q[port/STROBE_GROUP];
+  end
+
   // ---------------------------------------------------------------------------
   // Data slot and ownership, in c1
   // ---------------------------------------------------------------------------
@@ -248,6 +268,8 @@ module lx_merge
   // sub-slot k, which is right because only a multicast-first slot reads them
   // and it sends pick k in sub-slot k.
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] mc_allowed;
+  port_vec_t [SUBSLOTS-1:0]            mc_output_open;
+  port_vec_t [SUBSLOTS-1:0]            mc_input_open;
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] pick_grant;
   port_vec_t [SUBSLOTS-1:0]            pick_input_taken;
   port_vec_t [SUBSLOTS-1:0]            pick_output_taken;
@@ -256,11 +278,14 @@ module lx_merge
   always_comb begin
     // A unicast-first slot keeps a multicast grant only off every unicast pair
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        mc_output_open[subslot][port] = mc_first_port[port] || !uc_output_taken[subslot][port];
+        mc_input_open[subslot][port]  = mc_first_port[port] || !uc_valid[subslot][port];
+      end
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin
           mc_allowed[subslot][output_port][input_port] = eligible[subslot][output_port][input_port]
-              && (mc_first_q || (!uc_output_taken[subslot][output_port]
-                                 && !uc_valid[subslot][input_port]));
+              && mc_output_open[subslot][output_port] && mc_input_open[subslot][input_port];
         end
       end
     end
@@ -310,14 +335,16 @@ module lx_merge
       pair_swapped[output_port] = !pair_straight[output_port] && mc_fit[0][1][output_port]
           && mc_fit[1][0][output_port];
 
-      mc_choice[0][0][output_port] = mc_first_q || !pair_swapped[output_port];
-      mc_choice[0][1][output_port] = !mc_first_q
+      mc_choice[0][0][output_port] = mc_first_port[output_port] || !pair_swapped[output_port];
+      mc_choice[0][1][output_port] = !mc_first_port[output_port]
           && (pair_swapped[output_port] || !mc_fit[0][0][output_port]);
-      mc_choice[1][0][output_port] = speedup && !mc_first_q && (pair_swapped[output_port]
-          || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]));
-      mc_choice[1][1][output_port] = speedup && (mc_first_q || pair_straight[output_port]
-          || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]
-              && !mc_fit[1][0][output_port]));
+      mc_choice[1][0][output_port] = speedup && !mc_first_port[output_port]
+          && (pair_swapped[output_port]
+              || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]));
+      mc_choice[1][1][output_port] = speedup
+          && (mc_first_port[output_port] || pair_straight[output_port]
+              || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]
+                  && !mc_fit[1][0][output_port]));
 
       for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
         mc_keep[subslot][output_port] = '0;
@@ -358,7 +385,7 @@ module lx_merge
   always_comb begin
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       for (int input_port = 0; input_port < PORTS; input_port++) begin
-        if (mc_first_q) begin
+        if (mc_first_port[input_port]) begin
           uc_keep[subslot][input_port] = uc_valid[subslot][input_port]
               && !pick_input_taken[subslot][input_port]
               && !(|(uc_target[subslot][input_port] & pick_output_taken[subslot]));
@@ -367,7 +394,7 @@ module lx_merge
         end
       end
       for (int output_port = 0; output_port < PORTS; output_port++) begin
-        if (mc_first_q) begin
+        if (mc_first_port[output_port]) begin
           uc_output_kept[subslot][output_port] = !pick_output_taken[subslot][output_port]
               && (|(uc_source[subslot][output_port] & ~pick_input_taken[subslot]));
         end else begin

@@ -103,7 +103,8 @@ if {$cfg_bits == 0} {
 # per port group and lx_merge one copy. lx_ucm keeps its pointer strobe,
 # capture strobe, match valid bits, input mask and one-hot grant classes once
 # per port group, and with speedup mode the one-hot classes of its M(m,0)
-# accepts as well.
+# accepts as well. lx_merge keeps the multicast-first bit of the slot ratio
+# once per port group beside its merge strobe.
 set ports       $::env(ELAB_PORTS)
 set classes     $::env(ELAB_CLASSES)
 set slot_cycles $::env(ELAB_SLOT_CYCLES)
@@ -121,7 +122,7 @@ set expected_bits [dict create \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
   u_mcsel [expr {6 + 2 * $copies + $pick_copies + $pair_strobes + 7 + $copies * $ports}] \
   u_ucm   [expr {2 * $copies * (1 + $ports) + ($copies + $mode_copies) * $ports * $classes}] \
-  u_merge [expr {$copies + 2 + 5 + $mode_bits}] \
+  u_merge [expr {2 * $copies + 2 + 5 + $mode_bits}] \
   u_xcfg  $copies \
   u_ctx   $copies \
   u_csr   $cfg_bits]
