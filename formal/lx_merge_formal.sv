@@ -23,6 +23,7 @@
 //   plan_strobe        a_plan_strobe
 //   merge_strobe       a_merge_strobe
 //   mc_slots_copy      a_mc_slots_copy
+//   mc_first_copy      a_mc_first_copy
 //   owned_once         a_owned_once
 //   empty_when_taken   a_empty_only_when_taken
 //   reserve_empty      a_reserve_owns_nothing
@@ -148,6 +149,14 @@ module lx_merge_formal
           end
         end
       end
+    end
+  end
+
+  // Both sets need the copies of the slot order, the final matching set to
+  // close its induction.
+  always_comb begin
+    if (rst_n) begin
+      mc_first_copy : assert (u_merge.mc_first_copy_q == {STROBE_COPIES{u_merge.mc_first_q}});
     end
   end
 

@@ -18,6 +18,7 @@ module lx_merge_chk
     input port_vec_t                                     cred_all_out_mask_second,
     input logic                                          owns_slot,
     input logic                                          mc_first,
+    input logic           [STROBE_COPIES-1:0]            mc_first_copy_q,
     input logic                                          speedup,
     input lx_match_info_t                                merge_all_info,
     input lx_in_grant_t   [        PORTS-1:0]            merge_all_in_grant,
@@ -276,6 +277,10 @@ module lx_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_strobe_q == {STROBE_COPIES{merge_cycle}});
 
+  a_mc_first_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_first_copy_q == {STROBE_COPIES{mc_first}});
+
   a_mc_slots_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !armed_q |-> mc_slots_q == CFG_RESET.mc_slots);
 
@@ -304,6 +309,7 @@ bind lx_merge lx_merge_chk u_lx_merge_chk (
     .cred_all_out_mask_second(cred_all_out_mask_second),
     .owns_slot               (owns_slot_q),
     .mc_first                (mc_first_q),
+    .mc_first_copy_q         (mc_first_copy_q),
     .speedup                 (speedup),
     .merge_all_info          (merge_all_info),
     .merge_all_in_grant      (merge_all_in_grant),
