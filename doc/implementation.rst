@@ -596,8 +596,10 @@ runs made with the mode built in. The new logic that they time is listed below.
   cycle, about 21 gate levels against 14 before, counted in the RTL and not by a timing run.
 * lx_mcsel keeps the least and the second-least rank per output and picks up to two round-robin
   requesters. From the roots on, its stages load one cycle later at S ≥ 12, in both modes.
-* lx_ucm masks the requests of M(m,1) with the grants of M(m,0) in the first gate of its grant
-  arbiters, a path that had the least margin of the block.
+* lx_ucm masks the requests of M(m,1) with the grants of M(m,0) in front of its grant arbiters,
+  a path that had the least margin of the block.
+* lx_merge reads the multicast-first bit of the slot ratio in every port's placement and conflict
+  logic.
 * lx_cred subtracts up to two grants per data slot and selects among three balances, on a path
   that had +339 ps.
 * lx_voq keeps a level of three bits per counter and runs ten bank operations per slot.
@@ -652,45 +654,76 @@ grant iteration into a grant flop.
 10.2 Whole Top at 16/4/12
 -------------------------
 
-``make synth SYNTH_PORTS=16`` on commit cc012fc took 1,090 s and left no failing endpoint at the
-slow corner, with the worst setup slack at +156.1 ps from the start strobe of lx_slot to the
-reserved data slot of lx_merge. Its lx_ucm predates the last two changes of section 10.1.
+``make synth SYNTH_PORTS=16`` on commit 0644bdb, the RTL of the layouts of lx_ucm and lx_merge in
+section 10.3, took 1,689 s beside two layouts and left no failing endpoint at the slow corner. Its
+worst setup slack is +235.9 ps, inside lx_mcib, from a missing-HOL flag to a request flop.
 ``make netlist-sim SYNTH_PORTS=16`` on that netlist passed the reset check and one test in each
-mode (Landler-XBS Crossbar Scheduler Test Plan, section 6). Neither was run again on the final
-lx_ucm.
+mode (Landler-XBS Crossbar Scheduler Test Plan, section 6). The earlier run on commit cc012fc,
+before the last three changes of lx_ucm and the change of lx_merge, took 1,090 s with a worst slack
+of +156.1 ps.
 
 10.3 Layout at 16/4/12
 ----------------------
 
-The units with the mode were laid out by ``make pnr`` at 16/4/12 on commit f44dad4, whose RTL is
-that of commit a66a6cf, with the method and port budgets of section 6.1. Two runs went at a time on
-four cores each, and the results are given in the table below. The instances are the flow's count
-after routing, without fill cells, and run time is the sum of the flow's step logs.
+The units with the mode were laid out by ``make pnr`` at 16/4/12 with the method and port budgets
+of section 6.1, two runs at a time on four cores each, and the results are given in the table
+below. The instances are the flow's count after routing, without fill cells, run time is the sum
+of the flow's step logs, and peak memory is the largest of their figures. lx_ucm and lx_merge have
+a row for each of their two layouts.
 
-============  =========  ===========  ===============  =============  ========  =======  ======
-Unit          Instances  Core (um2)   Setup WC / BC    Hold WC / BC   Run time  Peak     Check
-                                      (ps)             (ps)                     memory
-============  =========  ===========  ===============  =============  ========  =======  ======
-lx_ucm        33,696     5,971        −42.1 / +629.8   +70.5 / +38.5  61 min    10.0 GB  fails
-lx_cred       17,891     3,740        +92.6 / +625.5   +73.7 / +34.7  23 min    5.8 GB   clean
-lx_xcfg       11,517     2,530        +2.6 / +654.7    +77.3 / +38.2  18 min    4.5 GB   clean
-lx_csr        8,877      1,715        +24.3 / +377.3   +76.4 / +39.4  13 min    3.6 GB   clean
-lx_voq_bank   7,150      2,484        +229.2 / +754.3  +79.3 / +37.7  11 min    3.4 GB   clean
-lx_slot       2,877      507          +492.6 / +875.9  +76.3 / +37.9  5 min     2.0 GB   clean
-lx_voq_hist   2,241      448          +124.5 / +426.2  +85.8 / +38.7  4 min     2.0 GB   clean
-============  =========  ===========  ===============  =============  ========  =======  ======
+============  ==========  =========  ==========  ===============  =============  ========  =======  ======
+Unit          RTL commit  Instances  Core (um2)  Setup WC / BC    Hold WC / BC   Run time  Peak     Check
+                                                 (ps)             (ps)                     memory
+============  ==========  =========  ==========  ===============  =============  ========  =======  ======
+lx_mcsel      d89c834     49,523     9,110       +271.7 / +726.3  +80.7 / +37.9  79 min    13.6 GB  clean
+lx_ucm        8b25b93     32,999     6,439       +105.3 / +705.9  +79.5 / +39.0  45 min    16.3 GB  clean
+lx_ucm        f44dad4     33,696     5,971       −42.1 / +629.8   +70.5 / +38.5  61 min    10.0 GB  fails
+lx_cred       f44dad4     17,891     3,740       +92.6 / +625.5   +73.7 / +34.7  23 min    5.8 GB   clean
+lx_merge      fbfcc39     16,479     2,665       −125.2 / +591.0  +80.4 / +36.2  56 min    11.7 GB  fails
+lx_merge      d89c834     17,573     2,896       −233.9 / +570.0  +80.1 / +35.1  70 min    6.7 GB   fails
+lx_xcfg       f44dad4     11,517     2,530       +2.6 / +654.7    +77.3 / +38.2  18 min    4.5 GB   clean
+lx_csr        f44dad4     8,877      1,715       +24.3 / +377.3   +76.4 / +39.4  13 min    3.6 GB   clean
+lx_voq_bank   f44dad4     7,150      2,484       +229.2 / +754.3  +79.3 / +37.7  11 min    3.4 GB   clean
+lx_slot       f44dad4     2,877      507         +492.6 / +875.9  +76.3 / +37.9  5 min     2.0 GB   clean
+lx_voq_hist   f44dad4     2,241      448         +124.5 / +426.2  +85.8 / +38.7  4 min     2.0 GB   clean
+============  ==========  =========  ==========  ===============  =============  ========  =======  ======
 
-lx_ucm misses setup at WC by 42.1 ps, with a total negative slack of 112.6 ps, on its first layout
-with the mode. Its worst path starts at the input ``voq_ucm_request_second`` with the input budget
-of section 6.1, passes the M(m,1) mask and a grant arbiter built of weak, heavily loaded cells
-(slews up to 239 ps) and ends in a grant flop. Every other check of ``scripts/pnr_check.py`` passes
-on it. No second layout of lx_ucm was made.
+Commit f44dad4 has the RTL of commit a66a6cf. Later commits renamed constants and rewrote the
+mode copies of lx_cred and lx_xcfg, and ``make equiv EQUIV_REF=f44dad4`` on commit 0644bdb proves
+lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot unchanged, so their rows stand. In
+the same way ``make equiv EQUIV_REF=d89c834`` proves the lx_mcsel of commit 0644bdb unchanged,
+after the renames of its selection trees. lx_mcsel, with 42,835 cells after synthesis against
+23,091 in the release, ran beside the first layout of lx_merge, the smaller unit, because the
+flow's note on memory puts two units of its size over the machine's 23 GB.
 
-lx_mcsel, lx_merge and lx_ctx have not been laid out with the mode. The run of lx_mcsel (42,835
-cells after synthesis at 16/4/12, against 23,091 in the release) was stopped during placement,
-because the flow's note on memory puts two units of that size beside each other over the
-machine's 23 GB. The sources of lx_mcib and lx_crx are those of the release, and their 64-port
-synthesis with the mode (section 10.1) comes out cell for cell as in the release. ``make equiv``
-cannot compare them with the release, because the configuration record and the grant record at
-their ports grew with the mode, so their layouts were not run again. lx_xcfg keeps +2.6 ps at WC,
-the least margin among the clean runs.
+The first layout of lx_ucm missed setup at WC by 42.1 ps (total 112.6 ps). Its worst path started
+at the input ``voq_ucm_request_second`` with the input budget of section 6.1, passed the M(m,1)
+mask and a grant arbiter of weak, heavily loaded cells and ended in a grant flop. The M(m,1) mask
+now reads two flops per request. Each input keeps, one-hot by output, the VOQ that M(m,0) granted
+when that VOQ has no second cell, and it reads the second request at the M(m,0) accept, from the
+class of the accepted grant. lx_voq holds that request from c1 to the slot end, so the value read
+at the accept is the one that the M(m,1) grants read before, and no port cycle moves. With less
+logic the unit no longer had room on the edges of a square core at 55 % for its 3,328 pins at two
+tracks a pin (322.5 um of perimeter needed, 319.5 um given), so lx_ucm is floorplanned at 50 % in
+``syn/config.mk``. The second layout is clean, with +105.3 ps at WC.
+
+The first layout of lx_merge missed setup at WC by 233.9 ps. Its worst path ran from the
+multicast-first bit of the slot ratio through ten buffers in a row, each driving ten loads, that
+``repair_design`` had built to carry the bit to about a thousand gates of the placement logic, into
+a flop of the final matching. The allowed matrix now ANDs an output term and an input term, each of
+which reads the bit once per port, and each group of eight ports reads its own kept copy of the
+bit. The second layout missed setup at WC by 125.2 ps, with a total negative slack of 10,181.8 ps.
+Its worst path starts at the input ``cred_all_in_mask`` with the input budget of 512 ps, spreads
+the mask bit over the eligible pairs through four buffers (about 440 ps) and passes about twelve
+gates of the placement and idle logic into an idle flop. In the block the masks come from flops of
+lx_cred and hold from c1 to the slot end, so the path does not start late there, but the layout
+times the unit with its port budget. The fix in view is the one that lx_ucm took for its input
+mask in the release (section 6.3), a copy of the masks in lx_merge, loaded in c1 and kept once per
+port group. It has not been made, and lx_merge misses setup at WC after two layouts, with a best
+figure of −125.2 ps. Every other check of ``scripts/pnr_check.py`` passes on both runs.
+
+lx_ctx has not been laid out with the mode. The sources of lx_mcib and lx_crx are those of the
+release, and their 64-port synthesis with the mode (section 10.1) comes out cell for cell as in
+the release. ``make equiv`` cannot compare them with the release, because the configuration record
+and the grant record at their ports grew with the mode, so their layouts were not run again.
+lx_xcfg keeps +2.6 ps at WC, the least margin among the clean runs.

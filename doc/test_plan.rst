@@ -1464,6 +1464,9 @@ d55752a  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    P
 cc012fc  16_4_12   reset from X                                                PASS    66
 cc012fc  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    5
 cc012fc  16_4_12   speedup test      ``speedup_mc_multicast_first_16_4_12``    PASS    3
+0644bdb  16_4_12   reset from X                                                PASS    67
+0644bdb  16_4_12   top-level test    ``mc_bernoulli_fanout4_mixed_24_4_16``    PASS    5
+0644bdb  16_4_12   speedup test      ``speedup_mc_multicast_first_16_4_12``    PASS    4
 =======  ========  ================  ========================================  ======  ========
 
 In the runs up to commit 3dd8591 every output was known from the first rising edge after time 0,
@@ -1490,5 +1493,7 @@ matchings in speedup mode, in which 3,508 unicast grants and 832 multicast HOL c
 sub-slot 1. The output digests of the two tests were not compared with RTL runs. The 8-port
 netlist, which has no speedup mode, and any 64-port netlist were not checked at cc012fc.
 NETLIST_SPEEDUP_TEST and the choice of a speedup test from another set were not exercised.
-The two later timing changes of lx_ucm (commits afbaacc and d4fb7f9) have not been through
-``make synth`` or ``make netlist-sim``.
+Commit 0644bdb carries the later timing changes of lx_ucm and lx_merge, and its run ended with 3
+passed and 0 failed on a netlist that ``make synth`` made in 1,689 s beside two layouts. Every
+output was known from cycle 1, and the speedup test again checked 1,516 matchings. The test times
+in the table are those of the runs alone.

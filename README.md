@@ -78,6 +78,8 @@ names the mode (section 4).
 | Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 515 passed, 0 failed (224 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | a66a6cf |
 | Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
 | Speedup-mode tests on 8 fresh seeds and normal-mode tests on 3, at 16/4/12 | 232 and 186 runs, 0 failed | `make -C dv sweep SWEEP_TESTS=... SWEEP_SKIP=...` | cc012fc |
+| Speedup-mode tests on 8 further seeds at 16/4/12, after the change of the M(m,1) mask | 200 runs, 0 failed | `make -C dv sweep SWEEP_TESTS=...` | 275a202 |
+| Every swept test mapped to 16/4/12 on one further seed, after the change of lx_merge | 78 runs, 0 failed | `make -C dv sweep SWEEP_SETS=16_4_12` | fbfcc39 |
 | Speedup mode: uniform unicast at 99 % load, 3,000 slots, accepted ≥ 98 % of offered | 0.9958 of offered (normal mode on the same arrivals, reference model: 0.9804), mean VOQ occupancy 10.9 and 16.4 cells per input (first and second half), largest egress buffer 23 of 32 | `make test` (`speedup_target_uniform_99_short`) | 1da3dac, a66a6cf |
 | Speedup mode: 2/3 of each input's load to output i and 1/3 to i + 1, 95 % load, 3,000 slots, accepted ≥ 98 % | 1.0000 of offered (normal mode 0.9156), mean VOQ occupancy 3.8 cells per input in both halves | `make test` (`speedup_target_own_output_95_short`) | 1da3dac, a66a6cf |
 | Speedup mode: multicast, mean fanout four, load 0.748, j = 8, mean cell delay at most half of normal mode's | 1.326 slots against 11.68 slots (0.114) | `make test` (`speedup_target_mc_delay_j8_short`) | 1da3dac, a66a6cf |
@@ -102,13 +104,13 @@ names the mode (section 4).
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
 | CI on eight cores, within half an hour | 1,543 s (clean clone, empty HOME, beside a 64-port synthesis on one core) | `.ci/run` | a66a6cf |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
-| Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | cc012fc |
-| Whole top with the mode at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +156.1 ps | `make synth SYNTH_PORTS=16` | cc012fc |
+| Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 0644bdb |
+| Whole top with the mode at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +235.9 ps | `make synth SYNTH_PORTS=16` | 0644bdb |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +13.1 ps (lx_ucm), 3,001,513 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, d4fb7f9 |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement | worst setup slack +160.3 ps | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, final port budgets | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
-| Layout with the mode at 16/4/12, unit by unit | lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_ucm misses setup at WC by 42.1 ps; lx_mcsel, lx_merge and lx_ctx not laid out | `make pnr` | f44dad4 |
+| Layout with the mode at 16/4/12, unit by unit | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge misses setup at WC by 125.2 ps after two layouts; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
 Landler-XBS Crossbar Scheduler Test Plan, and every synthesis, layout and CI run in sections 3 to
@@ -143,11 +145,11 @@ them apart and do not fail on them.
   finish (its mapping in ABC was stopped after two hours), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
-- The layout of lx_ucm with the mode at 16/4/12 misses setup at WC by 42.1 ps (total 112.6 ps),
-  from the input `voq_ucm_request_second` through the M(m,1) mask into the grant flops. lx_mcsel,
-  lx_merge and lx_ctx are not laid out with the mode (implementation, section 10.3).
-- The flat 16-port synthesis and its gate netlist checks with the mode ran on commit cc012fc,
-  before the last two timing changes of lx_ucm, and were not run again.
+- The layout of lx_merge with the mode at 16/4/12 misses setup at WC by 125.2 ps (total
+  10,181.8 ps) after two layouts, from the input `cred_all_in_mask` with its port budget through
+  the eligible pairs and the placement logic into the idle flops. In the block the masks come from
+  flops of lx_cred and hold for the slot. A copy of the masks in lx_merge is the fix in view and
+  has not been made. lx_ctx is not laid out with the mode (implementation, section 10.3).
 - In speedup-two mode at S = 12 each matching gets two request-grant-accept iterations, four per
   slot, as the mode's split sets. No test measures the match size lost to the second matching's
   shorter run (row R25 of the design review).
