@@ -879,6 +879,14 @@ Thirteen of these tests gave the same output on every seed, because their stimul
 They have since been added to the exclude list and are named in the table of excluded tests
 above, so a later sweep leaves them out.
 
+Two later changes were swept in the same way. After the M(m,1) mask of lx_ucm moved to flops
+(commit 275a202), the speedup pattern above ran on seeds 3001 to 3008 at 16_4_12, 25 tests a seed,
+with 200 passed and 0 failed. After the copies of the multicast-first bit in lx_merge (commit
+fbfcc39), every list line mapped to 16_4_12 that the exclude list keeps ran once on seed 4001,
+with 78 passed and 0 failed::
+
+   make -C dv sweep SWEEP_SETS=16_4_12 SWEEP_SEEDS="4001" SWEEP_JOBS=3
+
 2.3 Speedup-Two Mode
 --------------------
 

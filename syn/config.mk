@@ -62,8 +62,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ---- Floorplan and placement -------------------------------------------------
-# The units meet timing before placement with 200 ps or more to spare, so
-# placement is not timing driven. The resizer repairs setup at CTS and after
+# Placement is not timing driven. The resizer repairs setup at CTS and after
 # global routing, at both corners.
 export CORE_UTILIZATION  ?= 55
 export CORE_ASPECT_RATIO  = 1
