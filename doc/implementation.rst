@@ -608,7 +608,7 @@ runs made with the mode built in. The new logic that they time is listed below.
 ---------------------
 
 Each unit was synthesized and sized alone at 64/4/12 with the allowance of section 2, as
-``make synth-units`` does before its link. lx_ucm ran on the RTL of commit d4fb7f9 and the other
+``make synth-units`` does before its link. lx_ucm ran on the RTL of commit 0644bdb and the other
 units on that of commit 31a4a2b. The later RTL of lx_cred, lx_merge, lx_voq_bank, lx_xcfg and lx_ucm
 differs from it by names and comments only, and ``make equiv`` proves each of those units
 equivalent at 16/4/12 and 8/1/10. The figures are given in the table below beside those of the
@@ -620,7 +620,7 @@ Unit      Cells, release / mode     Flops, release / mode  Slack alone (ps), rel
 ========  ========================  =====================  ===========================
 lx_mcsel  415,938 / 930,741         12,235 / 23,892        +213.8 / +169.5
 lx_voq    379,644 / 683,143         68,051 / 111,763       +368.6 / +204.7
-lx_ucm    276,843 / 404,743         8,852 / 23,832         +3.6 / +13.1
+lx_ucm    276,843 / 413,635         8,852 / 23,832         +3.6 / +44.8
 lx_ctx    300,822 / 317,841         47,919 / 50,735        +654.0 / +645.3
 lx_mcib   303,638 / 303,638         33,904 / 33,904        +269.9 / +269.9
 lx_crx    214,381 / 214,381         43,132 / 43,132        +656.0 / +656.0
@@ -631,7 +631,7 @@ lx_csr    16,067 / 16,357           2,392 / 2,395          +223.5 / +212.4
 lx_slot   6,635 / 6,711             905 / 905              +726.7 / +744.6
 ========  ========================  =====================  ===========================
 
-Without lx_merge, the ten units grow from 1,997,084 to 3,001,513 cells. lx_mcsel more than doubles,
+Without lx_merge, the ten units grow from 1,997,084 to 3,010,405 cells. lx_mcsel more than doubles,
 because each output keeps a second-least rank and a second round-robin pick, and lx_voq gains the
 three-bit level of every counter and the fifth bank operation. lx_mcib and lx_crx come out cell for
 cell as in the release.
@@ -648,8 +648,11 @@ M(m,0) accepts by an OR under a strobe from flops, with the class kept once per 
 left −91.4 ps. Taking the pick's valid bit off the enable of the match record left −21.6 ps, with
 the path still through the M(m,1) mask and the accept arbiter. Each output now registers the class
 of its grant one-hot beside the grant, so the accept rows read flops alone, and the unit meets the
-clock with +13.1 ps. Its worst path is again the release's, from a match valid copy through a
-grant iteration into a grant flop.
+clock with +13.1 ps. The change of the M(m,1) mask made for its layout (section 10.3) takes the
+second request off the grant arbiters, and the unit then meets the clock alone with +44.8 ps in
+413,635 cells, from a match valid copy through an accept iteration into a grant record flop. lx_merge
+keeps a copy of its multicast-first bit per port group since the same section, and its 64-port
+synthesis was not run again.
 
 10.2 Whole Top at 16/4/12
 -------------------------

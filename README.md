@@ -75,7 +75,7 @@ names the mode (section 4).
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
-| Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 515 passed, 0 failed (224 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | a66a6cf |
+| Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 521 passed, 0 failed (230 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | 2879cae |
 | Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
 | Speedup-mode tests on 8 fresh seeds and normal-mode tests on 3, at 16/4/12 | 232 and 186 runs, 0 failed | `make -C dv sweep SWEEP_TESTS=... SWEEP_SKIP=...` | cc012fc |
 | Speedup-mode tests on 8 further seeds at 16/4/12, after the change of the M(m,1) mask | 200 runs, 0 failed | `make -C dv sweep SWEEP_TESTS=...` | 275a202 |
@@ -98,16 +98,16 @@ names the mode (section 4).
 | The same over 20,000 slots | 1.166, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 735f1ec |
 | Runs of `dv/tests/cases/long.list` and the 64-port unit testbenches | 17 passed, 0 failed | `make -C dv test-long` | 735f1ec |
 | Line and branch coverage after exclusions | 100.0 % of 570 lines, 100.0 % of 544 branches, 44 of 44 cover points | `make coverage` | a66a6cf |
-| Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | a66a6cf |
+| Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | 2879cae |
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 603 s on an idle machine | `make formal-long` | 735f1ec |
-| 38 one-line RTL mutants | 34 killed, 4 proved equivalent, none waived | `make mutants` | a66a6cf |
+| 40 one-line RTL mutants | 36 killed, 4 proved equivalent, none waived | `make mutants` | 2879cae |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
-| CI on eight cores, within half an hour | 1,543 s (clean clone, empty HOME, beside a 64-port synthesis on one core) | `.ci/run` | a66a6cf |
+| CI on eight cores, within half an hour | 1,157 s (clean clone, empty HOME, beside a 64-port synthesis), with coverage failing on two stale exclusion lines, fixed in the next commit | `.ci/run` | 2879cae |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
 | Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 0644bdb |
 | Whole top with the mode at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +235.9 ps | `make synth SYNTH_PORTS=16` | 0644bdb |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
-| Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +13.1 ps (lx_ucm), 3,001,513 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, d4fb7f9 |
+| Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement | worst setup slack +160.3 ps | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
 | Layout at 16/4/12, unit by unit, final port budgets | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
 | Layout with the mode at 16/4/12, unit by unit | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge misses setup at WC by 125.2 ps after two layouts; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
@@ -141,8 +141,8 @@ them apart and do not fail on them.
   them is not modelled. While it acknowledges a restart, a line card sends its first four
   announces in turn rather than one announce in every message.
 - Speedup-two mode is synthesized at 64/4/12 only unit by unit. Every unit but lx_merge meets
-  585.9375 MHz alone, with the least margin in lx_ucm (+13.1 ps). The synthesis of lx_merge did not
-  finish (its mapping in ABC was stopped after two hours), so the whole top with the mode is not
+  585.9375 MHz alone, with the least margin in lx_ucm (+44.8 ps). The synthesis of lx_merge did not
+  finish (its mapping in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not run again), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
 - The layout of lx_merge with the mode at 16/4/12 misses setup at WC by 125.2 ps (total
