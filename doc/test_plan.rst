@@ -642,7 +642,8 @@ Rounds   Case and check
          reaches M(0), a later one M(1).
 =======  ===================================================================================
 
-On commit a66a6cf ``.ci/run`` ran ``make test`` with 515 passed and 0 failed. The passes are the
+On commit 2879cae ``.ci/run`` ran ``make test`` with 521 passed and 0 failed, the six added being
+the second-cell tests of speedup mode. On commit a66a6cf it gave 515 passed. The passes are the
 224 top-level tests of ``top.list`` that are not known issues, the match-size report of
 ``unicast_bernoulli_64_4_12`` and 290 unit testbench runs. On commit 1da3dac it gave 510 passed,
 with 219 top-level tests. The two known issues of
@@ -1181,7 +1182,7 @@ lx_mcsel_speedup cover       4_1_12  30     Bitwuzla  ``make formal``
 The sizes of 4_2_10, 4_2_12, 4_1_10 and 4_1_12 are below the shipped range of 8 to 64 ports.
 Sections 5.1 and 5.2 give the reason for each.
 
-The last full run of ``make formal`` was made by ``.ci/run`` on commit a66a6cf and passed 18 of 18
+The last full run of ``make formal`` was made by ``.ci/run`` on commit 2879cae and passed 18 of 18
 tasks in 293 s, which are every task of the table above but the eight-port task of
 ``make formal-long``. Its task times are not given here.
 
@@ -1382,9 +1383,9 @@ to gather its M(m,0) accepts by an OR, and m48 and m49 were drawn on the lines o
 by that edit and by the masked match record that followed it. m50 was drawn on the accept rows of
 lx_ucm when they came to read the class of each grant from flops. The table now holds 38 rows.
 
-The last full run of ``make mutants`` was made by ``.ci/run`` on commit a66a6cf, with the 38 rows
-of the table. It killed 34 of them and proved the other four equivalent (m06, m25, m28 and m36),
-and none was waived. The run of commit 1da3dac, with 36 rows, killed 32 and proved the same four.
+The last full run of ``make mutants`` was made by ``.ci/run`` on commit 2879cae, with the 40 rows
+of the table. It killed 36 of them and proved the other four equivalent (m06, m25, m28 and m36),
+and none was waived. The run of commit a66a6cf, with 38 rows, killed 34 and proved the same four.
 
 6 Gate-Level Checks
 ===================

@@ -97,7 +97,7 @@ names the mode (section 4).
 | The same on the RTL, same arrivals, 3,000 slots | 1.208, missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 |
 | The same over 20,000 slots | 1.166, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 735f1ec |
 | Runs of `dv/tests/cases/long.list` and the 64-port unit testbenches | 17 passed, 0 failed | `make -C dv test-long` | 735f1ec |
-| Line and branch coverage after exclusions | 100.0 % of 570 lines, 100.0 % of 544 branches, 44 of 44 cover points | `make coverage` | a66a6cf |
+| Line and branch coverage after exclusions | 100.0 % of 582 lines, 100.0 % of 550 branches, 44 of 44 cover points | `make coverage` | c34aa07 |
 | Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | 2879cae |
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 603 s on an idle machine | `make formal-long` | 735f1ec |
 | 40 one-line RTL mutants | 36 killed, 4 proved equivalent, none waived | `make mutants` | 2879cae |
