@@ -643,7 +643,7 @@ Rounds   Case and check
 =======  ===================================================================================
 
 On commit 2879cae ``.ci/run`` ran ``make test`` with 521 passed and 0 failed, the six added being
-the second-cell tests of speedup mode. On commit a66a6cf it gave 515 passed. The passes are the
+the second-cell tests of speedup mode. On commit a66a6cf it gave 515 passed, which are the
 224 top-level tests of ``top.list`` that are not known issues, the match-size report of
 ``unicast_bernoulli_64_4_12`` and 290 unit testbench runs. On commit 1da3dac it gave 510 passed,
 with 219 top-level tests. The two known issues of
