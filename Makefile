@@ -68,14 +68,16 @@ LINT_DIR     = $(BUILD_ROOT)/lint
 ELAB_DIR     = $(BUILD_ROOT)/elab
 
 build_field  = $(word $2,$(subst _, ,$1))
+build_planes = $(or $(call build_field,$1,4),1)
 define_args  = $(1)LX_PORTS=$(call build_field,$2,1) \
                $(1)LX_CLASSES=$(call build_field,$2,2) \
-               $(1)LX_SLOT_CYCLES=$(call build_field,$2,3)
-# Top-level list lines are: name ports_classes_slotcycles seed options
+               $(1)LX_SLOT_CYCLES=$(call build_field,$2,3) \
+               $(1)LX_PLANES=$(call build_planes,$2)
+# Top-level list lines are: name ports_classes_slotcycles[_planes] seed options
 TOP_ENTRIES := $(if $(wildcard $(TOP_LIST)),$(shell awk '!/^[[:space:]]*(\#|$$)/ && NF >= 4 \
-                 && $$2 ~ /^[0-9]+_[0-9]+_[0-9]+$$/ { print $$1 "@" $$2 }' $(TOP_LIST)))
+                 && $$2 ~ /^[0-9]+_[0-9]+_[0-9]+(_[124])?$$/ { print $$1 "@" $$2 }' $(TOP_LIST)))
 TOP_BAD     := $(if $(wildcard $(TOP_LIST)),$(shell awk '!/^[[:space:]]*(\#|$$)/ && (NF < 4 \
-                 || $$2 !~ /^[0-9]+_[0-9]+_[0-9]+$$/) { print NR }' $(TOP_LIST)))
+                 || $$2 !~ /^[0-9]+_[0-9]+_[0-9]+(_[124])?$$/) { print NR }' $(TOP_LIST)))
 TOP_SETS    := $(sort $(foreach entry,$(TOP_ENTRIES),$(word 2,$(subst @, ,$(entry)))))
 top_set      = $(word 2,$(subst @, ,$(filter $1@%,$(TOP_ENTRIES))))
 
@@ -201,7 +203,7 @@ elab-%: FORCE
 	@mkdir -p $(ELAB_DIR)/$*
 	@export TMPDIR=/tmp ELAB_TOP=$(TOP) ELAB_RTLIL=$(abspath $(ELAB_DIR)/$*/design.il) \
 	  ELAB_PORTS=$(call build_field,$*,1) ELAB_CLASSES=$(call build_field,$*,2) \
-	  ELAB_SLOT_CYCLES=$(call build_field,$*,3); \
+	  ELAB_SLOT_CYCLES=$(call build_field,$*,3) ELAB_PLANES=$(call build_planes,$*); \
 	export ELAB_SLANG_ARGS="--top $(TOP) $(SLANG_UNROLL) $(if $(filter $*,$(ELAB_FLAT)),,--keep-hierarchy) \
 	  $(call define_args,-D,$*) -F $(RTL_F)"; \
 	start=$$SECONDS; \

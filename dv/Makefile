@@ -16,7 +16,8 @@ TEST_JOBS ?= $(shell nproc)
 LX_PORTS       ?= 64
 LX_CLASSES     ?= 4
 LX_SLOT_CYCLES ?= 12
-SET            := $(LX_PORTS)_$(LX_CLASSES)_$(LX_SLOT_CYCLES)
+LX_PLANES      ?= 1
+SET            := $(LX_PORTS)_$(LX_CLASSES)_$(LX_SLOT_CYCLES)$(if $(filter-out 1,$(LX_PLANES)),_$(LX_PLANES))
 DV_BUILD       := $(ROOT)/build/dv
 BUILD_DIR      ?= $(DV_BUILD)/$(SET)
 
@@ -95,10 +96,10 @@ $(BUILD_DIR)/obj/Vlx_top.mk: $(RTL_SOURCES) $(RTL_DIR)/lx.f $(RTL_DIR)/lx_chk.f 
 	cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) \
 	  $(if $(filter-out 0,$(OUTPUT_GROUPS)),--output-groups $(OUTPUT_GROUPS)) \
 	  +define+LX_PORTS=$(LX_PORTS) +define+LX_CLASSES=$(LX_CLASSES) +define+LX_SLOT_CYCLES=$(LX_SLOT_CYCLES) \
-	  -F $(RTL_ARG)/lx.f -F $(RTL_ARG)/lx_chk.f --Mdir $(abspath $(BUILD_DIR))/obj \
+	  +define+LX_PLANES=$(LX_PLANES) -F $(RTL_ARG)/lx.f -F $(RTL_ARG)/lx_chk.f --Mdir $(abspath $(BUILD_DIR))/obj \
 	  -o $(abspath $(BUILD_DIR))/lx_tb \
 	  -CFLAGS "-std=c++17 -DLX_TB_VERILATED -DLX_TB_PORTS=$(LX_PORTS) -DLX_TB_CLASSES=$(LX_CLASSES) \
-	           -DLX_TB_SLOT_CYCLES=$(LX_SLOT_CYCLES) -I$(DV_DIR)/tb -I$(DV_DIR)/model" \
+	           -DLX_TB_SLOT_CYCLES=$(LX_SLOT_CYCLES) -DLX_TB_PLANES=$(LX_PLANES) -I$(DV_DIR)/tb -I$(DV_DIR)/model" \
 	  $(TB_SOURCES) $(MODEL_SOURCES)
 
 $(BUILD_DIR)/lx_tb: $(BUILD_DIR)/obj/Vlx_top.mk $(TB_SOURCES) $(TB_HEADERS) $(MODEL_SOURCES) $(MODEL_HEADERS)
@@ -108,7 +109,7 @@ $(BUILD_DIR)/lx_tb: $(BUILD_DIR)/obj/Vlx_top.mk $(TB_SOURCES) $(TB_HEADERS) $(MO
 $(DV_BUILD)/%/lx_tb: FORCE
 	@$(MAKE) --no-print-directory -f $(DV_DIR)/Makefile build \
 	  LX_PORTS=$(call set_field,$*,1) LX_CLASSES=$(call set_field,$*,2) LX_SLOT_CYCLES=$(call set_field,$*,3) \
-	  BUILD_DIR=$(DV_BUILD)/$*
+	  LX_PLANES=$(or $(call set_field,$*,4),1) BUILD_DIR=$(DV_BUILD)/$*
 
 # One test of the list, on the build of its own parameter set
 RUN_DIR = $(DV_BUILD)/$(call set_of,$(LIST),$(TEST))

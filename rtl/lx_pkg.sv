@@ -11,6 +11,9 @@
 `ifndef LX_SLOT_CYCLES
 `define LX_SLOT_CYCLES 12
 `endif
+`ifndef LX_PLANES
+`define LX_PLANES 1
+`endif
 
 package lx_pkg;
 
@@ -22,12 +25,17 @@ package lx_pkg;
   localparam int unsigned PORTS       = `LX_PORTS;
   localparam int unsigned CLASSES     = `LX_CLASSES;
   localparam int unsigned SLOT_CYCLES = `LX_SLOT_CYCLES;
+  localparam int unsigned PLANES      = `LX_PLANES;
 
   localparam int unsigned PORT_W  = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned CLASS_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
   localparam int unsigned CYCLE_W = 5;
   localparam int unsigned SLOT_W  = 16;
   localparam int unsigned TAG_W   = 8;
+
+  // Planes
+  localparam int unsigned PLANE_W      = (PLANES > 1) ? $clog2(PLANES) : 1;
+  localparam int unsigned PLANE_SHIFT  = (PLANES > 1) ? $clog2(PLANES) : 0;
 
   // ---------------------------------------------------------------------------
   // Scheduler constants
@@ -132,6 +140,7 @@ package lx_pkg;
   localparam int unsigned GRANT_WORD2_UC_SECOND_PORT   = 12;
   localparam int unsigned GRANT_WORD2_UC_SECOND_CLASS  = 10;
   localparam int unsigned GRANT_WORD2_MC_SUBSLOT       = 8;
+  localparam int unsigned GRANT_WORD2_PLANE            = 0;
 
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)
@@ -152,6 +161,7 @@ package lx_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_MC_CTRL       = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_RESTART_CTRL  = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_MODE          = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_PLANE_ENABLE  = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_LO  = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_IN_ENABLE_HI  = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_ENABLE_LO = 12'h038;
@@ -161,6 +171,9 @@ package lx_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE  = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_OFFSET_BASE   = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_PHASE_BASE    = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_PLANE_GRANTS  = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_TX_LANE_BASE  = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] REG_RX_LANE_BASE  = 12'h340;
 
   localparam logic [31:0] ID_VALUE = 32'h4C58_0100;
 
@@ -172,6 +185,8 @@ package lx_pkg;
   localparam int unsigned BUILD_SLOT_CYCLES_LSB     = 16;
   localparam int unsigned BUILD_SLOT_CYCLES_W       = 5;
   localparam int unsigned BUILD_SPEEDUP_BIT         = 24;
+  localparam int unsigned BUILD_PLANES_LSB          = 25;
+  localparam int unsigned BUILD_PLANES_W            = 2;
   localparam int unsigned CTRL_ENABLE_BIT           = 0;
   localparam int unsigned COMMIT_COMMIT_BIT         = 0;
   localparam int unsigned STATUS_COMMIT_PENDING_BIT = 0;
@@ -253,6 +268,9 @@ package lx_pkg;
   typedef logic [CYCLE_W-1:0] cycle_t;
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [WORD_W-1:0] word_t;
+  typedef logic [PLANE_W-1:0] plane_t;
+  typedef logic [PLANES-1:0] plane_vec_t;
+  typedef port_vec_t [PLANES-1:0] lane_enable_t;
 
   // ---------------------------------------------------------------------------
   // Timebase from lx_slot
@@ -290,6 +308,9 @@ package lx_pkg;
     port_vec_t                       in_enable;
     port_vec_t                       out_enable;
     offset_t [PORTS-1:0]             launch_offset;
+    plane_vec_t                      plane_enable;
+    lane_enable_t                    tx_lane_enable;
+    lane_enable_t                    rx_lane_enable;
   } lx_cfg_t;
 
   // Field order of lx_cfg_t. Icarus reads no named assignment pattern here.
@@ -308,7 +329,10 @@ package lx_pkg;
     RESET_QUIET_SLOTS,
     {PORTS{1'b1}},
     {PORTS{1'b1}},
-    {PORTS * OFFSET_W{1'b0}}
+    {PORTS * OFFSET_W{1'b0}},
+    {PLANES{1'b1}},
+    {PLANES * PORTS{1'b1}},
+    {PLANES * PORTS{1'b1}}
   };
 
   // ---------------------------------------------------------------------------
@@ -375,12 +399,19 @@ package lx_pkg;
     lx_uc_match_t [SUBSLOTS-1:0] uc;
   } lx_in_grant_t;
 
+  // Planes of the matchings of one data slot. Matching 1 is unused with K = 1.
   typedef struct packed {
-    logic  valid;
-    logic  owns_slot;
-    logic  mc_first;
-    slot_t slot;
-    slot_t data_slot;
+    plane_t [SUBSLOTS-1:0] plane;
+    logic [SUBSLOTS-1:0]   working;
+  } lx_turn_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     owns_slot;
+    logic     mc_first;
+    slot_t    slot;
+    slot_t    data_slot;
+    lx_turn_t turn;
   } lx_match_info_t;
 
   // ---------------------------------------------------------------------------
@@ -429,6 +460,51 @@ package lx_pkg;
       end
     end
     return index;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Turn of a data slot
+  // ---------------------------------------------------------------------------
+  // log2 of the slots T that a plane word is held, P / K
+  function automatic int unsigned turn_shift(input logic speedup);
+    return (PLANES > 1) ? PLANE_SHIFT - int'(speedup) : 0;
+  endfunction
+
+  // With K = 2 matching 0 takes plane 2g + r of its pair, or the other plane
+  // where that one is disabled. With P = 1 both matchings use plane 0.
+  function automatic lx_turn_t turn_of(input slot_t data_slot, input logic speedup,
+                                       input plane_vec_t plane_enable);
+    lx_turn_t turn;
+    slot_t    group;
+    slot_t    number;
+    logic     rotate;
+    logic     unused;
+    plane_t   first;
+    plane_t   second;
+    turn = '0;
+    if (PLANES == 1) begin
+      turn.working = {speedup, 1'b1};
+    end else begin
+      group  = data_slot & slot_t'((1 << turn_shift(speedup)) - 1);
+      number = data_slot >> turn_shift(speedup);
+      rotate = number[0] ^ number[4];
+      unused = ^{number[SLOT_W-1:5], number[3:1]};
+      if (!speedup) begin
+        turn.plane[0]   = plane_t'(group);
+        turn.working[0] = plane_enable[plane_t'(group)];
+      end else begin
+        first  = plane_t'({group, rotate});
+        second = plane_t'({group, ~rotate});
+        if (!plane_enable[first] && plane_enable[second]) begin
+          turn.plane   = {first, second};
+          turn.working = 2'b01;
+        end else begin
+          turn.plane   = {second, first};
+          turn.working = {plane_enable[second], plane_enable[first]};
+        end
+      end
+    end
+    return turn;
   endfunction
 
   // ---------------------------------------------------------------------------
