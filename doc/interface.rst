@@ -11,10 +11,11 @@ virtual output queue (VOQ), every egress credit and every multicast head-of-line
 computes one matching that combines unicast and multicast, and sends one grant message on every
 grant link and one configuration word on the crossbar configuration bus. In speedup-two mode
 (section 20) the crossbar runs at twice the port rate, and each slot yields two matchings and two
-configuration words.
+configuration words. A build with two or four crossbar planes (section 21) drives one
+configuration bus per plane, and each matching goes to one plane.
 
-The build is set by three package parameters in ``lx_pkg``, given as the defines ``LX_PORTS``,
-``LX_CLASSES`` and ``LX_SLOT_CYCLES``. They are listed in the table below.
+The build is set by four package parameters in ``lx_pkg``, given as the defines ``LX_PORTS``,
+``LX_CLASSES``, ``LX_SLOT_CYCLES`` and ``LX_PLANES``. They are listed in the table below.
 
 ==============  =======  ==========  ===========================================
 Parameter       Default  Range       Meaning
@@ -22,6 +23,7 @@ Parameter       Default  Range       Meaning
 PORTS           64       8 to 64     ports, any value in the range
 CLASSES         4        1 to 4      unicast traffic classes
 SLOT_CYCLES     12       10 to 16    nominal slot length S in clock cycles
+PLANES          1        1, 2 or 4   crossbar planes P (section 21)
 ==============  =======  ==========  ===========================================
 
 At 585.9375 MHz and S = 12 a slot is 20.48 ns. The message formats are fixed at 64 ports
@@ -35,32 +37,35 @@ The block has one clock domain. Its ports are given in the table below. All inpu
 ``rst_n`` and ``slot_sync_i`` are sampled on the rising edge of ``clk``. All outputs, the APB read
 data, ready and error included, are driven from flops.
 
-==================  =========  ===============  =================================================
-Port                Direction  Width            Function
-==================  =========  ===============  =================================================
-clk                 in         1                clock, 585.9375 MHz (488.28 MHz at S = 10)
-rst_n               in         1                asynchronous reset, active low
-slot_sync_i         in         1                slot sync pulse from the timing card, asynchronous
-ctl_word_i          in         PORTS x 32       control link words, one word per cycle per link
-gnt_word_o          out        PORTS x 32       grant link words, one word per cycle per link
-xcfg_select_o       out        PORTS x 6        input select of each crossbar output
-xcfg_parity_o       out        PORTS            parity of each select
-xcfg_valid_o        out        1                high in the launch cycle of a configuration word
-apb_psel_i          in         1                APB4 select
-apb_penable_i       in         1                APB4 enable
-apb_pwrite_i        in         1                APB4 write
-apb_paddr_i         in         12               APB4 byte address
-apb_pwdata_i        in         32               APB4 write data
-apb_pstrb_i         in         4                APB4 write strobes
-apb_pprot_i         in         3                APB4 protection, ignored
-apb_prdata_o        out        32               APB4 read data
-apb_pready_o        out        1                APB4 ready
-apb_pslverr_o       out        1                APB4 error
-irq_o               out        1                interrupt, active high level
-==================  =========  ===============  =================================================
+==================  =========  ==================  =================================================
+Port                Direction  Width               Function
+==================  =========  ==================  =================================================
+clk                 in         1                   clock, 585.9375 MHz (488.28 MHz at S = 10)
+rst_n               in         1                   asynchronous reset, active low
+slot_sync_i         in         1                   slot sync pulse from the timing card, asynchronous
+ctl_word_i          in         PORTS x 32          control link words, one word per cycle per link
+gnt_word_o          out        PORTS x 32          grant link words, one word per cycle per link
+xcfg_select_o       out        PLANES x PORTS x 6  input select of each crossbar output, per plane
+xcfg_parity_o       out        PLANES x PORTS      parity of each select, per plane
+xcfg_valid_o        out        PLANES              high in the launch cycle of a configuration word
+                                                   of the plane
+apb_psel_i          in         1                   APB4 select
+apb_penable_i       in         1                   APB4 enable
+apb_pwrite_i        in         1                   APB4 write
+apb_paddr_i         in         12                  APB4 byte address
+apb_pwdata_i        in         32                  APB4 write data
+apb_pstrb_i         in         4                   APB4 write strobes
+apb_pprot_i         in         3                   APB4 protection, ignored
+apb_prdata_o        out        32                  APB4 read data
+apb_pready_o        out        1                   APB4 ready
+apb_pslverr_o       out        1                   APB4 error
+irq_o               out        1                   interrupt, active high level
+==================  =========  ==================  =================================================
 
-Packed arrays are indexed by port, so link p is ``ctl_word_i[p]``. ``xcfg_select_o[o]`` is the
-input that crossbar output o receives.
+Packed arrays are indexed by port, so link p is ``ctl_word_i[p]``. The configuration ports are
+indexed by plane first, so ``xcfg_select_o[q][o]`` is the input that output o of plane q receives.
+With PLANES = 1 the plane index has the single value 0, and the three ports have the widths of one
+bus.
 
 3 Clock and Reset
 =================
@@ -70,7 +75,7 @@ reset ends two cycles after ``rst_n`` is seen high. The block then clears the VO
 first 2·PORTS cycles after the internal reset. Until the clear ends (STATUS.INIT_BUSY is 1):
 
 * ``apb_pready_o`` is low, so no APB transfer completes,
-* every grant link sends idle words and ``xcfg_valid_o`` is low,
+* every grant link sends idle words and every bit of ``xcfg_valid_o`` is low,
 * control link words are ignored.
 
 Every register returns to its reset value, the scheduler is stopped, and every port is awaiting
@@ -163,11 +168,12 @@ each value is latched are given in the table below.
 Value                      Latched
 =========================  ==========================================================
 ENABLE, port enables       at b(m), for matching M(m)
+plane and lane enables     at b(m), for M(m) (section 21.2)
 MC_J, WEIGHT_A, WEIGHT_F   at b(m), for M(m)
 MC_SLOTS                   at b(m), for M(m)
 CFG_DELAY                  at b(m), giving D(m) for M(m)
 CFG_LEAD                   at b(x − 1), for the configuration word of data slot x, and
-                           a rise later (section 12.1)
+                           a rise later (sections 12.1 and 21.5)
 LAUNCH_OFFSET              at b(m + 1), for the grant messages of M(m)
 SYNC_CTRL                  at every boundary
 MODE.SPEEDUP               at b(0), for the whole run (section 20.2)
@@ -654,7 +660,8 @@ Word   Bits    Field                                                   Meaning
 2      28:27   mc.class                                                class of that HOL cell
 2      26:23   mc.hol_seq                                              sequence number of that HOL cell
 2      22:19   mc.expected_seq                                         E after the announce of slot m is taken (section 8.1)
-2      18:0    reserved
+2      18:2    reserved
+2      1:0     plane                                                   plane of matching 0 of M(m) (section 21.6), 0 with PLANES = 1
 3      31:0    mc.served 63:32                                         outputs serving the HOL cell, output 63 in bit 31
 4      31:0    mc.served 31:0
 5      31:0    mc.residue 63:32 residue left after M(m) (section 8.2)
@@ -666,7 +673,8 @@ Word   Bits    Field                                                   Meaning
 ds_delay is b(m + 1 + D(m)) − (b(m + 1) + 2 + k(p, m)), in two's complement. The slot lengths that
 it needs are fixed in advance (section 4.3), so it is exact during a slew. When mc.hol is 0 the
 mc fields other than expected_seq are 0. Fields of a matching that owns no data slot are filled in
-the same way, and it grants nothing.
+the same way, and it grants nothing. Bits 18:8 of word 2 are used in speedup-two mode (section
+20.9).
 
 14 Registers
 ============
@@ -705,49 +713,68 @@ bit 0 sets STATUS.COMMIT_PENDING. If the commit write completes in cycle t, ever
 takes effect together at the first boundary b with b ≥ t + 2 at which no CFG_LEAD rise is pending,
 and COMMIT_PENDING clears at that boundary. A rise that takes effect at b(c) and reserves x0 is
 pending at b(c + 1) to b(x0) (section 12.1), so a commit written after it takes effect at
-b(x0 + 1) at the earliest. While COMMIT_PENDING is 1, a write to a staged register or to COMMIT is
-held with PREADY low until the boundary, so a later write never joins an earlier commit. Reads,
-and writes of other registers, are not held.
+b(x0 + 1) at the earliest. In a build with PLANES of 2 or 4 a rise reserves T data slots and is
+pending at b(c + 1) to b(x0 + T − 1) (section 21.5). While COMMIT_PENDING is 1, a write to a
+staged register or to COMMIT is held with PREADY low until the boundary, so a later write never
+joins an earlier commit. Reads, and writes of other registers, are not held.
 
 14.3 Register map
 -----------------
 
 The registers are listed in the table below. "S" marks a staged register.
 
-=======  ================  ====  ======================================================
-Offset   Name              Type  Fields
-=======  ================  ====  ======================================================
-0x000    ID                RO    0x4C580100
-0x004    BUILD             RO    6:0 PORTS, 10:8 CLASSES, 20:16 SLOT_CYCLES,
-                                 24 SPEEDUP_AVAILABLE
-0x008    CTRL              RW S  0 ENABLE (0)
-0x00C    COMMIT            WO    0 COMMIT, reads 0
-0x010    STATUS            RO    0 COMMIT_PENDING, 1 RUNNING, 2 WAIT_SYNC, 3 SYNC_LOST,
-                                 4 SLEWING, 5 INIT_BUSY
-0x014    SLOT              RO    15:0 current slot number (0 while stopped)
-0x018    SYNC_CTRL         RW S  1:0 TOLERANCE (1), 11:8 CONFIRM (3), 23:16 LOSS (16)
-0x01C    TIMING            RW S  2:0 CFG_DELAY (2), 11:8 CFG_LEAD (0)
-0x020    MC_CTRL           RW S  6:0 MC_J (8), 11:8 WEIGHT_A (15), 15:12 WEIGHT_F (1),
-                                 20:16 MC_SLOTS (8)
-0x024    RESTART_CTRL      RW S  7:0 QUIET_SLOTS (16), latched at b(0) (section 5.7)
-0x028    MODE              RW    0 SPEEDUP (0), written only while stopped (section 20.2)
-0x030    IN_ENABLE_LO      RW S  31:0 inputs 31 to 0 (all ports 1)
-0x034    IN_ENABLE_HI      RW S  31:0 inputs 63 to 32 (all ports 1)
-0x038    OUT_ENABLE_LO     RW S  31:0 outputs 31 to 0 (all ports 1)
-0x03C    OUT_ENABLE_HI     RW S  31:0 outputs 63 to 32 (all ports 1)
-0x040    INT_STATUS        W1C   12:0 one bit per event (section 15)
-0x044    INT_ENABLE        RW    12:0 (0)
-0x080    COUNTER[0..12]    RC    32-bit event counters, at 0x080 + 4·event
-0x100    LAUNCH_OFFSET[p]  RW S  5:0 offset of port p (0), at 0x100 + 4·p
-0x200    LANE_PHASE[p]     RO    4:0 phase, 8 VALID, at 0x200 + 4·p
-=======  ================  ====  ======================================================
+=======  ====================  ====  ======================================================
+Offset   Name                  Type  Fields
+=======  ====================  ====  ======================================================
+0x000    ID                    RO    0x4C580100
+0x004    BUILD                 RO    6:0 PORTS, 10:8 CLASSES, 20:16 SLOT_CYCLES,
+                                     24 SPEEDUP_AVAILABLE, 26:25 PLANES_LOG2
+0x008    CTRL                  RW S  0 ENABLE (0)
+0x00C    COMMIT                WO    0 COMMIT, reads 0
+0x010    STATUS                RO    0 COMMIT_PENDING, 1 RUNNING, 2 WAIT_SYNC, 3 SYNC_LOST,
+                                     4 SLEWING, 5 INIT_BUSY
+0x014    SLOT                  RO    15:0 current slot number (0 while stopped)
+0x018    SYNC_CTRL             RW S  1:0 TOLERANCE (1), 11:8 CONFIRM (3), 23:16 LOSS (16)
+0x01C    TIMING                RW S  2:0 CFG_DELAY (2), 11:8 CFG_LEAD (0)
+0x020    MC_CTRL               RW S  6:0 MC_J (8), 11:8 WEIGHT_A (15), 15:12 WEIGHT_F (1),
+                                     20:16 MC_SLOTS (8)
+0x024    RESTART_CTRL          RW S  7:0 QUIET_SLOTS (16), latched at b(0) (section 5.7)
+0x028    MODE                  RW    0 SPEEDUP (0), written only while stopped (section 20.2)
+0x02C    PLANE_ENABLE          RW S  PLANES − 1:0 one bit per plane (all planes 1)
+0x030    IN_ENABLE_LO          RW S  31:0 inputs 31 to 0 (all ports 1)
+0x034    IN_ENABLE_HI          RW S  31:0 inputs 63 to 32 (all ports 1)
+0x038    OUT_ENABLE_LO         RW S  31:0 outputs 31 to 0 (all ports 1)
+0x03C    OUT_ENABLE_HI         RW S  31:0 outputs 63 to 32 (all ports 1)
+0x040    INT_STATUS            W1C   12:0 one bit per event (section 15)
+0x044    INT_ENABLE            RW    12:0 (0)
+0x080    COUNTER[0..12]        RC    32-bit event counters, at 0x080 + 4·event
+0x0C0    PLANE_GRANTS[q]       RC    32-bit grant counter of plane q, at 0x0C0 + 4·q
+                                     (section 21.7)
+0x100    LAUNCH_OFFSET[p]      RW S  5:0 offset of port p (0), at 0x100 + 4·p
+0x200    LANE_PHASE[p]         RO    4:0 phase, 8 VALID, at 0x200 + 4·p
+0x300    TX_LANE_ENABLE_LO[q]  RW S  31:0 inputs 31 to 0 into plane q, at 0x300 + 8·q
+                                     (all ports 1)
+0x304    TX_LANE_ENABLE_HI[q]  RW S  31:0 inputs 63 to 32 into plane q, at 0x304 + 8·q
+                                     (all ports 1)
+0x340    RX_LANE_ENABLE_LO[q]  RW S  31:0 outputs 31 to 0 from plane q, at 0x340 + 8·q
+                                     (all ports 1)
+0x344    RX_LANE_ENABLE_HI[q]  RW S  31:0 outputs 63 to 32 from plane q, at 0x344 + 8·q
+                                     (all ports 1)
+=======  ====================  ====  ======================================================
 
 Reset values are in parentheses. Enable bits of ports at PORTS or above read 0 and cannot be set.
 LAUNCH_OFFSET and LANE_PHASE of a port at PORTS or above are unmapped. Out-of-range values are
 stored as written and act as the limits stated in this document: CFG_DELAY 0 acts as 1, CFG_LEAD
-above S − 2 as S − 2 (above H − 2 as H − 2 in speedup mode), MC_J above 64 as 64, MC_SLOTS above 16 as 16, LAUNCH_OFFSET above 2·S as 2·S,
-CONFIRM 0 as 1 and LOSS 0 as 1. A counter ("RC") saturates at 0xFFFFFFFF. A read leaves it
-unchanged, and a write of any value with at least one strobe set clears it (section 15.2).
+above S − 2 as S − 2 (above H − 2 as H − 2 in speedup mode with PLANES = 1), MC_J above 64 as 64,
+MC_SLOTS above 16 as 16, LAUNCH_OFFSET above 2·S as 2·S, CONFIRM 0 as 1 and LOSS 0 as 1. A
+counter ("RC") saturates at 0xFFFFFFFF. A read leaves it unchanged, and a write of any value with
+at least one strobe set clears it (section 15.2).
+
+PLANES_LOG2 is 0, 1 or 2 for one, two or four planes. PLANE_ENABLE, PLANE_GRANTS and the lane
+enables exist only in builds with PLANES of 2 or 4, and only for the planes q below PLANES. Every
+other address of these registers is unmapped, as are all of them in a build with one plane. Bits of
+PLANE_ENABLE at PLANES or above read 0 and cannot be set. The plane and lane enables are staged
+like the port enables, and section 21.2 gives what they do.
 
 15 Counters and Interrupts
 ==========================
@@ -840,6 +867,10 @@ It sets its INT_STATUS bit whatever value a write of INT_STATUS has, and it is l
 clears its counter. Every other count is either seen before the write takes effect, and cleared
 with it, or after it.
 
+The plane grant counters of a build with PLANES of 2 or 4 (section 21.7) follow the counter rows
+of the table above and the rule for a count that meets a write. They have no INT_STATUS bit and
+never raise ``irq_o``.
+
 16 Errors
 =========
 
@@ -886,6 +917,8 @@ Where two requests can meet on one resource in one slot, the outcome is fixed as
 * A restart message and a later message of the same lane in one slot: both enter the lane buffer
   in order; the second is handled normally.
 * Unicast and multicast on one input or output: section 11.1.
+* Plane and lane enables against turns, CFG_DELAY and CFG_LEAD changes in a build with PLANES of 2
+  or 4: section 21.10.
 
 18 Line-Card Protocol
 =====================
@@ -913,6 +946,7 @@ The block relies on the following behaviour of line cards, which the testbench m
 * Order. Multicast cells of one input reach each output in announce order as long as no grant
   message of that input is lost and no copy is pruned. A copy announced again after a lost grant
   message can reach its output after a later cell.
+* Planes. In a build with PLANES of 2 or 4 a line card also follows section 21.8.
 
 19 Unit Interfaces
 ==================
@@ -926,21 +960,21 @@ The units and what each drives are listed in the table below. Struct types are d
 ==========  ================================================================================
 Unit        Drives
 ==========  ================================================================================
-lx_slot     lx_timebase_t, D(m), active offsets, ds_delay base, configuration launch strobe,
-            sync status and events
+lx_slot     lx_timebase_t, D(m), turn of each matching, active offsets, ds_delay base,
+            configuration launch strobe, sync status and events
 lx_crx      one lx_update_t per lane for the current slot, live ports, lane phases, lane
             events
 lx_voq      request matrix (voq_row_t per input), init busy, VOQ events
-lx_cred     input and output eligibility masks, credit events
+lx_cred     input and output eligibility masks, per matching with planes, credit events
 lx_mcib     lx_mc_request_t per input to lx_mcsel, lx_mc_status_t per input to lx_ctx,
             announce events
 lx_mcsel    one-hot multicast grant of each output
 lx_ucm      lx_uc_match_t per input
 lx_merge    final matching: lx_match_info_t, lx_in_grant_t per input, lx_out_grant_t per output,
             idle input vector
-lx_xcfg     configuration bus
+lx_xcfg     configuration buses, one per plane
 lx_ctx      grant links
-lx_csr      lx_cfg_t (active values), APB read data, counters, interrupt
+lx_csr      lx_cfg_t (active values), APB read data, counters, plane grant counters, interrupt
 ==========  ================================================================================
 
 19.2 Slot schedule
@@ -1034,6 +1068,8 @@ Unit       Port                        Type                           Meaning an
 lx_slot    slot_all_timebase           lx_timebase_t                  running, start, last, cycle, slot
 lx_slot    slot_all_ahead              lx_timebase_t                  the same fields for the next cycle
 lx_slot    slot_all_delay              logic [DELAY_W-1:0]            D(m) in slot m, latched at b(m)
+lx_slot    slot_all_turn_ahead         lx_turn_t                      turn of the matching computed in the slot of the next cycle, changes in the last cycle of slot m − 1
+lx_slot    slot_all_turn               lx_turn_t                      turn of M(m), registered, through slot m
 lx_slot    slot_ctx_offset             offset_t [PORTS]               k(p, m), valid in the start cycle b(m + 1)
 lx_slot    slot_ctx_ds_cycles          logic [7:0]                    b(m + 1 + D(m)) − b(m + 1), start of b(m + 1)
 lx_slot    slot_xcfg_prelaunch         logic                          1 in the cycle before a configuration launch
@@ -1053,20 +1089,24 @@ lx_voq     voq_ucm_request_second      voq_row_t [PORTS]              counts of 
 lx_voq     voq_csr_init_busy           logic                          RAM clear running
 lx_voq     voq_csr_event               logic [1:0][PORTS-1:0]         REFRESH_DROP, VOQ_CLAMP, one bit per source
 lx_cred    cred_all_in_mask            port_vec_t                     eligible inputs of M(m), c1 to slot end
+lx_cred    cred_ucm_in_mask_next       port_vec_t                     the value that cred_all_in_mask loads, in c0
 lx_cred    cred_all_out_mask           port_vec_t                     eligible outputs of M(m), c1 to slot end
 lx_cred    cred_all_out_mask_second    port_vec_t                     outputs eligible in sub-slot 1, same timing
+lx_cred    cred_all_in_match           port_vec_t [2]                 inputs of each matching of M(m), c1 to slot end
+lx_cred    cred_ucm_in_match_next      port_vec_t [2]                 the value that cred_all_in_match loads, in c0
+lx_cred    cred_all_out_match          port_vec_t [2]                 outputs of each matching of M(m), c1 to slot end
 lx_cred    cred_csr_event              logic [1:0][PORTS-1:0]         CREDIT_DROP, CREDIT_CLIP per output
 lx_mcib    mcib_mcsel_request          lx_mc_request_t [PORTS]        from c2 to c(S − 2)
 lx_mcib    mcib_ctx_status             lx_mc_status_t [PORTS]         status of M(m), start cycle b(m + 1)
 lx_mcib    mcib_csr_event              port_vec_t                     ANNOUNCE_DROP per input
 lx_mcsel   mcsel_merge_grant           port_vec_t [2][PORTS]          one-hot input per sub-slot and output, from c10 (c9 at S = 11, c8 at S = 10) to c(S − 2)
 lx_ucm     ucm_merge_match             lx_uc_match_t [2][PORTS]       unicast pair per sub-slot and input, in c(S − 2)
-lx_merge   merge_all_info              lx_match_info_t                final matching, from c(S − 1) to next merge
+lx_merge   merge_all_info              lx_match_info_t                final matching and its turn, from c(S − 1) to next merge
 lx_merge   merge_all_in_grant          lx_in_grant_t [PORTS]          final grants per input, same timing
 lx_merge   merge_all_out_grant         lx_out_grant_t [2][PORTS]      final grant per sub-slot and output, same timing
 lx_merge   merge_all_idle              port_vec_t [2]                 inputs granted nothing in each sub-slot, same timing
 lx_merge   merge_all_live              port_vec_t                     ports live in this matching, same timing
-lx_merge   merge_csr_reserved          slot_t                         x0 of the last CFG_LEAD rise, from c2 of its slot
+lx_merge   merge_csr_reserved          slot_t                         last data slot reserved by the last CFG_LEAD rise, from c2 of its slot
 lx_ctx     ctx_csr_event               port_vec_t                     LAUNCH_LATE per port, cycle E of section 15.1
 lx_csr     csr_all_cfg_ahead           lx_cfg_t                       active registers of the next cycle
 lx_csr     csr_merge_rise_ahead        logic                          1 in the last cycle before a boundary that takes a rise
@@ -1075,7 +1115,22 @@ lx_csr     csr_merge_rise_ahead        logic                          1 in the l
 Sub-slot 1 of every matching port is empty in normal mode, and its idle vector then holds every
 input. ``lx_in_grant_t`` carries the union served set, the two multicast sub-slot bits and one
 unicast pair per sub-slot. The final matching registers hold an empty matching with ``valid`` 0
-until M(0) is merged.
+until M(0) is merged. The last data slot that a CFG_LEAD rise reserves is x0, or x0 + T − 1 in a
+build with PLANES of 2 or 4 (section 21.5).
+
+In a build with PLANES of 2 or 4, a sub-slot index of these ports is the matching index k of
+section 21.1. ``lx_turn_t`` holds plane(k) and a working bit for each matching, and working[k] is
+1 when matching k has an enabled plane. ``slot_all_turn_ahead`` is formed in the last cycle of
+slot m − 1 from ``slot_all_ahead`` and ``csr_all_cfg_ahead``, which then show b(m) and the values
+latched at it, and ``slot_all_turn`` is its register. A unit reads the turn from these two ports
+while M(m) is computed, and from the field ``turn`` of ``merge_all_info`` afterwards. The match
+ports of ``lx_cred`` carry the masks of section 21.3, and with PLANES of 2 or 4 the masks of the
+same timing are their aggregates: ``cred_all_in_mask``, ``cred_ucm_in_mask_next`` and
+``cred_all_out_mask`` are the OR over the matchings, and ``cred_all_out_mask_second`` is the AND
+with K = 2 and 0 with K = 1. ``lx_csr`` also takes ``merge_all_info`` and ``merge_all_out_grant``
+for the plane grant counters. With PLANES = 1 both matchings use plane 0 and the match ports carry
+the masks of sections 7.2 and 20.3.
+
 Consumers that need a value latched at b(m) while they work on M(m) in slot m + 1 keep their own
 copy, because the active registers may change at b(m + 1). The event vectors of ``lx_csr`` count
 one per set bit per cycle.
@@ -1125,6 +1180,13 @@ timing and every error action are the same in both modes. Every rule of sections
 speedup mode except where this section changes it, and a rule stated for "the matching" holds per
 sub-slot.
 
+A build with PLANES of 2 or 4 has no sub-slots. The two matchings of a slot go to two planes at the
+same time, each word is held for whole slots, and section 21 gives the rules that change. They are
+the eligibility of sections 20.3 and 20.5, which also takes the lanes of each plane, the placement
+of section 20.7, which then applies in every slot, the configuration bus and lead limit of sections
+20.2 and 20.8, and the meaning of the grant message fields of section 20.9. Wherever this section
+says sub-slot k, a planes build reads matching k.
+
 20.2 Mode selection
 -------------------
 
@@ -1141,8 +1203,9 @@ builds with S < 12 MODE reads 0 and cannot be set, because the VOQ bank operatio
 multicast selection do not fit their slots. Normal mode is the same in every build, cycle for
 cycle.
 
-While the mode is active CFG_LEAD acts as at most H − 2, where H = floor(S / 2), because the word
-of sub-slot 1 is launched H cycles after the word of sub-slot 0 and must follow the merge. TIMING
+While the mode is active in a build with PLANES = 1, CFG_LEAD acts as at most H − 2, where
+H = floor(S / 2), because the word of sub-slot 1 is launched H cycles after the word of sub-slot 0
+and must follow the merge. A planes build keeps the limit of S − 2 in both modes. TIMING
 still reads back the value written. The rise and fall rules of section 12.1 compare the values that
 act.
 
@@ -1242,11 +1305,14 @@ of it is dropped.
 #. b alone in sub-slot 1
 
 The placements of each output are independent, because one input can send its HOL cell to several
-outputs in one sub-slot. Section 11.2 applies to both sub-slots: a matching that owns no data slot
-is empty in both, and a reserved data slot carries two empty words.
+outputs in one sub-slot. In a build with PLANES of 2 or 4 the list places the multicast grants of
+multicast-first slots too (section 21.3). Section 11.2 applies to both sub-slots: a matching that
+owns no data slot is empty in both, and a reserved data slot carries two empty words.
 
 20.8 Configuration bus
 ----------------------
+
+This section holds for builds with PLANES = 1. Section 21.5 gives the buses of a planes build.
 
 Data slot x carries two configuration words. The word of sub-slot 0 is launched in cycle
 b(x) − L(x), as in section 12.1, and the word of sub-slot 1 exactly H cycles later, in cycle
@@ -1273,9 +1339,270 @@ Word   Bits    Field             Meaning
 2      11:10   uc_second.class   its class
 2      9       mc.subslot1       input p sends its HOL cell in sub-slot 1
 2      8       mc.subslot0       input p sends its HOL cell in sub-slot 0
-2      7:0     reserved
+2      7:2     reserved
 =====  ======  ================  ==============================================================
 
 A line card sends in sub-slot k the unicast cell of the grant of sub-slot k, or its HOL cell when
 the multicast bit of sub-slot k is 1. The crossbar copies the HOL cell to every output whose word k
 selects port p.
+
+21 Crossbar Planes
+==================
+
+A fabric can be built of P parallel crossbar planes, where P is the build parameter PLANES. Each
+port then has one lane to each plane, a transmit lane from its line card into the plane and a
+receive lane from the plane to its egress buffer, and a cell crosses the fabric whole on one lane.
+The lanes run at K/P of the port rate, so each plane holds a configuration for several slots, and
+the fabric keeps running when a plane or a lane is out of service. This section holds for builds
+with PLANES of 2 or 4. The rules of sections 4 to 20 hold in them except where this section
+changes them, and a rule stated for a configuration word holds per plane. A build with PLANES = 1 is
+the block of sections 1 to 20.
+
+21.1 Turns
+----------
+
+Each slot still yields K matchings, K = 1 in normal mode and K = 2 in speedup-two mode, computed as
+sections 4 to 11 and 20 give. Matching k of M(m) goes to one plane, plane(k), and its word is held
+there for T = P / K slots. In this section T is this turn length, not the threshold of section 9.2.
+K, and with it T, is fixed for the run at b(0) by MODE.SPEEDUP (section 20.2), so K is 1 in
+builds without speedup mode. A planes build with K = 2 has no sub-slots, and both matchings of a
+slot are carried at the same time on two planes. The turn lengths are given in the table below.
+
+======  ===  ===
+PLANES  K    T
+======  ===  ===
+2       1    2
+2       2    1
+4       1    4
+4       2    2
+======  ===  ===
+
+Data slot x belongs to turn group g(x) = x mod T and has turn number n(x) = floor(x / T). The planes
+of turn group g are K·g to K·g + K − 1. Matching M(m) is meant for data slot x = m + 1 + D(m)
+(section 11.2), and its turn, the plane of each of its matchings, is formed from x, the mode and
+PLANE_ENABLE latched at b(m). With K = 2 the pair rotation is r(x) = n[0] XOR n[4], where n[b] is
+bit b of n(x). The turn rule is given in the table below, with g = g(x) and r = r(x).
+
+===  ===================================================  ================  ===================
+K    Condition                                            Matching 0        Matching 1
+===  ===================================================  ================  ===================
+1    none                                                 plane g           none
+2    plane 2g + r is enabled, or 2g + 1 − r is disabled   plane 2g + r      plane 2g + 1 − r
+2    plane 2g + r is disabled and 2g + 1 − r is enabled   plane 2g + 1 − r  plane 2g + r, empty
+===  ===================================================  ================  ===================
+
+A matching whose plane is disabled is empty. A turn with one working plane is a K = 2 turn in which
+exactly one plane of the pair is enabled, so matching 0 goes to the enabled plane and matching 1 is
+empty. The turn of a matching that owns no data slot is formed in the same way from the data slot
+that it is meant for, and it is seen only in the grant message (section 21.6).
+
+Matching 0 has the first pick and carries more grants than matching 1. The rotation gives each
+plane of a pair matching 0 in 16 of every 32 turns, and bit 4 of n keeps the rotation from
+following the 16-turn cycle of the slot ratio (section 21.4).
+
+21.2 Plane and lane enables
+---------------------------
+
+The registers that take planes and lanes out of service are given in the table below. Each
+direction of a lane has its own enable, because the two fibers of a lane fail apart.
+
+===================  ====  =====================================================  =========================
+Register             Bit   Meaning when set                                       Used by
+===================  ====  =====================================================  =========================
+PLANE_ENABLE         q     plane q is in service                                  every matching on plane q
+TX_LANE_ENABLE[q]    i     the lane from line card i into plane q is in service   input i
+RX_LANE_ENABLE[q]    o     the lane from plane q to egress o is in service        output o
+===================  ====  =====================================================  =========================
+
+All three are staged, reset to all ones, and latched at b(m) for M(m). A commit that takes effect
+at b(c) therefore applies to M(c) and the matchings after it, which own data slot c + 1 + D(c) and
+the data slots after it unless CFG_DELAY has just fallen (section 21.10). The words already
+computed for earlier data slots are launched and held as computed. A cell granted before the commit
+is carried even on a plane or lane that the commit disables, and no data slot that M(c) or a later
+matching owns carries a grant on a disabled plane or lane.
+
+Input i reaches output o when some enabled plane q has both bit i of TX_LANE_ENABLE[q] and bit o of
+RX_LANE_ENABLE[q] set. The reach matrix is formed from the active registers once per commit, at
+the boundary at which the commit takes effect, so the reach of M(m) follows the values latched at
+b(m). It restricts the residue update of section 8.2, and the residue left after M(m) is
+residue & ~served & OUT_ENABLE & reach(i), where reach(i) holds the outputs that input i reaches.
+Residue bits of outputs that the input does not reach are therefore pruned from the first matching
+of the commit on, as those of a disabled output are. Without this pruning, a residue that holds
+only such outputs would leave its input invalid for good, and its cell would never retire. With
+every plane disabled no input reaches any output, so every HOL cell retires with the first matching
+in which it is HOL. Unicast VOQs between ports that do not reach each other keep their counts and
+receive no grant.
+
+21.3 Matchings
+--------------
+
+Let q = plane(k) be the plane of matching k of M(m). The eligibility of sections 7.2 and 20.3
+becomes the following for matching k.
+
+* Input i takes part in matching k when it is eligible under section 7.2, plane q is enabled and
+  bit i of TX_LANE_ENABLE[q] is set.
+* Output o takes part in matching k when it meets the conditions of section 7.2 other than the
+  credit, plane q is enabled, bit o of RX_LANE_ENABLE[q] is set, and its credit after M(m − 1) is at
+  least one more than the number of earlier matchings of the slot in which o takes part.
+
+With K = 1 only matching 0 exists. With K = 2 a receive lane that is down on the plane of matching
+0 does not cost its output the credit place in matching 1, and with all planes and lanes enabled
+these are the rules of sections 7.2 and 20.3. Each grant in either matching takes one credit
+(section 20.3). The final matching holds no grant of matching k from an input or to an output that
+does not take part in matching k.
+
+With K = 1 the unicast matcher works as in normal mode, with the inputs and outputs of matching 0.
+With K = 2, M(m,0) and M(m,1) run the iterations of section 20.5 with the inputs and outputs of
+matchings 0 and 1. In a turn with one working plane all iterations of the slot run for M(m,0),
+as in normal mode, and M(m,1) is empty. The requests of M(m,1) follow section 20.4 and the
+pointers section 20.5, so the pointers of matching k move only for pairs of M(m,k), whichever plane
+matching k goes to.
+
+Multicast selection follows section 9 with K = 1 and section 20.6 with K = 2. An input is valid
+when it takes part in a matching of the slot, holds a HOL cell, and its residue has an output that
+takes part in a matching of the slot. Its request row is its residue restricted to such outputs,
+and cap(o) is the number of matchings in which output o takes part.
+
+With K = 1 the merge of section 11 applies to matching 0. With K = 2 the multicast grants of each
+output o are placed by the list of section 20.7 in each slot, multicast-first or unicast-first.
+Grant x from input i can take matching k when both o and i take part in matching k and, in a
+unicast-first slot only, neither o nor i has a unicast pair in matching k. In a multicast-first
+slot no unicast pair counts in the placement, and the unicast pair (i, o) of M(m,k) then stands
+only when neither i nor o has a multicast grant in matching k. In a unicast-first slot every
+unicast pair stands. A grant that fits no matching is dropped, and its output stays in the residue
+of the input. With all planes and lanes enabled, each grant of a multicast-first slot keeps the
+matching that the selection gave it, as in section 20.7.
+
+21.4 Slot ratio
+---------------
+
+The accumulator of section 11.1 steps only for the matchings M(m) with m mod T = 0, with the
+MC_SLOTS latched for that matching. M(m + 1) to M(m + T − 1) take its decision and leave the
+accumulator unchanged. While CFG_DELAY is constant, the T matchings that share a decision cover
+each turn group once, so each plane gets MC_SLOTS multicast-first turns in 16 of its own turns.
+Stepped in each slot, the accumulator would put all multicast-first matchings on one plane
+whenever T divides its period, and disabling that plane would take away the multicast share. With
+T = 1 the accumulator steps for each matching, as in section 11.1. A matching that is empty or
+owns no data slot takes its decision like any other.
+
+21.5 Configuration buses
+------------------------
+
+A planes build has one configuration bus per plane. Bus q is ``xcfg_select_o[q]``,
+``xcfg_parity_o[q]`` and ``xcfg_valid_o[q]``, and the rules of section 12 hold per plane and data
+slot. Data slot x launches new words in cycle b(x) − L(x) on the planes of its turn group, and only
+on them. When M(m) owns x, the plane of matching k takes the word of M(m,k), and both words of a
+K = 2 turn are launched in the same cycle. The word is empty where that matching is empty, and on
+every plane of the group when no matching owns x. A disabled plane still takes a word in each of
+its turns, and the word is empty.
+
+``xcfg_valid_o[q]`` is 1 only in the launch cycles of plane q. The selects and parity of a plane
+change only in those cycles and hold through all other cycles, slewed slots and lead changes
+included, so each word is held until the next launch on its plane, T data slots later. A word that
+carries cells is held for at least the length of the T slots from b(x) to b(x + T).
+
+The selects of section 12.2 are formed per plane, and the previous word of a plane is the last word
+launched on it. An output that takes no input in the new word, one whose receive lane on that plane
+is disabled included, selects its previous select on that plane when that input is idle in the new
+word, and the lowest idle input otherwise. An empty word therefore repeats the selects of the
+previous word of its plane.
+
+The words of a data slot come from the matching that owns it, so a matching that owns no data slot
+launches no word. After a CFG_DELAY fall the matchings that own no data slot therefore leave every
+plane with the words already computed for the data slots that earlier matchings own. After a rise
+by d, the d data slots of the gap launch empty words on the planes of their turn groups, and so do
+data slots 1 to D(0).
+
+CFG_LEAD acts from 0 to S − 2 in both modes, and larger values act as S − 2. A fall by r lengthens
+by r cycles the last word of each plane launched with the old lead. A rise by r that takes effect
+at b(c) after b(0) reserves T consecutive data slots, x0 to x0 + T − 1, one of each turn group,
+with x0 found as in section 11.2. With T > 1 the last word of a plane before the new lead can
+belong to any turn group, so each plane needs one reserved word to absorb the rise. No matching
+owns a reserved data slot, so each matching meant for x0 + T − 1 or below is empty, and each
+reserved data slot launches empty words with the old lead. The new lead is latched at
+b(x0 + T − 1), and the word of x0 + T is the first to use it. Each reserved word is therefore held
+r cycles less than its T slots, and the words that carry cells are held whole. The rise is pending
+at the boundaries b(c + 1) to b(x0 + T − 1), so a commit written after it takes effect at b(x0 + T)
+at the earliest. With T = 1 these are the rules of sections 11.2 and 12.1.
+
+21.6 Grant message
+------------------
+
+Bits 1:0 of word 2 give plane(0), the plane of matching 0 of M(m), and bit 1 is 0 with PLANES = 2.
+With K = 2 matching 1 goes to the other plane of the pair, whose number is plane(0) with bit 0
+inverted, so a line card needs no copy of the turn rule. The field is filled for each matching,
+also for one that is empty or owns no data slot. The fields of section 20.9 keep their layout. The
+unicast field of word 1 and mc.subslot0 belong to matching 0, and uc_second and mc.subslot1 to
+matching 1. With K = 1 only matching 0 exists, and the fields of section 20.9 are 0 as in normal
+mode.
+
+21.7 Plane grant counters
+-------------------------
+
+PLANE_GRANTS[q] counts the cells that plane q carries. For each matching M(m) that owns a data
+slot, each output granted in matching k, by a unicast pair or as one copy of a multicast cell, adds
+one to the counter of plane(k). An empty matching adds nothing, so neither a matching that owns no
+data slot nor the matching of a disabled plane is counted. The count of M(m) is raised in cycle
+E = b(m + 1), in which the final matching of M(m) is visible, and the counter includes it from
+E + 3 on (section 15.2). One matching can add up to PORTS to one counter.
+
+21.8 Line cards
+---------------
+
+In a planes build a line card has one transmit and one receive lane per plane and behaves as
+follows, besides section 18.
+
+* Cells. The cell of matching k of a grant message is sent on the transmit lane into plane(k) for T
+  slots, from b(x) to b(x + T), where x is the data slot of the message and ds_delay gives b(x). A
+  unicast grant sends the cell of its VOQ, and a multicast bit sends the HOL cell, which the plane
+  copies to every output whose word on that plane selects the port.
+* Lanes. An input starts at most K cells per slot, one on each plane of the turn, and each lane
+  carries one cell at a time, because a plane has a turn only once in T slots. An output receives
+  at most K cells that start in one slot, and the credits of sections 7.1 and 20.3 pace them.
+* Order. Two grants of one VOQ in one slot send the older cell on the plane of matching 0. The
+  egress reorders the cells it receives by data slot and then by matching, which restores the order
+  in which each VOQ sent its cells.
+
+21.9 Bounds
+-----------
+
+The HOL bound of the requirements and the request-to-earliest-grant latency of three slots are
+stated with all planes and lanes enabled. A disabled plane or lane removes turns from the ports
+that use it, so these ports can wait longer. The turns of a disabled plane are lost capacity,
+because the lanes of the other planes are busy with their own turns.
+
+21.10 Requests that meet on one resource
+----------------------------------------
+
+Where two requests can meet on one resource in a planes build, the outcome is fixed as listed
+below. The commits named are those of plane and lane enables, taking effect at b(c).
+
+* A commit and a word already computed for an earlier data slot: the word is launched and held for
+  its whole turn as computed, and the new values govern M(c) and the matchings after it (section
+  21.2).
+* A commit that takes effect with a CFG_DELAY fall by d, or at most d − 1 slots after it: the data
+  slots from c + 1 + D(c) on that matchings before M(c) already own keep their words, which can
+  carry grants on a plane or lane that the commit disables. The new values govern the first data
+  slot that M(c) or a later matching owns and the data slots after it.
+* A commit with a CFG_DELAY rise: the data slots of the gap launch empty words on the planes of
+  their turn groups.
+* A commit while a CFG_LEAD rise is pending: the commit waits until b(x0 + T) at the earliest, and
+  COMMIT_PENDING stays 1 until it takes effect (section 14.2).
+* A commit with a CFG_LEAD rise: both apply to M(c). The reserved data slots launch empty words on
+  the planes of their turn groups, disabled planes included, and the new values govern the data
+  slots from x0 + T on.
+* One plane of a pair disabled with K = 2: matching 0 goes to the plane left enabled and runs all
+  unicast iterations of the slot, and matching 1 is empty. The rotation does not depend on the
+  enables, so a plane enabled again takes matching 0 in its own turns from the first data slot that
+  the commit governs.
+* All planes of a turn group disabled: the matchings of its data slots and their words are empty,
+  while the slot ratio, rp, ages and pruning go on as for any empty matching (section 11.2).
+* A lane of one port disabled on one plane: the port keeps taking part in the matchings of its other
+  planes, and its output keeps its credit place there (section 21.3).
+* An input and an output that share no enabled plane with both lanes enabled: the output is pruned
+  from the residue of the input, and their unicast VOQs get no grant (section 21.2).
+* A multicast grant and a unicast pair on one input or output in one matching: section 21.3.
+* Two grants of one VOQ in one slot: the older cell goes on the plane of matching 0 (section 21.8).
+* A slew during a turn: a word held through a slewed slot is lengthened or shortened with it, on
+  any plane, and no bus changes outside its launch cycles.
+* A count of PLANE_GRANTS and a write that clears its counter: section 15.2.
