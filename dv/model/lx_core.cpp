@@ -127,6 +127,38 @@ WrrmResult wrrm_by_rank(int ports, const std::vector<uint64_t>& request,
 
 }  // namespace
 
+// ---- Turn -------------------------------------------------------------------
+Turn turn_of(int planes, uint32_t data_slot, bool speedup, uint32_t plane_enable) {
+  Turn turn;
+  if (planes <= 1) {
+    turn.working = {true, speedup};
+    return turn;
+  }
+  const int shift       = (planes >= 4 ? 2 : 1) - (speedup ? 1 : 0);
+  const uint32_t x      = data_slot & 0xFFFFu;
+  const int group       = static_cast<int>(x & ((1u << shift) - 1));
+  const uint32_t number = x >> shift;
+  auto enabled          = [&](int plane) { return ((plane_enable >> plane) & 1) != 0; };
+  if (!speedup) {
+    turn.plane   = {group, 0};
+    turn.working = {enabled(group), false};
+    return turn;
+  }
+
+  // pair 2g, 2g + 1; matching 0 takes 2g + r unless only the other plane is enabled
+  const int rotate = static_cast<int>((number ^ (number >> 4)) & 1);
+  const int first  = 2 * group + rotate;
+  const int second = 2 * group + 1 - rotate;
+  if (!enabled(first) && enabled(second)) {
+    turn.plane   = {second, first};
+    turn.working = {true, false};
+  } else {
+    turn.plane   = {first, second};
+    turn.working = {enabled(first), enabled(second)};
+  }
+  return turn;
+}
+
 // ---- Static selection entry points ------------------------------------------
 std::vector<int> SlotCore::rank_wrrm(int ports, const std::vector<uint64_t>& request,
                                      const std::vector<uint32_t>& weight, uint32_t rp, uint32_t j) {
@@ -268,9 +300,10 @@ void SlotCore::Impl::reset() {
   live            = 0;
   echo_seq.assign(ports, 0);
   mc.assign(ports, McInput{});
-  rp          = 0;
-  accumulator = 0;
-  events      = SlotEvents{};
+  rp            = 0;
+  accumulator   = 0;
+  mc_first_held = false;
+  events        = SlotEvents{};
 }
 
 void SlotCore::Impl::set_count(int input, int output, int cls, uint32_t value) {
@@ -526,6 +559,79 @@ void SlotCore::Impl::merge_speedup(MatchRecord& record, const SubSlotGrant& sele
   }
 }
 
+// ---- Planes merge -----------------------------------------------------------
+// Every slot of a K = 2 planes build places the multicast grants by the list of the speedup
+// merge. A unicast pair takes a place only in a unicast-first slot, and the lanes of matching k
+// are part of its masks.
+void SlotCore::Impl::merge_planes(MatchRecord& record, const SubSlotGrant& selection) const {
+  std::array<SubSlotRecord, kSubSlots>& sub = record.sub;
+  uint64_t uc_inputs[kSubSlots] = {}, uc_outputs[kSubSlots] = {};
+  for (int match = 0; match < kSubSlots; ++match) {
+    for (int input = 0; input < ports; ++input) {
+      const int output = sub[match].uc_match_port[input];
+      if (output < 0) continue;
+      uc_inputs[match] |= 1ull << input;
+      uc_outputs[match] |= 1ull << output;
+    }
+  }
+
+  // multicast placement
+  uint64_t mc_inputs[kSubSlots] = {}, mc_outputs[kSubSlots] = {};
+  auto place_mc = [&](int match, int output, int input) {
+    SubSlotRecord& view     = sub[match];
+    view.out_source[output] = input;
+    view.out_mc[output]     = true;
+    view.mc_served[input] |= 1ull << output;
+    mc_inputs[match] |= 1ull << input;
+    mc_outputs[match] |= 1ull << output;
+  };
+  for (int output = 0; output < ports; ++output) {
+    const int heavier = selection[0][output];
+    const int lighter = selection[1][output];
+    auto fits         = [&](int match, int input) {
+      if (input < 0 || !((record.out_match[match] >> output) & 1) ||
+          !((record.in_match[match] >> input) & 1)) {
+        return false;
+      }
+      return record.mc_first ||
+             (!((uc_outputs[match] >> output) & 1) && !((uc_inputs[match] >> input) & 1));
+    };
+    if (fits(0, heavier) && fits(1, lighter)) {
+      place_mc(0, output, heavier);
+      place_mc(1, output, lighter);
+    } else if (fits(1, heavier) && fits(0, lighter)) {
+      place_mc(1, output, heavier);
+      place_mc(0, output, lighter);
+    } else if (fits(0, heavier)) {
+      place_mc(0, output, heavier);
+    } else if (fits(1, heavier)) {
+      place_mc(1, output, heavier);
+    } else if (fits(0, lighter)) {
+      place_mc(0, output, lighter);
+    } else if (fits(1, lighter)) {
+      place_mc(1, output, lighter);
+    }
+  }
+
+  // unicast pairs
+  for (int match = 0; match < kSubSlots; ++match) {
+    SubSlotRecord& view = sub[match];
+    for (int input = 0; input < ports; ++input) {
+      const int output = view.uc_match_port[input];
+      if (output < 0) continue;
+      if (record.mc_first &&
+          (((mc_inputs[match] >> input) & 1) || ((mc_outputs[match] >> output) & 1))) {
+        continue;
+      }
+      view.out_source[output] = input;
+      view.out_mc[output]     = false;
+      view.uc_port[input]     = output;
+      view.uc_class[input]    = view.uc_match_class[input];
+      view.uc_first[input]    = view.uc_match_first[input];
+    }
+  }
+}
+
 // ---- One slot ---------------------------------------------------------------
 MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   const uint64_t all_ports = port_mask(ports);
@@ -546,6 +652,14 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   record.live_mask = live;
   record.speedup   = speedup;
 
+  // turn of the data slot
+  const int planes     = params.planes;
+  const bool planar    = planes >= 2;
+  const int turn_slots = planar ? planes / (speedup ? 2 : 1) : 1;
+  const Turn turn      = turn_of(planes, record.data_slot, speedup, config.plane_enable);
+  record.plane         = turn.plane;
+  record.working       = turn.working;
+
   SubSlotRecord& zero = record.sub[0];
   SubSlotRecord& one  = record.sub[1];
 
@@ -561,11 +675,30 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     if (credit[output] >= 2) credit_two |= 1ull << output;
   }
   uint64_t in_mask  = config.enable ? (config.in_enable & live & all_ports) : 0;
-  uint64_t out_mask = config.enable ? (config.out_enable & live & credit_ok & all_ports) : 0;
-  record.in_mask    = in_mask;
-  record.out_mask   = out_mask;
-  zero.out_mask     = out_mask;
-  one.out_mask      = speedup ? out_mask & credit_two : 0;
+  uint64_t out_base = config.enable ? (config.out_enable & live & all_ports) : 0;
+  uint64_t out_mask = out_base & credit_ok;
+  std::array<uint64_t, 2>& in_match  = record.in_match;
+  std::array<uint64_t, 2>& out_match = record.out_match;
+  if (!planar) {
+    in_match  = {in_mask, speedup ? in_mask : 0};
+    out_match = {out_mask, speedup ? out_mask & credit_two : 0};
+  } else {
+    // Matching 1 needs one credit more at the outputs that matching 0 already has.
+    for (int match = 0; match < (speedup ? 2 : 1); ++match) {
+      if (!turn.working[match]) continue;
+      const int plane       = turn.plane[match];
+      const uint64_t credit = match == 0 ? credit_ok
+                                         : (credit_ok & ~out_match[0]) | (credit_two & out_match[0]);
+      in_match[match]       = in_mask & config.tx_lane_enable[plane];
+      out_match[match]      = out_base & config.rx_lane_enable[plane] & credit;
+    }
+    in_mask  = in_match[0] | in_match[1];
+    out_mask = out_match[0] | out_match[1];
+  }
+  record.in_mask  = in_mask;
+  record.out_mask = out_mask;
+  zero.out_mask   = out_match[0];
+  one.out_mask    = out_match[1];
 
   // unicast requests, less the grants of M(m - 1)
   record.uc_request.assign(ports, {});
@@ -612,15 +745,17 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     }
   }
   WrrmResult selection =
-      wrrm_by_rank(ports, record.mc_request, record.mc_weight, rp, mc_j, one.out_mask);
+      wrrm_by_rank(ports, record.mc_request, record.mc_weight, rp, mc_j, out_match[0] & out_match[1]);
   record.mc_rank = selection.rank;
   record.opi     = selection.opi;
   zero.mc_grant  = selection.grant[0];
   one.mc_grant   = selection.grant[1];
 
   // unicast matchings; M(m, 1) requests what M(m - 1) and M(m, 0) leave
-  const int first_iterations = speedup ? (uc_iterations + 1) / 2 : uc_iterations;
-  unicast_match(rows, in_mask, out_mask, first_iterations, 0, zero.uc_match_port,
+  // With one working plane M(m, 0) takes every iteration, as in normal mode.
+  const bool one_plane = planar && speedup && turn.working[0] && !turn.working[1];
+  const int first_iterations = speedup && !one_plane ? (uc_iterations + 1) / 2 : uc_iterations;
+  unicast_match(rows, in_match[0], out_match[0], first_iterations, 0, zero.uc_match_port,
                 zero.uc_match_class, zero.uc_match_first);
   one.uc_request.assign(ports, {});
   if (speedup) {
@@ -635,7 +770,7 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
         }
       }
     }
-    unicast_match(rows_second, in_mask, one.out_mask, uc_iterations - first_iterations, 1,
+    unicast_match(rows_second, in_match[1], out_match[1], uc_iterations - first_iterations, 1,
                   one.uc_match_port, one.uc_match_class, one.uc_match_first);
   } else {
     one.uc_match_port.assign(ports, -1);
@@ -646,10 +781,13 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   const std::vector<int>& uc_class  = zero.uc_match_class;
   const std::vector<bool>& uc_first = zero.uc_match_first;
 
-  // merge by slot ratio
-  uint32_t sum    = accumulator + std::min(config.mc_slots, kMcPeriod);
-  record.mc_first = sum >= kMcPeriod;
-  accumulator     = record.mc_first ? sum - kMcPeriod : sum;
+  // merge by slot ratio; with P >= 2 the accumulator steps once per turn of T slots
+  if (slot % turn_slots == 0) {
+    uint32_t sum  = accumulator + std::min(config.mc_slots, kMcPeriod);
+    mc_first_held = sum >= kMcPeriod;
+    accumulator   = mc_first_held ? sum - kMcPeriod : sum;
+  }
+  record.mc_first = mc_first_held;
 
   uint64_t mc_inputs = 0, mc_outputs = 0, uc_inputs = 0, uc_outputs = 0;
   for (int output = 0; output < ports; ++output) {
@@ -674,7 +812,8 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
   if (reserve_next) {
     reserved = have_claimed && !above(data_slot, highest_claimed) ? (highest_claimed + 1) & 0xFFFFu
                                                                    : data_slot;
-    highest_claimed      = reserved;
+    highest_claimed      = (reserved + turn_slots - 1) & 0xFFFFu;
+    record.reserved_last = highest_claimed;
     have_claimed         = true;
     reserve_next         = false;
     record.reserves_slot = true;
@@ -690,7 +829,9 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     view.uc_first.assign(ports, false);
     view.mc_served.assign(ports, 0);
   }
-  if (record.owns_slot && speedup) {
+  if (record.owns_slot && speedup && planar) {
+    merge_planes(record, selection.grant);
+  } else if (record.owns_slot && speedup) {
     merge_speedup(record, selection.grant);
   } else if (record.owns_slot) {
     for (int output = 0; output < ports; ++output) {
@@ -801,6 +942,20 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     if (!reported) credit[output] -= granted_now;
   }
 
+  // Reach of each input over the enabled planes. Residue bits of outputs that an input does not
+  // reach are pruned as those of a disabled output, or its cell would never retire.
+  std::vector<uint64_t> reach(ports, all_ports);
+  if (planar) {
+    for (int input = 0; input < ports; ++input) {
+      reach[input] = 0;
+      for (int plane = 0; plane < planes; ++plane) {
+        if (((config.plane_enable >> plane) & 1) && ((config.tx_lane_enable[plane] >> input) & 1)) {
+          reach[input] |= config.rx_lane_enable[plane];
+        }
+      }
+    }
+  }
+
   // multicast residue, retire, restart and announce; served is the union of the sub-slots
   record.mc.assign(ports, McStatus{});
   for (int input = 0; input < ports; ++input) {
@@ -810,7 +965,7 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     if (!block.queue.empty()) {
       const McCell& cell = block.queue.front();
       uint64_t served    = zero.mc_served[input] | one.mc_served[input];
-      uint64_t left      = block.residue & ~served & config.out_enable & all_ports;
+      uint64_t left      = block.residue & ~served & config.out_enable & reach[input] & all_ports;
       status.hol         = true;
       status.cls         = cell.cls;
       status.hol_seq     = cell.seq;

@@ -203,6 +203,7 @@ void Model::Impl::send_grants(const MatchRecord& record, uint64_t boundary_cycle
                  (static_cast<uint32_t>(record.uc_class[port]) << 14);
     }
     word[2] = static_cast<uint32_t>(status.expected_seq & 0xF) << 19;
+    if (params.planes >= 2) word[2] |= static_cast<uint32_t>(record.plane[0]) & 0x3;
     if (record.speedup) {
       const SubSlotRecord& second = record.sub[1];
       if (second.uc_port[port] >= 0) {
@@ -253,6 +254,7 @@ void Model::Impl::store_config(const MatchRecord& record) {
   ConfigEntry& entry = config_ring[record.data_slot % config_ring.size()];
   entry.valid        = true;
   entry.data_slot    = record.data_slot;
+  entry.plane        = record.plane;
   for (int word = 0; word < kSubSlots; ++word) {
     entry.source[word].fill(-1);
     for (int output = 0; output < ports; ++output) {
@@ -261,34 +263,57 @@ void Model::Impl::store_config(const MatchRecord& record) {
   }
 }
 
-// Word 1 exists in speedup mode only, and the previous word of each word is the one launched
-// before it, word 0 of the same data slot for word 1.
-void Model::Impl::launch_config(uint32_t data_slot, int word) {
-  ConfigEntry& entry = config_ring[data_slot % config_ring.size()];
-  bool owned         = entry.valid && entry.data_slot == data_slot;
-  const auto& source = entry.source[word];
+// Selects of one plane's new word, from the sources of its matching or empty without one
+void Model::Impl::write_word(int plane, const std::array<int8_t, kMaxPorts>* source) {
+  auto& selects = outputs.plane_select[plane];
+  auto& parity  = outputs.plane_parity[plane];
 
   // idle inputs of the new word
   uint64_t busy = 0;
-  if (owned) {
+  if (source) {
     for (int output = 0; output < ports; ++output) {
-      if (source[output] >= 0) busy |= 1ull << source[output];
+      if ((*source)[output] >= 0) busy |= 1ull << (*source)[output];
     }
   }
   uint64_t idle = port_mask(ports) & ~busy;
 
   for (int output = 0; output < ports; ++output) {
-    int select = owned ? source[output] : -1;
+    int select = source ? (*source)[output] : -1;
     if (select < 0) {
-      int previous = outputs.select[output];
+      int previous = selects[output];
       select = (previous < ports && ((idle >> previous) & 1)) ? previous : first_from(idle, 0);
       if (select < 0) select = previous;
     }
-    outputs.select[output] = static_cast<uint8_t>(select);
-    outputs.parity[output] = static_cast<uint8_t>(popcount64(static_cast<uint64_t>(select)) & 1);
+    selects[output] = static_cast<uint8_t>(select);
+    parity[output]  = static_cast<uint8_t>(popcount64(static_cast<uint64_t>(select)) & 1);
   }
-  outputs.xcfg_valid = true;
+  outputs.plane_valid[plane] = true;
+}
+
+// Word 1 exists in speedup mode only, and the previous word of each word is the one launched
+// before it, word 0 of the same data slot for word 1.
+void Model::Impl::launch_config(uint32_t data_slot, int word) {
+  ConfigEntry& entry = config_ring[data_slot % config_ring.size()];
+  bool owned         = entry.valid && entry.data_slot == data_slot;
+  write_word(0, owned ? &entry.source[word] : nullptr);
   if (owned && (word == 1 || !speedup())) entry.valid = false;
+}
+
+// Every word of data slot x goes to its plane at once. A data slot that no matching owns gives
+// empty words to the planes of its turn group, K·g to K·g + K - 1.
+void Model::Impl::launch_plane_words(uint32_t data_slot) {
+  ConfigEntry& entry  = config_ring[data_slot % config_ring.size()];
+  const bool owned    = entry.valid && entry.data_slot == data_slot;
+  const int matchings = speedup() ? 2 : 1;
+  const int group     = static_cast<int>(data_slot % static_cast<uint32_t>(turn_slots()));
+  for (int match = 0; match < matchings; ++match) {
+    if (owned) {
+      write_word(entry.plane[match], &entry.source[match]);
+    } else {
+      write_word(matchings * group + match, nullptr);
+    }
+  }
+  if (owned) entry.valid = false;
 }
 
 }  // namespace lx

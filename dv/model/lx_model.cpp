@@ -22,12 +22,16 @@ SlotConfig latched_config(const RegisterSet& registers, bool speedup) {
   config.mc_slots   = registers.mc_slots();
   config.cfg_delay  = registers.cfg_delay();
   config.speedup    = speedup;
+  config.plane_enable   = registers.plane_enable;
+  config.tx_lane_enable = registers.tx_lane_enable;
+  config.rx_lane_enable = registers.rx_lane_enable;
   return config;
 }
 
 const Params& checked(const Params& params) {
   if (params.ports < 2 || params.ports > kMaxPorts || params.classes < 1 ||
-      params.classes > kMaxClasses || params.slot_cycles < 10 || params.slot_cycles > 16) {
+      params.classes > kMaxClasses || params.slot_cycles < 10 || params.slot_cycles > 16 ||
+      (params.planes != 1 && params.planes != 2 && params.planes != 4)) {
     throw std::invalid_argument("lx::Model: parameters out of range");
   }
   return params;
@@ -73,12 +77,15 @@ void Model::Impl::full_reset() {
   int_enable     = 0;
   counters.fill(0);
   counters_cleared = 0;
+  plane_counters.fill(0);
+  plane_counters_cleared = 0;
 
   lanes.assign(ports, Lane{});
   current_updates.assign(ports, SlotUpdate{});
   next_updates.assign(ports, SlotUpdate{});
 
   for (auto& entry : raised) entry.fill(0);
+  for (auto& entry : plane_raised) entry.fill(0);
 
   core        = SlotCore(params, latched_config(active, false));
   slot_record = MatchRecord{};
@@ -120,6 +127,16 @@ void Model::Impl::evaluate_slot(uint64_t boundary) {
   raise(kCreditDrop, found.credit_drop, next + 1);
   raise(kCreditClip, found.credit_clip, next + 1);
   raise(kAnnounceDrop, found.announce_drop, next + 1);
+
+  // cells carried per plane, counted with the results of the slot
+  const MatchRecord& record = slot_record;
+  if (params.planes < 2 || !record.owns_slot) return;
+  for (int match = 0; match < (record.speedup ? 2 : 1); ++match) {
+    if (!record.working[match]) continue;
+    uint32_t cells = 0;
+    for (int source : record.sub[match].out_source) cells += source >= 0;
+    plane_raised[(next + 1 + 2) % kCountRing][record.plane[match]] += cells;
+  }
 }
 
 // ---- Configuration lead -------------------------------------------------------
@@ -130,7 +147,8 @@ void Model::Impl::latch_lead(bool committed) {
   uint32_t value = active.cfg_lead(slot_cycles);
 
   // Speedup mode clamps the lead to H - 2 before the rise check, so rises compare acting leads.
-  if (speedup()) value = std::min<uint32_t>(value, slot_cycles / 2 - 2);
+  // Planes have no sub-slots, so the clamp applies with one plane only.
+  if (speedup() && params.planes == 1) value = std::min<uint32_t>(value, slot_cycles / 2 - 2);
   if (rise_pending) {
     if (slot == rise_slot) {
       lead_current = rise_lead;
@@ -250,6 +268,14 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
     if ((counters_cleared >> event) & 1) counters[event] = 0;
   }
   counters_cleared = 0;
+  std::array<uint32_t, kMaxPlanes>& plane_counts = plane_raised[cycle % kCountRing];
+  for (int plane = 0; plane < kMaxPlanes; ++plane) {
+    uint64_t sum           = static_cast<uint64_t>(plane_counters[plane]) + plane_counts[plane];
+    plane_counters[plane] = sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(sum);
+    if ((plane_counters_cleared >> plane) & 1) plane_counters[plane] = 0;
+  }
+  plane_counts.fill(0);
+  plane_counters_cleared = 0;
 
   // slot boundary
   if (last) {
@@ -309,7 +335,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
       core.configure(latched_config(active, speedup()));
       latch_lead(committed_now);
       evaluate_slot(cycle + 1);
-      if (slot_record.reserves_slot) rise_slot = slot_record.reserved_slot;
+      if (slot_record.reserves_slot) rise_slot = slot_record.reserved_last;
     }
   } else {
     ++cycle_in_slot;
@@ -317,9 +343,14 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
 
   // registered outputs of the next cycle
   ++cycle;
-  outputs.irq        = irq_next;
-  outputs.xcfg_valid = false;
-  if (running) {
+  outputs.irq = irq_next;
+  outputs.plane_valid.fill(false);
+  if (running && params.planes >= 2) {
+    if (cycle_in_slot == 0 && !first_slot && lead_previous == 0) launch_plane_words(slot);
+    if (cycle_in_slot > 0 && lead_current > 0 && cycle_in_slot == length - lead_current) {
+      launch_plane_words((slot + 1) & 0xFFFFu);
+    }
+  } else if (running) {
     if (cycle_in_slot == 0 && !first_slot && lead_previous == 0) launch_config(slot, 0);
     if (speedup() && !first_slot &&
         cycle_in_slot == static_cast<uint32_t>(slot_cycles / 2) - lead_previous) {
@@ -329,6 +360,9 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
       launch_config((slot + 1) & 0xFFFFu, 0);
     }
   }
+  outputs.select     = outputs.plane_select[0];
+  outputs.parity     = outputs.plane_parity[0];
+  outputs.xcfg_valid = outputs.plane_valid[0];
   drive_grant_words();
   if (init_busy_cycles > 0) --init_busy_cycles;
   apb_blocked = busy_now;
@@ -354,7 +388,7 @@ bool Model::pready(uint16_t addr, bool write) const {
   const Impl& state = *impl_;
   if (!state.reset_sync_second || state.init_busy_cycles > 0 || state.apb_blocked) return false;
   uint32_t word = addr & 0xFFCu;
-  if (write && state.commit_pending && (Impl::staged_address(word, state.ports) || word == 0x00C)) {
+  if (write && state.commit_pending && (Impl::staged_address(word, state.ports, state.params.planes) || word == 0x00C)) {
     return false;
   }
   return true;
@@ -384,6 +418,10 @@ uint32_t Model::slot() const {
 
 uint32_t Model::counter(int event) const {
   return event >= 0 && event < kEvents ? impl_->counters[event] : 0;
+}
+
+uint32_t Model::plane_grants(int plane) const {
+  return plane >= 0 && plane < impl_->params.planes ? impl_->plane_counters[plane] : 0;
 }
 
 uint32_t Model::voq_count(int input, int output, int cls) const {

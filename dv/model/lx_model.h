@@ -12,13 +12,15 @@
 
 namespace lx {
 
-constexpr int kMaxPorts = 64;
-constexpr int kEvents   = 13;
+constexpr int kMaxPorts  = 64;
+constexpr int kMaxPlanes = 4;
+constexpr int kEvents    = 13;
 
 struct Params {
   int ports       = 64;
   int classes     = 4;
   int slot_cycles = 12;
+  int planes      = 1;  // 1, 2 or 4
 };
 
 // ---- Event numbers ----------------------------------------------------------
@@ -53,14 +55,29 @@ struct CycleIn {
 };
 
 // Outputs of one clock cycle, as the DUT drives them in that cycle. Entries at PORTS or above
-// are 0.
+// are 0, and so are planes at PLANES or above. select, parity and xcfg_valid repeat plane 0.
 struct CycleOut {
   std::array<uint32_t, kMaxPorts> gnt{};    // gnt_word_o[p]
   std::array<uint8_t, kMaxPorts> select{};  // xcfg_select_o[o]
   std::array<uint8_t, kMaxPorts> parity{};  // xcfg_parity_o[o]
   bool xcfg_valid = false;
   bool irq        = false;
+  std::array<std::array<uint8_t, kMaxPorts>, kMaxPlanes> plane_select{};  // [plane][output]
+  std::array<std::array<uint8_t, kMaxPorts>, kMaxPlanes> plane_parity{};
+  std::array<bool, kMaxPlanes> plane_valid{};
 };
+
+// ---- Turn of a data slot ----------------------------------------------------
+
+// Planes of the matchings of one data slot. working[k] is 1 when matching k has an enabled plane.
+struct Turn {
+  std::array<int, 2> plane{};
+  std::array<bool, 2> working{};
+};
+
+// Turn of data slot x (modulo 65536) with K = 2 when 'speedup', under the plane enables given.
+// With one plane both matchings use plane 0 and matching 1 works in speedup mode only.
+Turn turn_of(int planes, uint32_t data_slot, bool speedup, uint32_t plane_enable);
 
 // ---- Matching record --------------------------------------------------------
 
@@ -98,6 +115,7 @@ struct MatchRecord {
   bool owns_slot         = false;
   bool reserves_slot     = false;  // a CFG_LEAD rise took effect at b(m)
   uint32_t reserved_slot = 0;      // x0 of that rise
+  uint32_t reserved_last = 0;      // x0 + T - 1, the last data slot it reserves (x0 with P = 1)
   bool mc_first      = false;
   // requests seen by M(m): req[i][o] bit c set when input i requests output o in class c
   // (the counters of section 6.3, before the eligibility masks below are applied)
@@ -125,6 +143,12 @@ struct MatchRecord {
   // Speedup-two mode. In normal mode sub[0] repeats the fields above and sub[1] is empty.
   bool speedup = false;
   std::array<SubSlotRecord, 2> sub;
+
+  // Planes. With P >= 2 sub[k] describes matching k, carried on plane[k]; in_mask and out_mask
+  // above are the unions over the matchings.
+  std::array<int, 2> plane{};                       // turn.plane[k], 0 with P = 1
+  std::array<bool, 2> working{};                    // turn.working[k]
+  std::array<uint64_t, 2> in_match{}, out_match{};  // eligibility of matching k
 };
 
 // ---- Cycle-level model ------------------------------------------------------
@@ -152,6 +176,7 @@ class Model {
   bool running() const;
   uint32_t slot() const;  // current slot number
   uint32_t counter(int event) const;
+  uint32_t plane_grants(int plane) const;  // PLANE_GRANTS[p]
   uint32_t voq_count(int input, int output, int cls) const;
   uint32_t credit(int output) const;
 
@@ -194,6 +219,9 @@ struct SlotConfig {
   uint32_t mc_slots   = 8;  // above 16 acts as 16
   uint32_t cfg_delay  = 2;  // 0 acts as 1
   bool speedup        = false;  // acts only where slot_cycles >= 12
+  uint32_t plane_enable = 0xF;  // planes at P or above are ignored
+  std::array<uint64_t, kMaxPlanes> tx_lane_enable{~0ull, ~0ull, ~0ull, ~0ull};  // [plane] inputs
+  std::array<uint64_t, kMaxPlanes> rx_lane_enable{~0ull, ~0ull, ~0ull, ~0ull};  // [plane] outputs
 };
 
 // Decoded update of one lane for one slot, after the field checks of the lane.
@@ -252,8 +280,8 @@ class SlotCore {
   void configure(const SlotConfig& config);
   const SlotConfig& config() const;
 
-  // The next step() reserves data slot x0 for a CFG_LEAD rise (section 11.2), which it
-  // reports in its record.
+  // The next step() reserves data slot x0 for a CFG_LEAD rise (section 11.2), and with P >= 2
+  // the T data slots from x0, which it reports in its record.
   void reserve_data_slot();
 
   // Updates of slot m, one per port (missing entries are empty), then M(m) and the state after it.

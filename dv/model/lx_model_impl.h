@@ -112,6 +112,7 @@ struct SlotCore::Impl {
   // pointers, one grant and accept set per sub-slot
   uint32_t rp          = 0;
   uint32_t accumulator = 0;
+  bool mc_first_held   = false;  // decision of the latest accumulator step, P >= 2
   using PointerSet = std::vector<std::array<uint8_t, kMaxClasses>>;
   std::array<PointerSet, kSubSlots> grant_pointer;   // [output][class]
   std::array<PointerSet, kSubSlots> accept_pointer;  // [input][class]
@@ -130,6 +131,7 @@ struct SlotCore::Impl {
                      uint64_t out_mask, int iterations, int pointer_set, std::vector<int>& port,
                      std::vector<int>& cls, std::vector<bool>& first) const;
   void merge_speedup(MatchRecord& record, const SubSlotGrant& selection) const;
+  void merge_planes(MatchRecord& record, const SubSlotGrant& selection) const;
 };
 
 // ---- Register file ----------------------------------------------------------
@@ -142,6 +144,9 @@ struct RegisterSet {
   uint64_t in_enable    = 0;
   uint64_t out_enable   = 0;
   std::array<uint8_t, kMaxPorts> launch_offset{};
+  uint32_t plane_enable = 0;
+  std::array<uint64_t, kMaxPlanes> tx_lane_enable{};
+  std::array<uint64_t, kMaxPlanes> rx_lane_enable{};
 
   bool enable() const { return ctrl & 1; }
   uint32_t tolerance() const { return sync_ctrl & 0x3; }
@@ -187,10 +192,12 @@ struct GrantMessage {
   std::array<uint32_t, kGntWords> words{};
 };
 
+// With P >= 2 word k is the word of matching k, launched on plane[k].
 struct ConfigEntry {
   bool valid         = false;
   uint32_t data_slot = 0;
   std::array<std::array<int8_t, kMaxPorts>, kSubSlots> source{};  // [word][output]
+  std::array<int, kSubSlots> plane{};
 };
 
 // ---- Cycle-level model state ------------------------------------------------
@@ -233,6 +240,8 @@ struct Model::Impl {
   uint32_t int_enable = 0;
   std::array<uint32_t, kEvents> counters{};
   uint32_t counters_cleared = 0;  // counters written in the current cycle
+  std::array<uint32_t, kMaxPlanes> plane_counters{};
+  uint32_t plane_counters_cleared = 0;
 
   // lanes and updates
   std::vector<Lane> lanes;
@@ -242,6 +251,7 @@ struct Model::Impl {
   // adds them, so that they are seen from E + 3.
   static constexpr int kCountRing = 32;
   std::array<std::array<uint32_t, kEvents>, kCountRing> raised{};
+  std::array<std::array<uint32_t, kMaxPlanes>, kCountRing> plane_raised{};
 
   // slot core and values latched at boundaries; M(m) is evaluated at b(m) and sent at b(m + 1)
   SlotCore core;
@@ -272,6 +282,7 @@ struct Model::Impl {
   void evaluate_slot(uint64_t boundary);
   void latch_lead(bool committed);
   bool speedup() const { return (mode & 1) != 0; }
+  int turn_slots() const { return params.planes / (speedup() ? 2 : 1); }  // T with P >= 2
 
   // lx_links.cpp
   void lane_cycle(int port, uint32_t word, bool last, std::array<uint32_t, kEvents>& events);
@@ -279,10 +290,12 @@ struct Model::Impl {
   void send_grants(const MatchRecord& record, uint64_t boundary_cycle);
   void store_config(const MatchRecord& record);
   void launch_config(uint32_t data_slot, int word);
+  void launch_plane_words(uint32_t data_slot);
+  void write_word(int plane, const std::array<int8_t, kMaxPorts>* source);
   void drive_grant_words();
 
   // lx_regs.cpp
-  static bool staged_address(uint32_t address, int ports);
+  static bool staged_address(uint32_t address, int ports, int planes);
   bool mapped(uint32_t address) const;
   uint32_t read(uint32_t address) const;
   void write(uint32_t address, uint32_t data, uint8_t strobe);

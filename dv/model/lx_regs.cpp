@@ -20,6 +20,7 @@ constexpr uint32_t kRegTiming      = 0x01C;
 constexpr uint32_t kRegMcCtrl      = 0x020;
 constexpr uint32_t kRegRestartCtrl = 0x024;
 constexpr uint32_t kRegMode        = 0x028;
+constexpr uint32_t kRegPlaneEnable = 0x02C;
 constexpr uint32_t kRegInEnableLo  = 0x030;
 constexpr uint32_t kRegInEnableHi  = 0x034;
 constexpr uint32_t kRegOutEnableLo = 0x038;
@@ -27,8 +28,11 @@ constexpr uint32_t kRegOutEnableHi = 0x03C;
 constexpr uint32_t kRegIntStatus   = 0x040;
 constexpr uint32_t kRegIntEnable   = 0x044;
 constexpr uint32_t kRegCounter     = 0x080;
+constexpr uint32_t kRegPlaneGrants = 0x0C0;
 constexpr uint32_t kRegOffset      = 0x100;
 constexpr uint32_t kRegPhase       = 0x200;
+constexpr uint32_t kRegTxLane      = 0x300;
+constexpr uint32_t kRegRxLane      = 0x340;
 
 constexpr uint32_t kIdValue      = 0x4C580100;
 constexpr uint32_t kSyncCtrlMask = 0x00FF0F03;
@@ -39,9 +43,19 @@ constexpr uint32_t kEventMask    = (1u << kEvents) - 1u;
 constexpr uint32_t kOffsetMask   = 0x0000003F;
 constexpr uint32_t kModeMask     = 0x00000001;
 constexpr int kBuildSpeedupBit   = 24;
+constexpr int kBuildPlanesLsb    = 25;
 
 inline uint32_t word_address(uint32_t address) {
   return address & 0xFFC;
+}
+
+// Lane enable word of plane p: 0x300 + 8·p for ports 31:0, + 4 for ports 63:32
+inline bool lane_address(uint32_t word, uint32_t base, int planes) {
+  return planes >= 2 && word >= base && word < base + 8u * static_cast<uint32_t>(planes);
+}
+
+inline uint32_t plane_log2(int planes) {
+  return planes >= 4 ? 2 : (planes >= 2 ? 1 : 0);
 }
 
 inline uint32_t strobe_mask(uint8_t strobe) {
@@ -55,8 +69,10 @@ inline uint32_t strobe_mask(uint8_t strobe) {
 }  // namespace
 
 // ---- Decode -----------------------------------------------------------------
-bool Model::Impl::staged_address(uint32_t address, int ports) {
+bool Model::Impl::staged_address(uint32_t address, int ports, int planes) {
   uint32_t word = word_address(address);
+  if (planes >= 2 && word == kRegPlaneEnable) return true;
+  if (lane_address(word, kRegTxLane, planes) || lane_address(word, kRegRxLane, planes)) return true;
   switch (word) {
     case kRegCtrl:
     case kRegSyncCtrl:
@@ -77,6 +93,10 @@ bool Model::Impl::staged_address(uint32_t address, int ports) {
 bool Model::Impl::mapped(uint32_t address) const {
   uint32_t word = word_address(address);
   if (word <= kRegMode) return true;
+  const int planes = params.planes;
+  if (planes >= 2 && word == kRegPlaneEnable) return true;
+  if (planes >= 2 && word >= kRegPlaneGrants && word < kRegPlaneGrants + 4u * planes) return true;
+  if (lane_address(word, kRegTxLane, planes) || lane_address(word, kRegRxLane, planes)) return true;
   if (word >= kRegInEnableLo && word <= kRegIntEnable) return true;
   if (word >= kRegCounter && word < kRegCounter + 4u * kEvents) return true;
   if (word >= kRegOffset && word < kRegOffset + 4u * static_cast<uint32_t>(ports)) return true;
@@ -94,6 +114,11 @@ RegisterSet Model::Impl::reset_registers() const {
   registers.in_enable    = port_mask(ports);
   registers.out_enable   = port_mask(ports);
   registers.launch_offset.fill(0);
+  registers.plane_enable = (1u << params.planes) - 1;
+  for (int plane = 0; plane < params.planes; ++plane) {
+    registers.tx_lane_enable[plane] = port_mask(ports);
+    registers.rx_lane_enable[plane] = port_mask(ports);
+  }
   return registers;
 }
 
@@ -107,7 +132,8 @@ uint32_t Model::Impl::read(uint32_t address) const {
     case kRegBuild:
       return static_cast<uint32_t>(ports) | (static_cast<uint32_t>(params.classes) << 8) |
              (static_cast<uint32_t>(slot_cycles) << 16) |
-             (static_cast<uint32_t>(slot_cycles >= kSpeedupCycles) << kBuildSpeedupBit);
+             (static_cast<uint32_t>(slot_cycles >= kSpeedupCycles) << kBuildSpeedupBit) |
+             (plane_log2(params.planes) << kBuildPlanesLsb);
     case kRegCtrl:
       return staging.ctrl;
     case kRegCommit:
@@ -128,6 +154,8 @@ uint32_t Model::Impl::read(uint32_t address) const {
       return staging.restart_ctrl;
     case kRegMode:
       return mode;
+    case kRegPlaneEnable:
+      return staging.plane_enable;
     case kRegInEnableLo:
       return static_cast<uint32_t>(staging.in_enable);
     case kRegInEnableHi:
@@ -146,6 +174,13 @@ uint32_t Model::Impl::read(uint32_t address) const {
   if (word >= kRegCounter && word < kRegCounter + 4u * kEvents) {
     return counters[(word - kRegCounter) / 4];
   }
+  if (word >= kRegPlaneGrants && word < kRegOffset) return plane_counters[(word - kRegPlaneGrants) / 4];
+  if (word >= kRegTxLane) {
+    const bool transmit = word < kRegRxLane;
+    const uint32_t step = word - (transmit ? kRegTxLane : kRegRxLane);
+    const uint64_t lane = (transmit ? staging.tx_lane_enable : staging.rx_lane_enable)[step / 8];
+    return static_cast<uint32_t>(lane >> (step & 4 ? 32 : 0));
+  }
   if (word >= kRegOffset && word < kRegPhase) return staging.launch_offset[(word - kRegOffset) / 4];
   const Lane& lane = lanes[(word - kRegPhase) / 4];
   return lane.phase | (lane.phase_valid ? 0x100u : 0u);
@@ -155,6 +190,7 @@ uint32_t Model::Impl::read(uint32_t address) const {
 void Model::Impl::write(uint32_t address, uint32_t data, uint8_t strobe) {
   uint32_t word  = word_address(address);
   uint32_t bytes = strobe_mask(strobe);
+  if (!mapped(word)) return;
   auto merge     = [&](uint32_t old, uint32_t mask) {
     return (old & ~(bytes & mask)) | (data & bytes & mask);
   };
@@ -185,6 +221,9 @@ void Model::Impl::write(uint32_t address, uint32_t data, uint8_t strobe) {
     case kRegRestartCtrl:
       staging.restart_ctrl = merge(staging.restart_ctrl, kRestartMask);
       return;
+    case kRegPlaneEnable:
+      staging.plane_enable = merge(staging.plane_enable, (1u << params.planes) - 1);
+      return;
     case kRegMode:
       // A write while running is ignored, so MODE always reads back the acting mode.
       if (!running && slot_cycles >= kSpeedupCycles) mode = merge(mode, kModeMask);
@@ -212,6 +251,17 @@ void Model::Impl::write(uint32_t address, uint32_t data, uint8_t strobe) {
   }
   if (word >= kRegCounter && word < kRegCounter + 4u * kEvents) {
     if (strobe & 0xF) counters_cleared |= 1u << ((word - kRegCounter) / 4);
+    return;
+  }
+  if (word >= kRegPlaneGrants && word < kRegOffset) {
+    if (strobe & 0xF) plane_counters_cleared |= 1u << ((word - kRegPlaneGrants) / 4);
+    return;
+  }
+  if (word >= kRegTxLane) {
+    const bool transmit = word < kRegRxLane;
+    const uint32_t step = word - (transmit ? kRegTxLane : kRegRxLane);
+    uint64_t& lane = (transmit ? staging.tx_lane_enable : staging.rx_lane_enable)[step / 8];
+    lane           = merge_half(lane, (step & 4) != 0);
     return;
   }
   if (word >= kRegOffset && word < kRegOffset + 4u * static_cast<uint32_t>(ports)) {
