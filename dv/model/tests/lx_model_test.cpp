@@ -20,6 +20,7 @@ namespace {
 int passed_count = 0;
 int failed_count = 0;
 std::string failure;
+std::string only;  // run only the tests whose names start with this
 
 #define EXPECT(condition)                                                                \
   do {                                                                                   \
@@ -29,6 +30,7 @@ std::string failure;
   } while (0)
 
 void run(const char* name, const std::function<void()>& body) {
+  if (std::strncmp(name, only.c_str(), only.size()) != 0) return;
   failure.clear();
   body();
   if (failure.empty()) {
@@ -112,6 +114,8 @@ struct Grant {
 };
 
 // ---- Cycle bench ------------------------------------------------------------
+const std::array<uint8_t, 64> kNoSelects{};
+
 struct Bench {
   lx::Params params;
   lx::Model model;
@@ -124,6 +128,12 @@ struct Bench {
   std::vector<std::vector<Grant>> grants;
   std::vector<uint64_t> config_cycles;
   std::vector<std::array<uint8_t, 64>> config_selects;
+  struct PlaneWord {
+    uint64_t cycle = 0;
+    int plane      = 0;
+    std::array<uint8_t, 64> select{}, parity{};
+  };
+  std::vector<PlaneWord> plane_words;
   std::function<void(Bench&)> before_cycle;
 
   explicit Bench(const lx::Params& p)
@@ -167,6 +177,16 @@ struct Bench {
     if (out.xcfg_valid) {
       config_cycles.push_back(cycle);
       config_selects.push_back(out.select);
+    }
+    EXPECT(out.plane_select[0] == out.select && out.plane_parity[0] == out.parity &&
+           out.plane_valid[0] == out.xcfg_valid);
+    for (int plane = 0; plane < lx::kMaxPlanes; ++plane) {
+      if (plane >= params.planes) {
+        EXPECT(!out.plane_valid[plane] && out.plane_select[plane] == kNoSelects);
+        continue;
+      }
+      if (!out.plane_valid[plane]) continue;
+      plane_words.push_back({cycle, plane, out.plane_select[plane], out.plane_parity[plane]});
     }
     in.apb_write = false;
     in.apb_read  = false;
@@ -1661,9 +1681,490 @@ void test_speedup_lead_rise() {
   }
 }
 
+
+// ---- Crossbar planes ----------------------------------------------------------
+bool same_turn(const lx::Turn& turn, int plane0, int plane1, bool working0, bool working1) {
+  return turn.plane[0] == plane0 && turn.plane[1] == plane1 && turn.working[0] == working0 &&
+         turn.working[1] == working1;
+}
+
+// Turn rule worked by hand: g = x mod T, n = floor(x / T), r = n[0] ^ n[4]
+void test_turn_table() {
+  // one plane
+  EXPECT(same_turn(lx::turn_of(1, 7, false, 1), 0, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(1, 7, true, 1), 0, 0, true, true));
+
+  // P = 2, K = 1, T = 2
+  EXPECT(same_turn(lx::turn_of(2, 0, false, 3), 0, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(2, 1, false, 3), 1, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(2, 102, false, 3), 0, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(2, 103, false, 1), 1, 0, false, false));
+
+  // P = 2, K = 2, T = 1: r of x = 0, 1, 16, 17, 31 is 0, 1, 1, 0, 0
+  EXPECT(same_turn(lx::turn_of(2, 0, true, 3), 0, 1, true, true));
+  EXPECT(same_turn(lx::turn_of(2, 1, true, 3), 1, 0, true, true));
+  EXPECT(same_turn(lx::turn_of(2, 16, true, 3), 1, 0, true, true));
+  EXPECT(same_turn(lx::turn_of(2, 17, true, 3), 0, 1, true, true));
+  EXPECT(same_turn(lx::turn_of(2, 31, true, 3), 0, 1, true, true));
+  // swap: plane 2g + r disabled and the other enabled
+  EXPECT(same_turn(lx::turn_of(2, 0, true, 2), 1, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(2, 1, true, 1), 0, 1, true, false));
+  // the plane of matching 1 disabled: no swap
+  EXPECT(same_turn(lx::turn_of(2, 0, true, 1), 0, 1, true, false));
+  EXPECT(same_turn(lx::turn_of(2, 1, true, 2), 1, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(2, 1, true, 0), 1, 0, false, false));
+
+  // P = 4, K = 1, T = 4
+  EXPECT(same_turn(lx::turn_of(4, 5, false, 0xF), 1, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(4, 7, false, 0xF), 3, 0, true, false));
+  EXPECT(same_turn(lx::turn_of(4, 5, false, 0xD), 1, 0, false, false));
+  EXPECT(same_turn(lx::turn_of(4, 65535, false, 0xF), 3, 0, true, false));
+
+  // P = 4, K = 2, T = 2: x = 0, 1, 2, 3, 32, 34, 35
+  EXPECT(same_turn(lx::turn_of(4, 0, true, 0xF), 0, 1, true, true));
+  EXPECT(same_turn(lx::turn_of(4, 1, true, 0xF), 2, 3, true, true));
+  EXPECT(same_turn(lx::turn_of(4, 2, true, 0xF), 1, 0, true, true));
+  EXPECT(same_turn(lx::turn_of(4, 3, true, 0xF), 3, 2, true, true));
+  EXPECT(same_turn(lx::turn_of(4, 32, true, 0xF), 1, 0, true, true));
+  EXPECT(same_turn(lx::turn_of(4, 34, true, 0xF), 0, 1, true, true));
+  EXPECT(same_turn(lx::turn_of(4, 35, true, 0xF), 2, 3, true, true));
+  // swap with plane 2 disabled, and both planes of group 1 disabled
+  EXPECT(same_turn(lx::turn_of(4, 1, true, 0xB), 3, 2, true, false));
+  EXPECT(same_turn(lx::turn_of(4, 3, true, 0xB), 3, 2, true, false));
+  EXPECT(same_turn(lx::turn_of(4, 1, true, 0x3), 2, 3, false, false));
+  EXPECT(same_turn(lx::turn_of(4, 0, true, 0x3), 0, 1, true, true));
+
+  // over 32 turns each plane of a pair takes matching 0 in 16
+  for (int planes : {2, 4}) {
+    const int turn_slots = planes / 2;
+    int first[4]         = {};
+    for (uint32_t x = 0; x < 32u * turn_slots; ++x) ++first[lx::turn_of(planes, x, true, 0xF).plane[0]];
+    for (int plane = 0; plane < planes; ++plane) EXPECT(first[plane] == 16);
+  }
+
+  // the record carries the turn of its data slot m + 1 + D(m)
+  lx::SlotConfig config;
+  config.speedup   = true;
+  config.cfg_delay = 3;
+  lx::SlotCore core(lx::Params{8, 1, 12, 4}, config);
+  std::vector<lx::SlotUpdate> updates(8);
+  for (uint32_t m = 0; m < 40; ++m) {
+    auto record = core.step(updates);
+    const lx::Turn turn = lx::turn_of(4, m + 4, true, 0xF);
+    EXPECT(record.data_slot == m + 4 && record.plane == turn.plane && record.working == turn.working);
+  }
+}
+
+// R26: with P = 4 and K = 1 the accumulator steps at m mod 4 = 0 only, so MC_SLOTS 4 marks
+// M(12) to M(15) of every 16 slots, whose data slots 16 to 19 cover the four planes.
+void test_planes_slot_ratio() {
+  for (uint32_t plane_enable : {0xFu, 0xEu}) {
+    lx::SlotConfig config;
+    config.mc_slots     = 4;
+    config.cfg_delay    = 3;
+    config.plane_enable = plane_enable;
+    lx::SlotCore core(lx::Params{8, 1, 12, 4}, config);
+    std::vector<lx::SlotUpdate> updates(8);
+    int per_plane[4] = {};
+    for (uint32_t m = 0; m < 64; ++m) {
+      auto record = core.step(updates);
+      EXPECT(record.mc_first == ((m / 4) % 4 == 3));
+      EXPECT(record.plane[0] == static_cast<int>((m + 4) % 4));
+      EXPECT(record.working[0] == (((plane_enable >> ((m + 4) % 4)) & 1) != 0));
+      if (record.mc_first) ++per_plane[record.plane[0]];
+    }
+    for (int plane = 0; plane < 4; ++plane) EXPECT(per_plane[plane] == 4);
+  }
+
+  // K = 2 at P = 4: T = 2, so M(6) and M(7) of every 8 slots; P = 1 steps every slot
+  {
+    lx::SlotConfig config;
+    config.mc_slots  = 4;
+    config.speedup   = true;
+    lx::SlotCore core(lx::Params{8, 1, 12, 4}, config);
+    std::vector<lx::SlotUpdate> updates(8);
+    for (uint32_t m = 0; m < 32; ++m) EXPECT(core.step(updates).mc_first == ((m / 2) % 4 == 3));
+    lx::SlotCore single(lx::Params{8, 1, 12, 1}, config);
+    for (uint32_t m = 0; m < 32; ++m) EXPECT(single.step(updates).mc_first == (m % 4 == 3));
+  }
+}
+
+// R27 at P = 2, K = 1, CFG_DELAY 2: M(2) is meant for data slot 5 (plane 1), M(3) for 6 (plane 0)
+void test_planes_residue_prune() {
+  const lx::Params params{24, 1, 12, 2};
+  const uint64_t bit9 = 1ull << 9, bit20 = 1ull << 20, bit21 = 1ull << 21;
+  for (int variant = 0; variant < 4; ++variant) {
+    lx::SlotConfig config;
+    if (variant <= 1) config.rx_lane_enable[1] &= ~bit9;
+    if (variant == 2) {
+      config.tx_lane_enable[1] &= ~(1ull << 3);
+      config.rx_lane_enable[0] &= ~bit20;
+    }
+    if (variant == 3) config.rx_lane_enable[0] &= ~bit9, config.rx_lane_enable[1] &= ~bit9;
+    lx::SlotCore core(params, config);
+    std::vector<lx::SlotUpdate> updates(24);
+    for (auto& update : updates) update = restart_update(20, 0);
+    core.step(updates);  // M(0)
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    updates[3].valid    = true;
+    updates[3].announce = {true, 0, 0, variant == 2 ? bit20 | bit21 : bit9 | bit20};
+    core.step(updates);  // M(1)
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    auto second = core.step(updates);  // M(2)
+    EXPECT(second.plane[0] == 1 && second.working[0]);
+    if (variant == 2) {
+      // input 3 has no transmit lane on plane 1 and does not reach output 20
+      EXPECT(!((second.in_match[0] >> 3) & 1) && second.mc_request[3] == 0);
+      EXPECT(second.mc[3].served == 0 && second.mc[3].residue == bit21 && !second.mc[3].retire);
+    } else if (variant == 3) {
+      // no plane reaches output 9, so the copy to 9 is given up
+      EXPECT(second.mc[3].served == bit20 && second.mc[3].residue == 0 && second.mc[3].retire);
+    } else {
+      EXPECT(!((second.out_match[0] >> 9) & 1) && ((second.out_match[0] >> 20) & 1));
+      EXPECT(second.mc[3].served == bit20 && second.mc[3].residue == bit9 && !second.mc[3].retire);
+    }
+
+    // variant 1: plane 0 disabled by a commit that applies to M(3)
+    if (variant == 1) {
+      config.plane_enable = 0x2;
+      core.configure(config);
+    }
+    auto third = core.step(updates);  // M(3)
+    EXPECT(third.plane[0] == 0);
+    switch (variant) {
+      case 0:
+        EXPECT(third.working[0] && third.mc[3].served == bit9 && third.mc[3].retire);
+        break;
+      case 1:
+        EXPECT(!third.working[0] && third.out_match[0] == 0 && third.in_match[0] == 0);
+        EXPECT(third.mc[3].hol && !third.mc[3].grant && third.mc[3].residue == 0);
+        EXPECT(third.mc[3].retire);
+        break;
+      case 2:
+        EXPECT(third.mc[3].served == bit21 && third.mc[3].retire);
+        break;
+      default:
+        EXPECT(!third.mc[3].hol);
+        break;
+    }
+    EXPECT(core.mc_queue_size(3) == 0);
+  }
+}
+
+// Placement of a K = 2 planes build at P = 2, CFG_DELAY 2. M(2) is meant for data slot 5, so
+// r = 1 and matching 0 goes to plane 1, matching 1 to plane 0. Output 7 has two credits and picks
+// a = input 1, b = input 2; output 10 picks a = input 2 and has the unicast pair (3, 10) in
+// matching 0.
+void test_planes_merge_placement() {
+  const lx::Params params{16, 1, 12, 2};
+  for (int variant = 0; variant < 3; ++variant) {
+    lx::SlotConfig config = speedup_config(variant == 2 ? 16 : 0);
+    if (variant >= 1) config.tx_lane_enable[1] &= ~(1ull << 1);
+    lx::SlotCore core(params, config);
+    std::vector<lx::SlotUpdate> updates(16);
+    for (int port = 0; port < 16; ++port) updates[port] = restart_update(port == 7 ? 2 : 20, 0);
+    core.step(updates);  // M(0)
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    updates[1]          = credit_update(20);
+    updates[1].announce = {true, 0, 0, 1ull << 7};
+    updates[2]          = credit_update(20);
+    updates[2].announce = {true, 0, 0, (1ull << 7) | (1ull << 10)};
+    updates[3]          = credit_update(20);
+    updates[3].inc[0]   = {true, 10, 0, 1};
+    core.step(updates);  // M(1)
+
+    for (auto& update : updates) update = lx::SlotUpdate{};
+    auto record                   = core.step(updates);  // M(2)
+    const lx::SubSlotRecord& zero = record.sub[0];
+    const lx::SubSlotRecord& one  = record.sub[1];
+    EXPECT(record.plane[0] == 1 && record.plane[1] == 0);
+    EXPECT(record.mc_first == (variant == 2));
+    EXPECT(zero.mc_grant[7] == 1 && one.mc_grant[7] == 2 && zero.mc_grant[10] == 2);
+    EXPECT(zero.uc_match_port[3] == 10);
+    EXPECT(((record.in_match[0] >> 1) & 1) == (variant == 0));
+    switch (variant) {
+      case 0:
+        EXPECT(zero.out_source[7] == 1 && one.out_source[7] == 2);
+        EXPECT(zero.out_source[10] == 3 && !zero.out_mc[10] && one.out_source[10] == 2);
+        EXPECT(one.mc_served[2] == ((1ull << 7) | (1ull << 10)) && zero.mc_served[1] == (1ull << 7));
+        break;
+      case 1:
+        // input 1 has no lane on plane 1, so a takes matching 1
+        EXPECT(one.out_source[7] == 1 && zero.out_source[7] == 2);
+        EXPECT(zero.out_source[10] == 3 && one.out_source[10] == 2 && one.out_mc[10]);
+        EXPECT(zero.mc_served[2] == (1ull << 7) && one.mc_served[2] == (1ull << 10));
+        break;
+      default:
+        // multicast-first: no unicast pair takes a place, and (3, 10) yields to input 2
+        EXPECT(one.out_source[7] == 1 && zero.out_source[7] == 2);
+        EXPECT(zero.out_source[10] == 2 && zero.out_mc[10] && one.out_source[10] == -1);
+        EXPECT(zero.uc_port[3] == -1 && core.voq_count(3, 10, 0) == 1);
+        break;
+    }
+    EXPECT(record.mc[1].retire && record.mc[2].retire && core.credit(7) == 0);
+  }
+}
+
+// Expected plane words of a run: data slot x writes its K words at b(x) - L on the planes of its
+// turn, the owner's matchings or empty words, and no other word is written.
+struct PlaneRun {
+  std::map<uint32_t, lx::MatchRecord> records;  // by slot
+  std::map<uint32_t, const lx::MatchRecord*> owner;
+  uint64_t b0 = 0;
+
+  void collect(Bench& bench) {
+    for (auto& record : bench.model.take_matchings()) records[record.slot] = record;
+    owner.clear();
+    for (const auto& entry : records) {
+      if (entry.second.owns_slot) owner[entry.second.data_slot] = &entry.second;
+    }
+  }
+
+  bool carries(uint32_t x, int match) const {
+    auto found = owner.find(x);
+    if (found == owner.end()) return false;
+    for (int source : found->second->sub[match].out_source) {
+      if (source >= 0) return true;
+    }
+    return false;
+  }
+
+  // lead(x) gives L(x); checks every word up to data slot 'last'
+  bool words_hold(const Bench& bench, uint32_t last, const std::function<int(uint32_t)>& lead,
+                  bool speedup) const {
+    const int planes     = bench.params.planes;
+    const int matchings  = speedup ? 2 : 1;
+    const int turn_slots = planes / matchings;
+    std::array<std::array<uint8_t, 64>, 4> previous{};
+    size_t index = 0;
+    for (uint32_t x = 1; x <= last; ++x, index += matchings) {
+      if (index + matchings > bench.plane_words.size()) return false;
+      const uint64_t launch = b0 + 12 * static_cast<uint64_t>(x) - lead(x);
+      auto found            = owner.find(x);
+      const bool owned      = found != owner.end();
+      const int group       = static_cast<int>(x % turn_slots);
+      for (int match = 0; match < matchings; ++match) {
+        const int plane = owned ? found->second->plane[match] : matchings * group + match;
+        const std::vector<int>* source = owned ? &found->second->sub[match].out_source : nullptr;
+        previous[plane] = expected_word(source, previous[plane], bench.params.ports);
+
+        // the K words of x are written in one cycle, in the bench's plane order
+        const Bench::PlaneWord* word = nullptr;
+        for (int entry = 0; entry < matchings; ++entry) {
+          if (bench.plane_words[index + entry].plane == plane) word = &bench.plane_words[index + entry];
+        }
+        if (!word || word->cycle != launch || word->select != previous[plane]) {
+          std::printf("  plane word of data slot %u, matching %d: plane %d, launch %llu, seen %lld\n", x,
+                      match, plane, static_cast<unsigned long long>(launch),
+                      word ? static_cast<long long>(word->cycle) : -1ll);
+          return false;
+        }
+        for (int output = 0; output < bench.params.ports; ++output) {
+          if (word->parity[output] != (__builtin_popcount(word->select[output]) & 1)) return false;
+        }
+      }
+    }
+    return true;
+  }
+};
+
+// R30 at P = 2, K = 1: CFG_DELAY falls 3 to 1 at b(c). M(c - 2) and M(c - 1) own c + 2 and c + 3,
+// M(c) and M(c + 1) own nothing and write no word. A later rise back to 3 at b(c2) leaves data
+// slots c2 + 2 and c2 + 3 with empty words on their planes.
+void test_planes_delay_fall() {
+  const lx::Params params{8, 1, 12, 2};
+  Bench bench(params);
+  PlaneRun run;
+  bench.reset();
+  feed_permutation(bench);
+  run.b0 = bench.start(0x0003);
+  bench.steps(12 * 10);
+  const uint32_t c = commit_timing(bench, 0x0001);
+  bench.steps(12 * 8);
+  const uint32_t c2 = commit_timing(bench, 0x0003);
+  bench.steps(12 * 8);
+  run.collect(bench);
+
+  EXPECT(run.records[c - 2].owns_slot && run.records[c - 2].data_slot == c + 2);
+  EXPECT(run.records[c - 1].owns_slot && run.records[c - 1].data_slot == c + 3);
+  EXPECT(!run.records[c].owns_slot && !run.records[c + 1].owns_slot);
+  EXPECT(run.records[c + 2].owns_slot && run.records[c + 2].data_slot == c + 4);
+  EXPECT(run.carries(c + 2, 0) && run.carries(c + 3, 0));
+  EXPECT(run.records[c2].owns_slot && run.records[c2].data_slot == c2 + 4);
+  EXPECT(run.owner.count(c2 + 2) == 0 && run.owner.count(c2 + 3) == 0);
+  const uint32_t last = bench.model.slot() - 1;
+  EXPECT(run.words_hold(bench, last, [](uint32_t) { return 0; }, false));
+  // one word per slot, planes in turn
+  for (size_t index = 0; index < bench.plane_words.size(); ++index) {
+    EXPECT(bench.plane_words[index].plane == static_cast<int>((index + 1) % 2));
+  }
+}
+
+// R29 at P = 4, K = 2, CFG_DELAY 3 and CFG_LEAD 7, which acts in full because planes have no
+// sub-slots: PLANE_ENABLE[1] cleared by a commit at b(c), c even. M(c - 2)
+// is meant for data slot c + 2 of turn group 0 (planes 0 and 1), whose words are launched after
+// the commit, and M(c) for c + 4, the first data slot without plane 1.
+void test_planes_disable_commit() {
+  const lx::Params params{8, 2, 12, 4};
+  Bench bench(params);
+  PlaneRun run;
+  bench.reset();
+  feed_pairs(bench);
+  run.b0 = bench.start(0x0703, 0x00081108, 0, 1);
+  bench.steps(12 * 12);
+  bench.to_boundary();
+  if (bench.model.slot() % 2 == 0) bench.to_boundary();
+  bench.write(0x02C, 0xD);
+  bench.write(0x00C, 1);
+  while (bench.model.commit_pending()) bench.step();
+  const uint32_t c = bench.model.slot();
+  EXPECT(c % 2 == 0);
+  bench.steps(12 * 12);
+  run.collect(bench);
+
+  // the word of c + 2 on plane 1 carries M(c - 2) as computed, and no later word does
+  const lx::MatchRecord& before = run.records[c - 2];
+  const int plane1_match        = before.plane[0] == 1 ? 0 : 1;
+  EXPECT(before.data_slot == c + 2 && before.plane[plane1_match] == 1 && before.working[plane1_match]);
+  EXPECT(run.carries(c + 2, plane1_match));
+  for (const auto& entry : run.records) {
+    const lx::MatchRecord& record = entry.second;
+    if (record.slot < c) continue;
+    for (int match = 0; match < 2; ++match) {
+      if (record.plane[match] != 1) continue;
+      EXPECT(!record.working[match] && record.in_match[match] == 0 && record.out_match[match] == 0);
+      for (int source : record.sub[match].out_source) EXPECT(source < 0);
+    }
+    // one working plane: matching 0 on plane 0, matching 1 empty
+    if (record.data_slot % 2 == 0) {
+      EXPECT(record.plane[0] == 0 && record.plane[1] == 1);
+      EXPECT(record.working[0] && !record.working[1]);
+    }
+  }
+  EXPECT(run.carries(c + 4, 0) && !run.carries(c + 4, 1));
+  EXPECT(run.words_hold(bench, bench.model.slot() - 1, [](uint32_t) { return 7; }, true));
+
+  // grant word 2: plane of matching 0 in bits 1:0, matching 1's unicast grant in bits 18:10
+  std::map<uint32_t, const lx::MatchRecord*> by_tag;
+  for (const auto& entry : run.records) by_tag[entry.first & 0xFF] = &entry.second;
+  int checked = 0;
+  for (int port = 0; port < params.ports; ++port) {
+    for (const Grant& grant : bench.grants[port]) {
+      auto found = by_tag.find(static_cast<uint32_t>(grant.slot_tag()));
+      if (found == by_tag.end()) continue;
+      const lx::MatchRecord& record = *found->second;
+      EXPECT(grant.crc_good());
+      EXPECT(static_cast<int>(grant.word[2] & 3) == record.plane[0]);
+      const int second = record.sub[1].uc_port[port];
+      EXPECT(((grant.word[2] >> 18) & 1) == (second >= 0 ? 1u : 0u));
+      if (second >= 0) EXPECT(static_cast<int>((grant.word[2] >> 12) & 0x3F) == second);
+      ++checked;
+    }
+  }
+  EXPECT(checked > 8 * 20);
+}
+
+// CFG_LEAD rise at P = 4, K = 1, CFG_DELAY 2: x0 = c + 3 and the T = 4 data slots x0 to x0 + 3
+// are reserved with empty words; the new lead first applies at x0 + 4.
+void test_planes_lead_rise() {
+  const lx::Params params{8, 1, 12, 4};
+  Bench bench(params);
+  PlaneRun run;
+  bench.reset();
+  feed_permutation(bench);
+  run.b0 = bench.start(0x0002);
+  bench.steps(12 * 10);
+  const uint32_t c = commit_timing(bench, 0x0502);
+  // a commit written now waits for b(x0 + 4)
+  bench.write(0x020, 0x00081108);
+  bench.write(0x00C, 1);
+  while (bench.model.commit_pending()) bench.step();
+  const uint32_t next_commit = bench.model.slot();
+  bench.steps(12 * 10);
+  run.collect(bench);
+
+  const uint32_t x0 = c + 3;
+  EXPECT(run.records[c].reserves_slot && run.records[c].reserved_slot == x0);
+  EXPECT(run.records[c].reserved_last == x0 + 3);
+  EXPECT(next_commit == x0 + 4);
+  for (uint32_t x = x0; x < x0 + 4; ++x) EXPECT(run.owner.count(x) == 0);
+  EXPECT(run.carries(x0 - 1, 0) && run.carries(x0 + 4, 0));
+  EXPECT(run.records[c + 4].owns_slot && run.records[c + 4].data_slot == x0 + 4);
+  EXPECT(run.words_hold(bench, bench.model.slot() - 1, [&](uint32_t x) { return x < x0 + 4 ? 0 : 5; },
+                        false));
+}
+
+// Plane registers, their reset values and PLANE_GRANTS against the records
+void test_plane_registers() {
+  {
+    Bench bench(lx::Params{8, 1, 12, 1});
+    bench.reset();
+    while (bench.model.init_busy() || bench.model.in_reset()) bench.step();
+    EXPECT(((bench.model.read(0x004) >> 25) & 3) == 0);
+    for (uint16_t address : {0x02C, 0x0C0, 0x300, 0x304, 0x340}) {
+      EXPECT(bench.model.pslverr(address, false) && bench.model.read(address) == 0);
+    }
+  }
+  for (int planes : {2, 4}) {
+    const lx::Params params{24, 2, 12, planes};
+    Bench bench(params);
+    bench.reset();
+    while (bench.model.init_busy() || bench.model.in_reset()) bench.step();
+    EXPECT(((bench.model.read(0x004) >> 25) & 3) == (planes == 4 ? 2u : 1u));
+    EXPECT(bench.model.read(0x02C) == (1u << planes) - 1);
+    for (int plane = 0; plane < planes; ++plane) {
+      EXPECT(bench.model.read(0x300 + 8 * plane) == 0x00FFFFFF);
+      EXPECT(bench.model.read(0x304 + 8 * plane) == 0);
+      EXPECT(bench.model.read(0x340 + 8 * plane) == 0x00FFFFFF);
+      EXPECT(bench.model.read(0x344 + 8 * plane) == 0);
+      EXPECT(!bench.model.pslverr(0x0C0 + 4 * plane, false));
+    }
+    EXPECT(bench.model.pslverr(0x300 + 8 * planes, false));
+    EXPECT(bench.model.pslverr(0x340 + 8 * planes, false));
+    EXPECT(bench.model.pslverr(0x0C0 + 4 * planes, false));
+    bench.write(0x02C, 0xFFFFFFFF);
+    EXPECT(bench.model.read(0x02C) == (1u << planes) - 1);
+    bench.write(0x304, 0xFFFFFFFF);
+    EXPECT(bench.model.read(0x304) == 0);
+    bench.write(0x348, 0x0000F0F0);
+    EXPECT(bench.model.read(0x348) == 0x0000F0F0);
+    bench.write(0x348, 0xFFFFFFFF);
+
+    // staged: held while a commit is pending
+    bench.write(0x00C, 1);
+    EXPECT(!bench.model.pready(0x02C, true) && !bench.model.pready(0x300, true));
+    EXPECT(bench.model.pready(0x0C0, true));
+
+    // PLANE_GRANTS counts the cells of matching k on plane[k]
+    feed_pairs(bench);
+    bench.start(0x0002, 0x00081108, 0, 1);
+    bench.steps(12 * 40);
+    while (bench.model.cycle_in_slot() != 6) bench.step();
+    std::array<uint64_t, 4> expected{};
+    for (const auto& record : bench.model.take_matchings()) {
+      if (!record.owns_slot) continue;
+      for (int match = 0; match < 2; ++match) {
+        for (int source : record.sub[match].out_source) expected[record.plane[match]] += source >= 0;
+      }
+    }
+    uint64_t total = 0;
+    for (int plane = 0; plane < planes; ++plane) {
+      EXPECT(bench.model.read(0x0C0 + 4 * plane) == expected[plane]);
+      total += expected[plane];
+    }
+    EXPECT(total > 40 * 24);
+    bench.write(0x0C4, 0, 0x1);
+    EXPECT(bench.model.read(0x0C4) == 0);
+  }
+}
+
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+  if (argc > 1) only = argv[1];
   run("crc_check_value", test_crc);
   run("wrrm_hand_worked", test_wrrm_hand);
   run("wrrm_rank_equals_sequential", test_wrrm_random);
@@ -1696,6 +2197,14 @@ int main() {
   run("traffic_13_2_16_speedup", [] { test_traffic(lx::Params{13, 2, 16}, 2000, 0.9, false, 1); });
   run("traffic_64_4_12_speedup_speed",
       [] { test_traffic(lx::Params{64, 4, 12}, 20000, 0.95, true, 1); });
+  run("planes_turn_table", test_turn_table);
+  run("planes_slot_ratio_per_turn", test_planes_slot_ratio);
+  run("planes_residue_prune_at_commit", test_planes_residue_prune);
+  run("planes_merge_placement", test_planes_merge_placement);
+  run("planes_delay_fall_writes_no_word", test_planes_delay_fall);
+  run("planes_disable_from_committed_slot", test_planes_disable_commit);
+  run("planes_lead_rise_reserves_turn", test_planes_lead_rise);
+  run("planes_registers_and_grant_counters", test_plane_registers);
   std::printf("%d passed, %d failed\n", passed_count, failed_count);
   return failed_count == 0 ? 0 : 1;
 }
