@@ -998,7 +998,8 @@ void test_event_timing() {
 bool speedup_record_holds(const lx::MatchRecord& record, int ports) {
   const lx::SubSlotRecord& zero = record.sub[0];
   const lx::SubSlotRecord& one  = record.sub[1];
-  if ((one.out_mask & ~zero.out_mask) != 0) return false;
+  // With planes a lane can make an output eligible in matching 1 only
+  if ((one.out_mask & ~zero.out_mask) != 0 && record.plane[0] == record.plane[1]) return false;
   for (int sub_slot = 0; sub_slot < 2; ++sub_slot) {
     const lx::SubSlotRecord& view = record.sub[sub_slot];
     std::vector<uint64_t> served(ports, 0);
@@ -2161,6 +2162,126 @@ void test_plane_registers() {
   }
 }
 
+
+// Random traffic on a planes build with plane and lane enables changed under traffic. Each record
+// keeps its grants inside the masks of its matchings, the masks inside the lanes that were active
+// for it, every plane word is held for T slots, and PLANE_GRANTS adds up to the cells granted.
+void test_planes_traffic(const lx::Params& params, int slots, double load, uint32_t mode) {
+  Bench bench(params);
+  std::mt19937_64 random(29 + params.ports + params.planes);
+  std::vector<uint8_t> seq(params.ports, 0);
+  std::vector<int> data_tag(params.ports, 0);
+  std::vector<int> mc_next(params.ports, 0);
+  const uint64_t all_ports = params.ports == 64 ? ~0ull : ((1ull << params.ports) - 1);
+  const int matchings      = mode ? 2 : 1;
+  const int turn_slots     = params.planes / matchings;
+  bool violation           = false;
+
+  bench.reset();
+  bench.start(2, 0x00081108, 0, mode);
+  bench.before_cycle = [&](Bench& b) {
+    if (!b.model.running() || b.model.cycle_in_slot() != 0) return;
+    for (int port = 0; port < params.ports; ++port) {
+      auto& list = b.grants[port];
+      if (!list.empty()) {
+        data_tag[port] = list.back().data_tag();
+        mc_next[port]  = list.back().expected_seq();
+      }
+      Request request;
+      request.seq         = seq[port]++;
+      request.restart_ack = b.model.slot() < 2;
+      request.credit_free = 40;
+      request.credit_tag  = static_cast<uint8_t>(data_tag[port]);
+      for (int index = 0; index < 2; ++index) {
+        if (std::uniform_real_distribution<double>(0, 1)(random) < load / 2) {
+          request.inc_port[index]  = static_cast<int>(random() % params.ports);
+          request.inc_class[index] = static_cast<int>(random() % params.classes);
+          request.inc_count[index] = 2;
+        }
+      }
+      if (random() % 8 == 0) {
+        request.announce = true;
+        request.mc_seq   = mc_next[port];
+        request.bitmap   = random() & all_ports;
+      }
+      b.send(port, encode(request));
+    }
+  };
+
+  // active enables from the slot of each commit on
+  struct Enables {
+    uint32_t plane = 0xF;
+    std::array<uint64_t, 4> tx{~0ull, ~0ull, ~0ull, ~0ull}, rx{~0ull, ~0ull, ~0ull, ~0ull};
+  };
+  std::map<uint32_t, Enables> active;
+  active[0] = Enables{};
+  std::array<uint64_t, 4> granted{};
+  uint64_t matched = 0;
+  for (int slot = 0; slot < slots; ++slot) {
+    bench.steps(params.slot_cycles);
+    if (slot % 150 == 149) {
+      Enables next;
+      next.plane = slot % 300 == 149 ? (0xFu & ~(1u << (random() % params.planes))) : 0xF;
+      for (int plane = 0; plane < params.planes; ++plane) {
+        next.tx[plane] = all_ports & ~(random() % 4 == 0 ? 1ull << (random() % params.ports) : 0);
+        next.rx[plane] = all_ports & ~(random() % 4 == 0 ? 1ull << (random() % params.ports) : 0);
+        bench.write(static_cast<uint16_t>(0x300 + 8 * plane), static_cast<uint32_t>(next.tx[plane]));
+        bench.write(static_cast<uint16_t>(0x304 + 8 * plane), static_cast<uint32_t>(next.tx[plane] >> 32));
+        bench.write(static_cast<uint16_t>(0x340 + 8 * plane), static_cast<uint32_t>(next.rx[plane]));
+        bench.write(static_cast<uint16_t>(0x344 + 8 * plane), static_cast<uint32_t>(next.rx[plane] >> 32));
+      }
+      bench.write(0x02C, next.plane);
+      bench.write(0x00C, 1);
+      while (bench.model.commit_pending()) bench.step();
+      active[bench.model.slot()] = next;
+    }
+    for (const auto& record : bench.model.take_matchings()) {
+      const Enables& enables = std::prev(active.upper_bound(record.slot))->second;
+      const lx::Turn turn    = lx::turn_of(params.planes, record.data_slot, mode != 0, enables.plane);
+      if (record.plane != turn.plane || record.working != turn.working) violation = true;
+      if (!speedup_record_holds(record, params.ports)) violation = true;
+      for (int match = 0; match < 2; ++match) {
+        const lx::SubSlotRecord& view = record.sub[match];
+        const int plane               = record.plane[match];
+        const bool used               = match < matchings && record.working[match];
+        if (!used && (record.in_match[match] || record.out_match[match])) violation = true;
+        if ((record.in_match[match] & ~enables.tx[plane]) ||
+            (record.out_match[match] & ~enables.rx[plane])) {
+          violation = true;
+        }
+        for (int output = 0; output < params.ports; ++output) {
+          const int input = view.out_source[output];
+          if (input < 0) continue;
+          ++matched;
+          if (record.owns_slot) ++granted[plane];
+          if (!((record.out_match[match] >> output) & 1) || !((record.in_match[match] >> input) & 1))
+            violation = true;
+        }
+      }
+    }
+  }
+
+  // every plane word is held for T slots at a constant lead
+  std::array<uint64_t, 4> last{};
+  for (const auto& word : bench.plane_words) {
+    if (last[word.plane] && word.cycle - last[word.plane] != static_cast<uint64_t>(params.slot_cycles) * turn_slots)
+      violation = true;
+    last[word.plane] = word.cycle;
+  }
+  EXPECT(!violation);
+  EXPECT(matched > static_cast<uint64_t>(slots));
+  while (bench.model.cycle_in_slot() != 6) bench.step();
+  for (const auto& record : bench.model.take_matchings()) {
+    for (int match = 0; match < 2 && record.owns_slot; ++match) {
+      for (int source : record.sub[match].out_source) granted[record.plane[match]] += source >= 0;
+    }
+  }
+  for (int plane = 0; plane < params.planes; ++plane) {
+    EXPECT(bench.model.read(static_cast<uint16_t>(0x0C0 + 4 * plane)) == granted[plane]);
+  }
+  EXPECT(bench.model.counter(lx::kCrcError) == 0 && bench.model.counter(lx::kSeqGap) == 0);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2205,6 +2326,12 @@ int main(int argc, char** argv) {
   run("planes_disable_from_committed_slot", test_planes_disable_commit);
   run("planes_lead_rise_reserves_turn", test_planes_lead_rise);
   run("planes_registers_and_grant_counters", test_plane_registers);
+  run("planes_traffic_16_4_12_2", [] { test_planes_traffic(lx::Params{16, 4, 12, 2}, 1500, 0.9, 0); });
+  run("planes_traffic_16_4_12_2_speedup",
+      [] { test_planes_traffic(lx::Params{16, 4, 12, 2}, 1500, 0.9, 1); });
+  run("planes_traffic_24_4_16_4", [] { test_planes_traffic(lx::Params{24, 4, 16, 4}, 1500, 0.9, 0); });
+  run("planes_traffic_64_4_12_4_speedup",
+      [] { test_planes_traffic(lx::Params{64, 4, 12, 4}, 1500, 0.9, 1); });
   std::printf("%d passed, %d failed\n", passed_count, failed_count);
   return failed_count == 0 ? 0 : 1;
 }
