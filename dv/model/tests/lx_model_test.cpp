@@ -1976,11 +1976,11 @@ struct PlaneRun {
 // M(c) and M(c + 1) own nothing and write no word. A later rise back to 3 at b(c2) leaves data
 // slots c2 + 2 and c2 + 3 with empty words on their planes.
 void test_planes_delay_fall() {
-  const lx::Params params{8, 1, 12, 2};
+  const lx::Params params{8, 2, 12, 2};
   Bench bench(params);
   PlaneRun run;
   bench.reset();
-  feed_permutation(bench);
+  feed_pairs(bench);
   run.b0 = bench.start(0x0003);
   bench.steps(12 * 10);
   const uint32_t c = commit_timing(bench, 0x0001);
@@ -2002,6 +2002,32 @@ void test_planes_delay_fall() {
   for (size_t index = 0; index < bench.plane_words.size(); ++index) {
     EXPECT(bench.plane_words[index].plane == static_cast<int>((index + 1) % 2));
   }
+}
+
+// Falls and rises of CFG_DELAY by 1 to 6 at P = 4 with K = 2 and CFG_LEAD 2: every data slot
+// writes its two words on the planes of its turn, and the fall's empty matchings write none.
+void test_planes_delay_steps() {
+  const lx::Params params{8, 2, 12, 4};
+  Bench bench(params);
+  PlaneRun run;
+  bench.reset();
+  feed_pairs(bench);
+  run.b0 = bench.start(0x0207, 0x00081108, 0, 1);
+  bench.steps(12 * 10);
+  for (uint32_t delay : {1u, 7u, 2u, 5u, 4u, 6u, 3u}) {
+    commit_timing(bench, 0x0200 | delay);
+    bench.steps(12 * 9);
+  }
+  run.collect(bench);
+
+  // falls of 6, 5, 1 and 3 leave 15 matchings without a data slot, rises of 6, 3 and 2 and the
+  // first D(0) = 7 data slots leave 18 data slots without a matching
+  const uint32_t last = bench.model.slot() - 1;
+  uint32_t empty_matchings = 0, empty_slots = 0;
+  for (const auto& entry : run.records) empty_matchings += !entry.second.owns_slot;
+  for (uint32_t x = 1; x <= last; ++x) empty_slots += run.owner.count(x) == 0;
+  EXPECT(empty_matchings == 15 && empty_slots == 18);
+  EXPECT(run.words_hold(bench, last, [](uint32_t) { return 2; }, true));
 }
 
 // R29 at P = 4, K = 2, CFG_DELAY 3 and CFG_LEAD 7, which acts in full because planes have no
@@ -2071,11 +2097,11 @@ void test_planes_disable_commit() {
 // CFG_LEAD rise at P = 4, K = 1, CFG_DELAY 2: x0 = c + 3 and the T = 4 data slots x0 to x0 + 3
 // are reserved with empty words; the new lead first applies at x0 + 4.
 void test_planes_lead_rise() {
-  const lx::Params params{8, 1, 12, 4};
+  const lx::Params params{8, 2, 12, 4};
   Bench bench(params);
   PlaneRun run;
   bench.reset();
-  feed_permutation(bench);
+  feed_pairs(bench);
   run.b0 = bench.start(0x0002);
   bench.steps(12 * 10);
   const uint32_t c = commit_timing(bench, 0x0502);
@@ -2323,6 +2349,7 @@ int main(int argc, char** argv) {
   run("planes_residue_prune_at_commit", test_planes_residue_prune);
   run("planes_merge_placement", test_planes_merge_placement);
   run("planes_delay_fall_writes_no_word", test_planes_delay_fall);
+  run("planes_delay_steps_per_plane", test_planes_delay_steps);
   run("planes_disable_from_committed_slot", test_planes_disable_commit);
   run("planes_lead_rise_reserves_turn", test_planes_lead_rise);
   run("planes_registers_and_grant_counters", test_plane_registers);
