@@ -687,10 +687,9 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
     for (int match = 0; match < (speedup ? 2 : 1); ++match) {
       if (!turn.working[match]) continue;
       const int plane       = turn.plane[match];
-      const uint64_t credit = match == 0 ? credit_ok
-                                         : (credit_ok & ~out_match[0]) | (credit_two & out_match[0]);
+      const uint64_t second = (credit_ok & ~out_match[0]) | (credit_two & out_match[0]);
       in_match[match]       = in_mask & config.tx_lane_enable[plane];
-      out_match[match]      = out_base & config.rx_lane_enable[plane] & credit;
+      out_match[match] = out_base & config.rx_lane_enable[plane] & (match == 0 ? credit_ok : second);
     }
     in_mask  = in_match[0] | in_match[1];
     out_mask = out_match[0] | out_match[1];
@@ -744,8 +743,9 @@ MatchRecord SlotCore::Impl::step(const std::vector<SlotUpdate>& updates) {
       record.mc_request[input] = block.residue & out_mask;
     }
   }
+  const uint64_t capacity_two = out_match[0] & out_match[1];
   WrrmResult selection =
-      wrrm_by_rank(ports, record.mc_request, record.mc_weight, rp, mc_j, out_match[0] & out_match[1]);
+      wrrm_by_rank(ports, record.mc_request, record.mc_weight, rp, mc_j, capacity_two);
   record.mc_rank = selection.rank;
   record.opi     = selection.opi;
   zero.mc_grant  = selection.grant[0];

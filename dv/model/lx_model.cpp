@@ -270,7 +270,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
   counters_cleared = 0;
   std::array<uint32_t, kMaxPlanes>& plane_counts = plane_raised[cycle % kCountRing];
   for (int plane = 0; plane < kMaxPlanes; ++plane) {
-    uint64_t sum           = static_cast<uint64_t>(plane_counters[plane]) + plane_counts[plane];
+    uint64_t sum          = static_cast<uint64_t>(plane_counters[plane]) + plane_counts[plane];
     plane_counters[plane] = sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(sum);
     if ((plane_counters_cleared >> plane) & 1) plane_counters[plane] = 0;
   }
@@ -388,7 +388,8 @@ bool Model::pready(uint16_t addr, bool write) const {
   const Impl& state = *impl_;
   if (!state.reset_sync_second || state.init_busy_cycles > 0 || state.apb_blocked) return false;
   uint32_t word = addr & 0xFFCu;
-  if (write && state.commit_pending && (Impl::staged_address(word, state.ports, state.params.planes) || word == 0x00C)) {
+  const bool staged = Impl::staged_address(word, state.ports, state.params.planes);
+  if (write && state.commit_pending && (staged || word == 0x00C)) {
     return false;
   }
   return true;

@@ -174,7 +174,9 @@ uint32_t Model::Impl::read(uint32_t address) const {
   if (word >= kRegCounter && word < kRegCounter + 4u * kEvents) {
     return counters[(word - kRegCounter) / 4];
   }
-  if (word >= kRegPlaneGrants && word < kRegOffset) return plane_counters[(word - kRegPlaneGrants) / 4];
+  if (word >= kRegPlaneGrants && word < kRegOffset) {
+    return plane_counters[(word - kRegPlaneGrants) / 4];
+  }
   if (word >= kRegTxLane) {
     const bool transmit = word < kRegRxLane;
     const uint32_t step = word - (transmit ? kRegTxLane : kRegRxLane);
@@ -260,8 +262,8 @@ void Model::Impl::write(uint32_t address, uint32_t data, uint8_t strobe) {
   if (word >= kRegTxLane) {
     const bool transmit = word < kRegRxLane;
     const uint32_t step = word - (transmit ? kRegTxLane : kRegRxLane);
-    uint64_t& lane = (transmit ? staging.tx_lane_enable : staging.rx_lane_enable)[step / 8];
-    lane           = merge_half(lane, (step & 4) != 0);
+    uint64_t& lane      = (transmit ? staging.tx_lane_enable : staging.rx_lane_enable)[step / 8];
+    lane                = merge_half(lane, (step & 4) != 0);
     return;
   }
   if (word >= kRegOffset && word < kRegOffset + 4u * static_cast<uint32_t>(ports)) {

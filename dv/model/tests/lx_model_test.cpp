@@ -2251,10 +2251,11 @@ void test_planes_traffic(const lx::Params& params, int slots, double load, uint3
       for (int plane = 0; plane < params.planes; ++plane) {
         next.tx[plane] = all_ports & ~(random() % 4 == 0 ? 1ull << (random() % params.ports) : 0);
         next.rx[plane] = all_ports & ~(random() % 4 == 0 ? 1ull << (random() % params.ports) : 0);
-        bench.write(static_cast<uint16_t>(0x300 + 8 * plane), static_cast<uint32_t>(next.tx[plane]));
-        bench.write(static_cast<uint16_t>(0x304 + 8 * plane), static_cast<uint32_t>(next.tx[plane] >> 32));
-        bench.write(static_cast<uint16_t>(0x340 + 8 * plane), static_cast<uint32_t>(next.rx[plane]));
-        bench.write(static_cast<uint16_t>(0x344 + 8 * plane), static_cast<uint32_t>(next.rx[plane] >> 32));
+        const uint16_t lanes = static_cast<uint16_t>(8 * plane);
+        bench.write(0x300 + lanes, static_cast<uint32_t>(next.tx[plane]));
+        bench.write(0x304 + lanes, static_cast<uint32_t>(next.tx[plane] >> 32));
+        bench.write(0x340 + lanes, static_cast<uint32_t>(next.rx[plane]));
+        bench.write(0x344 + lanes, static_cast<uint32_t>(next.rx[plane] >> 32));
       }
       bench.write(0x02C, next.plane);
       bench.write(0x00C, 1);
@@ -2290,8 +2291,8 @@ void test_planes_traffic(const lx::Params& params, int slots, double load, uint3
   // every plane word is held for T slots at a constant lead
   std::array<uint64_t, 4> last{};
   for (const auto& word : bench.plane_words) {
-    if (last[word.plane] && word.cycle - last[word.plane] != static_cast<uint64_t>(params.slot_cycles) * turn_slots)
-      violation = true;
+    const uint64_t turn_cycles = static_cast<uint64_t>(params.slot_cycles) * turn_slots;
+    if (last[word.plane] && word.cycle - last[word.plane] != turn_cycles) violation = true;
     last[word.plane] = word.cycle;
   }
   EXPECT(!violation);
