@@ -46,10 +46,12 @@ constexpr int kRequestW = 1 + kPorts + kWeightW;
 constexpr int kRequestValid = kRequestW - 1;
 constexpr int kRequestRow = kWeightW;
 
-// lx_cfg_t from the least significant end: launch_offset, out_enable,
-// in_enable, quiet_slots, mc_slots, weight_f, weight_a, mc_j and 22 bits above it
+// lx_cfg_t from the least significant end: the lane and plane enables of one
+// plane, launch_offset, out_enable, in_enable, quiet_slots, mc_slots, weight_f,
+// weight_a, mc_j and 22 bits above it
 constexpr int kMcJW = 7;
-constexpr int kCfgMcJ = 8 * kPorts + 21;
+constexpr int kCfgPlanesW = 1 + 2 * kPorts;
+constexpr int kCfgMcJ = kCfgPlanesW + 8 * kPorts + 21;
 constexpr int kCfgW = kCfgMcJ + kMcJW + 22;
 constexpr int kMcJMax = 64;
 
