@@ -27,5 +27,6 @@ lx_xcfg.sv
 lx_ctx_port.sv
 lx_ctx.sv
 lx_csr_counter.sv
+lx_csr_plane.sv
 lx_csr.sv
 lx_top.sv

@@ -5,42 +5,47 @@
 module lx_csr
   import lx_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // Only last, running and slot are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                                slot_all_timebase,
+    input  lx_timebase_t                                  slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        slot_csr_wait_sync,
-    input  logic                                        slot_csr_sync_lost,
-    input  logic                                        slot_csr_slewing,
-    input  slot_t                                       merge_csr_reserved,
-    input  logic                                        voq_csr_init_busy,
-    input  logic                                        apb_psel_i,
-    input  logic                                        apb_penable_i,
-    input  logic                                        apb_pwrite_i,
+    input  logic                                          slot_csr_wait_sync,
+    input  logic                                          slot_csr_sync_lost,
+    input  logic                                          slot_csr_slewing,
+    input  slot_t                                         merge_csr_reserved,
+    input  logic                                          voq_csr_init_busy,
+    input  logic                                          apb_psel_i,
+    input  logic                                          apb_penable_i,
+    input  logic                                          apb_pwrite_i,
     // PADDR 1:0 is ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [   APB_ADDR_W-1:0]            apb_paddr_i,
+    input  logic           [   APB_ADDR_W-1:0]            apb_paddr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  word_t                                       apb_pwdata_i,
-    input  logic         [ APB_STROBE_W-1:0]            apb_pstrb_i,
-    input  logic         [   APB_PROT_W-1:0]            apb_pprot_i,
-    input  logic         [  LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event,
-    input  logic         [   VOQ_EVENTS-1:0][PORTS-1:0] voq_csr_event,
-    input  logic         [CREDIT_EVENTS-1:0][PORTS-1:0] cred_csr_event,
-    input  port_vec_t                                   mcib_csr_event,
-    input  logic                                        slot_csr_resync_event,
-    input  logic                                        slot_csr_sync_loss_event,
-    input  port_vec_t                                   ctx_csr_event,
-    input  cycle_t       [        PORTS-1:0]            crx_csr_phase,
-    input  port_vec_t                                   crx_csr_phase_valid,
-    output lx_cfg_t                                     csr_all_cfg_ahead,
-    output logic                                        csr_merge_rise_ahead,
-    output word_t                                       apb_prdata_o,
-    output logic                                        apb_pready_o,
-    output logic                                        apb_pslverr_o,
-    output logic                                        irq_o
+    input  word_t                                         apb_pwdata_i,
+    input  logic           [ APB_STROBE_W-1:0]            apb_pstrb_i,
+    input  logic           [   APB_PROT_W-1:0]            apb_pprot_i,
+    input  logic           [  LANE_EVENTS-1:0][PORTS-1:0] crx_csr_event,
+    input  logic           [   VOQ_EVENTS-1:0][PORTS-1:0] voq_csr_event,
+    input  logic           [CREDIT_EVENTS-1:0][PORTS-1:0] cred_csr_event,
+    input  port_vec_t                                     mcib_csr_event,
+    input  logic                                          slot_csr_resync_event,
+    input  logic                                          slot_csr_sync_loss_event,
+    input  port_vec_t                                     ctx_csr_event,
+    input  cycle_t         [        PORTS-1:0]            crx_csr_phase,
+    input  port_vec_t                                     crx_csr_phase_valid,
+    // Read only with PLANES > 1
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_match_info_t                                merge_all_info,
+    input  lx_out_grant_t  [     SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output lx_cfg_t                                       csr_all_cfg_ahead,
+    output logic                                          csr_merge_rise_ahead,
+    output word_t                                         apb_prdata_o,
+    output logic                                          apb_pready_o,
+    output logic                                          apb_pslverr_o,
+    output logic                                          irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -98,6 +103,8 @@ module lx_csr
 
   // Arrays and register groups
   logic is_counter;
+  logic plane_staged;
+  logic plane_mapped;
   logic is_offset;
   logic is_phase;
   logic is_fixed;
@@ -119,9 +126,9 @@ module lx_csr
                     || (word_index == REG_SLOT[APB_ADDR_W-1:BYTE_OFFSET_W]);
   assign is_staged  = is_ctrl || is_sync_ctrl || is_timing || is_mc_ctrl || is_restart_ctrl
                     || is_in_enable_lo || is_in_enable_hi || is_out_enable_lo
-                    || is_out_enable_hi || is_offset;
+                    || is_out_enable_hi || is_offset || plane_staged;
   assign is_mapped  = is_staged || is_commit || is_fixed || is_mode || is_int_status
-                    || is_int_enable || is_counter || is_phase;
+                    || is_int_enable || is_counter || is_phase || plane_mapped;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -304,6 +311,49 @@ module lx_csr
   end
 
   // ---------------------------------------------------------------------------
+  // Plane registers
+  // ---------------------------------------------------------------------------
+  plane_vec_t                stage_plane_enable;
+  lane_enable_t              stage_tx_lane;
+  lane_enable_t              stage_rx_lane;
+  word_t                     plane_read_value;
+  port_vec_t    [PLANES-1:0] plane_event;
+  // Read only with PLANES > 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      speedup_acting;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (PLANES > 1) begin : g_planes
+    lx_csr_plane u_plane (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .slot_all_timebase  (slot_all_timebase),
+        .apb_paddr_i        (apb_paddr_i),
+        .apb_pwdata_i       (apb_pwdata_i),
+        .apb_pstrb_i        (apb_pstrb_i),
+        .write_done         (write_done),
+        .speedup            (speedup_acting),
+        .merge_all_info     (merge_all_info),
+        .merge_all_out_grant(merge_all_out_grant),
+        .plane_staged       (plane_staged),
+        .plane_mapped       (plane_mapped),
+        .plane_read_value   (plane_read_value),
+        .stage_plane_enable (stage_plane_enable),
+        .stage_tx_lane      (stage_tx_lane),
+        .stage_rx_lane      (stage_rx_lane),
+        .plane_event        (plane_event)
+    );
+  end else begin : g_no_planes
+    assign plane_staged       = 1'b0;
+    assign plane_mapped       = 1'b0;
+    assign plane_read_value   = '0;
+    assign stage_plane_enable = CFG_RESET.plane_enable;
+    assign stage_tx_lane      = CFG_RESET.tx_lane_enable;
+    assign stage_rx_lane      = CFG_RESET.rx_lane_enable;
+    assign plane_event        = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Commit and mode
   // ---------------------------------------------------------------------------
   logic                 commit_write;
@@ -324,10 +374,12 @@ module lx_csr
   lx_cfg_t              active_q;
   lx_cfg_t              acting_next;
 
-  // Speedup mode limits the lead to SPEEDUP_LEAD_MAX
+  // Sub-slots of speedup mode limit the lead to SPEEDUP_LEAD_MAX. A planes
+  // build has no sub-slots, so its lead keeps the full range in both modes.
   function automatic logic [LEAD_W-1:0] lead_limit(input logic [LEAD_W-1:0] lead,
                                                    input logic speedup);
-    return (speedup && (lead > LEAD_W'(SPEEDUP_LEAD_MAX))) ? LEAD_W'(SPEEDUP_LEAD_MAX) : lead;
+    return ((PLANES == 1) && speedup && (lead > LEAD_W'(SPEEDUP_LEAD_MAX))) ?
+        LEAD_W'(SPEEDUP_LEAD_MAX) : lead;
   endfunction
 
   // A MODE write is decoded in the cycle before it completes, which keeps the
@@ -416,6 +468,9 @@ module lx_csr
     active_d.quiet_slots = stage_quiet_slots_q;
     active_d.in_enable = stage_in_enable_q[PORTS-1:0];
     active_d.out_enable = stage_out_enable_q[PORTS-1:0];
+    active_d.plane_enable = stage_plane_enable;
+    active_d.tx_lane_enable = stage_tx_lane;
+    active_d.rx_lane_enable = stage_rx_lane;
     for (int port = 0; port < PORTS; port++) begin
       active_d.launch_offset[port] = (stage_offset_q[port] > OFFSET_W'(OFFSET_MAX))
                                    ? OFFSET_W'(OFFSET_MAX) : stage_offset_q[port];
@@ -449,6 +504,8 @@ module lx_csr
     acting_next          = active_next;
     acting_next.cfg_lead = lead_limit(active_next.cfg_lead, active_next.speedup);
   end
+
+  assign speedup_acting = active_q.speedup;
 
   // Units load their own copies from the value of the next cycle
   assign csr_all_cfg_ahead    = acting_next;
@@ -552,6 +609,7 @@ module lx_csr
     build_value[BUILD_CLASSES_LSB+:BUILD_CLASSES_W]         = BUILD_CLASSES_W'(CLASSES);
     build_value[BUILD_SLOT_CYCLES_LSB+:BUILD_SLOT_CYCLES_W] = BUILD_SLOT_CYCLES_W'(SLOT_CYCLES);
     build_value[BUILD_SPEEDUP_BIT]                          = SPEEDUP_AVAILABLE;
+    build_value[BUILD_PLANES_LSB+:BUILD_PLANES_W]           = BUILD_PLANES_W'(PLANE_SHIFT);
 
     phase_value                                             = '0;
     phase_value[LANE_PHASE_PHASE_LSB+:CYCLE_W]              = crx_csr_phase[indexed_port];
@@ -581,6 +639,7 @@ module lx_csr
       is_counter: read_value = counter_value[counter_index];
       is_offset: read_value = WORD_W'(stage_offset_q[indexed_port]) << LAUNCH_OFFSET_LSB;
       is_phase: read_value = phase_value;
+      plane_mapped: read_value = plane_read_value;
       default: read_value = '0;
     endcase
   end

@@ -13,7 +13,8 @@ module lx_ctx
     /* verilator lint_on UNUSEDSIGNAL */
     input  offset_t        [            PORTS-1:0] slot_ctx_offset,
     input  logic           [DATA_SLOT_DELAY_W-1:0] slot_ctx_ds_cycles,
-    // Only valid and the low bits of the slot numbers are used here
+    // Only valid, the low bits of the slot numbers and the first plane of the
+    // turn are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_match_info_t                         merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -87,9 +88,11 @@ module lx_ctx
   // ---------------------------------------------------------------------------
   // Shared ring of per-matching fields
   // ---------------------------------------------------------------------------
-  tag_t [GRANT_BUFFER-1:0]                        ring_slot_tag_q;
-  tag_t [GRANT_BUFFER-1:0]                        ring_data_tag_q;
-  logic [GRANT_BUFFER-1:0][DATA_SLOT_DELAY_W-1:0] ring_ds_base_q;
+  tag_t   [GRANT_BUFFER-1:0]                        ring_slot_tag_q;
+  tag_t   [GRANT_BUFFER-1:0]                        ring_data_tag_q;
+  logic   [GRANT_BUFFER-1:0][DATA_SLOT_DELAY_W-1:0] ring_ds_base_q;
+
+  plane_t [GRANT_BUFFER-1:0]                        ring_plane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +104,19 @@ module lx_ctx
       ring_data_tag_q[build_entry_q] <= merge_all_info.data_slot[TAG_W-1:0];
       ring_ds_base_q[build_entry_q]  <= slot_ctx_ds_cycles - DATA_SLOT_DELAY_W'(GRANT_LAUNCH_LATENCY);
     end
+  end
+
+  // Plane of matching 0, whose pair is the other plane of the turn
+  if (PLANES > 1) begin : g_plane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_plane_q <= '0;
+      end else if (build) begin
+        ring_plane_q[build_entry_q] <= merge_all_info.turn.plane[0];
+      end
+    end
+  end else begin : g_no_plane
+    assign ring_plane_q = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -138,6 +154,7 @@ module lx_ctx
         .ring_slot_tag     (ring_slot_tag_q),
         .ring_data_tag     (ring_data_tag_q),
         .ring_ds_base      (ring_ds_base_q),
+        .ring_plane        (ring_plane_q),
         .gnt_word_o        (gnt_word_o[port]),
         .late_event_q      (ctx_csr_event[port])
     );

@@ -21,6 +21,10 @@ module lx_ctx_port
     input  tag_t          [ GRANT_BUFFER-1:0]                        ring_slot_tag,
     input  tag_t          [ GRANT_BUFFER-1:0]                        ring_data_tag,
     input  logic          [ GRANT_BUFFER-1:0][DATA_SLOT_DELAY_W-1:0] ring_ds_base,
+    // Read only with PLANES > 1
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  plane_t        [ GRANT_BUFFER-1:0]                        ring_plane,
+    /* verilator lint_on UNUSEDSIGNAL */
     output word_t                                                    gnt_word_o,
     output logic                                                     late_event_q
 );
@@ -260,6 +264,9 @@ module lx_ctx_port
           word_next[GRANT_WORD2_UC_SECOND_PORT+:WIRE_PORT_W]   = WIRE_PORT_W'(head.uc_second.port);
           word_next[GRANT_WORD2_UC_SECOND_CLASS+:WIRE_CLASS_W] = WIRE_CLASS_W'(head.uc_second.cls);
           word_next[GRANT_WORD2_MC_SUBSLOT+:SUBSLOTS]          = head.mc_subslot;
+          if (PLANES > 1) begin
+            word_next[GRANT_WORD2_PLANE+:PLANE_W] = ring_plane[head_q];
+          end
         end
         SERVED_HIGH_INDEX: word_next = wire_bitmap(head.mc_served, 1'b1);
         SERVED_LOW_INDEX: word_next = wire_bitmap(head.mc_served, 1'b0);

@@ -8,13 +8,15 @@ module lx_slot
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 slot_sync_i,
-    // Only the timing and sync fields are used here
+    // Only the timing, sync and plane fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_cfg_t                              csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     output lx_timebase_t                         slot_all_timebase,
     output lx_timebase_t                         slot_all_ahead,
     output logic         [          DELAY_W-1:0] slot_all_delay,
+    output lx_turn_t                             slot_all_turn_ahead,
+    output lx_turn_t                             slot_all_turn,
     output offset_t      [            PORTS-1:0] slot_ctx_offset,
     output logic         [DATA_SLOT_DELAY_W-1:0] slot_ctx_ds_cycles,
     output logic                                 slot_xcfg_prelaunch,
@@ -398,6 +400,35 @@ module lx_slot
   end
 
   assign slot_all_delay = start_q ? cfg_q.cfg_delay : delay_q;
+
+  // ---------------------------------------------------------------------------
+  // Turn of the matching
+  // ---------------------------------------------------------------------------
+  localparam lx_turn_t TURN_RESET = turn_of(
+      slot_t'(1) + slot_t'(RESET_CFG_DELAY), 1'b0, CFG_RESET.plane_enable
+  );
+
+  slot_t    turn_data_slot;
+  lx_turn_t turn_next;
+  lx_turn_t turn_q;
+
+  // Data slot m + 1 + D(m) of the matching that the next boundary opens, with
+  // the configuration that the same boundary loads into cfg_q
+  assign turn_data_slot = slot_next + SLOT_W'(1) + SLOT_W'(csr_all_cfg_ahead.cfg_delay);
+  assign turn_next = turn_of(
+      turn_data_slot, csr_all_cfg_ahead.speedup, csr_all_cfg_ahead.plane_enable
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= TURN_RESET;
+    end else if (last) begin
+      turn_q <= turn_next;
+    end
+  end
+
+  assign slot_all_turn_ahead = last ? turn_next : turn_q;
+  assign slot_all_turn       = turn_q;
 
   // ---------------------------------------------------------------------------
   // Cycles to the data slot of the ending matching

@@ -46,6 +46,11 @@ module lx_top
   lx_timebase_t                                      slot_all_timebase;
   lx_timebase_t                                      slot_all_ahead;
   logic           [          DELAY_W-1:0]            slot_all_delay;
+  // Read by the plane logic of the datapath units
+  /* verilator lint_off UNUSEDSIGNAL */
+  lx_turn_t                                          slot_all_turn_ahead;
+  lx_turn_t                                          slot_all_turn;
+  /* verilator lint_on UNUSEDSIGNAL */
   offset_t        [            PORTS-1:0]            slot_ctx_offset;
   logic           [DATA_SLOT_DELAY_W-1:0]            slot_ctx_ds_cycles;
   logic                                              slot_xcfg_prelaunch;
@@ -100,6 +105,8 @@ module lx_top
       .slot_all_timebase       (slot_all_timebase),
       .slot_all_ahead          (slot_all_ahead),
       .slot_all_delay          (slot_all_delay),
+      .slot_all_turn_ahead     (slot_all_turn_ahead),
+      .slot_all_turn           (slot_all_turn),
       .slot_ctx_offset         (slot_ctx_offset),
       .slot_ctx_ds_cycles      (slot_ctx_ds_cycles),
       .slot_xcfg_prelaunch     (slot_xcfg_prelaunch),
@@ -291,6 +298,8 @@ module lx_top
       .ctx_csr_event           (ctx_csr_event),
       .crx_csr_phase           (crx_csr_phase),
       .crx_csr_phase_valid     (crx_csr_phase_valid),
+      .merge_all_info          (merge_all_info),
+      .merge_all_out_grant     (merge_all_out_grant),
       .csr_all_cfg_ahead       (csr_all_cfg_ahead),
       .csr_merge_rise_ahead    (csr_merge_rise_ahead),
       .apb_prdata_o            (apb_prdata_o),

@@ -5,42 +5,50 @@
 module lx_csr_chk
   import lx_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
+    input logic                                       clk,
+    input logic                                       rst_n,
     // Only last and running are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                             slot_all_timebase,
+    input lx_timebase_t                               slot_all_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                     voq_csr_init_busy,
-    input logic                                     apb_psel_i,
-    input logic                                     apb_penable_i,
-    input logic                                     apb_pwrite_i,
-    input logic         [APB_ADDR_W-1:0]            apb_paddr_i,
-    input logic         [          31:0]            apb_pwdata_i,
-    input logic         [           3:0]            apb_pstrb_i,
-    input logic         [          31:0]            apb_prdata_o,
-    input logic                                     apb_pready_o,
-    input logic                                     apb_pslverr_o,
-    input logic                                     irq_o,
-    input lx_cfg_t                                  csr_all_cfg,
-    input lx_cfg_t                                  csr_all_cfg_ahead,
-    input logic         [          31:0]            read_value,
-    input logic                                     is_staged,
-    input logic                                     is_commit,
-    input logic                                     is_mapped,
-    input logic                                     write_done,
-    input logic                                     commit_write,
-    input logic                                     commit_pending_q,
-    input logic                                     commit_apply,
-    input logic                                     lead_apply,
-    input logic                                     lead_pending_q,
-    input logic         [    LEAD_W-1:0]            lead_target_q,
-    input logic         [    LEAD_W-1:0]            stage_lead_q,
-    input logic         [    EVENTS-1:0]            int_status_q,
-    input logic         [    EVENTS-1:0]            int_enable_q,
-    input logic         [    EVENTS-1:0]            status_clear,
-    input logic         [    EVENTS-1:0][PORTS-1:0] event_vec
+    input logic                                       voq_csr_init_busy,
+    input logic                                       apb_psel_i,
+    input logic                                       apb_penable_i,
+    input logic                                       apb_pwrite_i,
+    input logic           [APB_ADDR_W-1:0]            apb_paddr_i,
+    input logic           [          31:0]            apb_pwdata_i,
+    input logic           [           3:0]            apb_pstrb_i,
+    input logic           [          31:0]            apb_prdata_o,
+    input logic                                       apb_pready_o,
+    input logic                                       apb_pslverr_o,
+    input logic                                       irq_o,
+    input lx_cfg_t                                    csr_all_cfg,
+    input lx_cfg_t                                    csr_all_cfg_ahead,
+    input logic           [          31:0]            read_value,
+    input logic                                       is_staged,
+    input logic                                       is_commit,
+    input logic                                       is_mapped,
+    input logic                                       write_done,
+    input logic                                       commit_write,
+    input logic                                       commit_pending_q,
+    input logic                                       commit_apply,
+    input logic                                       lead_apply,
+    input logic                                       lead_pending_q,
+    input logic           [    LEAD_W-1:0]            lead_target_q,
+    input logic           [    LEAD_W-1:0]            stage_lead_q,
+    input logic           [    EVENTS-1:0]            int_status_q,
+    input logic           [    EVENTS-1:0]            int_enable_q,
+    input logic           [    EVENTS-1:0]            status_clear,
+    input logic           [    EVENTS-1:0][PORTS-1:0] event_vec,
+    // Only valid and turn are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_match_info_t                             merge_all_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input port_vec_t      [    PLANES-1:0]            plane_event
 );
+
+  // Sub-slots limit the lead in speedup mode, and a planes build has none
+  localparam bit SUBSLOT_LEAD = (PLANES == 1);
 
   // ---------------------------------------------------------------------------
   // Acting configuration and decode
@@ -53,7 +61,8 @@ module lx_csr_chk
 
   always_comb begin
     acting = csr_all_cfg;
-    if (csr_all_cfg.speedup && (csr_all_cfg.cfg_lead > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
+    if (SUBSLOT_LEAD && csr_all_cfg.speedup && (csr_all_cfg.cfg_lead > LEAD_W'(SPEEDUP_LEAD_MAX)))
+    begin
       acting.cfg_lead = LEAD_W'(SPEEDUP_LEAD_MAX);
     end
   end
@@ -248,7 +257,7 @@ module lx_csr_chk
 
   always_comb begin
     lead_clamped = (stage_lead_q > LEAD_W'(LEAD_MAX)) ? LEAD_W'(LEAD_MAX) : stage_lead_q;
-    if (acting.speedup && (lead_clamped > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
+    if (SUBSLOT_LEAD && acting.speedup && (lead_clamped > LEAD_W'(SPEEDUP_LEAD_MAX))) begin
       lead_clamped = LEAD_W'(SPEEDUP_LEAD_MAX);
     end
   end
@@ -294,9 +303,11 @@ module lx_csr_chk
       (acting.cfg_delay >= DELAY_W'(DELAY_MIN)) && (acting.cfg_lead <= LEAD_W'(LEAD_MAX)) &&
       (acting.mc_j <= MC_J_W'(MC_J_MAX)) && (acting.mc_slots <= MC_SLOTS_W'(MC_SLOTS_PERIOD)));
 
-  speedup_lead_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acting.speedup |-> acting.cfg_lead <= LEAD_W'(SPEEDUP_LEAD_MAX));
+  if (SUBSLOT_LEAD) begin : g_subslot_lead
+    speedup_lead_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        acting.speedup |-> acting.cfg_lead <= LEAD_W'(SPEEDUP_LEAD_MAX));
+  end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_offset
     offset_in_range :
@@ -362,6 +373,56 @@ module lx_csr_chk
         !int_status_prev_q[index] && int_status_q[index] |-> raised_q[2][index]);
   end
 
+  // ---------------------------------------------------------------------------
+  // Plane grant counts
+  // ---------------------------------------------------------------------------
+  // The plane enables of M(m) are those active in slot m, sampled here in the
+  // cycle in which the matching is registered.
+  logic       matching_new_q;
+  plane_vec_t matching_planes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      matching_new_q    <= 1'b0;
+      matching_planes_q <= '0;
+    end else begin
+      matching_new_q <= slot_all_timebase.running
+                     && (slot_all_timebase.cycle == cycle_t'(MERGE_CYCLE));
+      if (slot_all_timebase.running && (slot_all_timebase.cycle == cycle_t'(MERGE_CYCLE))) begin
+        matching_planes_q <= csr_all_cfg.plane_enable;
+      end
+    end
+  end
+
+  for (genvar plane = 0; plane < PLANES; plane++) begin : g_plane
+    logic turn_has_plane;
+
+    assign turn_has_plane = (merge_all_info.turn.working[0]
+                             && (merge_all_info.turn.plane[0] == plane_t'(plane)))
+                          || (acting.speedup && merge_all_info.turn.working[1]
+                             && (merge_all_info.turn.plane[1] == plane_t'(plane)));
+
+    no_grants_on_disabled_plane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (plane_event[plane] != '0) |-> matching_new_q && matching_planes_q[plane]);
+
+    grants_on_turn_plane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (plane_event[plane] != '0) |-> turn_has_plane);
+  end
+
+  if (PLANES == 1) begin : g_single_plane
+    no_plane_grants :
+    assert property (@(posedge clk) disable iff (!rst_n) plane_event == '0);
+  end else begin : g_planes
+    // The two matchings of a turn never share a plane
+    turn_planes_differ :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        matching_new_q && merge_all_info.valid && acting.speedup
+        && (merge_all_info.turn.working == 2'b11)
+        |-> merge_all_info.turn.plane[0] != merge_all_info.turn.plane[1]);
+  end
+
   // The enable is read back from the same flops
   enable_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(int_enable_q));
@@ -400,5 +461,7 @@ bind lx_csr lx_csr_chk u_lx_csr_chk (
     .int_status_q     (int_status_q),
     .int_enable_q     (int_enable_q),
     .status_clear     (status_clear),
-    .event_vec        (event_vec)
+    .event_vec        (event_vec),
+    .merge_all_info   (merge_all_info),
+    .plane_event      (plane_event)
 );

@@ -11,7 +11,7 @@ module lx_ctx_chk
     input logic                               rst_n,
     input lx_timebase_t                       slot_all_ahead,
     input offset_t        [        PORTS-1:0] slot_ctx_offset,
-    // Only valid is checked here
+    // Only valid and the plane of matching 0 are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input lx_match_info_t                     merge_all_info,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +20,7 @@ module lx_ctx_chk
     input logic                               build,
     input logic           [STROBE_COPIES-1:0] group_build,
     input logic           [      ENTRY_W-1:0] build_entry_q,
+    input plane_t         [ GRANT_BUFFER-1:0] ring_plane_q,
     input word_t          [        PORTS-1:0] gnt_word_o,
     input port_vec_t                          ctx_csr_event
 );
@@ -127,6 +128,28 @@ module lx_ctx_chk
   end
 
   // ---------------------------------------------------------------------------
+  // Plane field
+  // ---------------------------------------------------------------------------
+  if (PLANES == 1) begin : g_single_plane
+    no_plane :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_plane_q == '0);
+  end else begin : g_planes
+    plane_t plane_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plane_q <= '0;
+      end else begin
+        plane_q <= merge_all_info.turn.plane[0];
+      end
+    end
+
+    plane_of_matching_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        build_q |-> (ring_plane_q[entry_q] == plane_q));
+  end
+
+  // ---------------------------------------------------------------------------
   // Launch
   // ---------------------------------------------------------------------------
   // The offset rule leaves the sender free at every stamp, so every message
@@ -150,6 +173,7 @@ bind lx_ctx lx_ctx_chk #(
     .build          (build),
     .group_build    (group_build),
     .build_entry_q  (build_entry_q),
+    .ring_plane_q   (ring_plane_q),
     .gnt_word_o     (gnt_word_o),
     .ctx_csr_event  (ctx_csr_event)
 );

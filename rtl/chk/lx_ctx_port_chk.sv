@@ -19,6 +19,7 @@ module lx_ctx_port_chk
     input lx_in_grant_t                     merge_all_in_grant,
     input lx_mc_status_t                    mcib_ctx_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input plane_t        [GRANT_BUFFER-1:0] ring_plane,
     input logic          [GRANT_BUFFER-1:0] entry_valid_q,
     input logic          [GRANT_BUFFER-1:0] entry_stamp_hit,
     input logic          [GRANT_BUFFER-1:0] entry_due_q,
@@ -139,9 +140,25 @@ module lx_ctx_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       continue_q |-> send_active_q && (send_index_q == index_q + 3'd1));
 
-  word2_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      send_active_q && (send_index_q == 3'd2) |-> (gnt_word_o[GRANT_WORD2_MC_SUBSLOT-1:0] == '0));
+  // The plane field holds the plane of matching 0 with PLANES > 1
+  if (PLANES == 1) begin : g_single_plane
+    word2_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        send_active_q && (send_index_q == 3'd2) |-> (gnt_word_o[GRANT_WORD2_MC_SUBSLOT-1:0] == '0));
+
+    no_plane :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_plane == '0);
+  end else begin : g_planes
+    word2_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        send_active_q && (send_index_q == 3'd2)
+        |-> (gnt_word_o[GRANT_WORD2_MC_SUBSLOT-1:GRANT_WORD2_PLANE+PLANE_W] == '0));
+
+    word2_plane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        send_active_q && (send_index_q == 3'd2)
+        |-> (gnt_word_o[GRANT_WORD2_PLANE+:PLANE_W] == ring_plane[head_q]));
+  end
 
   no_mc_fields_without_hol :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -344,6 +361,7 @@ bind lx_ctx_port lx_ctx_port_chk #(
     .merge_all_live    (merge_all_live),
     .merge_all_in_grant(merge_all_in_grant),
     .mcib_ctx_status   (mcib_ctx_status),
+    .ring_plane        (ring_plane),
     .entry_valid_q     (entry_valid_q),
     .entry_stamp_hit   (entry_stamp_hit),
     .entry_due_q       (entry_due_q),

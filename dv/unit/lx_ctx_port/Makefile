@@ -15,6 +15,7 @@ CONFIGS ?= 8_1_10 13_2_16
 SOURCES := $(RTL_DIR)/lx_pkg.sv \
            $(RTL_DIR)/lx_ctx_port.sv \
            $(RTL_DIR)/lx_csr_counter.sv \
+           $(RTL_DIR)/lx_csr_plane.sv \
            $(RTL_DIR)/lx_csr.sv \
            $(RTL_DIR)/chk/lx_ctx_port_chk.sv \
            $(RTL_DIR)/chk/lx_csr_chk.sv \

@@ -30,6 +30,7 @@ module tb_lx_ctx_port;
   tag_t          [ GRANT_BUFFER-1:0]                        ring_slot_tag;
   tag_t          [ GRANT_BUFFER-1:0]                        ring_data_tag;
   logic          [ GRANT_BUFFER-1:0][DATA_SLOT_DELAY_W-1:0] ring_ds_base;
+  plane_t        [ GRANT_BUFFER-1:0]                        ring_plane;
   word_t         [        PORTS-1:0]                        gnt_word;
   port_vec_t                                                late_event;
 
@@ -60,6 +61,7 @@ module tb_lx_ctx_port;
         .ring_slot_tag     (ring_slot_tag),
         .ring_data_tag     (ring_data_tag),
         .ring_ds_base      (ring_ds_base),
+        .ring_plane        (ring_plane),
         .gnt_word_o        (gnt_word[port]),
         .late_event_q      (late_event[port])
     );
@@ -89,6 +91,8 @@ module tb_lx_ctx_port;
       .ctx_csr_event           (late_event),
       .crx_csr_phase           ('0),
       .crx_csr_phase_valid     ('0),
+      .merge_all_info          ('0),
+      .merge_all_out_grant     ('0),
       .csr_all_cfg_ahead       (cfg_ahead),
       .apb_prdata_o            (apb_prdata),
       .apb_pready_o            (apb_pready),
@@ -102,6 +106,7 @@ module tb_lx_ctx_port;
   assign ring_slot_tag = '0;
   assign ring_data_tag = '0;
   assign ring_ds_base  = '0;
+  assign ring_plane    = '0;
 
   // ---------------------------------------------------------------------------
   // Slot timebase, build strobe and stamp timer
