@@ -17,6 +17,7 @@
 #define LX_REG_MC_CTRL             0x020u
 #define LX_REG_RESTART_CTRL        0x024u
 #define LX_REG_MODE                0x028u
+#define LX_REG_PLANE_ENABLE        0x02Cu
 #define LX_REG_IN_ENABLE_LO        0x030u
 #define LX_REG_IN_ENABLE_HI        0x034u
 #define LX_REG_OUT_ENABLE_LO       0x038u
@@ -24,16 +25,27 @@
 #define LX_REG_INT_STATUS          0x040u
 #define LX_REG_INT_ENABLE          0x044u
 #define LX_REG_COUNTER_BASE        0x080u
+#define LX_REG_PLANE_GRANTS_BASE   0x0C0u
 #define LX_REG_LAUNCH_OFFSET_BASE  0x100u
 #define LX_REG_LANE_PHASE_BASE     0x200u
+#define LX_REG_TX_LANE_BASE        0x300u
+#define LX_REG_RX_LANE_BASE        0x340u
 
 #define LX_REG_COUNTER(event)      (LX_REG_COUNTER_BASE + 4u * (unsigned)(event))
 #define LX_REG_LAUNCH_OFFSET(port) (LX_REG_LAUNCH_OFFSET_BASE + 4u * (unsigned)(port))
 #define LX_REG_LANE_PHASE(port)    (LX_REG_LANE_PHASE_BASE + 4u * (unsigned)(port))
 
+/* Plane registers exist only in builds with more than one plane */
+#define LX_REG_PLANE_GRANTS(plane) (LX_REG_PLANE_GRANTS_BASE + 4u * (unsigned)(plane))
+#define LX_REG_TX_LANE_LO(plane)   (LX_REG_TX_LANE_BASE + 8u * (unsigned)(plane))
+#define LX_REG_TX_LANE_HI(plane)   (LX_REG_TX_LANE_BASE + 8u * (unsigned)(plane) + 4u)
+#define LX_REG_RX_LANE_LO(plane)   (LX_REG_RX_LANE_BASE + 8u * (unsigned)(plane))
+#define LX_REG_RX_LANE_HI(plane)   (LX_REG_RX_LANE_BASE + 8u * (unsigned)(plane) + 4u)
+
 /* ---- Fixed values ------------------------------------------------------------ */
 #define LX_ID_VALUE                0x4C580100u
 #define LX_MAX_PORTS               64u
+#define LX_MAX_PLANES              4u
 
 /* ---- Field access ------------------------------------------------------------ */
 #define LX_FIELD_GET(reg, value)   (((value) & reg##_MASK) >> reg##_SHIFT)
@@ -48,6 +60,8 @@
 #define LX_BUILD_SLOT_CYCLES_MASK  0x001F0000u
 #define LX_BUILD_SPEEDUP_SHIFT     24u
 #define LX_BUILD_SPEEDUP_MASK      0x01000000u
+#define LX_BUILD_PLANES_LOG2_SHIFT 25u
+#define LX_BUILD_PLANES_LOG2_MASK  0x06000000u
 
 /* ---- CTRL (staged) ----------------------------------------------------------- */
 #define LX_CTRL_ENABLE_SHIFT       0u
@@ -107,6 +121,15 @@
 #define LX_MODE_SPEEDUP_SHIFT      0u
 #define LX_MODE_SPEEDUP_MASK       0x00000001u
 
+/* ---- PLANE_ENABLE (staged), one bit per plane ------------------------------- */
+#define LX_PLANE_ENABLE_SHIFT      0u
+#define LX_PLANE_ENABLE_MASK       0x0000000Fu
+#define LX_PLANE_BIT(plane)        (1u << (unsigned)(plane))
+
+/* ---- TX_LANE and RX_LANE (staged), one bit per port in LO and HI ------------ */
+#define LX_LANE_WORD_PORTS         32u
+#define LX_LANE_PORT_BIT(port)     (1u << ((unsigned)(port) % LX_LANE_WORD_PORTS))
+
 /* ---- LAUNCH_OFFSET[p] (staged) and LANE_PHASE[p] ----------------------------- */
 #define LX_LAUNCH_OFFSET_OFFSET_SHIFT 0u
 #define LX_LAUNCH_OFFSET_OFFSET_MASK  0x0000003Fu
@@ -124,6 +147,7 @@
 #define LX_RESET_MODE              0x00000000u
 #define LX_RESET_INT_ENABLE        0x00000000u
 #define LX_RESET_LAUNCH_OFFSET     0x00000000u
+#define LX_RESET_PLANE_ENABLE(planes) ((1u << (unsigned)(planes)) - 1u)
 
 /* ---- Limits that out-of-range values act as ---------------------------------- */
 #define LX_CFG_DELAY_MIN           1u
@@ -131,6 +155,7 @@
 #define LX_MC_J_MAX                64u
 #define LX_MC_SLOTS_PERIOD         16u
 #define LX_CFG_LEAD_MAX(slot_cycles)      ((slot_cycles) - 2u)
+/* The speedup limit applies only to builds with one plane */
 #define LX_SPEEDUP_LEAD_MAX(slot_cycles)  ((slot_cycles) / 2u - 2u)
 #define LX_LAUNCH_OFFSET_MAX(slot_cycles) (2u * (slot_cycles))
 

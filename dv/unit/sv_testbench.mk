@@ -22,7 +22,8 @@ $(BUILD_DIR)/%/result.txt: $(SOURCES)
 	@mkdir -p $(BUILD_DIR)/$*
 	(cd $(dir $(RTL_ABS)) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(BUILD_DIR))/$* \
 	    -DLX_PORTS=$(call word_at,$*,1) -DLX_CLASSES=$(call word_at,$*,2) \
-	    -DLX_SLOT_CYCLES=$(call word_at,$*,3) $(call rtl_names,$(SOURCES))) > $(abspath $(BUILD_DIR))/$*/build.log 2>&1 \
+	    -DLX_SLOT_CYCLES=$(call word_at,$*,3) -DLX_PLANES=$(or $(call word_at,$*,4),1) \
+	    $(call rtl_names,$(SOURCES))) > $(abspath $(BUILD_DIR))/$*/build.log 2>&1 \
 	    || (echo "0 passed, 1 failed (build $*)" > $@; tail -20 $(BUILD_DIR)/$*/build.log; exit 0)
 	@if [ -x $(BUILD_DIR)/$*/V$(TESTBENCH) ]; then \
 	    $(BUILD_DIR)/$*/V$(TESTBENCH) +verilator+seed+$(SEED) +verilator+rand+reset+2 \

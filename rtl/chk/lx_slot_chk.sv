@@ -5,21 +5,28 @@
 module lx_slot_chk
   import lx_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input lx_timebase_t             slot_all_timebase,
-    input lx_timebase_t             slot_all_ahead,
-    input offset_t      [PORTS-1:0] slot_ctx_offset,
-    input logic         [      7:0] slot_ctx_ds_cycles,
-    input logic                     slot_xcfg_prelaunch,
-    input slot_t                    slot_xcfg_data_slot,
-    input logic                     slot_csr_wait_sync,
-    input logic                     slot_csr_slewing,
-    input logic                     slot_csr_resync_event,
-    input logic                     slot_csr_sync_loss_event,
-    input logic                     offset_update,
-    input cycle_t                   prelaunch_target_now,
-    input logic                     enable
+    input logic                       clk,
+    input logic                       rst_n,
+    input lx_timebase_t               slot_all_timebase,
+    input lx_timebase_t               slot_all_ahead,
+    input offset_t      [  PORTS-1:0] slot_ctx_offset,
+    input logic         [        7:0] slot_ctx_ds_cycles,
+    input logic                       slot_xcfg_prelaunch,
+    input slot_t                      slot_xcfg_data_slot,
+    input logic                       slot_csr_wait_sync,
+    input logic                       slot_csr_slewing,
+    input logic                       slot_csr_resync_event,
+    input logic                       slot_csr_sync_loss_event,
+    input logic                       offset_update,
+    input cycle_t                     prelaunch_target_now,
+    input logic                       enable,
+    // Only the delay, mode and plane enables are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_cfg_t                    csr_all_cfg_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [DELAY_W-1:0] slot_all_delay,
+    input lx_turn_t                   slot_all_turn_ahead,
+    input lx_turn_t                   slot_all_turn
 );
 
   // ---------------------------------------------------------------------------
@@ -185,6 +192,43 @@ module lx_slot_chk
       slot_ctx_ds_cycles <= 8'(DELAY_MAX * (SLOT_CYCLES + 1)));
 
   // ---------------------------------------------------------------------------
+  // Turn of the matching
+  // ---------------------------------------------------------------------------
+  // The turn is that of the data slot m + 1 + D(m) of lx_merge, with the
+  // configuration active in slot m
+  logic       turn_speedup_q;
+  plane_vec_t turn_planes_q;
+  lx_turn_t   turn_ahead_q;
+  lx_turn_t   turn_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_speedup_q <= 1'b0;
+      turn_planes_q  <= '0;
+      turn_ahead_q   <= '0;
+    end else begin
+      turn_speedup_q <= csr_all_cfg_ahead.speedup;
+      turn_planes_q  <= csr_all_cfg_ahead.plane_enable;
+      turn_ahead_q   <= slot_all_turn_ahead;
+    end
+  end
+
+  assign turn_expected = turn_of(
+      slot + SLOT_W'(1) + SLOT_W'(slot_all_delay), turn_speedup_q, turn_planes_q
+  );
+
+  a_turn_registers_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> slot_all_turn == turn_ahead_q);
+
+  a_turn_holds_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last |-> slot_all_turn_ahead == slot_all_turn);
+
+  a_turn_of_data_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q && running && start |-> slot_all_turn == turn_expected);
+
+  // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
   a_resync_sets_slewing :
@@ -217,5 +261,9 @@ bind lx_slot lx_slot_chk u_lx_slot_chk (
     .slot_csr_sync_loss_event(slot_csr_sync_loss_event),
     .offset_update           (offset_update),
     .prelaunch_target_now    (start_q ? prelaunch_cycle : prelaunch_cycle_q),
-    .enable                  (cfg_q.enable)
+    .enable                  (cfg_q.enable),
+    .csr_all_cfg_ahead       (csr_all_cfg_ahead),
+    .slot_all_delay          (slot_all_delay),
+    .slot_all_turn_ahead     (slot_all_turn_ahead),
+    .slot_all_turn           (slot_all_turn)
 );
