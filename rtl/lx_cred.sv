@@ -8,7 +8,12 @@ module lx_cred
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  lx_timebase_t                             slot_all_ahead,
-    // Only the enables and the mode of the configuration are read.
+    // One-plane builds read no turn, and the plane enables come in through
+    // its working bits.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_turn_t                                 slot_all_turn_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Only the enables, the lanes and the mode of the configuration are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_cfg_t                                  csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,6 +32,9 @@ module lx_cred
     output port_vec_t                                cred_ucm_in_mask_next,
     output port_vec_t                                cred_all_out_mask,
     output port_vec_t                                cred_all_out_mask_second,
+    output port_vec_t      [SUBSLOTS-1:0]            cred_all_in_match,
+    output port_vec_t      [SUBSLOTS-1:0]            cred_ucm_in_match_next,
+    output port_vec_t      [SUBSLOTS-1:0]            cred_all_out_match,
     output logic           [         1:0][PORTS-1:0] cred_csr_event
 );
 
@@ -367,7 +375,6 @@ module lx_cred
   // ---------------------------------------------------------------------------
   // Masks for the next matching
   // ---------------------------------------------------------------------------
-  // Sub-slot 1 needs a second credit after M(m - 1)
   port_vec_t in_mask_d;
   port_vec_t in_mask_q;
   port_vec_t out_mask_q;
@@ -375,29 +382,121 @@ module lx_cred
 
   assign in_mask_d = port_enable & in_enable_q & crx_all_live;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_mask_q         <= '0;
-      out_mask_q        <= '0;
-      out_mask_second_q <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        if (capture_enable[port]) begin
-          in_mask_q[port] <= in_mask_d[port];
-          out_mask_q[port] <= port_enable[port] && out_enable_q[port] && crx_all_live[port]
-                           && credit_positive[port];
-          out_mask_second_q[port] <= port_speedup[port] && port_enable[port]
-                                   && out_enable_q[port] && crx_all_live[port]
-                                   && credit_over_one[port];
+  if (PLANES == 1) begin : g_one_plane
+    // Sub-slot 1 needs a second credit after M(m - 1)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_mask_q         <= '0;
+        out_mask_q        <= '0;
+        out_mask_second_q <= '0;
+      end else begin
+        for (int port = 0; port < PORTS; port++) begin
+          if (capture_enable[port]) begin
+            in_mask_q[port] <= in_mask_d[port];
+            out_mask_q[port] <= port_enable[port] && out_enable_q[port] && crx_all_live[port]
+                             && credit_positive[port];
+            out_mask_second_q[port] <= port_speedup[port] && port_enable[port]
+                                     && out_enable_q[port] && crx_all_live[port]
+                                     && credit_over_one[port];
+          end
         end
       end
     end
-  end
 
-  assign cred_all_in_mask         = in_mask_q;
-  assign cred_all_out_mask        = out_mask_q;
-  assign cred_all_out_mask_second = out_mask_second_q;
-  assign cred_ucm_in_mask_next    = in_mask_d;
+    assign cred_all_in_mask         = in_mask_q;
+    assign cred_all_out_mask        = out_mask_q;
+    assign cred_all_out_mask_second = out_mask_second_q;
+    assign cred_ucm_in_mask_next    = in_mask_d;
+
+    // Both sub-slots share the input mask
+    assign cred_all_in_match        = {port_speedup & in_mask_q, in_mask_q};
+    assign cred_ucm_in_match_next   = {port_speedup & in_mask_d, in_mask_d};
+    assign cred_all_out_match       = {out_mask_second_q, out_mask_q};
+
+  end else begin : g_planes
+    port_vec_t [SUBSLOTS-1:0] tx_lane_q;
+    port_vec_t [SUBSLOTS-1:0] rx_lane_q;
+    port_vec_t [SUBSLOTS-1:0] matching_on;
+    port_vec_t                out_base;
+    port_vec_t [SUBSLOTS-1:0] out_lane;
+    port_vec_t [SUBSLOTS-1:0] in_match_d;
+    port_vec_t [SUBSLOTS-1:0] out_match_d;
+    port_vec_t [SUBSLOTS-1:0] in_match_q;
+    port_vec_t [SUBSLOTS-1:0] out_match_q;
+
+    // Lanes of the planes of the turn
+    // The plane select runs one cycle ahead on the next turn and the next
+    // configuration, so the masks below stay an AND of flops and the input
+    // mask still leaves the unit early for the copies in lx_ucm.
+    for (genvar matching = 0; matching < SUBSLOTS; matching++) begin : g_lane
+      if (matching < MATCHINGS) begin : g_built
+        logic   working_ahead;
+        plane_t plane_ahead;
+
+        assign working_ahead = slot_all_turn_ahead.working[matching];
+        assign plane_ahead   = slot_all_turn_ahead.plane[matching];
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            tx_lane_q[matching] <= '0;
+            rx_lane_q[matching] <= '0;
+          end else begin
+            tx_lane_q[matching] <= working_ahead ? csr_all_cfg_ahead.tx_lane_enable[plane_ahead] : '0;
+            rx_lane_q[matching] <= working_ahead ? csr_all_cfg_ahead.rx_lane_enable[plane_ahead] : '0;
+          end
+        end
+      end else begin : g_absent
+        assign tx_lane_q[matching] = '0;
+        assign rx_lane_q[matching] = '0;
+      end
+    end
+
+    // Eligibility per matching
+    // Matching 1 runs in speedup mode only. An output takes a place in it
+    // only with a credit beyond the place that it holds in matching 0.
+    assign matching_on = {port_speedup, {PORTS{1'b1}}};
+    assign out_base    = port_enable & out_enable_q & crx_all_live;
+
+    for (genvar matching = 0; matching < SUBSLOTS; matching++) begin : g_match
+      assign in_match_d[matching] = in_mask_d & tx_lane_q[matching] & matching_on[matching];
+      assign out_lane[matching]   = out_base & rx_lane_q[matching] & matching_on[matching];
+    end
+
+    assign out_match_d[0] = out_lane[0] & credit_positive;
+    assign out_match_d[1] = out_lane[1] & ((out_lane[0] & credit_over_one)
+                                           | (~out_lane[0] & credit_positive));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_match_q        <= '0;
+        out_match_q       <= '0;
+        in_mask_q         <= '0;
+        out_mask_q        <= '0;
+        out_mask_second_q <= '0;
+      end else begin
+        for (int port = 0; port < PORTS; port++) begin
+          if (capture_enable[port]) begin
+            for (int matching = 0; matching < SUBSLOTS; matching++) begin
+              in_match_q[matching][port]  <= in_match_d[matching][port];
+              out_match_q[matching][port] <= out_match_d[matching][port];
+            end
+            in_mask_q[port]         <= in_match_d[0][port] || in_match_d[1][port];
+            out_mask_q[port]        <= out_match_d[0][port] || out_match_d[1][port];
+            out_mask_second_q[port] <= out_match_d[0][port] && out_match_d[1][port];
+          end
+        end
+      end
+    end
+
+    assign cred_all_in_mask         = in_mask_q;
+    assign cred_all_out_mask        = out_mask_q;
+    assign cred_all_out_mask_second = out_mask_second_q;
+    assign cred_ucm_in_mask_next    = in_match_d[0] | in_match_d[1];
+
+    assign cred_all_in_match        = in_match_q;
+    assign cred_ucm_in_match_next   = in_match_d;
+    assign cred_all_out_match       = out_match_q;
+  end
 
   // ---------------------------------------------------------------------------
   // Events

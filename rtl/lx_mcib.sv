@@ -7,7 +7,8 @@ module lx_mcib
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    // Only running and cycle, the weights, OUT_ENABLE and the valid flag are used
+    // Only running and cycle, the weights, OUT_ENABLE, the planes and lanes and
+    // the valid flag are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_timebase_t               slot_all_ahead,
     input  lx_cfg_t                    csr_all_cfg_ahead,
@@ -118,6 +119,62 @@ module lx_mcib
   end
 
   // ---------------------------------------------------------------------------
+  // Reach of each input
+  // ---------------------------------------------------------------------------
+  // Input i reaches output o through an enabled plane with both lanes up. The
+  // row is latched at b(m) beside OUT_ENABLE, so the commit of M(m) prunes the
+  // residue bits of an unreached output as it prunes those of a disabled one.
+  port_vec_t [PORTS-1:0] kept_outputs;
+
+  if (PLANES == 1) begin : g_one_plane
+    for (genvar port = 0; port < PORTS; port++) begin : g_kept
+      assign kept_outputs[port] = out_enable_q[port/STROBE_GROUP];
+    end
+
+  end else begin : g_planes
+    plane_vec_t               plane_enable_copy_q;
+    lane_enable_t             tx_lane_copy_q;
+    lane_enable_t             rx_lane_copy_q;
+    port_vec_t    [PORTS-1:0] reach_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plane_enable_copy_q <= CFG_RESET.plane_enable;
+        tx_lane_copy_q      <= CFG_RESET.tx_lane_enable;
+        rx_lane_copy_q      <= CFG_RESET.rx_lane_enable;
+      end else begin
+        plane_enable_copy_q <= csr_all_cfg_ahead.plane_enable;
+        tx_lane_copy_q      <= csr_all_cfg_ahead.tx_lane_enable;
+        rx_lane_copy_q      <= csr_all_cfg_ahead.rx_lane_enable;
+      end
+    end
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_reach
+      port_vec_t reach_d;
+
+      always_comb begin
+        reach_d = '0;
+        for (int plane = 0; plane < PLANES; plane++) begin
+          if (plane_enable_copy_q[plane] && tx_lane_copy_q[plane][port]) begin
+            reach_d = reach_d | rx_lane_copy_q[plane];
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          reach_q[port] <= '0;
+        end else if (boundary_stage_q[port/STROBE_GROUP]) begin
+          reach_q[port] <= reach_d;
+        end
+      end
+
+      assign kept_outputs[port] = out_enable_q[port/STROBE_GROUP] & reach_q[port];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Input blocks
   // ---------------------------------------------------------------------------
   for (genvar port = 0; port < PORTS; port++) begin : g_input
@@ -129,7 +186,7 @@ module lx_mcib
         .boundary_stage (boundary_stage_q[GROUP]),
         .commit_stage   (group_commit_stage[GROUP]),
         .weight_stage   (weight_stage_q[GROUP]),
-        .out_enable     (out_enable_q[GROUP]),
+        .out_enable     (kept_outputs[port]),
         .weight_a       (weight_a_copy_q[GROUP]),
         .weight_f       (weight_f_q[GROUP]),
         .update_restart (restart_q[port]),

@@ -7,7 +7,8 @@ module lx_mcib_chk
 (
     input logic                                                         clk,
     input logic                                                         rst_n,
-    // Only running, start, last, cycle and the copied fields are needed
+    // Only running, start, last, cycle, the copied fields, the planes and the
+    // lanes are needed
     /* verilator lint_off UNUSEDSIGNAL */
     input lx_timebase_t                                                 slot_all_ahead,
     input lx_cfg_t                                                      csr_all_cfg_ahead,
@@ -106,6 +107,53 @@ module lx_mcib_chk
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Reach of the matching
+  // ---------------------------------------------------------------------------
+  // Both are taken from the active registers at b(m) and still hold M(m) when
+  // it commits at b(m + 1).
+  plane_vec_t               plane_enable_q;
+  lane_enable_t             tx_lane_q;
+  lane_enable_t             rx_lane_q;
+  port_vec_t    [PORTS-1:0] reach;
+  port_vec_t    [PORTS-1:0] reach_q;
+  logic                     every_lane_up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plane_enable_q <= CFG_RESET.plane_enable;
+      tx_lane_q      <= CFG_RESET.tx_lane_enable;
+      rx_lane_q      <= CFG_RESET.rx_lane_enable;
+    end else begin
+      plane_enable_q <= csr_all_cfg_ahead.plane_enable;
+      tx_lane_q      <= csr_all_cfg_ahead.tx_lane_enable;
+      rx_lane_q      <= csr_all_cfg_ahead.rx_lane_enable;
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < PORTS; source++) begin
+      for (int target = 0; target < PORTS; target++) begin
+        reach[source][target] = 1'b0;
+        for (int plane = 0; plane < PLANES; plane++) begin
+          reach[source][target] = reach[source][target]
+                                || (plane_enable_q[plane] && tx_lane_q[plane][source]
+                                    && rx_lane_q[plane][target]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_q         <= '1;
+      every_lane_up_q <= 1'b1;
+    end else if (timebase_q.running && timebase_q.start) begin
+      reach_q         <= reach;
+      every_lane_up_q <= (plane_enable_q == '1) && (tx_lane_q == '1) && (rx_lane_q == '1);
+    end
+  end
+
   for (genvar port = 0; port < PORTS; port++) begin : g_port
 
     // -------------------------------------------------------------------------
@@ -162,12 +210,21 @@ module lx_mcib_chk
         previous_seq_q <= mcib_ctx_status[port].hol_seq;
         previous_residue_q <= mcib_ctx_status[port].residue_left;
         if (mcib_ctx_status[port].hol_valid && !mcib_ctx_status[port].retire && !restart_q[port]) begin
-          held_q <= held_q + 1'b1;
+          if (every_lane_up_q) begin
+            held_q <= held_q + 1'b1;
+          end
         end else begin
           held_q <= '0;
         end
       end
     end
+
+    // An unreached output leaves the residue at the first commit after the
+    // register commit that takes it away
+    residue_within_reach :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_stage && mcib_ctx_status[port].hol_valid |->
+        (mcib_ctx_status[port].residue_left & ~reach_q[port]) == '0);
 
     residue_shrinks_across_matchings :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,6 +235,8 @@ module lx_mcib_chk
     // -------------------------------------------------------------------------
     // HOL bound M + f*N/a - 1, with M = N = PORTS, kept free of a divide
     // -------------------------------------------------------------------------
+    // The bound is stated with every plane and lane up, so a matching with a
+    // plane or lane down does not count as a wait.
     hol_wait_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         hol_bound_enable && commit_stage && (weight_a_q != '0) && mcib_ctx_status[port].hol_valid |->
