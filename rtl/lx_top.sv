@@ -72,9 +72,11 @@ module lx_top
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
   port_vec_t                                         cred_all_out_mask_second;
+  /* verilator lint_off UNUSEDSIGNAL */
   port_vec_t      [         SUBSLOTS-1:0]            cred_all_in_match;
   port_vec_t      [         SUBSLOTS-1:0]            cred_ucm_in_match_next;
   port_vec_t      [         SUBSLOTS-1:0]            cred_all_out_match;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
@@ -113,6 +115,13 @@ module lx_top
       .slot_csr_slewing        (slot_csr_slewing),
       .slot_csr_resync_event   (slot_csr_resync_event),
       .slot_csr_sync_loss_event(slot_csr_sync_loss_event)
+  );
+
+  // Turn of the next matching, tied here until lx_slot drives it
+  assign slot_all_turn_ahead = turn_of(
+      slot_all_ahead.slot + SLOT_W'(1) + SLOT_W'(csr_all_cfg_ahead.cfg_delay),
+      csr_all_cfg_ahead.speedup,
+      csr_all_cfg_ahead.plane_enable
   );
 
   // ---------------------------------------------------------------------------
