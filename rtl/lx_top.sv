@@ -55,6 +55,7 @@ module lx_top
   logic           [DATA_SLOT_DELAY_W-1:0]            slot_ctx_ds_cycles;
   logic                                              slot_xcfg_prelaunch;
   slot_t                                             slot_xcfg_data_slot;
+  lx_turn_t                                          slot_all_turn_ahead;
   logic                                              slot_csr_wait_sync;
   logic                                              slot_csr_sync_lost;
   logic                                              slot_csr_slewing;
@@ -76,6 +77,11 @@ module lx_top
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
   port_vec_t                                         cred_all_out_mask_second;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_vec_t      [         SUBSLOTS-1:0]            cred_all_in_match;
+  port_vec_t      [         SUBSLOTS-1:0]            cred_ucm_in_match_next;
+  port_vec_t      [         SUBSLOTS-1:0]            cred_all_out_match;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
@@ -118,6 +124,13 @@ module lx_top
       .slot_csr_sync_loss_event(slot_csr_sync_loss_event)
   );
 
+  // Turn of the next matching, tied here until lx_slot drives it
+  assign slot_all_turn_ahead = turn_of(
+      slot_all_ahead.slot + SLOT_W'(1) + SLOT_W'(csr_all_cfg_ahead.cfg_delay),
+      csr_all_cfg_ahead.speedup,
+      csr_all_cfg_ahead.plane_enable
+  );
+
   // ---------------------------------------------------------------------------
   // Control receive
   // ---------------------------------------------------------------------------
@@ -156,6 +169,7 @@ module lx_top
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .slot_all_ahead          (slot_all_ahead),
+      .slot_all_turn_ahead     (slot_all_turn_ahead),
       .csr_all_cfg_ahead       (csr_all_cfg_ahead),
       .crx_all_update          (crx_all_update),
       .crx_all_live            (crx_all_live),
@@ -165,6 +179,9 @@ module lx_top
       .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
       .cred_all_out_mask       (cred_all_out_mask),
       .cred_all_out_mask_second(cred_all_out_mask_second),
+      .cred_all_in_match       (cred_all_in_match),
+      .cred_ucm_in_match_next  (cred_ucm_in_match_next),
+      .cred_all_out_match      (cred_all_out_match),
       .cred_csr_event          (cred_csr_event)
   );
 
