@@ -45,6 +45,7 @@ module lx_top
 
   lx_timebase_t                                      slot_all_timebase;
   lx_timebase_t                                      slot_all_ahead;
+  lx_turn_t                                          slot_all_turn;
   logic           [          DELAY_W-1:0]            slot_all_delay;
   offset_t        [            PORTS-1:0]            slot_ctx_offset;
   logic           [DATA_SLOT_DELAY_W-1:0]            slot_ctx_ds_cycles;
@@ -71,6 +72,9 @@ module lx_top
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
   port_vec_t                                         cred_all_out_mask_second;
+  port_vec_t      [         SUBSLOTS-1:0]            cred_all_in_match;
+  port_vec_t      [         SUBSLOTS-1:0]            cred_ucm_in_match_next;
+  port_vec_t      [         SUBSLOTS-1:0]            cred_all_out_match;
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
@@ -202,6 +206,10 @@ module lx_top
       .cred_all_out_mask_second(cred_all_out_mask_second),
       .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
       .cred_all_out_mask       (cred_all_out_mask),
+      .slot_all_turn           (slot_all_turn),
+      .cred_ucm_in_match_next  (cred_ucm_in_match_next),
+      .cred_all_in_match       (cred_all_in_match),
+      .cred_all_out_match      (cred_all_out_match),
       .merge_all_info          (merge_all_info),
       .merge_all_in_grant      (merge_all_in_grant),
       .merge_all_out_grant     (merge_all_out_grant),

@@ -19,8 +19,16 @@ module lx_ucm
     input  voq_row_t       [   PORTS-1:0]            voq_ucm_request_second,
     input  port_vec_t                                cred_all_out_mask_second,
     /* verilator lint_on UNUSEDSIGNAL */
+    // One-plane builds read the first two masks, planes builds the turn and
+    // the masks of each matching.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  port_vec_t                                cred_ucm_in_mask_next,
     input  port_vec_t                                cred_all_out_mask,
+    input  lx_turn_t                                 slot_all_turn,
+    input  port_vec_t      [SUBSLOTS-1:0]            cred_ucm_in_match_next,
+    input  port_vec_t      [SUBSLOTS-1:0]            cred_all_in_match,
+    input  port_vec_t      [SUBSLOTS-1:0]            cred_all_out_match,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Only the valid bit of the info is read, because an empty matching grants nothing.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_match_info_t                           merge_all_info,
@@ -60,6 +68,17 @@ module lx_ucm
     assign speedup_q = 1'b0;
   end
 
+  // A turn with one working plane gives every iteration of the slot to M(m,0).
+  // The turn changes at b(m), so it is one cycle late for the ahead view in
+  // the last cycle of a slot, but no strobe that reads the split is set there.
+  logic split;
+
+  if (PLANES > 1) begin : g_split_turn
+    assign split = speedup_q && slot_all_turn.working[1];
+  end else begin : g_split_mode
+    assign split = speedup_q;
+  end
+
   // ---------------------------------------------------------------------------
   // Stage strobes
   // ---------------------------------------------------------------------------
@@ -89,10 +108,10 @@ module lx_ucm
                        && (slot_all_ahead.cycle >= CYCLE_W'(FIRST_ACCEPT_CYCLE))
                        && (slot_all_ahead.cycle <= CYCLE_W'(LAST_ACCEPT_CYCLE));
   assign first_iteration_next = (slot_all_ahead.cycle == CYCLE_W'(FIRST_ACCEPT_CYCLE))
-                                || (speedup_q
+                                || (split
                                     && (slot_all_ahead.cycle == CYCLE_W'(SECOND_ACCEPT_CYCLE)));
-  assign second_next = speedup_q && (slot_all_ahead.cycle > CYCLE_W'(RESTART_CYCLE));
-  assign restart_next = speedup_q && slot_all_ahead.running
+  assign second_next = split && (slot_all_ahead.cycle > CYCLE_W'(RESTART_CYCLE));
+  assign restart_next = split && slot_all_ahead.running
                         && (slot_all_ahead.cycle == CYCLE_W'(RESTART_CYCLE));
   assign pointer_next = slot_all_ahead.running && slot_all_ahead.start;
 
@@ -147,13 +166,31 @@ module lx_ucm
       .stage_q       (capture_q)
   );
 
-  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        in_mask_q[copy] <= '0;
-      end else if (capture_q[copy]) begin
-        in_mask_q[copy] <= cred_ucm_in_mask_next;
+  // With planes the copies switch to the mask of matching 1 when M(m,1)
+  // starts, so that the grant arbiters never read a mask select. lx_cred
+  // holds that mask from c1 to the slot end.
+  if (PLANES > 1) begin : g_in_match
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          in_mask_q[copy] <= '0;
+        end else if (capture_q[copy]) begin
+          in_mask_q[copy] <= cred_ucm_in_match_next[0];
+        end else if (restart_q) begin
+          in_mask_q[copy] <= cred_all_in_match[1];
+        end
+      end
+    end
+  end else begin : g_in_mask
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          in_mask_q[copy] <= '0;
+        end else if (capture_q[copy]) begin
+          in_mask_q[copy] <= cred_ucm_in_mask_next;
+        end
       end
     end
   end
@@ -227,7 +264,7 @@ module lx_ucm
       if (!rst_n) begin
         subslot0_accept_q <= 1'b0;
       end else begin
-        subslot0_accept_q <= speedup_q && accept_next && !second_next;
+        subslot0_accept_q <= split && accept_next && !second_next;
       end
     end
 
@@ -281,15 +318,29 @@ module lx_ucm
       end
     end
 
-    always_comb begin
-      if (second_q) begin
-        out_free = cred_all_out_mask_second & ~out_taken[1];
-      end else begin
-        out_free = cred_all_out_mask & ~out_taken[0];
+    if (PLANES > 1) begin : g_out_match
+      always_comb begin
+        if (second_q) begin
+          out_free = cred_all_out_match[1] & ~out_taken[1];
+        end else begin
+          out_free = cred_all_out_match[0] & ~out_taken[0];
+        end
+      end
+    end else begin : g_out_mask
+      always_comb begin
+        if (second_q) begin
+          out_free = cred_all_out_mask_second & ~out_taken[1];
+        end else begin
+          out_free = cred_all_out_mask & ~out_taken[0];
+        end
       end
     end
   end else begin : g_no_second_request
-    assign out_free = cred_all_out_mask & ~out_taken[0];
+    if (PLANES > 1) begin : g_out_match
+      assign out_free = cred_all_out_match[0] & ~out_taken[0];
+    end else begin : g_out_mask
+      assign out_free = cred_all_out_mask & ~out_taken[0];
+    end
 
     for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
       assign request_allowed[input_port] = '1;

@@ -17,6 +17,13 @@ module lx_ucm_chk
     input port_vec_t                                                  cred_ucm_in_mask_next,
     input port_vec_t                                                  cred_all_out_mask,
     input port_vec_t                                                  cred_all_out_mask_second,
+    // Read in planes builds only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lx_turn_t                                                   slot_all_turn,
+    input port_vec_t    [     SUBSLOTS-1:0]                           cred_ucm_in_match_next,
+    input port_vec_t    [     SUBSLOTS-1:0]                           cred_all_in_match,
+    input port_vec_t    [     SUBSLOTS-1:0]                           cred_all_out_match,
+    /* verilator lint_on UNUSEDSIGNAL */
     input lx_uc_match_t [     SUBSLOTS-1:0][  PORTS-1:0]              ucm_merge_match,
     input port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] grant_pointer_q,
     input port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] accept_pointer_q,
@@ -27,6 +34,7 @@ module lx_ucm_chk
     input port_vec_t    [STROBE_COPIES-1:0]                           in_mask_q,
     input logic         [STROBE_COPIES-1:0]                           capture_q,
     input logic                                                       speedup_q,
+    input logic                                                       split,
     input logic                                                       clear_enable_q,
     input logic                                                       grant_enable_q,
     input logic                                                       accept_enable_q,
@@ -71,7 +79,7 @@ module lx_ucm_chk
   // ---------------------------------------------------------------------------
   // Mode
   // ---------------------------------------------------------------------------
-  // The strobes of this cycle were formed from the mode of the previous one.
+  // The strobes of this cycle were formed from the split of the previous one.
   logic speedup_expected_q;
   logic strobe_mode_q;
 
@@ -81,7 +89,7 @@ module lx_ucm_chk
       strobe_mode_q      <= 1'b0;
     end else begin
       speedup_expected_q <= SPEEDUP_AVAILABLE && csr_all_cfg_ahead.speedup;
-      strobe_mode_q      <= speedup_q;
+      strobe_mode_q      <= split;
     end
   end
 
@@ -94,6 +102,15 @@ module lx_ucm_chk
   ) |-> $stable(
       speedup_q
   ));
+
+  if (PLANES > 1) begin : g_split_turn
+    a_split_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        split == (speedup_q && slot_all_turn.working[1]));
+  end else begin : g_split_mode
+    a_split_mode :
+    assert property (@(posedge clk) disable iff (!rst_n) split == speedup_q);
+  end
 
   // ---------------------------------------------------------------------------
   // Input mask
@@ -116,9 +133,50 @@ module lx_ucm_chk
   a_capture_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) capture_q == {STROBE_COPIES{capture}});
 
-  for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
-    a_in_mask_copy :
-    assert property (@(posedge clk) disable iff (!rst_n) in_mask_q[copy] == in_mask_expected_q);
+  // With planes the copies hold the mask of matching 0 from c1 and that of
+  // matching 1 from the start of M(m,1).
+  port_vec_t [SUBSLOTS-1:0] subslot_in_mask;
+
+  if (PLANES > 1) begin : g_in_match
+    port_vec_t [SUBSLOTS-1:0] in_match_expected_q;
+    logic                     mask_second_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_match_expected_q <= '0;
+        mask_second_q       <= 1'b0;
+      end else if (capture) begin
+        in_match_expected_q <= cred_ucm_in_match_next;
+        mask_second_q       <= 1'b0;
+      end else if (restart_q) begin
+        mask_second_q <= 1'b1;
+      end
+    end
+
+    assign subslot_in_mask = in_match_expected_q;
+
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
+      a_in_mask_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_mask_q[copy] == in_match_expected_q[mask_second_q]);
+    end
+
+    // The common mask is the union of both matchings
+    a_in_mask_union :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_mask_expected_q == (in_match_expected_q[0] | in_match_expected_q[1]));
+
+    // The registered masks of lx_cred follow their next view
+    a_in_match_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running && (cycle != '0) |-> cred_all_in_match == in_match_expected_q);
+  end else begin : g_in_mask
+    assign subslot_in_mask = {SUBSLOTS{in_mask_expected_q}};
+
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_in_mask_copy
+      a_in_mask_copy :
+      assert property (@(posedge clk) disable iff (!rst_n) in_mask_q[copy] == in_mask_expected_q);
+    end
   end
 
   // The second-request flag of a VOQ implies its request flag
@@ -135,9 +193,14 @@ module lx_ucm_chk
   voq_row_t  [SUBSLOTS-1:0][PORTS-1:0] subslot_request;
   port_vec_t [SUBSLOTS-1:0]            subslot_out_mask;
 
+  if (PLANES > 1) begin : g_out_match
+    assign subslot_out_mask = cred_all_out_match;
+  end else begin : g_out_mask
+    assign subslot_out_mask[0] = cred_all_out_mask;
+    assign subslot_out_mask[1] = cred_all_out_mask_second;
+  end
+
   always_comb begin
-    subslot_out_mask[0] = cred_all_out_mask;
-    subslot_out_mask[1] = cred_all_out_mask_second;
     for (int input_port = 0; input_port < PORTS; input_port++) begin
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         for (int cls = 0; cls < CLASSES; cls++) begin
@@ -192,7 +255,7 @@ module lx_ucm_chk
             pair_top_class[subslot][input_port] = 1'b0;
           end
         end
-        pair_eligible[subslot][input_port] = in_mask_expected_q[input_port]
+        pair_eligible[subslot][input_port] = subslot_in_mask[subslot][input_port]
                                              && (32'(match_port) < PORTS)
                                              && subslot_out_mask[subslot][match_port];
 
@@ -276,9 +339,18 @@ module lx_ucm_chk
         merge_cycle |-> !single_cell_twice[input_port]);
   end
 
-  a_second_empty_in_normal_mode :
+  a_second_empty_unless_split :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !speedup_q && !strobe_mode_q |-> ucm_merge_match[1] == '0);
+      !split && !strobe_mode_q |-> ucm_merge_match[1] == '0);
+
+  // A matching without a working plane is empty
+  if (PLANES > 1) begin : g_working
+    for (genvar subslot = 0; subslot < SUBSLOTS; subslot++) begin : g_subslot
+      a_empty_without_plane :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_cycle && !slot_all_turn.working[subslot] |-> ucm_merge_match[subslot] == '0);
+    end
+  end
 
   a_held_through_merge :
   assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> $stable(ucm_merge_match));
@@ -387,6 +459,10 @@ bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
     .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
     .cred_all_out_mask       (cred_all_out_mask),
     .cred_all_out_mask_second(cred_all_out_mask_second),
+    .slot_all_turn           (slot_all_turn),
+    .cred_ucm_in_match_next  (cred_ucm_in_match_next),
+    .cred_all_in_match       (cred_all_in_match),
+    .cred_all_out_match      (cred_all_out_match),
     .ucm_merge_match         (ucm_merge_match),
     .grant_pointer_q         (grant_pointer_q),
     .accept_pointer_q        (accept_pointer_q),
@@ -397,6 +473,7 @@ bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
     .in_mask_q               (in_mask_q),
     .capture_q               (capture_q),
     .speedup_q               (speedup_q),
+    .split                   (split),
     .clear_enable_q          (clear_enable_q),
     .grant_enable_q          (grant_enable_q),
     .accept_enable_q         (accept_enable_q),
