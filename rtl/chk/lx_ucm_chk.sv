@@ -195,6 +195,18 @@ module lx_ucm_chk
 
   if (PLANES > 1) begin : g_out_match
     assign subslot_out_mask = cred_all_out_match;
+
+    // The common output masks are the union and, with K = 2, the intersection
+    a_out_mask_union :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running && (cycle != '0)
+        |-> cred_all_out_mask == (cred_all_out_match[0] | cred_all_out_match[1]));
+
+    a_out_mask_second_both :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running && (cycle != '0)
+        |-> cred_all_out_mask_second
+            == (speedup_q ? cred_all_out_match[0] & cred_all_out_match[1] : '0));
   end else begin : g_out_mask
     assign subslot_out_mask[0] = cred_all_out_mask;
     assign subslot_out_mask[1] = cred_all_out_mask_second;
