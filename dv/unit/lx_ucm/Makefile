@@ -9,8 +9,8 @@ JOBS      ?= 2
 SEED      ?= 1
 SLOTS     ?= 2000
 
-# PORTS CLASSES SLOT_CYCLES, with the 64-port build in make -C dv test-long
-CONFIGS ?= 8_1_10 8_4_16 16_4_12 24_1_13 24_4_11
+# PORTS CLASSES SLOT_CYCLES [PLANES], with the 64-port build in make -C dv test-long
+CONFIGS ?= 8_1_10 8_4_16 16_4_12 24_1_13 24_4_11 8_1_10_2 16_4_12_2 24_4_16_4
 
 SOURCES := $(RTL_DIR)/lx_pkg.sv \
 	       $(RTL_DIR)/lx_stage_strobe.sv \
@@ -33,7 +33,7 @@ VERILATOR_FLAGS := --cc --exe --build --assert -j $(JOBS) -Wno-fatal -Wno-lint -
 
 word_at = $(word $(2),$(subst _, ,$(1)))
 defines = -DLX_PORTS=$(call word_at,$(1),1) -DLX_CLASSES=$(call word_at,$(1),2) \
-	      -DLX_SLOT_CYCLES=$(call word_at,$(1),3)
+	      -DLX_SLOT_CYCLES=$(call word_at,$(1),3) -DLX_PLANES=$(or $(call word_at,$(1),4),1)
 
 .PHONY: test clean
 

@@ -26,12 +26,16 @@
 #ifndef LX_SLOT_CYCLES
 #define LX_SLOT_CYCLES 12
 #endif
+#ifndef LX_PLANES
+#define LX_PLANES 1
+#endif
 
 namespace {
 
 constexpr int kPorts = LX_PORTS;
 constexpr int kClasses = LX_CLASSES;
 constexpr int kSlotCycles = LX_SLOT_CYCLES;
+constexpr int kPlanes = LX_PLANES;
 constexpr int kIterations = (kSlotCycles - 3) / 2;
 constexpr int kFirstIterations = (kIterations + 1) / 2;
 constexpr int kMergeCycle = kSlotCycles - 2;
@@ -46,6 +50,7 @@ constexpr int bits_for(int count) {
 
 constexpr int kPortW = bits_for(kPorts);
 constexpr int kClassW = bits_for(kClasses);
+constexpr int kPlaneW = bits_for(kPlanes);
 constexpr int kMatchW = 1 + kPortW + kClassW + 1;
 constexpr int kOutGrantW = 1 + 1 + kPortW;
 
@@ -54,11 +59,19 @@ constexpr int kInGrantMcSubslot = kSubslots * kMatchW;
 constexpr int kInGrantMcServed = kInGrantMcSubslot + kSubslots;
 constexpr int kInGrantW = kInGrantMcServed + kPorts;
 
-// lx_cfg_t from the least significant end: launch_offset, out_enable,
-// in_enable, 21 bits of slot ratio and weights, mc_j, 21 bits of lead, delay
-// and sync fields, then speedup and enable
-constexpr int kCfgSpeedup = 8 * kPorts + 21 + 7 + 21;
+// lx_cfg_t from the least significant end: rx and tx lane enables,
+// plane_enable, launch_offset, out_enable, in_enable, 21 bits of slot ratio
+// and weights, mc_j, 21 bits of lead, delay and sync fields, then speedup and
+// enable
+constexpr int kCfgSpeedup = 2 * kPlanes * kPorts + kPlanes + 8 * kPorts + 21 + 7 + 21;
 constexpr int kCfgW = kCfgSpeedup + 2;
+
+// lx_turn_t from the least significant end: working, then plane per matching.
+// lx_match_info_t ends in the turn, below data_slot, slot and three flags.
+constexpr int kTurnW = kSubslots + kSubslots * kPlaneW;
+constexpr int kInfoOwns = kTurnW + 33;
+constexpr int kInfoValid = kInfoOwns + 1;
+constexpr int kInfoW = kInfoValid + 1;
 
 // ---- Reference matcher -----------------------------------------------------------
 struct Pair {
@@ -157,19 +170,19 @@ struct Reference {
     return result;
   }
 
-  // Normal mode runs every iteration as M(m,0) and leaves M(m,1) empty
-  std::vector<Pairs> slot(bool speedup, const Matrix& request, const Matrix& second,
-                          const std::vector<bool>& in_eligible,
-                          const std::vector<bool>& out_eligible,
-                          const std::vector<bool>& out_eligible_second) const {
+  // Normal mode, and a speedup turn with one working plane, run every
+  // iteration as M(m,0) and leave M(m,1) empty
+  std::vector<Pairs> slot(bool split, const Matrix& request, const Matrix& second,
+                          const std::vector<std::vector<bool>>& in_eligible,
+                          const std::vector<std::vector<bool>>& out_eligible) const {
     std::vector<Pairs> result(kSubslots, Pairs(kPorts));
-    if (!speedup) {
-      result[0] = match(request, in_eligible, out_eligible, 0, kIterations);
+    if (!split) {
+      result[0] = match(request, in_eligible[0], out_eligible[0], 0, kIterations);
       return result;
     }
-    result[0] = match(request, in_eligible, out_eligible, 0, kFirstIterations);
-    result[1] = match(second_request(request, second, result[0]), in_eligible,
-                      out_eligible_second, 1, kIterations - kFirstIterations);
+    result[0] = match(request, in_eligible[0], out_eligible[0], 0, kFirstIterations);
+    result[1] = match(second_request(request, second, result[0]), in_eligible[1],
+                      out_eligible[1], 1, kIterations - kFirstIterations);
     return result;
   }
 
@@ -199,12 +212,17 @@ struct FinalMatching {
 };
 
 // ---- Stimulus of one slot ----------------------------------------------------------
+// Masks per matching. One-plane builds have one input mask, and out_mask[1]
+// is the mask of a second credit. In planes builds working holds the turn's
+// working bits, and the masks of a matching without a plane are clear.
 struct Load {
   Matrix request = Matrix(kPorts, std::vector<uint8_t>(kPorts, 0));
   Matrix second = Matrix(kPorts, std::vector<uint8_t>(kPorts, 0));
-  std::vector<bool> in_mask = std::vector<bool>(kPorts, true);
-  std::vector<bool> out_mask = std::vector<bool>(kPorts, true);
-  std::vector<bool> out_mask_second = std::vector<bool>(kPorts, true);
+  std::vector<std::vector<bool>> in_mask =
+      std::vector<std::vector<bool>>(kSubslots, std::vector<bool>(kPorts, true));
+  std::vector<std::vector<bool>> out_mask =
+      std::vector<std::vector<bool>>(kSubslots, std::vector<bool>(kPorts, true));
+  int working = 3;
 };
 
 class Bench {
@@ -215,6 +233,8 @@ class Bench {
     static_assert(words_of<decltype(Vlx_ucm::merge_all_in_grant)>() ==
                       (kPorts * kInGrantW + 31) / 32,
                   "lx_in_grant_t width differs from the bench layout");
+    static_assert(words_of<decltype(Vlx_ucm::merge_all_info)>() == (kInfoW + 31) / 32,
+                  "lx_match_info_t width differs from the bench layout");
     static_assert(words_of<decltype(Vlx_ucm::ucm_merge_match)>() ==
                       (kSubslots * kPorts * kMatchW + 31) / 32,
                   "unicast match width differs from the bench layout");
@@ -223,6 +243,7 @@ class Bench {
   int errors() const { return errors_; }
   int checks() const { return checks_; }
   int speedup_slots() const { return speedup_slots_; }
+  int one_plane_slots() const { return one_plane_slots_; }
 
   void run(int slots) {
     start_run(3, true);
@@ -244,9 +265,13 @@ class Bench {
   int errors_ = 0;
   int checks_ = 0;
   int speedup_slots_ = 0;
+  int one_plane_slots_ = 0;
 
   bool chance(int percent) { return static_cast<int>(random_() % 100) < percent; }
   bool speedup() const { return kSpeedupAvailable && speedup_bit_; }
+
+  // A speedup turn splits the iterations only where matching 1 has a plane
+  bool split(const Load& load) const { return speedup() && (kPlanes == 1 || (load.working & 2)); }
 
   // The ahead view is the timebase of the next cycle. The slot after this one
   // runs when next_running is set and then carries next_slot.
@@ -302,18 +327,46 @@ class Bench {
     }
   }
 
-  // lx_ucm loads the input mask at the end of c0, so it is driven in c0 only
-  void drive_in_mask(const std::vector<bool>& in_mask) {
+  // lx_ucm loads the input mask at the end of c0, so its next view is driven
+  // in c0 only and the registered masks of lx_cred from c1 on
+  void drive_in_mask(const Load& load) {
     for (int port = 0; port < kPorts; port++) {
-      put_bits(dut_->cred_ucm_in_mask_next, port, 1, in_mask[port]);
+      const bool any = load.in_mask[0][port] || (kPlanes > 1 && load.in_mask[1][port]);
+      put_bits(dut_->cred_ucm_in_mask_next, port, 1, any);
+      if (kPlanes == 1) continue;
+      for (int matching = 0; matching < kSubslots; matching++) {
+        put_bits(dut_->cred_ucm_in_match_next, matching * kPorts + port, 1,
+                 load.in_mask[matching][port]);
+      }
     }
   }
 
-  void drive_out_masks(const Load& load) {
+  // Planes builds give the union and, with K = 2, the intersection of the
+  // output masks as the common ones
+  void drive_registered_masks(const Load& load) {
     for (int port = 0; port < kPorts; port++) {
-      put_bits(dut_->cred_all_out_mask, port, 1, load.out_mask[port]);
-      put_bits(dut_->cred_all_out_mask_second, port, 1, load.out_mask_second[port]);
+      if (kPlanes == 1) {
+        put_bits(dut_->cred_all_out_mask, port, 1, load.out_mask[0][port]);
+        put_bits(dut_->cred_all_out_mask_second, port, 1, load.out_mask[1][port]);
+        continue;
+      }
+      const bool first = load.out_mask[0][port];
+      const bool second = load.out_mask[1][port];
+      put_bits(dut_->cred_all_out_mask, port, 1, first || second);
+      put_bits(dut_->cred_all_out_mask_second, port, 1, speedup() && first && second);
+      for (int matching = 0; matching < kSubslots; matching++) {
+        put_bits(dut_->cred_all_in_match, matching * kPorts + port, 1,
+                 load.in_mask[matching][port]);
+        put_bits(dut_->cred_all_out_match, matching * kPorts + port, 1,
+                 load.out_mask[matching][port]);
+      }
     }
+  }
+
+  // The turn holds through the slot. Its planes are not read.
+  void drive_turn(int working) {
+    put_noise(dut_->slot_all_turn, 0, kTurnW);
+    put_bits(dut_->slot_all_turn, 0, kSubslots, static_cast<uint64_t>(working));
   }
 
   void drive_noise() {
@@ -327,6 +380,10 @@ class Bench {
       put_bits(dut_->cred_all_out_mask, i, 1, random_() & 1);
       put_bits(dut_->cred_all_out_mask_second, i, 1, random_() & 1);
     }
+    put_noise(dut_->cred_ucm_in_match_next, 0, kSubslots * kPorts);
+    put_noise(dut_->cred_all_in_match, 0, kSubslots * kPorts);
+    put_noise(dut_->cred_all_out_match, 0, kSubslots * kPorts);
+    put_noise(dut_->slot_all_turn, 0, kTurnW);
   }
 
   template <typename T>
@@ -340,8 +397,8 @@ class Bench {
   void drive_final(bool real) {
     const uint64_t info_valid = real ? final_.valid : (random_() & 1);
     const uint64_t info_owns = real ? final_.owns_slot : (random_() & 1);
-    put_bits(dut_->merge_all_info, 34, 1, info_valid);
-    put_bits(dut_->merge_all_info, 33, 1, info_owns);
+    put_bits(dut_->merge_all_info, kInfoValid, 1, info_valid);
+    put_bits(dut_->merge_all_info, kInfoOwns, 1, info_owns);
     for (int i = 0; i < kPorts; i++) {
       const int base = i * kInGrantW;
       if (!real) {
@@ -472,11 +529,42 @@ class Bench {
           if (((bits >> c) & 1) && chance(second_density)) load.second[i][o] |= 1u << c;
         }
       }
-      load.in_mask[i] = !chance(hole);
-      load.out_mask[i] = !chance(hole);
-      load.out_mask_second[i] = load.out_mask[i] && chance(credit_two);
     }
+    if (kPlanes == 1) {
+      for (int port = 0; port < kPorts; port++) {
+        load.in_mask[0][port] = !chance(hole);
+        load.in_mask[1][port] = load.in_mask[0][port];
+        load.out_mask[0][port] = !chance(hole);
+        load.out_mask[1][port] = load.out_mask[0][port] && chance(credit_two);
+      }
+      return load;
+    }
+    plane_masks(load, hole, credit_two);
     return load;
+  }
+
+  // Turn and lanes of a planes build. Output o is eligible in matching 1 with
+  // one more credit than the matchings before it where o is eligible.
+  void plane_masks(Load& load, int hole, int credit_two) {
+    const int pick = static_cast<int>(random_() % 100);
+    if (speedup()) {
+      load.working = pick < 75 ? 3 : (pick < 92 ? 1 : 0);
+    } else {
+      load.working = pick < 92 ? 1 : 0;
+    }
+    const int lane_hole = chance(40) ? 15 : 0;
+    for (int port = 0; port < kPorts; port++) {
+      const bool in_base = !chance(hole);
+      const bool out_base = !chance(hole);
+      const bool credit_one = !chance(hole);
+      const bool credit_second = credit_one && chance(credit_two);
+      for (int matching = 0; matching < kSubslots; matching++) {
+        const bool working = (load.working >> matching) & 1;
+        load.in_mask[matching][port] = working && in_base && !chance(lane_hole);
+        const bool credit = (matching == 0 || !load.out_mask[0][port]) ? credit_one : credit_second;
+        load.out_mask[matching][port] = working && out_base && credit && !chance(lane_hole);
+      }
+    }
   }
 
   std::vector<Pairs> running_slot(const Load& load) {
@@ -484,20 +572,22 @@ class Bench {
 
     // Pointers move at b(m) from the final matching of M(m - 1)
     if (final_.valid) reference_.update(final_.uc);
-    const std::vector<Pairs> expected = reference_.slot(
-        speedup(), load.request, load.second, load.in_mask, load.out_mask, load.out_mask_second);
+    const std::vector<Pairs> expected =
+        reference_.slot(split(load), load.request, load.second, load.in_mask, load.out_mask);
     if (speedup()) speedup_slots_++;
+    if (speedup() && !split(load)) one_plane_slots_++;
 
     for (int cycle = 0; cycle < length; cycle++) {
       drive_ahead(cycle, length, true, (slot_number_ + 1) & 0xFFFF);
       drive_config(speedup_bit_);
       drive_noise();
+      if (kPlanes > 1) drive_turn(load.working);
       if (cycle == 0) {
-        drive_in_mask(load.in_mask);
+        drive_in_mask(load);
         drive_final(true);
       } else {
         drive_matrix(load.request, load.second);
-        drive_out_masks(load);
+        drive_registered_masks(load);
         drive_final(false);
       }
       dut_->eval();
@@ -570,15 +660,72 @@ class Bench {
     }
   }
 
+  // With every VOQ of class 0 requested and every pointer at 0, iteration k
+  // pairs input k - 1 with output k - 1.
+  static Load full_load() {
+    Load load;
+    for (int i = 0; i < kPorts; i++) {
+      for (int o = 0; o < kPorts; o++) load.request[i][o] = 1;
+    }
+    return load;
+  }
+
+  bool expect_pair(const Pair& pair, bool valid, int port, bool first) {
+    return pair.valid == valid &&
+           (!valid || (pair.port == port && pair.cls == 0 && pair.first == first));
+  }
+
+  // A turn with one working plane runs every iteration for M(m,0)
+  void one_plane_case() {
+    start_run(2, true);
+    Load load = full_load();
+    load.working = 1;
+    load.in_mask[1].assign(kPorts, false);
+    load.out_mask[1].assign(kPorts, false);
+    const std::vector<Pairs> result = running_slot(load);
+    bool ok = true;
+    for (int i = 0; i < kPorts; i++) {
+      ok = ok && expect_pair(result[0][i], i < kIterations, i, i == 0);
+      ok = ok && !result[1][i].valid;
+    }
+    checks_++;
+    if (!ok) report("directed", 0, "one working plane case");
+  }
+
+  // Input 0 has a lane only in matching 1 and output 0 only in matching 0
+  void lane_case() {
+    start_run(2, true);
+    Load load = full_load();
+    load.in_mask[0][0] = false;
+    load.in_mask[1].assign(kPorts, false);
+    load.in_mask[1][0] = true;
+    load.out_mask[1][0] = false;
+    const std::vector<Pairs> result = running_slot(load);
+    bool ok = true;
+    for (int i = 0; i < kPorts; i++) {
+      const bool first_valid = i >= 1 && i <= kFirstIterations;
+      ok = ok && expect_pair(result[0][i], first_valid, i - 1, i == 1);
+      ok = ok && expect_pair(result[1][i], i == 0, 1, true);
+    }
+    checks_++;
+    if (!ok) report("directed", 0, "lane masks of each matching case");
+  }
+
   void directed_cases() {
     if (!speedup() || kPorts < 6 || kClasses < 2) {
       std::printf("directed class priority cases need speedup mode, 6 ports and 2 classes\n");
+    } else {
+      class_priority_case(2, false);
+      class_priority_case(2, true);
+      class_priority_case(1, false);
+      if (kClasses >= 3) class_priority_case(1, true);
+    }
+    if (kPlanes == 1 || !kSpeedupAvailable) {
+      std::printf("directed plane cases need a planes build with speedup mode\n");
       return;
     }
-    class_priority_case(2, false);
-    class_priority_case(2, true);
-    class_priority_case(1, false);
-    if (kClasses >= 3) class_priority_case(1, true);
+    one_plane_case();
+    lane_case();
   }
 };
 
@@ -593,10 +740,10 @@ int main(int argc, char** argv) {
   Bench bench(seed);
   bench.run(slots);
 
-  std::printf("lx_ucm PORTS %d CLASSES %d SLOT_CYCLES %d seed %u: %d checks, %d speedup slots, "
-              "%d errors\n",
-              kPorts, kClasses, kSlotCycles, seed, bench.checks(), bench.speedup_slots(),
-              bench.errors());
+  std::printf("lx_ucm PORTS %d CLASSES %d SLOT_CYCLES %d PLANES %d seed %u: %d checks, "
+              "%d speedup slots, %d with one working plane, %d errors\n",
+              kPorts, kClasses, kSlotCycles, kPlanes, seed, bench.checks(), bench.speedup_slots(),
+              bench.one_plane_slots(), bench.errors());
   const bool pass = bench.errors() == 0 && bench.checks() > 0;
   std::printf("%d passed, %d failed\n", pass ? 1 : 0, pass ? 0 : 1);
   return pass ? 0 : 1;
