@@ -93,6 +93,14 @@ module lx_top
 
   port_vec_t                                         ctx_csr_event;
 
+  // Planes views with every lane enabled, until lx_slot and lx_cred drive them
+  assign slot_all_turn = turn_of(
+      slot_all_timebase.slot, csr_all_cfg_ahead.speedup, csr_all_cfg_ahead.plane_enable
+  );
+  assign cred_all_in_match = {cred_all_in_mask, cred_all_in_mask};
+  assign cred_ucm_in_match_next = {cred_ucm_in_mask_next, cred_ucm_in_mask_next};
+  assign cred_all_out_match = {cred_all_out_mask_second, cred_all_out_mask};
+
   // ---------------------------------------------------------------------------
   // Slot timebase
   // ---------------------------------------------------------------------------
