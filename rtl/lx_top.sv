@@ -46,16 +46,12 @@ module lx_top
   lx_timebase_t                                      slot_all_timebase;
   lx_timebase_t                                      slot_all_ahead;
   logic           [          DELAY_W-1:0]            slot_all_delay;
-  // Read by the plane logic of the datapath units
-  /* verilator lint_off UNUSEDSIGNAL */
   lx_turn_t                                          slot_all_turn_ahead;
   lx_turn_t                                          slot_all_turn;
-  /* verilator lint_on UNUSEDSIGNAL */
   offset_t        [            PORTS-1:0]            slot_ctx_offset;
   logic           [DATA_SLOT_DELAY_W-1:0]            slot_ctx_ds_cycles;
   logic                                              slot_xcfg_prelaunch;
   slot_t                                             slot_xcfg_data_slot;
-  lx_turn_t                                          slot_all_turn_ahead;
   logic                                              slot_csr_wait_sync;
   logic                                              slot_csr_sync_lost;
   logic                                              slot_csr_slewing;
@@ -77,11 +73,9 @@ module lx_top
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
   port_vec_t                                         cred_all_out_mask_second;
-  /* verilator lint_off UNUSEDSIGNAL */
   port_vec_t      [         SUBSLOTS-1:0]            cred_all_in_match;
   port_vec_t      [         SUBSLOTS-1:0]            cred_ucm_in_match_next;
   port_vec_t      [         SUBSLOTS-1:0]            cred_all_out_match;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
@@ -122,13 +116,6 @@ module lx_top
       .slot_csr_slewing        (slot_csr_slewing),
       .slot_csr_resync_event   (slot_csr_resync_event),
       .slot_csr_sync_loss_event(slot_csr_sync_loss_event)
-  );
-
-  // Turn of the next matching, tied here until lx_slot drives it
-  assign slot_all_turn_ahead = turn_of(
-      slot_all_ahead.slot + SLOT_W'(1) + SLOT_W'(csr_all_cfg_ahead.cfg_delay),
-      csr_all_cfg_ahead.speedup,
-      csr_all_cfg_ahead.plane_enable
   );
 
   // ---------------------------------------------------------------------------
@@ -226,6 +213,10 @@ module lx_top
       .cred_all_out_mask_second(cred_all_out_mask_second),
       .cred_ucm_in_mask_next   (cred_ucm_in_mask_next),
       .cred_all_out_mask       (cred_all_out_mask),
+      .slot_all_turn           (slot_all_turn),
+      .cred_ucm_in_match_next  (cred_ucm_in_match_next),
+      .cred_all_in_match       (cred_all_in_match),
+      .cred_all_out_match      (cred_all_out_match),
       .merge_all_info          (merge_all_info),
       .merge_all_in_grant      (merge_all_in_grant),
       .merge_all_out_grant     (merge_all_out_grant),
