@@ -89,6 +89,11 @@ void Bench::cycle() {
   if (running) {
     full_slot_ += static_cast<uint16_t>(slot16 - last_slot16_);
     if (in_slot == 0) account_slot();
+    if (in_slot == 0 && lanes_pending_ && context.cycle >= lanes_commit_cycle_ + 2) {
+      pending_lanes_.slot = full_slot_;
+      context.lane_history.push_back(pending_lanes_);
+      lanes_pending_ = false;
+    }
   } else {
     full_slot_ = 0;
   }
@@ -163,7 +168,20 @@ void Bench::cycle() {
     mix(digest, outputs.link.select[port]);
   }
   mix(digest, (outputs.link.xcfg_valid ? 1 : 0) | (outputs.link.irq ? 2 : 0) | (outputs.pready ? 4 : 0));
-  if (outputs.link.xcfg_valid) {
+  bool plane_launch = false;
+  for (int plane = 1; plane < context.planes(); ++plane) {
+    plane_launch = plane_launch || outputs.link.plane_valid[plane];
+    for (int port = 0; port < ports; ++port) mix(digest, outputs.link.plane_select[plane][port]);
+    mix(digest, outputs.link.plane_valid[plane]);
+  }
+  if (context.planes() > 1) {
+    if (inputs.rst_n) fabric.on_plane_buses(outputs.link);
+    if (plane_launch || outputs.link.plane_valid[0]) {
+      if (context.cycle == last_config_cycle_ + 1) ++config_back_to_back;
+      last_config_cycle_ = context.cycle;
+      scoreboard.on_config_launch();
+    }
+  } else if (outputs.link.xcfg_valid) {
     if (context.cycle == last_config_cycle_ + 1) ++config_back_to_back;
     last_config_cycle_ = context.cycle;
     fabric.on_config(outputs.link.select);
@@ -287,7 +305,22 @@ bool Bench::commit() { return write(kRegCommit, 1); }
 
 uint32_t Bench::build_value() const {
   return uint32_t(params.ports) | (uint32_t(params.classes) << 8) | (uint32_t(params.slot_cycles) << 16) |
-         (speedup_available() ? kBuildSpeedupAvailable : 0u);
+         (speedup_available() ? kBuildSpeedupAvailable : 0u) |
+         (uint32_t(params.planes == 4 ? 2 : params.planes == 2 ? 1 : 0) << kBuildPlanesShift);
+}
+
+bool Bench::set_lanes(const LaneEnables& lanes) {
+  const uint64_t all = context.all_ports();
+  write(kRegPlaneEnable, lanes.plane & ((1u << params.planes) - 1));
+  for (int plane = 0; plane < params.planes; ++plane) {
+    write_enables(uint16_t(kRegTxLaneBase + 8 * plane), lanes.tx[plane] & all);
+    write_enables(uint16_t(kRegRxLaneBase + 8 * plane), lanes.rx[plane] & all);
+  }
+  if (!commit()) return false;
+  pending_lanes_      = lanes;
+  lanes_pending_      = true;
+  lanes_commit_cycle_ = last_transfer_.completed;
+  return ok();
 }
 
 bool Bench::write_enables(uint16_t low, uint64_t mask) {
@@ -373,6 +406,8 @@ void Bench::check_word_leads(bool all) {
 
 void Bench::assert_reset(int cycles) {
   rst_n = false;
+  context.lane_history.clear();
+  lanes_pending_ = false;
   fabric.reset();
   scoreboard.reset();
   run_cycles(cycles);
@@ -391,6 +426,8 @@ bool Bench::bring_up(const Setup& setup) {
   }
 
   // Reset, then the first access waits out the RAM clear
+  context.lane_history.clear();
+  lanes_pending_ = false;
   rst_n = false;
   run_cycles(setup.reset_cycles);
   rst_n = true;
@@ -655,6 +692,16 @@ void Bench::print_figures() {
            static_cast<unsigned long long>(scoreboard.mc_second_subslot),
            static_cast<unsigned long long>(scoreboard.outputs_with_two_mc),
            static_cast<unsigned long long>(scoreboard.mc_swapped));
+  }
+  if (context.planes() > 1) {
+    uint64_t total = 0;
+    for (int plane = 0; plane < context.planes(); ++plane) total += figures.plane_cells[plane];
+    for (int plane = 0; plane < context.planes(); ++plane) {
+      printf("figure plane_%d_cells          %llu (%.4f of all), %llu messages name it for matching 0\n", plane,
+             static_cast<unsigned long long>(figures.plane_cells[plane]),
+             total ? static_cast<double>(figures.plane_cells[plane]) / total : 0.0,
+             static_cast<unsigned long long>(scoreboard.plane_messages[plane]));
+    }
   }
   printf("figure matchings_checked      %llu\n", static_cast<unsigned long long>(scoreboard.matchings_checked));
   printf("figure apb_transfers          %llu\n", static_cast<unsigned long long>(apb_transfers));

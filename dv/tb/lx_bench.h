@@ -41,12 +41,18 @@ enum Register : uint16_t {
   kRegInEnableHi   = 0x034,
   kRegOutEnableLo  = 0x038,
   kRegOutEnableHi  = 0x03C,
+  kRegPlaneEnable  = 0x02C,
   kRegIntStatus    = 0x040,
   kRegIntEnable    = 0x044,
   kRegCounterBase  = 0x080,
   kRegOffsetBase   = 0x100,
   kRegPhaseBase    = 0x200,
+  kRegPlaneGrants  = 0x0C0,
+  kRegTxLaneBase   = 0x300,
+  kRegRxLaneBase   = 0x340,
 };
+
+constexpr int kBuildPlanesShift = 25;
 
 enum StatusBit : uint32_t {
   kStatusCommitPending = 1u << 0,
@@ -118,6 +124,10 @@ class Bench {
   uint32_t read_counter(int event) { return read(uint16_t(kRegCounterBase + 4 * event)); }
   bool clear_counter(int event) { return write(uint16_t(kRegCounterBase + 4 * event), 0); }
   bool write_enables(uint16_t low, uint64_t mask);
+  // Plane and lane enables written and committed; the bench notes the boundary b(c) at which
+  // they take effect, from which the checks apply them to M(c) on.
+  bool set_lanes(const LaneEnables& lanes);
+  bool lanes_pending() const { return lanes_pending_; }
   bool speedup_available() const { return params.slot_cycles >= 12; }
   uint32_t build_value() const;
   const ApbTransfer& last_transfer() const { return last_transfer_; }
@@ -176,6 +186,10 @@ class Bench {
   void readback_tick();
   void note_timing(const ApbTransfer& transfer);
   void check_word_leads(bool all);
+
+  bool lanes_pending_          = false;
+  LaneEnables pending_lanes_;
+  int64_t lanes_commit_cycle_  = 0;
 
   int64_t full_slot_          = 0;   // slot number without wrap while running
   uint32_t last_slot16_       = 0;

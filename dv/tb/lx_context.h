@@ -78,7 +78,58 @@ struct Figures {
   std::array<uint64_t, lx::kMaxPorts> output_offered{};
   uint64_t arrival_digest = 0;
   uint64_t traffic_slots = 0;
+
+  // Unicast cells by input, and cells (multicast copies each) by plane
+  std::array<uint64_t, lx::kMaxPorts> input_offered{};
+  std::array<uint64_t, lx::kMaxPorts> input_delivered{};
+  std::array<uint64_t, lx::kMaxPlanes> plane_cells{};
 };
+
+// ---- Planes ---------------------------------------------------------------------
+
+// Plane and lane enables as a commit makes them act, from matching M(slot) on
+struct LaneEnables {
+  int64_t slot   = 0;
+  uint32_t plane = 0xF;
+  std::array<uint64_t, lx::kMaxPlanes> tx{{~0ull, ~0ull, ~0ull, ~0ull}};
+  std::array<uint64_t, lx::kMaxPlanes> rx{{~0ull, ~0ull, ~0ull, ~0ull}};
+};
+
+// Planes of the matchings of data slot x
+struct Turn {
+  std::array<int, 2> plane{};
+  std::array<bool, 2> working{};
+};
+
+inline Turn plane_turn(int planes, bool speedup, int64_t data_slot, uint32_t plane_enable) {
+  Turn turn;
+  if (planes <= 1) {
+    turn.working[0] = true;
+    turn.working[1] = speedup;
+    return turn;
+  }
+  const int matchings = speedup ? 2 : 1;
+  const int64_t hold  = planes / matchings;
+  const int group     = static_cast<int>(data_slot % hold);
+  const int64_t round = data_slot / hold;
+  if (matchings == 1) {
+    turn.plane[0]   = group;
+    turn.working[0] = (plane_enable >> group) & 1;
+    return turn;
+  }
+  const int rotate = static_cast<int>((round & 1) ^ ((round >> 4) & 1));
+  const int first  = 2 * group + rotate;
+  const int second = 2 * group + 1 - rotate;
+  const bool first_on  = (plane_enable >> first) & 1;
+  const bool second_on = (plane_enable >> second) & 1;
+  turn.plane = {first, second};
+  turn.working = {first_on, second_on};
+  if (!first_on && second_on) {
+    turn.plane   = {second, first};
+    turn.working = {true, false};
+  }
+  return turn;
+}
 
 // ---- Context --------------------------------------------------------------------
 
@@ -114,9 +165,24 @@ struct Context {
   }
 
   uint64_t all_ports() const { return port_mask(params.ports); }
-  int subslots() const { return speedup ? 2 : 1; }
+  // Sub-slots exist only with one plane; with planes the K matchings of a slot go to K planes.
+  int planes() const { return params.planes; }
+  int matchings() const { return speedup ? 2 : 1; }
+  int turn_slots() const { return planes() > 1 ? planes() / matchings() : 1; }
+  int subslots() const { return speedup && planes() == 1 ? 2 : 1; }
   int half_slot() const { return params.slot_cycles / 2; }
-  int lead_limit() const { return speedup ? half_slot() - 2 : params.slot_cycles - 2; }
+  int lead_limit() const { return subslots() == 2 ? half_slot() - 2 : params.slot_cycles - 2; }
+
+  // Enables of every commit since bring-up, oldest first, and those that apply to M(slot)
+  std::vector<LaneEnables> lane_history;
+  const LaneEnables& lanes_for(int64_t slot) const {
+    static const LaneEnables all_up;
+    const LaneEnables* found = &all_up;
+    for (const LaneEnables& entry : lane_history) {
+      if (entry.slot <= slot) found = &entry;
+    }
+    return *found;
+  }
 };
 
 }  // namespace lxtb

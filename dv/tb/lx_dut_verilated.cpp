@@ -82,7 +82,15 @@ class VerilatedDut : public Dut {
       outputs.link.select[port] = static_cast<uint8_t>(read_bits(top_->xcfg_select_o, 6 * port, 6));
       outputs.link.parity[port] = static_cast<uint8_t>(read_bits(top_->xcfg_parity_o, port, 1));
     }
-    outputs.link.xcfg_valid = top_->xcfg_valid_o;
+    outputs.link.xcfg_valid = top_->xcfg_valid_o & 1;
+    for (int plane = 0; plane < params_.planes; ++plane) {
+      for (int port = 0; port < params_.ports; ++port) {
+        const int index = params_.ports * plane + port;
+        outputs.link.plane_select[plane][port] = static_cast<uint8_t>(read_bits(top_->xcfg_select_o, 6 * index, 6));
+        outputs.link.plane_parity[plane][port] = static_cast<uint8_t>(read_bits(top_->xcfg_parity_o, index, 1));
+      }
+      outputs.link.plane_valid[plane] = (top_->xcfg_valid_o >> plane) & 1;
+    }
     outputs.link.irq        = top_->irq_o;
     outputs.prdata          = top_->apb_prdata_o;
     outputs.pready          = top_->apb_pready_o;
@@ -120,6 +128,9 @@ lx::Params verilated_params() {
   params.ports       = LX_TB_PORTS;
   params.classes     = LX_TB_CLASSES;
   params.slot_cycles = LX_TB_SLOT_CYCLES;
+#ifdef LX_TB_PLANES
+  params.planes = LX_TB_PLANES;
+#endif
   return params;
 }
 

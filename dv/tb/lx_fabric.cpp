@@ -34,6 +34,8 @@ bool matching_subslot(const lx::Params& params, const lx::MatchRecord& record, i
 
 Fabric::Fabric(Context& context) : context_(context) {
   egress.resize(context.params.ports);
+  lane_busy_.assign(context.params.ports, std::array<int64_t, lx::kMaxPlanes>{});
+  plane_launch_slot_.fill(-1);
   // Every grant of data slot x has reached its line card by the launch of word x plus this.
   resolve_delay_ = 3 * context.params.slot_cycles + 12;
 }
@@ -51,9 +53,118 @@ void Fabric::on_config(const std::array<uint8_t, lx::kMaxPorts>& select) {
   ++config_count_;
 }
 
+void Fabric::on_plane_buses(const lx::CycleOut& link) {
+  const int planes = context_.planes();
+  const int ports  = context_.params.ports;
+  uint32_t valid   = 0;
+  for (int plane = 0; plane < lx::kMaxPlanes; ++plane) {
+    if (link.plane_valid[plane]) valid |= 1u << plane;
+  }
+
+  // Hold of every bus outside its launch
+  for (int plane = 0; plane < planes; ++plane) {
+    if (((valid >> plane) & 1) || plane_launch_slot_[plane] < 0) continue;
+    for (int output = 0; output < ports; ++output) {
+      if (link.plane_select[plane][output] == held_select_[plane][output] &&
+          link.plane_parity[plane][output] == held_parity_[plane][output]) {
+        continue;
+      }
+      context_.fail(strf("plane %d: output %d select changes from %d to %d without a valid, in the turn of data slot %lld",
+                         plane, output, held_select_[plane][output], link.plane_select[plane][output],
+                         static_cast<long long>(plane_launch_slot_[plane])));
+      return;
+    }
+  }
+  if (valid == 0) return;
+
+  // Planes of the turn group of the next data slot
+  PlaneWord word;
+  word.data_slot       = ++config_count_;
+  word.launch          = context_.cycle;
+  word.planes          = valid;
+  const int matchings  = context_.matchings();
+  const int64_t hold   = context_.turn_slots();
+  const int group      = static_cast<int>(word.data_slot % hold);
+  const uint32_t group_planes = ((1u << matchings) - 1) << (matchings * group);
+  if (valid != group_planes) {
+    context_.fail(strf("data slot %lld: words launched on planes %x, its turn group %d takes planes %x",
+                       static_cast<long long>(word.data_slot), valid, group, group_planes));
+    return;
+  }
+  for (int plane = 0; plane < planes; ++plane) {
+    if (!((valid >> plane) & 1)) continue;
+    const int64_t previous = plane_launch_slot_[plane];
+    if (previous >= 0 && word.data_slot - previous != hold) {
+      context_.fail(strf("plane %d: word of data slot %lld held for %lld data slots, the turn is %lld", plane,
+                         static_cast<long long>(previous), static_cast<long long>(word.data_slot - previous),
+                         static_cast<long long>(hold)));
+      return;
+    }
+    plane_launch_slot_[plane] = word.data_slot;
+    held_select_[plane]       = link.plane_select[plane];
+    held_parity_[plane]       = link.plane_parity[plane];
+    word.select[plane]        = link.plane_select[plane];
+  }
+  plane_words_.push_back(word);
+}
+
+// Turn of a matching against the turn rule and its grants against the enables of its commit
+bool Fabric::check_owner_lanes(const lx::MatchRecord& record, const Ownership& owner) {
+  const int ports            = context_.params.ports;
+  const int matchings        = context_.matchings();
+  const uint32_t plane_mask  = (1u << context_.planes()) - 1;
+  const LaneEnables& lanes   = context_.lanes_for(record.slot);
+  const Turn turn = plane_turn(context_.planes(), context_.speedup, record.data_slot, lanes.plane & plane_mask);
+  for (int matching = 0; matching < 2; ++matching) {
+    const bool expected = matching < matchings && turn.working[matching];
+    if (owner.working[matching] != expected || (expected && owner.plane[matching] != turn.plane[matching])) {
+      context_.fail(strf("model M(%u) data slot %u: matching %d on plane %d working %d, the turn rule gives plane %d "
+                         "working %d (PLANE_ENABLE %x)", record.slot, record.data_slot, matching,
+                         owner.plane[matching], owner.working[matching], turn.plane[matching], expected,
+                         lanes.plane & plane_mask));
+      return false;
+    }
+  }
+  for (int matching = 0; matching < matchings; ++matching) {
+    const int plane = owner.plane[matching];
+    for (int output = 0; output < ports; ++output) {
+      const int input = owner.out_source[matching][output];
+      if (input < 0) continue;
+      const bool allowed = owner.working[matching] && ((lanes.plane >> plane) & 1) && ((lanes.tx[plane] >> input) & 1) &&
+                           ((lanes.rx[plane] >> output) & 1);
+      if (!allowed) {
+        context_.fail(strf("model M(%u) data slot %u: matching %d grants %d->%d on plane %d, whose plane or lane is "
+                           "disabled", record.slot, record.data_slot, matching, input, output, plane));
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
 void Fabric::on_matching(const lx::MatchRecord& record) {
   if (!record.owns_slot) return;
   Ownership owner;
+  if (context_.planes() > 1) {
+    owner.slot    = record.slot;
+    owner.plane   = record.plane;
+    owner.working = record.working;
+    for (int matching = 0; matching < 2; ++matching) {
+      if (matching < context_.matchings()) {
+        if (!matching_subslot(context_.params, record, matching, owner.out_source[matching],
+                              owner.idle_inputs[matching])) {
+          context_.fail(strf("model record of M(%u) has no matching %d", record.slot, matching));
+          return;
+        }
+      } else {
+        owner.out_source[matching].assign(context_.params.ports, -1);
+        owner.idle_inputs[matching] = context_.all_ports();
+      }
+    }
+    if (!check_owner_lanes(record, owner)) return;
+    owners_[record.data_slot & 0xFFFF] = owner;
+    return;
+  }
   for (int subslot = 0; subslot < context_.subslots(); ++subslot) {
     if (!matching_subslot(context_.params, record, subslot, owner.out_source[subslot], owner.idle_inputs[subslot])) {
       context_.fail(strf("model record of M(%u) has no matching of sub-slot %d", record.slot, subslot));
@@ -80,6 +191,15 @@ void Fabric::send(int input, int64_t data_slot, const CellSend& cell) {
 // A data slot is resolved once every word of it is on the bus and its grants have had time to
 // reach the line cards.
 void Fabric::tick() {
+  if (context_.planes() > 1) {
+    while (!plane_words_.empty() && plane_words_.front().launch + resolve_delay_ + link_delay <= context_.cycle &&
+           !context_.failed) {
+      const PlaneWord word = plane_words_.front();
+      plane_words_.pop_front();
+      resolve_planes(word);
+    }
+    return;
+  }
   const size_t subslots = static_cast<size_t>(context_.subslots());
   while (words_.size() >= subslots && words_.front().launch + resolve_delay_ + link_delay <= context_.cycle) {
     std::vector<ConfigWord> words(words_.begin(), words_.begin() + subslots);
@@ -122,6 +242,9 @@ void Fabric::reset() {
   sends_.clear();
   words_.clear();
   owners_.clear();
+  plane_words_.clear();
+  plane_launch_slot_.fill(-1);
+  for (auto& lanes : lane_busy_) lanes.fill(0);
   config_count_  = 0;
   last_resolved_ = 0;
 }
@@ -267,6 +390,7 @@ void Fabric::deliver(int output, int input, const CellSend& cell, int64_t data_s
   context_.figures.egress_max = std::max<uint64_t>(context_.figures.egress_max, buffer.occupancy);
   if (!cell.multicast) {
     ++context_.figures.uc_delivered;
+    ++context_.figures.input_delivered[input];
     return;
   }
 
@@ -300,6 +424,159 @@ void Fabric::check_order(int output, int input, uint64_t origin, int64_t data_sl
   }
   previous = origin;
   ++context_.mc_order_checked;
+}
+
+// ---- Planes ------------------------------------------------------------------------
+
+// Data slot x on every plane of its turn group. A cell holds its input lane for T data slots.
+void Fabric::resolve_planes(const PlaneWord& word) {
+  const int ports         = context_.params.ports;
+  const int planes        = context_.planes();
+  const int64_t data_slot = word.data_slot;
+  const int64_t hold      = context_.turn_slots();
+
+  std::vector<std::vector<const CellSend*>> cells(planes, std::vector<const CellSend*>(ports, nullptr));
+  auto found = sends_.find(data_slot);
+  if (found != sends_.end()) {
+    for (auto& item : found->second) {
+      const int input = item.first;
+      const int plane = item.second.plane;
+      if (plane < 0 || plane >= planes || !((word.planes >> plane) & 1)) {
+        context_.fail(strf("data slot %lld: input %d sends a cell on plane %d, which takes no word for it",
+                           static_cast<long long>(data_slot), input, plane));
+        return;
+      }
+      if (cells[plane][input] != nullptr || lane_busy_[input][plane] > data_slot) {
+        context_.fail(strf("data slot %lld: lane of input %d into plane %d starts a second cell while busy up to data "
+                           "slot %lld", static_cast<long long>(data_slot), input, plane,
+                           static_cast<long long>(lane_busy_[input][plane] - 1)));
+        return;
+      }
+      cells[plane][input]      = &item.second;
+      lane_busy_[input][plane] = data_slot + hold;
+    }
+  }
+
+  auto owner = owners_.find(static_cast<uint32_t>(data_slot & 0xFFFF));
+  const Ownership* ownership = owner == owners_.end() ? nullptr : &owner->second;
+  std::vector<uint64_t> switched(ports, 0);
+  for (int plane = 0; plane < planes; ++plane) {
+    if (!((word.planes >> plane) & 1)) continue;
+    if (!switch_plane(word, plane, cells[plane], ownership, switched)) return;
+  }
+
+  // Every output of a cell is switched, a multicast cell on one of its planes
+  for (int plane = 0; plane < planes; ++plane) {
+    for (int input = 0; input < ports; ++input) {
+      if (cells[plane][input] == nullptr) continue;
+      const uint64_t missing = cells[plane][input]->outputs & ~switched[input];
+      if (missing == 0) continue;
+      const int output = __builtin_ctzll(missing);
+      context_.fail(strf("data slot %lld: cell of input %d on plane %d for output %d is not switched (output selects "
+                         "%d)", static_cast<long long>(data_slot), input, plane, output, word.select[plane][output]));
+      return;
+    }
+  }
+
+  // Egress drain, one cell per data slot
+  for (int output = 0; output < ports; ++output) {
+    const bool drain = context_.drain_rng.bernoulli(egress[output].drain_rate);
+    if (drain && egress[output].occupancy > 0) --egress[output].occupancy;
+  }
+
+  if (found != sends_.end()) sends_.erase(found);
+  if (owner != owners_.end()) owners_.erase(owner);
+  last_resolved_ = data_slot;
+}
+
+// One plane's word against the matching of the owner that goes to it and the cells on its lanes
+bool Fabric::switch_plane(const PlaneWord& word, int plane, const std::vector<const CellSend*>& cells,
+                          const Ownership* owner, std::vector<uint64_t>& switched) {
+  const int ports         = context_.params.ports;
+  const int64_t data_slot = word.data_slot;
+  const std::string where = strf("data slot %lld plane %d", static_cast<long long>(data_slot), plane);
+  const std::array<uint8_t, lx::kMaxPorts>& select = word.select[plane];
+
+  int matching = -1;
+  if (owner != nullptr) {
+    for (int index = 0; index < context_.matchings(); ++index) {
+      if (owner->working[index] && owner->plane[index] == plane) matching = index;
+    }
+  }
+  static const std::vector<int> none(lx::kMaxPorts, -1);
+  const std::vector<int>& sources = matching >= 0 ? owner->out_source[matching] : none;
+  const uint64_t idle             = matching >= 0 ? owner->idle_inputs[matching] : context_.all_ports();
+
+  // Selects against the matching of the plane
+  for (int output = 0; output < ports; ++output) {
+    const int source = sources[output];
+    if (source >= 0 && select[output] != source) {
+      context_.fail(strf("%s: output %d selects input %d, matched to input %d", where.c_str(), output, select[output],
+                         source));
+      return false;
+    }
+    if (source < 0 && (select[output] >= ports || !((idle >> select[output]) & 1))) {
+      context_.fail(strf("%s: unmatched output %d selects input %d, which is not idle", where.c_str(), output,
+                         select[output]));
+      return false;
+    }
+  }
+
+  // Cells on the lanes of the plane, within the plane and lane enables of the owner's commit
+  const LaneEnables* lanes = owner != nullptr ? &context_.lanes_for(owner->slot) : nullptr;
+  for (int input = 0; input < ports; ++input) {
+    const CellSend* cell = cells[input];
+    if (cell == nullptr) continue;
+    if (matching < 0 || cell->subslot != matching) {
+      context_.fail(strf("%s: input %d sends its cell of matching %d, the plane carries matching %d", where.c_str(),
+                         input, cell->subslot, matching));
+      return false;
+    }
+    if (!((lanes->plane >> plane) & 1) || !((lanes->tx[plane] >> input) & 1)) {
+      context_.fail(strf("%s: input %d sends a cell on a disabled plane or transmit lane (M(%lld))", where.c_str(),
+                         input, static_cast<long long>(owner->slot)));
+      return false;
+    }
+    for (int output = 0; output < ports; ++output) {
+      if (!((cell->outputs >> output) & 1) || sources[output] == input) continue;
+      if (cell->multicast && context_.matchings() == 2) continue;
+      context_.fail(strf("%s: input %d sends to output %d, which its matching does not grant it", where.c_str(), input,
+                         output));
+      return false;
+    }
+  }
+
+  // Crossbar of the plane
+  for (int output = 0; output < ports; ++output) {
+    const int input = select[output];
+    if (input >= ports || cells[input] == nullptr) continue;
+    if (!((cells[input]->outputs >> output) & 1)) {
+      context_.fail(strf("%s: output %d receives a cell of input %d that was not granted to it", where.c_str(), output,
+                         input));
+      return false;
+    }
+    if (!((lanes->rx[plane] >> output) & 1)) {
+      context_.fail(strf("%s: output %d receives a cell of input %d on a disabled receive lane (M(%lld))",
+                         where.c_str(), output, input, static_cast<long long>(owner->slot)));
+      return false;
+    }
+    switched[input] |= 1ull << output;
+    ++context_.figures.plane_cells[plane];
+    deliver(output, input, *cells[input], data_slot);
+    if (context_.failed) return false;
+  }
+
+  // Every grant of the matching arrives, exactly once by the crossbar above
+  for (int output = 0; output < ports; ++output) {
+    const int input = sources[output];
+    if (input < 0) continue;
+    if (cells[input] == nullptr || !((cells[input]->outputs >> output) & 1)) {
+      context_.fail(strf("%s: matching %d grants %d->%d, but no cell arrives", where.c_str(), matching, input,
+                         output));
+      return false;
+    }
+  }
+  return true;
 }
 
 }  // namespace lxtb

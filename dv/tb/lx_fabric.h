@@ -30,7 +30,8 @@ struct CellSend {
   uint64_t outputs  = 0;   // every output served in the data slot, both sub-slots of a multicast cell
   uint64_t cell_id  = 0;   // unicast cell or multicast origin
   int64_t granted   = 0;   // cycle in which the block sent the grant message
-  int subslot       = 0;
+  int subslot       = 0;   // matching k with planes
+  int plane         = 0;   // lane of the input that carries it
 };
 
 class Fabric {
@@ -39,6 +40,9 @@ class Fabric {
 
   // A configuration word on the bus; it belongs to the next data slot, or to its next sub-slot.
   void on_config(const std::array<uint8_t, lx::kMaxPorts>& select);
+  // Every cycle's plane buses of a planes build. A cycle with a valid starts the words of the
+  // next data slot.
+  void on_plane_buses(const lx::CycleOut& link);
   // A matching that owns data slot record.data_slot.
   void on_matching(const lx::MatchRecord& record);
   // Line card 'input' sends 'cell' in data slot 'data_slot'.
@@ -67,8 +71,17 @@ class Fabric {
     std::array<uint8_t, lx::kMaxPorts> select{};
   };
   struct Ownership {
-    std::vector<int> out_source[2];  // by sub-slot
+    std::vector<int> out_source[2];  // by sub-slot, or by matching with planes
     uint64_t idle_inputs[2] = {0, 0};
+    int64_t slot = 0;
+    std::array<int, 2> plane{};
+    std::array<bool, 2> working{};
+  };
+  struct PlaneWord {
+    int64_t data_slot = 0;
+    int64_t launch    = 0;
+    uint32_t planes   = 0;
+    std::array<std::array<uint8_t, lx::kMaxPorts>, lx::kMaxPlanes> select{};
   };
 
   void resolve(const std::vector<ConfigWord>& words);
@@ -77,6 +90,10 @@ class Fabric {
   void deliver(int output, int input, const CellSend& cell, int64_t data_slot);
   void check_order(int output, int input, uint64_t origin, int64_t data_slot);
   void lose(const CellSend& cell);
+  bool check_owner_lanes(const lx::MatchRecord& record, const Ownership& owner);
+  void resolve_planes(const PlaneWord& word);
+  bool switch_plane(const PlaneWord& word, int plane, const std::vector<const CellSend*>& cells,
+                    const Ownership* owner, std::vector<uint64_t>& switched);
 
   Context& context_;
   std::deque<ConfigWord> words_;
@@ -86,6 +103,14 @@ class Fabric {
   int64_t last_resolved_ = 0;
   int64_t resolve_delay_ = 0;
   int64_t reset_cycle_   = -1;
+
+  // Plane buses: the words not yet resolved, the word each bus holds and the data slot of its
+  // launch, and the data slot up to which each input lane is busy
+  std::deque<PlaneWord> plane_words_;
+  std::array<std::array<uint8_t, lx::kMaxPorts>, lx::kMaxPlanes> held_select_{};
+  std::array<std::array<uint8_t, lx::kMaxPorts>, lx::kMaxPlanes> held_parity_{};
+  std::array<int64_t, lx::kMaxPlanes> plane_launch_slot_{};
+  std::vector<std::array<int64_t, lx::kMaxPlanes>> lane_busy_;
 };
 
 }  // namespace lxtb

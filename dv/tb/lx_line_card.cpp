@@ -97,6 +97,7 @@ void LineCard::add_unicast(int output, int cls) {
   voq_[index].push_back(cell);
   ++unicast_cells_;
   ++context_.figures.uc_offered;
+  ++context_.figures.input_offered[port_];
   context_.figures.voq_max = std::max<uint64_t>(context_.figures.voq_max, voq_[index].size());
   mark_unreported(index);
 }
@@ -425,6 +426,12 @@ bool LineCard::apply_bad_kind(RequestMessage& message) {
 
 // ---- Grant messages --------------------------------------------------------------------
 
+// Matching 1 goes to the other plane of the pair that holds matching 0's plane
+int LineCard::plane_of(const GrantMessage& message, int matching) const {
+  if (context_.planes() == 1) return 0;
+  return matching == 0 ? message.plane : message.plane ^ 1;
+}
+
 void LineCard::on_grant_word(uint32_t word) {
   GrantMessage message;
   if (!deframer_.push(word, context_.cycle, message)) return;
@@ -524,6 +531,7 @@ bool LineCard::send_unicast(const GrantMessage& message, int64_t slot, int64_t d
   send.cell_id = cell.id;
   send.granted = message.start_cycle - grant_fiber;
   send.subslot = subslot;
+  send.plane   = plane_of(message, subslot);
   fabric_.send(port_, data_slot, send);
   return true;
 }
@@ -614,7 +622,7 @@ void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_
       return;
     }
     // The HOL cell goes out in every flagged sub-slot, and the crossbar words pick its outputs
-    const int subslots = context_.subslots();
+    const int subslots = context_.matchings();
     const int flags    = context_.speedup ? message.mc_subslot : (message.mc_served != 0 ? 1 : 0);
     if ((message.mc_served != 0) != (flags != 0)) {
       context_.fail(strf("port %d: M(%lld) serves %016llx with sub-slot flags %d", port_, static_cast<long long>(slot),
@@ -631,6 +639,7 @@ void LineCard::apply_multicast(const GrantMessage& message, int64_t slot, int64_
         send.cell_id   = cell.origin;
         send.granted   = message.start_cycle - grant_fiber;
         send.subslot   = subslot;
+        send.plane     = plane_of(message, subslot);
         fabric_.send(port_, data_slot, send);
       }
     }

@@ -130,6 +130,7 @@ class LineCard {
   void apply_filler(RequestMessage& message);
   bool apply_bad_kind(RequestMessage& message);
   void apply_grant(const GrantMessage& message);
+  int plane_of(const GrantMessage& message, int matching) const;
   bool send_unicast(const GrantMessage& message, int64_t slot, int64_t data_slot, int output, int cls, int subslot);
   void apply_multicast(const GrantMessage& message, int64_t slot, int64_t data_slot);
   void enter_acking();

@@ -20,6 +20,21 @@ std::string compare_outputs(const lx::Params& params, const lx::CycleOut& expect
   if (expected.xcfg_valid != seen.xcfg_valid) {
     return strf("xcfg_valid_o expected %d seen %d", expected.xcfg_valid, seen.xcfg_valid);
   }
+  for (int plane = 0; plane < params.planes && params.planes > 1; ++plane) {
+    if (expected.plane_valid[plane] != seen.plane_valid[plane]) {
+      return strf("xcfg_valid_o[%d] expected %d seen %d", plane, expected.plane_valid[plane], seen.plane_valid[plane]);
+    }
+    for (int port = 0; port < params.ports; ++port) {
+      if (expected.plane_select[plane][port] != seen.plane_select[plane][port]) {
+        return strf("xcfg_select_o[%d][%d] expected %d seen %d", plane, port, expected.plane_select[plane][port],
+                    seen.plane_select[plane][port]);
+      }
+      if (expected.plane_parity[plane][port] != seen.plane_parity[plane][port]) {
+        return strf("xcfg_parity_o[%d][%d] expected %d seen %d", plane, port, expected.plane_parity[plane][port],
+                    seen.plane_parity[plane][port]);
+      }
+    }
+  }
   for (int port = 0; port < params.ports; ++port) {
     if (expected.select[port] != seen.select[port]) {
       return strf("xcfg_select_o[%d] expected %d seen %d", port, expected.select[port], seen.select[port]);
@@ -170,7 +185,7 @@ void Scoreboard::on_grant_word(int port, uint32_t word) {
   if (!deframers_[port].push(word, context_.cycle, message)) return;
   last_message_ = message.start_cycle;
   ++messages;
-  if (!message.crc_good || !message.reserved_clear) {
+  if (!message.crc_good || !message.reserved_clear || message.plane >= context_.planes()) {
     context_.fail(strf("grant link %d: message starting in cycle %lld has a bad CRC or reserved bits set", port,
                        static_cast<long long>(message.start_cycle)));
     return;
@@ -245,6 +260,7 @@ void Scoreboard::check_message(int port, int64_t slot, const GrantMessage& messa
     return;
   }
   if (!check_speedup_fields(port, slot, message)) return;
+  if (!check_plane_field(port, slot, message)) return;
   if ((message.mc_served | message.mc_residue) & ~all) {
     context_.fail(strf("grant link %d: M(%lld) multicast bitmaps name outputs at or above PORTS", port,
                        static_cast<long long>(slot)));
@@ -311,6 +327,27 @@ void Scoreboard::check_message(int port, int64_t slot, const GrantMessage& messa
     }
     track.hol_valid = false;
   }
+}
+
+// Plane of matching 0 from the turn rule, with the plane enables that apply to M(m). The data
+// tag gives the data slot modulo 256, which holds every bit that the rule reads.
+bool Scoreboard::check_plane_field(int port, int64_t slot, const GrantMessage& message) {
+  if (context_.planes() == 1) {
+    if (message.plane == 0) return true;
+    context_.fail(strf("grant link %d: M(%lld) sets the plane field with one plane", port, static_cast<long long>(slot)));
+    return false;
+  }
+  const uint32_t plane_mask = (1u << context_.planes()) - 1;
+  const uint32_t enables    = context_.lanes_for(slot).plane & plane_mask;
+  const Turn turn           = plane_turn(context_.planes(), context_.speedup, message.data_tag, enables);
+  if (message.plane == turn.plane[0]) {
+    ++plane_messages[message.plane];
+    return true;
+  }
+  context_.fail(strf("grant link %d: M(%lld) names plane %d for data tag %d, the turn rule gives plane %d "
+                     "(PLANE_ENABLE %x)", port, static_cast<long long>(slot), message.plane, message.data_tag,
+                     turn.plane[0], enables));
+  return false;
 }
 
 // ---- Whole-matching checks on the DUT grant messages ------------------------------------
@@ -482,7 +519,10 @@ void Scoreboard::on_record(const lx::MatchRecord& record) {
   for (int output = 0; output < ports; ++output) {
     const int source = record.out_source[output];
     if (source < 0) continue;
-    if (!((record.in_mask >> source) & 1) || !((record.out_mask >> output) & 1) || !record.owns_slot) {
+    const bool planes  = context_.planes() > 1;
+    const uint64_t in  = planes ? record.in_match[0] : record.in_mask;
+    const uint64_t out = planes ? record.out_match[0] : record.out_mask;
+    if (!((in >> source) & 1) || !((out >> output) & 1) || !record.owns_slot) {
       context_.fail(strf("model M(%lld): grant %d->%d outside the eligible ports or owned slots",
                          static_cast<long long>(slot), source, output));
       return;
@@ -646,9 +686,13 @@ bool Scoreboard::check_subslots(const lx::MatchRecord& record) {
   }
   ++speedup_records;
 
-  // Eligibility: sub-slot 1 asks for a second credit
-  if (record.sub[1].out_mask & ~record.sub[0].out_mask) return fail("an output is eligible in sub-slot 1 only");
-  if (record.sub[0].out_mask != record.out_mask) return fail("sub-slot 0 eligibility differs from the matching's");
+  // Eligibility: sub-slot 1 asks for a second credit. With planes each matching has its own
+  // lanes, so an output can be eligible in matching 1 alone.
+  const bool planes = context_.planes() > 1;
+  if (!planes && (record.sub[1].out_mask & ~record.sub[0].out_mask)) {
+    return fail("an output is eligible in sub-slot 1 only");
+  }
+  if (!planes && record.sub[0].out_mask != record.out_mask) return fail("sub-slot 0 eligibility differs from the matching's");
 
   for (int subslot = 0; subslot < 2; ++subslot) {
     const lx::SubSlotRecord& sub = record.sub[subslot];
@@ -665,7 +709,8 @@ bool Scoreboard::check_subslots(const lx::MatchRecord& record) {
       if (copies & ~record.mc_request[input]) {
         return fail(strf("sub-slot %d: input %d served outside its multicast request", subslot, input));
       }
-      if ((copies != 0 || output >= 0) && !((record.in_mask >> input) & 1)) {
+      const uint64_t in_mask = planes ? record.in_match[subslot] : record.in_mask;
+      if ((copies != 0 || output >= 0) && !((in_mask >> input) & 1)) {
         return fail(strf("sub-slot %d: input %d granted while not eligible", subslot, input));
       }
       if (output >= 0) {
@@ -728,7 +773,8 @@ bool Scoreboard::check_subslots(const lx::MatchRecord& record) {
     if (second != 0) ++mc_second_subslot;
   }
 
-  // Merge of the unit results
+  // Merge of the unit results. The placement over planes is checked by the cycle comparison only.
+  if (planes) return true;
   std::array<std::vector<int>, 2> source;
   std::array<std::vector<bool>, 2> multicast;
   expected_merge(ports, record, source, multicast);

@@ -6,6 +6,7 @@
 #define LX_SCOREBOARD_H
 
 #include <cstdint>
+#include <array>
 #include <cstdio>
 #include <deque>
 #include <map>
@@ -71,6 +72,7 @@ class Scoreboard {
   uint64_t double_voq_grants   = 0;  // one VOQ granted in both sub-slots
   uint64_t mc_second_subslot   = 0;  // inputs sending their HOL cell in sub-slot 1
   uint64_t mc_swapped          = 0;  // unicast-first placements that moved lx_mcsel's sub-slot 0 grant to 1
+  std::array<uint64_t, lx::kMaxPlanes> plane_messages{};  // grant messages naming each plane for matching 0
 
  private:
   struct PortTrack {
@@ -96,6 +98,7 @@ class Scoreboard {
   void check_subslot_claims(int64_t slot, const Group& group);
   void check_message(int port, int64_t slot, const GrantMessage& message);
   bool check_speedup_fields(int port, int64_t slot, const GrantMessage& message);
+  bool check_plane_field(int port, int64_t slot, const GrantMessage& message);
   bool check_subslots(const lx::MatchRecord& record);
   void note_boundaries(int port, int64_t slot, const GrantMessage& message);
   void check_words();

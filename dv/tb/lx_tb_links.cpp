@@ -70,7 +70,8 @@ GrantMessage decode_grant(const std::array<uint32_t, kGrantWords>& words, int64_
   for (int index = 0; index < kGrantWords - 1; ++index) crc = lx::crc16_word(crc, words[index]);
   crc = lx::crc16_half(crc, static_cast<uint16_t>(words[7] >> 16));
   message.crc_good       = crc == (words[7] & 0xFFFF);
-  message.reserved_clear = (words[2] & 0xFF) == 0 && (words[7] >> 16) == 0;
+  message.plane          = words[2] & 3;
+  message.reserved_clear = (words[2] & 0xFC) == 0 && (words[7] >> 16) == 0;
   return message;
 }
 

@@ -80,6 +80,9 @@ struct GrantMessage {
   uint8_t uc_second_class = 0;
   uint8_t mc_subslot      = 0;  // bit k: the HOL cell is sent in sub-slot k
 
+  // Plane of matching 0, word 2 bits 1:0, 0 with one plane
+  uint8_t plane = 0;
+
   bool crc_good       = false;
   bool reserved_clear = false;
 

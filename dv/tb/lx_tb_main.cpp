@@ -18,15 +18,18 @@ namespace {
 const std::set<std::string> kMainOptions = {"name", "scenario", "seed", "params", "model-only", "dump", "verbose"};
 
 bool parse_params(const std::string& text, lx::Params& params) {
-  int ports = 0, classes = 0, slot_cycles = 0;
-  if (sscanf(text.c_str(), "%d_%d_%d", &ports, &classes, &slot_cycles) != 3 &&
+  int ports = 0, classes = 0, slot_cycles = 0, planes = 1;
+  const int fields = sscanf(text.c_str(), "%d_%d_%d_%d", &ports, &classes, &slot_cycles, &planes);
+  if (fields != 3 && fields != 4 &&
       sscanf(text.c_str(), "%d/%d/%d", &ports, &classes, &slot_cycles) != 3) {
     return false;
   }
   if (ports < 8 || ports > 64 || classes < 1 || classes > 4 || slot_cycles < 10 || slot_cycles > 16) return false;
+  if (planes != 1 && planes != 2 && planes != 4) return false;
   params.ports       = ports;
   params.classes     = classes;
   params.slot_cycles = slot_cycles;
+  params.planes      = planes;
   return true;
 }
 
@@ -74,9 +77,10 @@ int main(int argc, char** argv) {
     if (!parse_params(requested, wanted)) return verdict(name, false, "bad --params '" + requested + "'");
     if (verilated_dut_available() && !model_only &&
         (wanted.ports != params.ports || wanted.classes != params.classes ||
-         wanted.slot_cycles != params.slot_cycles)) {
+         wanted.slot_cycles != params.slot_cycles || wanted.planes != params.planes)) {
       return verdict(name, false, "this binary is built for " + std::to_string(params.ports) + "_" +
-                                      std::to_string(params.classes) + "_" + std::to_string(params.slot_cycles));
+                                      std::to_string(params.classes) + "_" + std::to_string(params.slot_cycles) +
+                                      (params.planes > 1 ? "_" + std::to_string(params.planes) : std::string()));
     }
     params = wanted;
   }
@@ -94,8 +98,9 @@ int main(int argc, char** argv) {
     return verdict(name, false, "this binary has no RTL; run it with --model-only");
   }
 
-  printf("test %s scenario %s params %d_%d_%d seed %llu against %s\n", name.c_str(), scenario.c_str(), params.ports,
-         params.classes, params.slot_cycles, static_cast<unsigned long long>(seed), dut->name().c_str());
+  printf("test %s scenario %s params %d_%d_%d%s seed %llu against %s\n", name.c_str(), scenario.c_str(), params.ports,
+         params.classes, params.slot_cycles, params.planes > 1 ? strf("_%d", params.planes).c_str() : "",
+         static_cast<unsigned long long>(seed), dut->name().c_str());
   Bench bench(params, std::move(dut), seed);
   bench.context.verbose = args.has("verbose");
   if (!dump.empty() && !bench.scoreboard.open_dump(dump)) return verdict(name, false, "cannot write " + dump);

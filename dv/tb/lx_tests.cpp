@@ -6119,8 +6119,20 @@ bool speedup_target(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
+Setup test_setup(const Args& args) { return setup_from(args); }
+void test_traffic(Bench& bench, const Args& args) { traffic_from(bench, args); }
+std::set<std::string> test_options(unsigned groups, std::initializer_list<const char*> own) {
+  return options(groups, own);
+}
+bool test_finish(Bench& bench, const Args& args, uint32_t zero_events) { return finish(bench, args, zero_events); }
+bool test_wait_status(Bench& bench, uint32_t mask, bool set, int64_t max_slots, const std::string& what) {
+  return wait_status(bench, mask, set, max_slots, what);
+}
+uint32_t test_clean_events() { return kCleanEvents; }
+
 const std::map<std::string, ScenarioEntry>& scenarios() {
-  static const std::map<std::string, ScenarioEntry> table = {
+  static const std::map<std::string, ScenarioEntry> table = [] {
+  std::map<std::string, ScenarioEntry> entries = {
       {"unicast", {unicast, options(kSetup | kTraffic | kDrain, {"backlog-bound", "min-accept", "slots", "warmup"})}},
       {"latency", {latency, options(kSetup | kDrain, {"cells", "slots", "uc-load"})}},
       {"credits", {credits, options(kSetup | kTraffic | kDrain, {"slots", "slow-drain", "slow-outputs"})}},
@@ -6195,6 +6207,9 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
                 "backlog-bound", "load", "max-ratio", "min-accept", "own-share", "pattern", "seed", "slots", "study",
                 "warmup"})}},
   };
+  add_plane_scenarios(entries);
+  return entries;
+  }();
   return table;
 }
 

@@ -6,6 +6,7 @@
 #define LX_TESTS_H
 
 #include <functional>
+#include <initializer_list>
 #include <map>
 #include <set>
 #include <string>
@@ -25,6 +26,22 @@ struct ScenarioEntry {
 };
 
 const std::map<std::string, ScenarioEntry>& scenarios();
+
+// ---- Shared by the scenario files ---------------------------------------------------
+
+constexpr unsigned kOptionSetup   = 1u << 0;
+constexpr unsigned kOptionTraffic = 1u << 1;
+constexpr unsigned kOptionDrain   = 1u << 2;
+
+Setup test_setup(const Args& args);
+void test_traffic(Bench& bench, const Args& args);
+std::set<std::string> test_options(unsigned groups, std::initializer_list<const char*> own);
+bool test_finish(Bench& bench, const Args& args, uint32_t zero_events);
+bool test_wait_status(Bench& bench, uint32_t mask, bool set, int64_t max_slots, const std::string& what);
+uint32_t test_clean_events();
+
+// Scenarios of the crossbar planes
+void add_plane_scenarios(std::map<std::string, ScenarioEntry>& table);
 
 }  // namespace lxtb
 
