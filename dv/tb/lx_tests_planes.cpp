@@ -172,6 +172,7 @@ bool apply_step(Bench& bench, StepState& state, const std::string& step, bool& l
 bool planes_steps(Bench& bench, const Args& args) {
   const int64_t gap     = args.integer("gap", 200);
   const bool hol_check  = args.integer("hol-check", 0) != 0;
+  const double min_ratio = args.real("min-accept", 0.0);
   const std::vector<std::string> steps = split_list(args.text("steps", ""));
   const std::vector<std::string> delays = split_list(args.text("sweep-delays", ""));
   const Setup setup = test_setup(args);
@@ -197,6 +198,7 @@ bool planes_steps(Bench& bench, const Args& args) {
   }
 
   int64_t lane_commits = 0;
+  bench.open_window();
   for (const std::string& step : plan) {
     bool lanes_changed = false;
     int64_t extra      = 0;
@@ -216,6 +218,12 @@ bool planes_steps(Bench& bench, const Args& args) {
   bench.scoreboard.hol_bound = 0;
   printf("figure steps                  %zu steps, %lld lane commits\n", plan.size(),
          static_cast<long long>(lane_commits));
+  const double ratio = bench.window_offered() > 0 ? bench.window_accepted() / bench.window_offered() : 0.0;
+  printf("figure accepted_over_offered  %.4f over the steps\n", ratio);
+  if (ratio < min_ratio) {
+    bench.context.fail(strf("accepted throughput %.4f of offered over the steps, below %.4f", ratio, min_ratio));
+    return false;
+  }
 
   // Every lane up again, so that every VOQ drains
   if (!bench.set_lanes(all_lanes()) || !bench.run_slots(20)) return false;
@@ -427,7 +435,8 @@ void add_plane_scenarios(std::map<std::string, ScenarioEntry>& table) {
   const unsigned all = kOptionSetup | kOptionTraffic | kOptionDrain;
   table["planes_traffic"] = {planes_traffic, test_options(all, {"slots", "warmup", "min-accept", "balance",
                                                                 "backlog-bound"})};
-  table["planes_steps"] = {planes_steps, test_options(all, {"gap", "hol-check", "steps", "sweep-delays", "warmup"})};
+  table["planes_steps"] = {planes_steps, test_options(all, {"gap", "hol-check", "min-accept", "steps", "sweep-delays",
+                                                              "warmup"})};
   table["planes_lane_target"] = {planes_lane_target, test_options(all, {"slots", "warmup", "input", "plane",
                                                                         "min-accept"})};
   table["planes_mc_first"] = {planes_mc_first, test_options(all, {"slots", "disable-plane", "mc-slots-list"})};
