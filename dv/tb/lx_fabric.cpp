@@ -459,8 +459,16 @@ void Fabric::resolve_planes(const PlaneWord& word) {
 
   auto owner = owners_.find(static_cast<uint32_t>(data_slot & 0xFFFF));
   const Ownership* ownership = owner == owners_.end() ? nullptr : &owner->second;
-  std::vector<uint64_t> switched(ports, 0);
+  // The egress takes the cells of a data slot in the order of their matchings
+  std::vector<int> order;
+  for (int matching = 0; ownership != nullptr && matching < context_.matchings(); ++matching) {
+    if (ownership->working[matching]) order.push_back(ownership->plane[matching]);
+  }
   for (int plane = 0; plane < planes; ++plane) {
+    if (std::find(order.begin(), order.end(), plane) == order.end()) order.push_back(plane);
+  }
+  std::vector<uint64_t> switched(ports, 0);
+  for (int plane : order) {
     if (!((word.planes >> plane) & 1)) continue;
     if (!switch_plane(word, plane, cells[plane], ownership, switched)) return;
   }
