@@ -190,6 +190,8 @@ void Bench::cycle() {
   if (!inputs.rst_n) {
     scoreboard.reset_words();
     reset_readback();
+    context.lane_history.clear();
+    lanes_pending_ = false;
   }
   for (const lx::MatchRecord& record : model.take_matchings()) {
     scoreboard.on_record(record);

@@ -6129,6 +6129,11 @@ bool test_wait_status(Bench& bench, uint32_t mask, bool set, int64_t max_slots, 
   return wait_status(bench, mask, set, max_slots, what);
 }
 uint32_t test_clean_events() { return kCleanEvents; }
+uint32_t test_never_events() { return kNeverEvents; }
+bool test_reset_with_access(Bench& bench, const ApbTransfer& transfer, int reset_cycles, int64_t start) {
+  return reset_with_access(bench, transfer, reset_cycles, start);
+}
+bool test_restart(Bench& bench, const Setup& setup) { return restart(bench, setup); }
 
 const std::map<std::string, ScenarioEntry>& scenarios() {
   static const std::map<std::string, ScenarioEntry> table = [] {

@@ -39,6 +39,12 @@ std::set<std::string> test_options(unsigned groups, std::initializer_list<const 
 bool test_finish(Bench& bench, const Args& args, uint32_t zero_events);
 bool test_wait_status(Bench& bench, uint32_t mask, bool set, int64_t max_slots, const std::string& what);
 uint32_t test_clean_events();
+// Events that a reset under traffic or injected errors must still never raise
+uint32_t test_never_events();
+// Reset with an APB access whose access phase starts 'start' cycles after rst_n rises, then the
+// start of the scheduler again
+bool test_reset_with_access(Bench& bench, const ApbTransfer& transfer, int reset_cycles, int64_t start);
+bool test_restart(Bench& bench, const Setup& setup);
 
 // Scenarios of the crossbar planes
 void add_plane_scenarios(std::map<std::string, ScenarioEntry>& table);

@@ -429,6 +429,57 @@ bool planes_registers(Bench& bench, const Args& args) {
   return test_finish(bench, args, test_clean_events());
 }
 
+// ---- Reset under traffic with lanes down ----------------------------------------------------
+
+// A reset in mid-traffic with a plane and two lanes down, and an access to PLANE_ENABLE whose
+// access phase starts in the cycle rst_n rises, in the first cycle after the internal reset, in
+// the last cycle of the RAM clear and in T. A write is staged, a read returns the reset value,
+// and the lane enables are back at their reset values.
+bool planes_reset_access(Bench& bench, const Args& args) {
+  const bool write       = args.text("access", "write") == "write";
+  const int reset_cycles = static_cast<int>(args.integer("reset-cycles", 3));
+  const int64_t slots    = args.integer("slots", 150);
+  const int64_t clear_end = 2 + 2 * bench.params.ports;
+  const int64_t starts[] = {0, 2, clear_end - 1, clear_end};
+  const Setup setup      = test_setup(args);
+  if (!need_planes(bench) || !bench.bring_up(setup)) return false;
+  const int planes           = bench.params.planes;
+  const uint32_t plane_mask  = (1u << planes) - 1;
+  const uint64_t all         = bench.context.all_ports();
+  LaneEnables down = all_lanes();
+  down.plane &= ~(1u << (planes - 1));
+  down.tx[0] &= ~(1ull << 2);
+  down.rx[0] &= ~(1ull << 3);
+
+  for (int64_t start : starts) {
+    test_traffic(bench, args);
+    if (!bench.set_lanes(down) || !bench.run_slots(slots)) return false;
+    ApbTransfer transfer;
+    transfer.write = write;
+    transfer.addr  = kRegPlaneEnable;
+    transfer.wdata = write ? 1u : 0u;
+    if (!test_reset_with_access(bench, transfer, reset_cycles, start)) return false;
+    if (write) {
+      if (!expect_read(bench, kRegPlaneEnable, 1u, "PLANE_ENABLE written in T + 1")) return false;
+      if (!bench.write(kRegPlaneEnable, plane_mask)) return false;
+    } else if (bench.last_transfer().rdata != plane_mask) {
+      bench.context.fail(strf("PLANE_ENABLE read in T + 1 returned %08x, expected its reset value %08x",
+                              bench.last_transfer().rdata, plane_mask));
+      return false;
+    }
+    for (int plane = 0; plane < planes; ++plane) {
+      if (!expect_read(bench, uint16_t(kRegTxLaneBase + 8 * plane), static_cast<uint32_t>(all), "TX_LANE_ENABLE after reset") ||
+          !expect_read(bench, uint16_t(kRegRxLaneBase + 8 * plane), static_cast<uint32_t>(all), "RX_LANE_ENABLE after reset")) {
+        return false;
+      }
+    }
+    if (!test_restart(bench, setup)) return false;
+  }
+  test_traffic(bench, args);
+  if (!bench.run_slots(slots)) return false;
+  return test_finish(bench, args, test_never_events());
+}
+
 }  // namespace
 
 void add_plane_scenarios(std::map<std::string, ScenarioEntry>& table) {
@@ -440,6 +491,7 @@ void add_plane_scenarios(std::map<std::string, ScenarioEntry>& table) {
   table["planes_lane_target"] = {planes_lane_target, test_options(all, {"slots", "warmup", "input", "plane",
                                                                         "min-accept"})};
   table["planes_mc_first"] = {planes_mc_first, test_options(all, {"slots", "disable-plane", "mc-slots-list"})};
+  table["planes_reset_access"] = {planes_reset_access, test_options(all, {"access", "reset-cycles", "slots"})};
   table["planes_registers"] = {planes_registers, test_options(all, {"slots"})};
 }
 
