@@ -83,6 +83,8 @@ struct Figures {
   std::array<uint64_t, lx::kMaxPorts> input_offered{};
   std::array<uint64_t, lx::kMaxPorts> input_delivered{};
   std::array<uint64_t, lx::kMaxPlanes> plane_cells{};
+  // Cells on a plane or lane that a later commit disabled, carried by words computed before it
+  uint64_t cells_kept_after_disable = 0;
 };
 
 // ---- Planes ---------------------------------------------------------------------

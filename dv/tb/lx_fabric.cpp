@@ -570,6 +570,12 @@ bool Fabric::switch_plane(const PlaneWord& word, int plane, const std::vector<co
     }
     switched[input] |= 1ull << output;
     ++context_.figures.plane_cells[plane];
+    if (!context_.lane_history.empty() && context_.lane_history.back().slot > owner->slot) {
+      const LaneEnables& latest = context_.lane_history.back();
+      const bool allowed = ((latest.plane >> plane) & 1) && ((latest.tx[plane] >> input) & 1) &&
+                           ((latest.rx[plane] >> output) & 1);
+      if (!allowed) ++context_.figures.cells_kept_after_disable;
+    }
     deliver(output, input, *cells[input], data_slot);
     if (context_.failed) return false;
   }

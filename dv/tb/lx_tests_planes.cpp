@@ -173,6 +173,7 @@ bool planes_steps(Bench& bench, const Args& args) {
   const int64_t gap     = args.integer("gap", 200);
   const bool hol_check  = args.integer("hol-check", 0) != 0;
   const double min_ratio = args.real("min-accept", 0.0);
+  const bool expect_kept = args.integer("expect-kept", 0) != 0;
   const std::vector<std::string> steps = split_list(args.text("steps", ""));
   const std::vector<std::string> delays = split_list(args.text("sweep-delays", ""));
   const Setup setup = test_setup(args);
@@ -220,6 +221,13 @@ bool planes_steps(Bench& bench, const Args& args) {
          static_cast<long long>(lane_commits));
   const double ratio = bench.window_offered() > 0 ? bench.window_accepted() / bench.window_offered() : 0.0;
   printf("figure accepted_over_offered  %.4f over the steps\n", ratio);
+  const uint64_t kept = bench.context.figures.cells_kept_after_disable;
+  printf("figure cells_kept_on_disabled %llu cells of words computed before the disabling commit\n",
+         static_cast<unsigned long long>(kept));
+  if (expect_kept && kept == 0) {
+    bench.context.fail("no cell of a word computed before a disabling commit was carried on the disabled plane or lane");
+    return false;
+  }
   if (ratio < min_ratio) {
     bench.context.fail(strf("accepted throughput %.4f of offered over the steps, below %.4f", ratio, min_ratio));
     return false;
@@ -486,7 +494,7 @@ void add_plane_scenarios(std::map<std::string, ScenarioEntry>& table) {
   const unsigned all = kOptionSetup | kOptionTraffic | kOptionDrain;
   table["planes_traffic"] = {planes_traffic, test_options(all, {"slots", "warmup", "min-accept", "balance",
                                                                 "backlog-bound"})};
-  table["planes_steps"] = {planes_steps, test_options(all, {"gap", "hol-check", "min-accept", "steps", "sweep-delays",
+  table["planes_steps"] = {planes_steps, test_options(all, {"expect-kept", "gap", "hol-check", "min-accept", "steps", "sweep-delays",
                                                               "warmup"})};
   table["planes_lane_target"] = {planes_lane_target, test_options(all, {"slots", "warmup", "input", "plane",
                                                                         "min-accept"})};
