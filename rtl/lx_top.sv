@@ -5,25 +5,25 @@
 module lx_top
   import lx_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        slot_sync_i,
-    input  word_t     [     PORTS-1:0]                  ctl_word_i,
-    output word_t     [     PORTS-1:0]                  gnt_word_o,
-    output logic      [     PORTS-1:0][WIRE_PORT_W-1:0] xcfg_select_o,
-    output port_vec_t                                   xcfg_parity_o,
-    output logic                                        xcfg_valid_o,
-    input  logic                                        apb_psel_i,
-    input  logic                                        apb_penable_i,
-    input  logic                                        apb_pwrite_i,
-    input  logic      [APB_ADDR_W-1:0]                  apb_paddr_i,
-    input  logic      [          31:0]                  apb_pwdata_i,
-    input  logic      [           3:0]                  apb_pstrb_i,
-    input  logic      [           2:0]                  apb_pprot_i,
-    output logic      [          31:0]                  apb_prdata_o,
-    output logic                                        apb_pready_o,
-    output logic                                        apb_pslverr_o,
-    output logic                                        irq_o
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   slot_sync_i,
+    input  word_t     [     PORTS-1:0]                             ctl_word_i,
+    output word_t     [     PORTS-1:0]                             gnt_word_o,
+    output logic      [    PLANES-1:0][PORTS-1:0][WIRE_PORT_W-1:0] xcfg_select_o,
+    output port_vec_t [    PLANES-1:0]                             xcfg_parity_o,
+    output logic      [    PLANES-1:0]                             xcfg_valid_o,
+    input  logic                                                   apb_psel_i,
+    input  logic                                                   apb_penable_i,
+    input  logic                                                   apb_pwrite_i,
+    input  logic      [APB_ADDR_W-1:0]                             apb_paddr_i,
+    input  logic      [          31:0]                             apb_pwdata_i,
+    input  logic      [           3:0]                             apb_pstrb_i,
+    input  logic      [           2:0]                             apb_pprot_i,
+    output logic      [          31:0]                             apb_prdata_o,
+    output logic                                                   apb_pready_o,
+    output logic                                                   apb_pslverr_o,
+    output logic                                                   irq_o
 );
 
   // ---------------------------------------------------------------------------

@@ -5,26 +5,26 @@
 module lx_xcfg
   import lx_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
     // Only start is read from the ahead view.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_timebase_t                                   slot_all_ahead,
+    input  lx_timebase_t                                              slot_all_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                           slot_xcfg_prelaunch,
-    input  slot_t                                          slot_xcfg_data_slot,
+    input  logic                                                      slot_xcfg_prelaunch,
+    input  slot_t                                                     slot_xcfg_data_slot,
     // Only speedup is read from the configuration, and only the valid flag,
     // ownership and data slot of the matching. Sub-slot 1 is read only in
     // builds that have the speedup mode.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lx_cfg_t                                        csr_all_cfg_ahead,
-    input  lx_match_info_t                                 merge_all_info,
-    input  lx_out_grant_t  [SUBSLOTS-1:0][      PORTS-1:0] merge_all_out_grant,
-    input  port_vec_t      [SUBSLOTS-1:0]                  merge_all_idle,
+    input  lx_cfg_t                                                   csr_all_cfg_ahead,
+    input  lx_match_info_t                                            merge_all_info,
+    input  lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0]                  merge_all_out_grant,
+    input  port_vec_t      [SUBSLOTS-1:0]                             merge_all_idle,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic           [   PORTS-1:0][WIRE_PORT_W-1:0] xcfg_select_o,
-    output port_vec_t                                      xcfg_parity_o,
-    output logic                                           xcfg_valid_o
+    output logic           [  PLANES-1:0][PORTS-1:0][WIRE_PORT_W-1:0] xcfg_select_o,
+    output port_vec_t      [  PLANES-1:0]                             xcfg_parity_o,
+    output logic           [  PLANES-1:0]                             xcfg_valid_o
 );
 
   // ---------------------------------------------------------------------------
@@ -148,10 +148,7 @@ module lx_xcfg
   logic                 live_hit;
   logic                 history_hit;
 
-  if (SPEEDUP_AVAILABLE) begin : g_second
-    logic [HALF_COUNT_W-1:0] half_count_q;
-    logic                    second_launch_q;
-
+  if (SPEEDUP_AVAILABLE) begin : g_mode
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         speedup_q <= CFG_RESET.speedup;
@@ -159,6 +156,15 @@ module lx_xcfg
         speedup_q <= csr_all_cfg_ahead.speedup;
       end
     end
+  end else begin : g_normal
+    assign speedup_q = 1'b0;
+  end
+
+  // With planes both matchings of a slot leave at once, so there is no
+  // sub-slot word.
+  if (SPEEDUP_AVAILABLE && PLANES == 1) begin : g_second
+    logic [HALF_COUNT_W-1:0] half_count_q;
+    logic                    second_launch_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -190,7 +196,6 @@ module lx_xcfg
 
     assign second_launch = second_launch_q;
   end else begin : g_single
-    assign speedup_q      = 1'b0;
     assign second_launch  = 1'b0;
     assign second_hit_q   = 1'b0;
     assign second_index_q = '0;
@@ -234,6 +239,30 @@ module lx_xcfg
   // ---------------------------------------------------------------------------
   // Lowest idle input
   // ---------------------------------------------------------------------------
+  // Same encoder as below, for the word of matching 1 with planes
+  function automatic select_t first_idle(input logic [WIDE_PORTS-1:0] idle);
+    logic    [GROUPS-1:0]              any;
+    logic    [GROUPS-1:0][GROUP_W-1:0] first;
+    select_t                           lowest;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      any[group]   = 1'b0;
+      first[group] = '0;
+      for (int member = GROUP - 1; member >= 0; member--) begin
+        if (idle[group*GROUP+member]) begin
+          any[group]   = 1'b1;
+          first[group] = GROUP_W'(member);
+        end
+      end
+    end
+    lowest = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (any[group]) begin
+        lowest = select_t'(group * GROUP) | select_t'(first[group]);
+      end
+    end
+    return lowest;
+  endfunction
+
   logic    [    GROUPS-1:0]              group_any;
   logic    [    GROUPS-1:0][GROUP_W-1:0] group_first;
   logic    [WIDE_PORTS-1:0]              idle_wide;
@@ -264,48 +293,189 @@ module lx_xcfg
   // ---------------------------------------------------------------------------
   // Selects and parity
   // ---------------------------------------------------------------------------
-  select_t   [PORTS-1:0] select_q;
-  select_t   [PORTS-1:0] select_next;
-  port_vec_t             parity_next;
-  port_vec_t             parity_q;
-  logic                  valid_q;
+  if (PLANES == 1) begin : g_one_plane
+    select_t   [PORTS-1:0] select_q;
+    select_t   [PORTS-1:0] select_next;
+    port_vec_t             parity_next;
+    port_vec_t             parity_q;
+    logic                  valid_q;
 
-  always_comb begin
-    for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
-      if (word_link[output_port].valid) begin
-        select_next[output_port] = select_t'(word_link[output_port].source);
-      end else if (idle_wide[select_q[output_port]]) begin
-        select_next[output_port] = select_q[output_port];
-      end else begin
-        select_next[output_port] = lowest_idle;
+    always_comb begin
+      for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
+        if (word_link[output_port].valid) begin
+          select_next[output_port] = select_t'(word_link[output_port].source);
+        end else if (idle_wide[select_q[output_port]]) begin
+          select_next[output_port] = select_q[output_port];
+        end else begin
+          select_next[output_port] = lowest_idle;
+        end
+        parity_next[output_port] = ^select_next[output_port];
       end
-      parity_next[output_port] = ^select_next[output_port];
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_q <= '0;
-      parity_q <= '0;
-    end else if (slot_xcfg_prelaunch || second_launch) begin
-      select_q <= select_next;
-      parity_q <= parity_next;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        select_q <= '0;
+        parity_q <= '0;
+      end else if (slot_xcfg_prelaunch || second_launch) begin
+        select_q <= select_next;
+        parity_q <= parity_next;
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= slot_xcfg_prelaunch || second_launch;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= slot_xcfg_prelaunch || second_launch;
+      end
     end
-  end
 
-  // ---------------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------------
-  assign xcfg_select_o = select_q;
-  assign xcfg_parity_o = parity_q;
-  assign xcfg_valid_o  = valid_q;
+    assign xcfg_select_o[0] = select_q;
+    assign xcfg_parity_o[0] = parity_q;
+    assign xcfg_valid_o[0]  = valid_q;
+  end else begin : g_planes
+    localparam int unsigned PLANE_MASK = PLANES - 1;
+
+    // -------------------------------------------------------------------------
+    // Turn of every captured entry
+    // -------------------------------------------------------------------------
+    lx_turn_t [HISTORY-1:0] history_turn_q;
+
+    for (genvar entry = 0; entry < HISTORY; entry++) begin : g_turn_entry
+      always_ff @(posedge clk) begin
+        if (capture_group[0] && capture_index == HISTORY_W'(entry)) begin
+          history_turn_q[entry] <= merge_all_info.turn;
+        end
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Word of matching 1
+    // -------------------------------------------------------------------------
+    link_t     [PORTS-1:0] pair_link;
+    port_vec_t             pair_idle;
+    select_t               pair_lowest_idle;
+
+    if (MATCHINGS > 1) begin : g_pair
+      always_comb begin
+        if (live_hit) begin
+          pair_link = live_link[MATCHINGS-1];
+          pair_idle = merge_all_idle[MATCHINGS-1];
+        end else if (history_hit) begin
+          pair_link = history_link_q[launch_index][MATCHINGS-1];
+          pair_idle = history_idle_q[launch_index][MATCHINGS-1];
+        end else begin
+          pair_link = '0;
+          pair_idle = '1;
+        end
+      end
+
+      assign pair_lowest_idle = first_idle(WIDE_PORTS'(pair_idle));
+    end else begin : g_no_pair
+      assign pair_link        = '0;
+      assign pair_idle        = '1;
+      assign pair_lowest_idle = '0;
+    end
+
+    // -------------------------------------------------------------------------
+    // Planes of the launching data slot
+    // -------------------------------------------------------------------------
+    // Turn group g takes planes Kg to Kg + K - 1. A data slot that no matching
+    // owns leaves empty words on them, and so does a matching that has no
+    // working plane.
+    lx_turn_t              slot_turn;
+    logic                  slot_hit;
+    plane_t                slot_group;
+    plane_t                group_mask;
+    logic     [PLANES-1:0] plane_launch;
+    logic     [PLANES-1:0] plane_first;
+    logic     [PLANES-1:0] plane_second;
+
+    assign slot_hit   = live_hit | history_hit;
+    assign slot_turn  = live_hit ? merge_all_info.turn : history_turn_q[launch_index];
+    assign group_mask = speedup_q ? plane_t'(PLANE_MASK >> 1) : plane_t'(PLANE_MASK);
+    assign slot_group = slot_xcfg_data_slot[PLANE_W-1:0] & group_mask;
+
+    always_comb begin
+      for (int unsigned plane = 0; plane < PLANES; plane++) begin
+        plane_launch[plane] = slot_xcfg_prelaunch && ((plane_t'(plane) >> speedup_q) == slot_group);
+        plane_first[plane] = slot_hit && slot_turn.working[0] &&
+            (slot_turn.plane[0] == plane_t'(plane));
+        plane_second[plane] = slot_hit && speedup_q && slot_turn.working[1] &&
+            (slot_turn.plane[1] == plane_t'(plane)) && !plane_first[plane];
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Plane words
+    // -------------------------------------------------------------------------
+    select_t   [PLANES-1:0][     PORTS-1:0] select_q;
+    select_t   [PLANES-1:0][     PORTS-1:0] select_next;
+    port_vec_t [PLANES-1:0]                 parity_next;
+    port_vec_t [PLANES-1:0]                 parity_q;
+    logic      [PLANES-1:0]                 valid_q;
+    link_t     [PLANES-1:0][     PORTS-1:0] plane_link;
+    logic      [PLANES-1:0][WIDE_PORTS-1:0] plane_idle;
+    select_t   [PLANES-1:0]                 plane_lowest_idle;
+
+    always_comb begin
+      for (int unsigned plane = 0; plane < PLANES; plane++) begin
+        if (plane_first[plane]) begin
+          plane_link[plane]        = word_link;
+          plane_idle[plane]        = idle_wide;
+          plane_lowest_idle[plane] = lowest_idle;
+        end else if (plane_second[plane]) begin
+          plane_link[plane]        = pair_link;
+          plane_idle[plane]        = WIDE_PORTS'(pair_idle);
+          plane_lowest_idle[plane] = pair_lowest_idle;
+        end else begin
+          plane_link[plane]        = '0;
+          plane_idle[plane]        = WIDE_PORTS'(port_vec_t'('1));
+          plane_lowest_idle[plane] = '0;
+        end
+      end
+    end
+
+    // The previous select is that of the same plane
+    always_comb begin
+      for (int unsigned plane = 0; plane < PLANES; plane++) begin
+        for (int unsigned output_port = 0; output_port < PORTS; output_port++) begin
+          if (plane_link[plane][output_port].valid) begin
+            select_next[plane][output_port] = select_t'(plane_link[plane][output_port].source);
+          end else if (plane_idle[plane][select_q[plane][output_port]]) begin
+            select_next[plane][output_port] = select_q[plane][output_port];
+          end else begin
+            select_next[plane][output_port] = plane_lowest_idle[plane];
+          end
+          parity_next[plane][output_port] = ^select_next[plane][output_port];
+        end
+      end
+    end
+
+    for (genvar plane = 0; plane < PLANES; plane++) begin : g_plane
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          select_q[plane] <= '0;
+          parity_q[plane] <= '0;
+        end else if (plane_launch[plane]) begin
+          select_q[plane] <= select_next[plane];
+          parity_q[plane] <= parity_next[plane];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else begin
+        valid_q <= plane_launch;
+      end
+    end
+
+    assign xcfg_select_o = select_q;
+    assign xcfg_parity_o = parity_q;
+    assign xcfg_valid_o  = valid_q;
+  end
 
 endmodule
