@@ -13,6 +13,7 @@ chk/lx_ucm_chk.sv
 chk/lx_merge_ref.sv
 chk/lx_merge_view.sv
 chk/lx_merge_chk.sv
+chk/lx_xcfg_plane_chk.sv
 chk/lx_xcfg_chk.sv
 chk/lx_ctx_port_chk.sv
 chk/lx_ctx_chk.sv
