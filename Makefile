@@ -38,9 +38,11 @@ endif
 SYNTH_PORTS       ?= 64
 SYNTH_CLASSES     ?= 4
 SYNTH_SLOT_CYCLES ?= 12
+SYNTH_PLANES      ?= 1
 PNR_PORTS         ?= 16
 PNR_CLASSES       ?= 4
 PNR_SLOT_CYCLES   ?= 12
+PNR_PLANES        ?= 1
 # Units of lx_top, largest first. make synth-units synthesizes and links
 # those of SYNTH_UNIT_LIST and keeps the others as black boxes.
 LX_UNITS          := lx_mcsel lx_voq lx_ctx lx_mcib lx_ucm lx_crx lx_merge lx_cred lx_xcfg \
@@ -69,6 +71,8 @@ ELAB_DIR     = $(BUILD_ROOT)/elab
 
 build_field  = $(word $2,$(subst _, ,$1))
 build_planes = $(or $(call build_field,$1,4),1)
+# Set names carry the plane count only where it is above one
+plane_suffix = $(if $(filter-out 1,$1),_$1)
 define_args  = $(1)LX_PORTS=$(call build_field,$2,1) \
                $(1)LX_CLASSES=$(call build_field,$2,2) \
                $(1)LX_SLOT_CYCLES=$(call build_field,$2,3) \
@@ -103,11 +107,12 @@ dv_set_vars = BUILD_DIR=$(abspath $(RUN_ROOT)/dv/$1) $(call define_args,,$1)
 
 ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
-             LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) LX_WIRE_ALLOWANCE=1
-UNITS_SET         = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
+             LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) \
+             LX_PLANES=$(SYNTH_PLANES) LX_WIRE_ALLOWANCE=1
+UNITS_SET         = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)$(call plane_suffix,$(SYNTH_PLANES))
 UNITS_VARS        = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/units) LX_PORTS=$(SYNTH_PORTS) \
                     LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) \
-                    LX_WIRE_ALLOWANCE=1
+                    LX_PLANES=$(SYNTH_PLANES) LX_WIRE_ALLOWANCE=1
 UNITS_RESULTS     = $(abspath $(BUILD_ROOT)/units/results/asap7)
 UNITS_TOP         = $(UNITS_RESULTS)/$(SYNTH_LINK_NAME)_$(UNITS_SET)/base
 UNITS_REPORT_ROOT = $(abspath $(BUILD_ROOT)/units/reports/asap7)
@@ -418,10 +423,11 @@ synth-glue: check-flow
 pnr: check-flow
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  name=$${unit}_$(PNR_PORTS)_$(PNR_CLASSES)_$(PNR_SLOT_CYCLES); \
+	  name=$${unit}_$(PNR_PORTS)_$(PNR_CLASSES)_$(PNR_SLOT_CYCLES)$(call plane_suffix,$(PNR_PLANES)); \
 	  echo "pnr $$name"; \
 	  if TMPDIR=/tmp $(FLOW_MAKE) $(ORFS_VARS) DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) \
 	      LX_PORTS=$(PNR_PORTS) LX_CLASSES=$(PNR_CLASSES) LX_SLOT_CYCLES=$(PNR_SLOT_CYCLES) \
+	      LX_PLANES=$(PNR_PLANES) \
 	      WORK_HOME=$(abspath $(BUILD_ROOT)/pnr) finish < /dev/null \
 	    && python3 scripts/pnr_check.py $(BUILD_ROOT)/pnr/logs/asap7/$$name/base; then \
 	    echo "pnr $$name: clean"; \
@@ -435,7 +441,7 @@ pnr: check-flow
 # in normal mode and, at SLOT_CYCLES of 12 or more, one in speedup mode. Both
 # run at the netlist's set. Left empty, NETLIST_TEST and NETLIST_SPEEDUP_TEST
 # are taken from the list among tests with unicast and multicast traffic.
-NETLIST_SET          = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
+NETLIST_SET          = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)$(call plane_suffix,$(SYNTH_PLANES))
 NETLIST_DIR          = $(BUILD_ROOT)/syn/results/asap7/$(TOP)_$(NETLIST_SET)/base
 NETLIST              = $(firstword $(wildcard $(NETLIST_DIR)/1_synth.v) $(NETLIST_DIR)/1_2_yosys.v)
 NETLIST_TEST         ?=
@@ -458,6 +464,7 @@ EQUIV_UNITS          ?= $(PNR_UNITS)
 EQUIV_PORTS          ?= $(PNR_PORTS)
 EQUIV_CLASSES        ?= $(PNR_CLASSES)
 EQUIV_SLOT_CYCLES    ?= $(PNR_SLOT_CYCLES)
+EQUIV_PLANES         ?= $(PNR_PLANES)
 EQUIV_MAP            ?=
 EQUIV_SEQ            ?= 2
 EQUIV_DEPTH          ?= 40
@@ -472,7 +479,8 @@ reverse = $(if $1,$(call reverse,$(wordlist 2,$(words $1),$1)) $(firstword $1))
 # A value of syn/config.mk at the equivalence build
 equiv_flow_value = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -s -f syn/config.mk \
                      LX_PORTS=$(EQUIV_PORTS) LX_CLASSES=$(EQUIV_CLASSES) \
-                     LX_SLOT_CYCLES=$(EQUIV_SLOT_CYCLES) --eval='equiv-value: ; @echo $$($1)' equiv-value
+                     LX_SLOT_CYCLES=$(EQUIV_SLOT_CYCLES) LX_PLANES=$(EQUIV_PLANES) \
+                     --eval='equiv-value: ; @echo $$($1)' equiv-value
 
 # The flow's synthesis script adds SYNTHESIS, the VCS compatibility mode and
 # --ignore-assertions to the options of config.mk.
@@ -486,7 +494,7 @@ equiv:
 	echo "-D SYNTHESIS --compat=vcs --ignore-assertions $$($(call equiv_flow_value,VERILOG_DEFINES)) \
 	  $$($(call equiv_flow_value,SYNTH_SLANG_ARGS))" > $(EQUIV_DIR)/slang_args; \
 	basename -s .lib $$($(call equiv_flow_value,ADDITIONAL_LIBS)) > $(EQUIV_DIR)/macros; \
-	echo "equiv: $(words $(EQUIV_UNITS)) units at $(EQUIV_PORTS)/$(EQUIV_CLASSES)/$(EQUIV_SLOT_CYCLES)" \
+	echo "equiv: $(words $(EQUIV_UNITS)) units at $(EQUIV_PORTS)/$(EQUIV_CLASSES)/$(EQUIV_SLOT_CYCLES)/$(EQUIV_PLANES)" \
 	  "against $$(git rev-parse --short $$commit)"
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix equiv-unit-,$(call reverse,$(EQUIV_UNITS)))
 	@failed=0; \

@@ -4,7 +4,21 @@
 
 yosys -import
 
-read_slang {*}$::env(ELAB_SLANG_ARGS)
+# The plane count of the build set must reach slang as LX_PLANES
+set planes $::env(ELAB_PLANES)
+if {$planes ni {1 2 4}} {
+  error "ELAB_PLANES is $planes, a build has 1, 2 or 4 planes"
+}
+set slang_args $::env(ELAB_SLANG_ARGS)
+set plane_defines [regexp -all -inline {LX_PLANES=\S+} $slang_args]
+if {[llength $plane_defines] == 0} {
+  lappend slang_args -D LX_PLANES=$planes
+} elseif {[lsort -unique $plane_defines] ne [list LX_PLANES=$planes]} {
+  error "slang options define [join $plane_defines {, }], the build has $planes planes"
+}
+yosys log "planes: $planes"
+
+read_slang {*}$slang_args
 hierarchy -check -top $::env(ELAB_TOP)
 yosys proc
 opt_clean
