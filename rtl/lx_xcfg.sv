@@ -14,8 +14,8 @@ module lx_xcfg
     input  logic                                                      slot_xcfg_prelaunch,
     input  slot_t                                                     slot_xcfg_data_slot,
     // Only speedup is read from the configuration, and only the valid flag,
-    // ownership and data slot of the matching. Sub-slot 1 is read only in
-    // builds that have the speedup mode.
+    // ownership, data slot and turn of the matching. Sub-slot 1 is read only
+    // in builds that have the speedup mode, and the turn only with planes.
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_cfg_t                                                   csr_all_cfg_ahead,
     input  lx_match_info_t                                            merge_all_info,
@@ -204,6 +204,7 @@ module lx_xcfg
   // ---------------------------------------------------------------------------
   // Word of the data slot being launched
   // ---------------------------------------------------------------------------
+  // With planes this is the word of matching 0
   link_t     [PORTS-1:0] word_link;
   port_vec_t             word_idle;
 
