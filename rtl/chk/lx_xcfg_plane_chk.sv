@@ -118,9 +118,13 @@ module lx_xcfg_plane_chk
   assign launch_expected = expected_q[launch_entry];
   assign launch_owned = launch_expected.valid && launch_expected.data_slot == launch_data_slot_q;
 
+  // Only the valid bits are reset, because a reset of the whole table is a
+  // replication past the lint limit at 64 ports and four planes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expected_q <= '0;
+      for (int unsigned entry = 0; entry < HISTORY; entry++) begin
+        expected_q[entry].valid <= 1'b0;
+      end
     end else begin
       if (launch_cycle_q) begin
         expected_q[launch_entry].valid <= 1'b0;
