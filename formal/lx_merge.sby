@@ -23,12 +23,13 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -D LX_PORTS=8 -D LX_CLASSES=4 -D LX_SLOT_CYCLES=10 --top lx_merge_formal lx_pkg.sv lx_stage_strobe.sv lx_merge.sv lx_formal_timebase.sv lx_merge_formal.sv
+read_slang -D LX_PORTS=8 -D LX_CLASSES=4 -D LX_SLOT_CYCLES=10 --top lx_merge_formal lx_pkg.sv lx_stage_strobe.sv lx_merge_place.sv lx_merge.sv lx_formal_timebase.sv lx_merge_formal.sv
 prep -top lx_merge_formal
 
 [files]
 ../rtl/lx_pkg.sv
 ../rtl/lx_stage_strobe.sv
+../rtl/lx_merge_place.sv
 ../rtl/lx_merge.sv
 lx_formal_timebase.sv
 lx_merge_formal.sv

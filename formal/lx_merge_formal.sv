@@ -18,6 +18,9 @@
 //   reference_merge    a_reference_merge, a_reference_out_grant
 //   inputs_eligible    a_inputs_eligible
 //   outputs_eligible   a_outputs_eligible, a_outputs_eligible_second
+//   matching_masks     a_inputs_lane, a_outputs_lane (planes)
+//   plane_working      a_plane_working (planes)
+//   turn_info          a_turn_info (planes)
 //   speedup_copy       a_speedup_copy
 //   ratio_strobe       a_ratio_strobe
 //   plan_strobe        a_plan_strobe
@@ -38,6 +41,9 @@ module lx_merge_formal
     input lx_cfg_t                                cfg_ahead_in,
     input logic         [ DELAY_W-1:0]            delay_in,
     input logic                                   rise_ahead_in,
+    input lx_turn_t                               turn_ahead_in,
+    input port_vec_t    [SUBSLOTS-1:0]            in_match_in,
+    input port_vec_t    [SUBSLOTS-1:0]            out_match_in,
     input lx_uc_match_t [SUBSLOTS-1:0][PORTS-1:0] match_in,
     input port_vec_t    [SUBSLOTS-1:0][PORTS-1:0] mc_grant_in,
     input port_vec_t                              in_mask_in,
@@ -76,6 +82,9 @@ module lx_merge_formal
       .csr_all_cfg_ahead       (cfg_ahead_in),
       .slot_all_delay          (delay_in),
       .csr_merge_rise_ahead    (rise_ahead_in),
+      .slot_all_turn_ahead     (turn_ahead_in),
+      .cred_all_in_match       (in_match_in),
+      .cred_all_out_match      (out_match_in),
       .ucm_merge_match         (match_in),
       .mcsel_merge_grant       (mc_grant_in),
       .cred_all_in_mask        (in_mask_in),
@@ -223,21 +232,44 @@ module lx_merge_formal
   lx_in_grant_t  [   PORTS-1:0]            in_grant_expected_q;
   lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] out_grant_expected_q;
   port_vec_t     [SUBSLOTS-1:0]            idle_expected_q;
-  port_vec_t                               in_mask_q;
+  port_vec_t     [SUBSLOTS-1:0]            in_mask_q;
   port_vec_t     [SUBSLOTS-1:0]            out_mask_q;
+  port_vec_t     [SUBSLOTS-1:0]            in_ok;
+  port_vec_t     [SUBSLOTS-1:0]            out_ok;
+  logic                                    place_always;
+
+  // With planes each matching has its own masks, gated by its working bit
+  if (PLANES > 1) begin : g_plane_masks
+    always_comb begin
+      for (int matching = 0; matching < SUBSLOTS; matching++) begin
+        in_ok[matching] = in_match_in[matching] & {PORTS{u_merge.turn_q.working[matching]
+                                                         && ((matching == 0) || u_merge.speedup)}};
+        out_ok[matching] = out_match_in[matching] & {PORTS{u_merge.turn_q.working[matching]
+                                                           && ((matching == 0) || u_merge.speedup)}};
+      end
+    end
+
+    assign place_always = u_merge.speedup;
+  end else begin : g_port_masks
+    assign in_ok[0]     = in_mask_in;
+    assign in_ok[1]     = in_mask_in;
+    assign out_ok[0]    = out_mask_in;
+    assign out_ok[1]    = u_merge.speedup ? out_mask_second_in : '0;
+    assign place_always = 1'b0;
+  end
 
   lx_merge_ref u_reference (
-      .owns_slot               (u_merge.owns_slot_q),
-      .mc_first                (u_merge.mc_first_q),
-      .speedup                 (u_merge.speedup),
-      .ucm_merge_match         (match_in),
-      .mcsel_merge_grant       (mc_grant_in),
-      .cred_all_in_mask        (in_mask_in),
-      .cred_all_out_mask       (out_mask_in),
-      .cred_all_out_mask_second(out_mask_second_in),
-      .in_grant_expected       (in_grant_expected),
-      .out_grant_expected      (out_grant_expected),
-      .idle_expected           (idle_expected)
+      .owns_slot         (u_merge.owns_slot_q),
+      .mc_first          (u_merge.mc_first_q),
+      .speedup           (u_merge.speedup),
+      .place_always      (place_always),
+      .ucm_merge_match   (match_in),
+      .mcsel_merge_grant (mc_grant_in),
+      .in_ok             (in_ok),
+      .out_ok            (out_ok),
+      .in_grant_expected (in_grant_expected),
+      .out_grant_expected(out_grant_expected),
+      .idle_expected     (idle_expected)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,9 +285,8 @@ module lx_merge_formal
       in_grant_expected_q  <= in_grant_expected;
       out_grant_expected_q <= out_grant_expected;
       idle_expected_q      <= idle_expected;
-      in_mask_q            <= in_mask_in;
-      out_mask_q[0]        <= out_mask_in;
-      out_mask_q[1]        <= u_merge.speedup ? out_mask_second_in : '0;
+      in_mask_q            <= in_ok;
+      out_mask_q           <= out_ok;
     end
   end
 
@@ -264,10 +295,40 @@ module lx_merge_formal
       reference_merge :
       assert (in_grant == in_grant_expected_q && out_grant == out_grant_expected_q
               && idle == idle_expected_q);
-      inputs_eligible : assert (((in_granted[0] | in_granted[1]) & ~in_mask_q) == '0);
+      inputs_eligible :
+      assert (((in_granted[0] & ~in_mask_q[0]) == '0) && ((in_granted[1] & ~in_mask_q[1]) == '0));
       outputs_eligible :
       assert (((out_granted[0] & ~out_mask_q[0]) == '0)
               && ((out_granted[1] & ~out_mask_q[1]) == '0));
+    end
+  end
+
+  // A matching without a working plane carries no grant, and the final
+  // matching carries the turn it was computed for
+  if (PLANES > 1) begin : g_plane_properties
+    lx_turn_t turn_q;
+    logic     idle_plane_granted;
+
+    always_ff @(posedge clk) begin
+      if (merge_load) begin
+        turn_q <= u_merge.turn_q;
+      end
+    end
+
+    always_comb begin
+      idle_plane_granted = 1'b0;
+      for (int matching = 0; matching < SUBSLOTS; matching++) begin
+        if (!info.turn.working[matching]
+            && ((out_granted[matching] != '0) || (in_granted[matching] != '0))) begin
+          idle_plane_granted = 1'b1;
+        end
+      end
+      if (rst_n && info.valid) begin
+        plane_working : assert (!idle_plane_granted);
+      end
+      if (rst_n && merge_seen_q) begin
+        turn_info : assert (info.turn == turn_q);
+      end
     end
   end
 
@@ -300,6 +361,19 @@ module lx_merge_formal
                && (heavier_pick_q != '0) && (out_grant[1][0].source == one_hot_index(
             heavier_pick_q
         )));
+      end
+    end
+
+    // With planes a multicast-first slot places the picks too
+    if (PLANES > 1) begin : g_plane_cover
+      always_comb begin
+        if (rst_n && info.valid) begin
+          pick_moved_mc_first :
+          cover (info.mc_first && out_grant[1][0].valid && out_grant[1][0].mc
+                 && (heavier_pick_q != '0) && (out_grant[1][0].source == one_hot_index(
+              heavier_pick_q
+          )));
+        end
       end
     end
   end

@@ -25,12 +25,13 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D LX_PORTS=8 -D LX_CLASSES=4 -D LX_SLOT_CYCLES=12 -D LX_MERGE_MATCHING --top lx_merge_formal lx_pkg.sv lx_stage_strobe.sv lx_merge.sv lx_merge_ref.sv lx_merge_view.sv lx_formal_timebase.sv lx_merge_formal.sv
+read_slang -D LX_PORTS=8 -D LX_CLASSES=4 -D LX_SLOT_CYCLES=12 -D LX_MERGE_MATCHING --top lx_merge_formal lx_pkg.sv lx_stage_strobe.sv lx_merge_place.sv lx_merge.sv lx_merge_ref.sv lx_merge_view.sv lx_formal_timebase.sv lx_merge_formal.sv
 prep -top lx_merge_formal
 
 [files]
 ../rtl/lx_pkg.sv
 ../rtl/lx_stage_strobe.sv
+../rtl/lx_merge_place.sv
 ../rtl/lx_merge.sv
 ../rtl/chk/lx_merge_ref.sv
 ../rtl/chk/lx_merge_view.sv

@@ -22,6 +22,7 @@ lx_mcsel.sv
 lx_ucm_ppe.sv
 lx_ucm_arbiter.sv
 lx_ucm.sv
+lx_merge_place.sv
 lx_merge.sv
 lx_xcfg.sv
 lx_ctx_port.sv

@@ -17,6 +17,12 @@ module lx_merge
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [ DELAY_W-1:0]            slot_all_delay,
     input  logic                                     csr_merge_rise_ahead,
+    // The turn and the masks per matching are read only in builds with planes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lx_turn_t                                 slot_all_turn_ahead,
+    input  port_vec_t      [SUBSLOTS-1:0]            cred_all_in_match,
+    input  port_vec_t      [SUBSLOTS-1:0]            cred_all_out_match,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Sub-slot 1 is read only in builds that have the speedup mode
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_uc_match_t   [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match,
@@ -105,6 +111,42 @@ module lx_merge
 
   assign merge_enable = merge_strobe_q[0];
 
+  // With planes the accumulator steps at the first matching of each run of T
+  // matchings, and T follows the acting mode.
+  logic ratio_step;
+
+  if (PLANES > 1) begin : g_ratio_turns
+    logic  ratio_step_q;
+    slot_t turn_mask;
+
+    assign turn_mask = slot_t'((1 << turn_shift(
+        SPEEDUP_AVAILABLE && csr_all_cfg_ahead.speedup
+    )) - 1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ratio_step_q <= 1'b0;
+      end else begin
+        ratio_step_q <= ratio_next && ((slot_all_ahead.slot & turn_mask) == '0);
+      end
+    end
+
+    assign ratio_step = ratio_step_q;
+  end else begin : g_ratio_slots
+    assign ratio_step = ratio_enable_q;
+  end
+
+  // Turn of the matching, loaded at b(m)
+  lx_turn_t turn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else if (slot_all_ahead.start) begin
+      turn_q <= slot_all_turn_ahead;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Slot ratio accumulator, at b(m)
   // ---------------------------------------------------------------------------
@@ -121,7 +163,7 @@ module lx_merge
     if (!rst_n) begin
       accumulator_q <= '0;
       mc_first_q    <= 1'b0;
-    end else if (ratio_enable_q) begin
+    end else if (ratio_step) begin
       accumulator_q <= accumulator_sum[ACC_W-1:0];
       mc_first_q    <= mc_first_d;
     end
@@ -129,15 +171,15 @@ module lx_merge
 
   // The placement and conflict logic of each port group reads its own copy of
   // the slot's order, because one flop cannot drive every port in the cycle.
-  logic [STROBE_COPIES-1:0] mc_first_copy_q;
-  port_vec_t                mc_first_port;
+  logic      [STROBE_COPIES-1:0] mc_first_copy_q;
+  port_vec_t                     mc_first_port;
 
   for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_mc_first_copy
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         mc_first_copy_q[copy] <= 1'b0;
-      end else if (ratio_enable_q) begin
+      end else if (ratio_step) begin
         mc_first_copy_q[copy] <= mc_first_d;
       end
     end
@@ -163,6 +205,16 @@ module lx_merge
   logic  slot_free_d;
   logic  owns_slot_d;
   slot_t reserved_d;
+  slot_t reserve_span;
+  slot_t reserved_last;
+
+  // A rise with planes reserves one data slot per turn group, and the last of
+  // them is kept, because the new lead takes effect at its boundary.
+  if (PLANES > 1) begin : g_reserve_turn
+    assign reserve_span = slot_t'((1 << turn_shift(speedup)) - 1);
+  end else begin : g_reserve_slot
+    assign reserve_span = '0;
+  end
 
   // Set for the slot whose boundary took a CFG_LEAD rise
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,6 +234,7 @@ module lx_merge
     slot_free_d    = !owned_any_q || ((owned_distance != '0) && !owned_distance[SLOT_W-1]);
     owns_slot_d    = slot_free_d && !lead_rise_q;
     reserved_d     = slot_free_d ? data_slot_d : highest_owned_q + SLOT_W'(1);
+    reserved_last  = reserved_d + reserve_span;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,12 +251,13 @@ module lx_merge
     end
   end
 
-  // Held until the next rise, because lx_csr applies the lead at b(x0)
+  // Held until the next rise, because lx_csr applies the lead at the boundary
+  // of the last reserved data slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_q <= '0;
     end else if (plan_enable_q && lead_rise_q) begin
-      reserved_q <= reserved_d;
+      reserved_q <= reserved_last;
     end
   end
 
@@ -225,6 +279,7 @@ module lx_merge
   // The multicast pick arrives late in this cycle, and at S = 10 it comes
   // straight from the pick logic. Everything taken from the unicast match and
   // the masks is formed beside it, the sources of both sides included.
+  port_vec_t [SUBSLOTS-1:0]            in_eligible;
   port_vec_t [SUBSLOTS-1:0]            out_eligible;
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] eligible;
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] uc_target;
@@ -233,15 +288,35 @@ module lx_merge
   port_vec_t [SUBSLOTS-1:0]            uc_output_taken;
   port_t     [SUBSLOTS-1:0][PORTS-1:0] uc_index;
 
-  assign out_eligible[0] = cred_all_out_mask;
-  assign out_eligible[1] = speedup ? cred_all_out_mask_second : '0;
+  // With planes each matching has its own lanes and credit places, and a
+  // matching without a working plane grants nothing.
+  logic                                plane_pairs;
+
+  if (PLANES > 1) begin : g_plane_masks
+    logic [SUBSLOTS-1:0] working;
+
+    assign working[0]  = turn_q.working[0];
+    assign working[1]  = turn_q.working[1] && speedup;
+    assign plane_pairs = speedup;
+
+    for (genvar matching = 0; matching < SUBSLOTS; matching++) begin : g_matching
+      assign in_eligible[matching]  = cred_all_in_match[matching] & {PORTS{working[matching]}};
+      assign out_eligible[matching] = cred_all_out_match[matching] & {PORTS{working[matching]}};
+    end
+  end else begin : g_port_masks
+    assign in_eligible[0]  = cred_all_in_mask;
+    assign in_eligible[1]  = cred_all_in_mask;
+    assign out_eligible[0] = cred_all_out_mask;
+    assign out_eligible[1] = speedup ? cred_all_out_mask_second : '0;
+    assign plane_pairs     = 1'b0;
+  end
 
   always_comb begin
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin
-          eligible[subslot][output_port][input_port] = owns_slot_q && cred_all_in_mask[input_port]
-              && out_eligible[subslot][output_port];
+          eligible[subslot][output_port][input_port] = owns_slot_q
+              && in_eligible[subslot][input_port] && out_eligible[subslot][output_port];
           uc_target[subslot][input_port][output_port] = eligible[subslot][output_port][input_port]
               && ucm_merge_match[subslot][input_port].valid
               && (ucm_merge_match[subslot][input_port].port == PORT_W'(output_port));
@@ -273,7 +348,6 @@ module lx_merge
   port_vec_t [SUBSLOTS-1:0][PORTS-1:0] pick_grant;
   port_vec_t [SUBSLOTS-1:0]            pick_input_taken;
   port_vec_t [SUBSLOTS-1:0]            pick_output_taken;
-  port_t     [SUBSLOTS-1:0][PORTS-1:0] pick_index;
 
   always_comb begin
     // A unicast-first slot keeps a multicast grant only off every unicast pair
@@ -295,7 +369,6 @@ module lx_merge
         pick_grant[pick][output_port] = mcsel_merge_grant[pick][output_port]
             & eligible[pick][output_port];
         pick_output_taken[pick][output_port] = |pick_grant[pick][output_port];
-        pick_index[pick][output_port] = one_hot_index(mcsel_merge_grant[pick][output_port]);
       end
 
       pick_input_taken[pick] = '0;
@@ -311,59 +384,41 @@ module lx_merge
   // ---------------------------------------------------------------------------
   // Multicast placement
   // ---------------------------------------------------------------------------
-  // A pick fits a sub-slot when the sub-slot allows its pair. In a
-  // unicast-first slot the first fitting placement stands, in the order
-  // (0 to 0, 1 to 1), (0 to 1, 1 to 0), 0 to 0, 0 to 1, 1 to 0, 1 to 1.
-  logic      [SUBSLOTS-1:0][SUBSLOTS-1:0][PORTS-1:0] mc_fit;
-  logic      [SUBSLOTS-1:0][SUBSLOTS-1:0][PORTS-1:0] mc_choice;
-  port_vec_t                                         pair_straight;
-  port_vec_t                                         pair_swapped;
-  port_vec_t [SUBSLOTS-1:0][   PORTS-1:0]            mc_keep;
-  port_vec_t [SUBSLOTS-1:0]                          mc_output_kept;
-  port_t     [SUBSLOTS-1:0][   PORTS-1:0]            mc_source;
-  port_vec_t [SUBSLOTS-1:0]                          mc_sent;
+  // A multicast-first slot keeps pick k in sub-slot k. A unicast-first slot,
+  // and every slot of a build with planes in speedup mode, places each
+  // output's picks by the first placement that fits.
+  port_vec_t [SUBSLOTS-1:0][PORTS-1:0] mc_keep;
+  port_vec_t [SUBSLOTS-1:0]            mc_output_kept;
+  port_t     [SUBSLOTS-1:0][PORTS-1:0] mc_source;
+  port_vec_t [SUBSLOTS-1:0]            mc_sent;
 
-  always_comb begin
-    for (int output_port = 0; output_port < PORTS; output_port++) begin
-      for (int pick = 0; pick < SUBSLOTS; pick++) begin
-        for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
-          mc_fit[pick][subslot][output_port] = |(mcsel_merge_grant[pick][output_port]
-              & mc_allowed[subslot][output_port]);
-        end
-      end
-      pair_straight[output_port] = mc_fit[0][0][output_port] && mc_fit[1][1][output_port];
-      pair_swapped[output_port] = !pair_straight[output_port] && mc_fit[0][1][output_port]
-          && mc_fit[1][0][output_port];
+  for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_place
+    port_vec_t [SUBSLOTS-1:0] pick;
+    port_vec_t [SUBSLOTS-1:0] allowed;
+    port_vec_t [SUBSLOTS-1:0] keep;
+    logic      [SUBSLOTS-1:0] kept;
+    port_t     [SUBSLOTS-1:0] source;
 
-      mc_choice[0][0][output_port] = mc_first_port[output_port] || !pair_swapped[output_port];
-      mc_choice[0][1][output_port] = !mc_first_port[output_port]
-          && (pair_swapped[output_port] || !mc_fit[0][0][output_port]);
-      mc_choice[1][0][output_port] = speedup && !mc_first_port[output_port]
-          && (pair_swapped[output_port]
-              || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]));
-      mc_choice[1][1][output_port] = speedup
-          && (mc_first_port[output_port] || pair_straight[output_port]
-              || (!mc_fit[0][0][output_port] && !mc_fit[0][1][output_port]
-                  && !mc_fit[1][0][output_port]));
-
-      for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
-        mc_keep[subslot][output_port] = '0;
-        mc_output_kept[subslot][output_port] = 1'b0;
-        mc_source[subslot][output_port] = '0;
-        for (int pick = 0; pick < SUBSLOTS; pick++) begin
-          if (mc_choice[pick][subslot][output_port]) begin
-            mc_keep[subslot][output_port] = mc_keep[subslot][output_port]
-                | (mcsel_merge_grant[pick][output_port] & mc_allowed[subslot][output_port]);
-          end
-          if (mc_choice[pick][subslot][output_port] && mc_fit[pick][subslot][output_port]) begin
-            mc_output_kept[subslot][output_port] = 1'b1;
-            mc_source[subslot][output_port] = mc_source[subslot][output_port]
-                | pick_index[pick][output_port];
-          end
-        end
-      end
+    for (genvar subslot = 0; subslot < SUBSLOTS; subslot++) begin : g_subslot
+      assign pick[subslot]                        = mcsel_merge_grant[subslot][output_port];
+      assign allowed[subslot]                     = mc_allowed[subslot][output_port];
+      assign mc_keep[subslot][output_port]        = keep[subslot];
+      assign mc_output_kept[subslot][output_port] = kept[subslot];
+      assign mc_source[subslot][output_port]      = source[subslot];
     end
 
+    lx_merge_place u_place (
+        .fixed        (mc_first_port[output_port] && !plane_pairs),
+        .second_enable(speedup),
+        .pick         (pick),
+        .allowed      (allowed),
+        .keep         (keep),
+        .kept         (kept),
+        .source       (source)
+    );
+  end
+
+  always_comb begin
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       mc_sent[subslot] = '0;
       for (int port = 0; port < PORTS; port++) begin
@@ -378,25 +433,31 @@ module lx_merge
   // Unicast conflicts
   // ---------------------------------------------------------------------------
   // A multicast-first slot drops a unicast pair whose input or output took a
-  // multicast grant in the same sub-slot.
+  // multicast grant in the same sub-slot. Without placement the picks show
+  // those grants early, and with it only the placed grants count.
   port_vec_t [SUBSLOTS-1:0] uc_keep;
   port_vec_t [SUBSLOTS-1:0] uc_output_kept;
+  port_vec_t [SUBSLOTS-1:0] mc_input_taken;
+  port_vec_t [SUBSLOTS-1:0] mc_output_taken;
 
   always_comb begin
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      mc_input_taken[subslot] = plane_pairs ? mc_sent[subslot] : pick_input_taken[subslot];
+      mc_output_taken[subslot] = plane_pairs ? mc_output_kept[subslot] : pick_output_taken[subslot];
+
       for (int input_port = 0; input_port < PORTS; input_port++) begin
         if (mc_first_port[input_port]) begin
           uc_keep[subslot][input_port] = uc_valid[subslot][input_port]
-              && !pick_input_taken[subslot][input_port]
-              && !(|(uc_target[subslot][input_port] & pick_output_taken[subslot]));
+              && !mc_input_taken[subslot][input_port]
+              && !(|(uc_target[subslot][input_port] & mc_output_taken[subslot]));
         end else begin
           uc_keep[subslot][input_port] = uc_valid[subslot][input_port];
         end
       end
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         if (mc_first_port[output_port]) begin
-          uc_output_kept[subslot][output_port] = !pick_output_taken[subslot][output_port]
-              && (|(uc_source[subslot][output_port] & ~pick_input_taken[subslot]));
+          uc_output_kept[subslot][output_port] = !mc_output_taken[subslot][output_port]
+              && (|(uc_source[subslot][output_port] & ~mc_input_taken[subslot]));
         end else begin
           uc_output_kept[subslot][output_port] = uc_output_taken[subslot][output_port];
         end
@@ -453,6 +514,7 @@ module lx_merge
       merge_all_info.mc_first  <= mc_first_q;
       merge_all_info.slot      <= slot_q;
       merge_all_info.data_slot <= data_slot_q;
+      merge_all_info.turn      <= turn_q;
     end
   end
 

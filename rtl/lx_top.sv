@@ -50,6 +50,7 @@ module lx_top
   logic           [DATA_SLOT_DELAY_W-1:0]            slot_ctx_ds_cycles;
   logic                                              slot_xcfg_prelaunch;
   slot_t                                             slot_xcfg_data_slot;
+  lx_turn_t                                          slot_all_turn_ahead;
   logic                                              slot_csr_wait_sync;
   logic                                              slot_csr_sync_lost;
   logic                                              slot_csr_slewing;
@@ -71,6 +72,8 @@ module lx_top
   port_vec_t                                         cred_ucm_in_mask_next;
   port_vec_t                                         cred_all_out_mask;
   port_vec_t                                         cred_all_out_mask_second;
+  port_vec_t      [         SUBSLOTS-1:0]            cred_all_in_match;
+  port_vec_t      [         SUBSLOTS-1:0]            cred_all_out_match;
   logic           [                  1:0][PORTS-1:0] cred_csr_event;
 
   lx_mc_request_t [            PORTS-1:0]            mcib_mcsel_request;
@@ -216,6 +219,9 @@ module lx_top
       .csr_all_cfg_ahead       (csr_all_cfg_ahead),
       .slot_all_delay          (slot_all_delay),
       .csr_merge_rise_ahead    (csr_merge_rise_ahead),
+      .slot_all_turn_ahead     (slot_all_turn_ahead),
+      .cred_all_in_match       (cred_all_in_match),
+      .cred_all_out_match      (cred_all_out_match),
       .ucm_merge_match         (ucm_merge_match),
       .mcsel_merge_grant       (mcsel_merge_grant),
       .cred_all_out_mask_second(cred_all_out_mask_second),

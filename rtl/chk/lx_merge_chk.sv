@@ -15,7 +15,18 @@ module lx_merge_chk
     input port_vec_t      [     SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant,
     input port_vec_t                                     cred_all_in_mask,
     input port_vec_t                                     cred_all_out_mask,
+    // The second-matching aggregate is read only without planes, the masks per
+    // matching and the turn only with them
+    /* verilator lint_off UNUSEDSIGNAL */
     input port_vec_t                                     cred_all_out_mask_second,
+    input port_vec_t      [     SUBSLOTS-1:0]            cred_all_in_match,
+    input port_vec_t      [     SUBSLOTS-1:0]            cred_all_out_match,
+    input lx_turn_t                                      turn,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input port_vec_t      [     SUBSLOTS-1:0]            in_eligible,
+    input port_vec_t      [     SUBSLOTS-1:0]            out_eligible,
+    input logic                                          plane_pairs,
+    input logic                                          ratio_step,
     input logic                                          owns_slot,
     input logic                                          mc_first,
     input logic           [STROBE_COPIES-1:0]            mc_first_copy_q,
@@ -114,6 +125,78 @@ module lx_merge_chk
       !speedup |-> (out_granted[1] == '0) && (in_granted[1] == '0));
 
   // ---------------------------------------------------------------------------
+  // Eligibility per matching
+  // ---------------------------------------------------------------------------
+  // With planes each matching takes its own lane and credit masks, gated by
+  // the working bit of its plane, which the merge also keeps in the info.
+  port_vec_t [SUBSLOTS-1:0] in_ok;
+  port_vec_t [SUBSLOTS-1:0] out_ok;
+  slot_t                    turn_mask;
+
+  if (PLANES > 1) begin : g_plane_masks
+    always_comb begin
+      for (int matching = 0; matching < SUBSLOTS; matching++) begin
+        in_ok[matching]  = cred_all_in_match[matching]
+                           & {PORTS{turn.working[matching] && ((matching == 0) || speedup)}};
+        out_ok[matching] = cred_all_out_match[matching]
+                           & {PORTS{turn.working[matching] && ((matching == 0) || speedup)}};
+      end
+    end
+
+    assign turn_mask = slot_t'((1 << turn_shift(speedup)) - 1);
+
+    a_plane_masks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle |-> (in_eligible == in_ok) && (out_eligible == out_ok));
+
+    a_plane_pairs :
+    assert property (@(posedge clk) disable iff (!rst_n) plane_pairs == speedup);
+
+    a_turn_info :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_cycle |=> merge_all_info.turn == $past(
+        turn
+    ));
+
+    for (genvar matching = 0; matching < SUBSLOTS; matching++) begin : g_matching
+      a_plane_working :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_all_info.valid && !merge_all_info.turn.working[matching]
+          |-> (out_granted[matching] == '0) && (in_granted[matching] == '0));
+
+      a_inputs_lane :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_cycle |=> (in_granted[matching] & ~$past(
+          in_ok[matching]
+      )) == '0);
+
+      a_outputs_lane :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_cycle |=> (out_granted[matching] & ~$past(
+          out_ok[matching]
+      )) == '0);
+    end
+
+    // One slot ratio decision per turn, taken at its first matching
+    a_ratio_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ratio_step == (ratio_enable_q && ((slot_all_timebase.slot & turn_mask) == '0)));
+  end else begin : g_port_masks
+    assign in_ok[0]  = cred_all_in_mask;
+    assign in_ok[1]  = cred_all_in_mask;
+    assign out_ok[0] = cred_all_out_mask;
+    assign out_ok[1] = speedup ? cred_all_out_mask_second : '0;
+    assign turn_mask = '0;
+
+    a_port_masks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (in_eligible == in_ok) && (out_eligible == out_ok) && !plane_pairs);
+
+    a_ratio_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) ratio_step == ratio_enable_q);
+  end
+
+  // ---------------------------------------------------------------------------
   // Reference merge
   // ---------------------------------------------------------------------------
   lx_in_grant_t  [   PORTS-1:0]            in_grant_expected;
@@ -121,17 +204,17 @@ module lx_merge_chk
   port_vec_t     [SUBSLOTS-1:0]            idle_expected;
 
   lx_merge_ref u_reference (
-      .owns_slot               (owns_slot),
-      .mc_first                (mc_first),
-      .speedup                 (speedup),
-      .ucm_merge_match         (ucm_merge_match),
-      .mcsel_merge_grant       (mcsel_merge_grant),
-      .cred_all_in_mask        (cred_all_in_mask),
-      .cred_all_out_mask       (cred_all_out_mask),
-      .cred_all_out_mask_second(cred_all_out_mask_second),
-      .in_grant_expected       (in_grant_expected),
-      .out_grant_expected      (out_grant_expected),
-      .idle_expected           (idle_expected)
+      .owns_slot         (owns_slot),
+      .mc_first          (mc_first),
+      .speedup           (speedup),
+      .place_always      (plane_pairs),
+      .ucm_merge_match   (ucm_merge_match),
+      .mcsel_merge_grant (mcsel_merge_grant),
+      .in_ok             (in_ok),
+      .out_ok            (out_ok),
+      .in_grant_expected (in_grant_expected),
+      .out_grant_expected(out_grant_expected),
+      .idle_expected     (idle_expected)
   );
 
   a_reference_merge :
@@ -149,11 +232,11 @@ module lx_merge_chk
   // ---------------------------------------------------------------------------
   // Eligibility, seen against the masks of the merge cycle
   // ---------------------------------------------------------------------------
+  // With planes the aggregates are the OR over the matchings, and matching 1
+  // is checked against its own mask above.
   port_vec_t in_granted_any;
-  port_vec_t out_eligible_second;
 
-  assign in_granted_any      = in_granted[0] | in_granted[1];
-  assign out_eligible_second = speedup ? cred_all_out_mask_second : '0;
+  assign in_granted_any = in_granted[0] | in_granted[1];
 
   a_inputs_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (in_granted_any & ~$past(
@@ -165,10 +248,16 @@ module lx_merge_chk
       cred_all_out_mask
   )) == '0);
 
-  a_outputs_eligible_second :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (out_granted[1] & ~$past(
-      out_eligible_second
-  )) == '0);
+  if (PLANES == 1) begin : g_subslot_second
+    port_vec_t out_eligible_second;
+
+    assign out_eligible_second = speedup ? cred_all_out_mask_second : '0;
+
+    a_outputs_eligible_second :
+    assert property (@(posedge clk) disable iff (!rst_n) merge_cycle |=> (out_granted[1] & ~$past(
+        out_eligible_second
+    )) == '0);
+  end
 
   // ---------------------------------------------------------------------------
   // Empty matchings and timing
@@ -254,11 +343,12 @@ module lx_merge_chk
       merge_seen_q && reserve |-> !merge_all_info.owns_slot);
 
   // x0 is the data slot that the matching is meant for, or the first one above
-  // every data slot taken before it
+  // every data slot taken before it. With planes the last of the T reserved
+  // data slots x0 to x0 + T - 1 is reported.
   a_reserved_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_seen_q && reserve |->
-      reserved_above && (merge_csr_reserved == (meant_above ? merge_all_info.data_slot
+      reserved_above && (merge_csr_reserved == turn_mask + (meant_above ? merge_all_info.data_slot
                                                             : taken_q + SLOT_W'(1))));
 
   // ---------------------------------------------------------------------------
@@ -307,6 +397,13 @@ bind lx_merge lx_merge_chk u_lx_merge_chk (
     .cred_all_in_mask        (cred_all_in_mask),
     .cred_all_out_mask       (cred_all_out_mask),
     .cred_all_out_mask_second(cred_all_out_mask_second),
+    .cred_all_in_match       (cred_all_in_match),
+    .cred_all_out_match      (cred_all_out_match),
+    .turn                    (turn_q),
+    .in_eligible             (in_eligible),
+    .out_eligible            (out_eligible),
+    .plane_pairs             (plane_pairs),
+    .ratio_step              (ratio_step),
     .owns_slot               (owns_slot_q),
     .mc_first                (mc_first_q),
     .mc_first_copy_q         (mc_first_copy_q),

@@ -8,18 +8,19 @@ module lx_merge_ref
     input  logic                                    owns_slot,
     input  logic                                    mc_first,
     input  logic                                    speedup,
+    input  logic                                    place_always,
     input  lx_uc_match_t  [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match,
     input  port_vec_t     [SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant,
-    input  port_vec_t                               cred_all_in_mask,
-    input  port_vec_t                               cred_all_out_mask,
-    input  port_vec_t                               cred_all_out_mask_second,
+    input  port_vec_t     [SUBSLOTS-1:0]            in_ok,
+    input  port_vec_t     [SUBSLOTS-1:0]            out_ok,
     output lx_in_grant_t  [   PORTS-1:0]            in_grant_expected,
     output lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] out_grant_expected,
     output port_vec_t     [SUBSLOTS-1:0]            idle_expected
 );
 
-  // Sub-slot of each pick in the placements of a unicast-first slot, in order
-  // of preference. NONE leaves the pick out.
+  // Sub-slot of each pick in the placements, in order of preference. NONE
+  // leaves the pick out. Placement runs in unicast-first slots, and in every
+  // slot where place_always is set (planes in speedup mode).
   localparam int PLACEMENTS = 6;
   localparam int NONE = -1;
   localparam int FIRST_PICK[PLACEMENTS] = '{0, 1, 0, 1, NONE, NONE};
@@ -27,7 +28,6 @@ module lx_merge_ref
 
   // Formed in the order of the slot ratio rule, one side after the other
   always_comb begin
-    port_vec_t [SUBSLOTS-1:0]               out_ok;
     port_vec_t [SUBSLOTS-1:0]               uc_eligible;
     port_vec_t [SUBSLOTS-1:0]               uc_input_used;
     port_vec_t [SUBSLOTS-1:0]               uc_output_used;
@@ -52,9 +52,6 @@ module lx_merge_ref
     second_fits    = 1'b0;
     uc_port        = '0;
 
-    out_ok[0]      = cred_all_out_mask;
-    out_ok[1]      = speedup ? cred_all_out_mask_second : '0;
-
     // Eligible pairs of each sub-slot
     uc_input_used  = '0;
     uc_output_used = '0;
@@ -64,7 +61,7 @@ module lx_merge_ref
       for (int input_port = 0; input_port < PORTS; input_port++) begin
         uc_port = ucm_merge_match[subslot][input_port].port;
         uc_eligible[subslot][input_port] = owns_slot && ucm_merge_match[subslot][input_port].valid
-            && (32'(uc_port) < PORTS) && cred_all_in_mask[input_port] && out_ok[subslot][uc_port];
+            && (32'(uc_port) < PORTS) && in_ok[subslot][input_port] && out_ok[subslot][uc_port];
         if (uc_eligible[subslot][input_port]) begin
           uc_input_used[subslot][input_port] = 1'b1;
           uc_output_used[subslot][uc_port]   = 1'b1;
@@ -72,30 +69,19 @@ module lx_merge_ref
         for (int output_port = 0; output_port < PORTS; output_port++) begin
           mc_eligible[subslot][output_port][input_port] = owns_slot
               && mcsel_merge_grant[subslot][output_port][input_port]
-              && cred_all_in_mask[input_port] && out_ok[subslot][output_port];
-          if (mc_eligible[subslot][output_port][input_port]) begin
-            mc_input_used[subslot][input_port]   = 1'b1;
-            mc_output_used[subslot][output_port] = 1'b1;
-          end
+              && in_ok[subslot][input_port] && out_ok[subslot][output_port];
         end
       end
     end
 
-    // Multicast-first: picks keep their sub-slots, unicast takes what is left
-    // Unicast-first: unicast stands, each output places its picks around it
+    // Multicast-first: picks keep their sub-slots (or are placed where
+    // place_always is set), unicast takes what is left.
+    // Unicast-first: unicast stands, each output places its picks around it.
     mc_placed = '0;
     uc_stands = '0;
-    if (mc_first) begin
+    if (mc_first && !place_always) begin
       mc_placed = mc_eligible;
-      for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
-        for (int input_port = 0; input_port < PORTS; input_port++) begin
-          uc_stands[subslot][input_port] = uc_eligible[subslot][input_port]
-              && !mc_input_used[subslot][input_port]
-              && !mc_output_used[subslot][ucm_merge_match[subslot][input_port].port];
-        end
-      end
     end else begin
-      uc_stands = uc_eligible;
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         for (int pick = 0; pick < SUBSLOTS; pick++) begin
           found[pick]  = 1'b0;
@@ -111,9 +97,10 @@ module lx_merge_ref
 
         for (int pick = 0; pick < SUBSLOTS; pick++) begin
           for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
-            fits[pick][subslot] = found[pick] && owns_slot && cred_all_in_mask[source[pick]]
-                && out_ok[subslot][output_port] && !uc_output_used[subslot][output_port]
-                && !uc_input_used[subslot][source[pick]];
+            fits[pick][subslot] = found[pick] && owns_slot && in_ok[subslot][source[pick]]
+                && out_ok[subslot][output_port]
+                && (mc_first || (!uc_output_used[subslot][output_port]
+                                 && !uc_input_used[subslot][source[pick]]));
           end
         end
 
@@ -132,6 +119,30 @@ module lx_merge_ref
           end
         end
       end
+    end
+
+    // Ports that the multicast grants take, per sub-slot
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int output_port = 0; output_port < PORTS; output_port++) begin
+        for (int input_port = 0; input_port < PORTS; input_port++) begin
+          if (mc_placed[subslot][output_port][input_port]) begin
+            mc_input_used[subslot][input_port]   = 1'b1;
+            mc_output_used[subslot][output_port] = 1'b1;
+          end
+        end
+      end
+    end
+
+    if (mc_first) begin
+      for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+        for (int input_port = 0; input_port < PORTS; input_port++) begin
+          uc_stands[subslot][input_port] = uc_eligible[subslot][input_port]
+              && !mc_input_used[subslot][input_port]
+              && !mc_output_used[subslot][ucm_merge_match[subslot][input_port].port];
+        end
+      end
+    end else begin
+      uc_stands = uc_eligible;
     end
 
     // Both views of the result
