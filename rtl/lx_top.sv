@@ -193,6 +193,22 @@ module lx_top
   );
 
   // ---------------------------------------------------------------------------
+  // Turn and masks per matching
+  // ---------------------------------------------------------------------------
+  // Stand-ins for the lx_slot and lx_cred outputs of these signals, formed
+  // from the aggregates and the data slot of D at the boundary. They are
+  // removed where those units drive them.
+  assign slot_all_turn_ahead = turn_of(
+      slot_all_ahead.slot + SLOT_W'(1) + SLOT_W'(csr_all_cfg_ahead.cfg_delay),
+      csr_all_cfg_ahead.speedup,
+      csr_all_cfg_ahead.plane_enable
+  );
+  assign cred_all_in_match[0] = cred_all_in_mask;
+  assign cred_all_in_match[1] = cred_all_in_mask;
+  assign cred_all_out_match[0] = cred_all_out_mask;
+  assign cred_all_out_match[1] = cred_all_out_mask_second;
+
+  // ---------------------------------------------------------------------------
   // Unicast matching and merge
   // ---------------------------------------------------------------------------
   lx_ucm u_ucm (
