@@ -38,6 +38,7 @@ endif
 SYNTH_PORTS       ?= 64
 SYNTH_CLASSES     ?= 4
 SYNTH_SLOT_CYCLES ?= 12
+SYNTH_PLANES      ?= 1
 PNR_PORTS         ?= 16
 PNR_CLASSES       ?= 4
 PNR_SLOT_CYCLES   ?= 12
@@ -103,11 +104,12 @@ dv_set_vars = BUILD_DIR=$(abspath $(RUN_ROOT)/dv/$1) $(call define_args,,$1)
 
 ORFS_VARS  = DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL_DIR))
 SYNTH_VARS = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/syn) LX_PORTS=$(SYNTH_PORTS) \
-             LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) LX_WIRE_ALLOWANCE=1
-UNITS_SET         = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)
+             LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) \
+             LX_PLANES=$(SYNTH_PLANES) LX_WIRE_ALLOWANCE=1
+UNITS_SET         = $(SYNTH_PORTS)_$(SYNTH_CLASSES)_$(SYNTH_SLOT_CYCLES)$(if $(filter-out 1,$(SYNTH_PLANES)),_$(SYNTH_PLANES))
 UNITS_VARS        = $(ORFS_VARS) WORK_HOME=$(abspath $(BUILD_ROOT)/units) LX_PORTS=$(SYNTH_PORTS) \
                     LX_CLASSES=$(SYNTH_CLASSES) LX_SLOT_CYCLES=$(SYNTH_SLOT_CYCLES) \
-                    LX_WIRE_ALLOWANCE=1
+                    LX_PLANES=$(SYNTH_PLANES) LX_WIRE_ALLOWANCE=1
 UNITS_RESULTS     = $(abspath $(BUILD_ROOT)/units/results/asap7)
 UNITS_TOP         = $(UNITS_RESULTS)/$(SYNTH_LINK_NAME)_$(UNITS_SET)/base
 UNITS_REPORT_ROOT = $(abspath $(BUILD_ROOT)/units/reports/asap7)
@@ -352,7 +354,7 @@ synth: check-flow
 	  RUN_LOG_NAME_STEM=1_3_timing < /dev/null
 
 # Where a flat run does not fit, every unit is synthesized alone at the build
-# named by SYNTH_PORTS, SYNTH_CLASSES and SYNTH_SLOT_CYCLES, from the same
+# named by SYNTH_PORTS, SYNTH_CLASSES, SYNTH_SLOT_CYCLES and SYNTH_PLANES, from the same
 # config and SDC, then buffered and sized alone, and lx_top's own logic is
 # synthesized with the units as black boxes. The netlists are then linked
 # under lx_top and timed as one in OpenSTA, so that every path between units

@@ -13,8 +13,9 @@ export DESIGN_NAME     ?= lx_top
 export LX_PORTS        ?= 64
 export LX_CLASSES      ?= 4
 export LX_SLOT_CYCLES  ?= 12
+export LX_PLANES       ?= 1
 export RTL_DIR         ?= $(LX_ROOT)/rtl
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(LX_PORTS)_$(LX_CLASSES)_$(LX_SLOT_CYCLES)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)_$(LX_PORTS)_$(LX_CLASSES)_$(LX_SLOT_CYCLES)$(if $(filter-out 1,$(LX_PLANES)),_$(LX_PLANES))
 
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell sed -e 's://.*$$::' $(RTL_DIR)/lx.f))
 export SDC_FILE      = $(LX_ROOT)/syn/constraints.sdc
@@ -34,6 +35,7 @@ export SYNTH_SLANG_ARGS   = --unroll-limit 262144
 export VERILOG_DEFINES    = -D LX_PORTS=$(LX_PORTS) \
                             -D LX_CLASSES=$(LX_CLASSES) \
                             -D LX_SLOT_CYCLES=$(LX_SLOT_CYCLES) \
+                            -D LX_PLANES=$(LX_PLANES) \
                             -D LX_RAM_MACRO
 
 # Modules above the platform's minimum keep size (1,000 NAND2 equivalents)
