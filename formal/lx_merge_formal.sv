@@ -21,6 +21,7 @@
 //   matching_masks     a_inputs_lane, a_outputs_lane (planes)
 //   plane_working      a_plane_working (planes)
 //   turn_info          a_turn_info (planes)
+//   working_copy       a_plane_masks (planes)
 //   speedup_copy       a_speedup_copy
 //   ratio_strobe       a_ratio_strobe
 //   plan_strobe        a_plan_strobe
@@ -312,6 +313,18 @@ module lx_merge_formal
     always_ff @(posedge clk) begin
       if (merge_load) begin
         turn_q <= u_merge.turn_q;
+      end
+    end
+
+    // The copies of the working bits follow the turn and the mode while the
+    // scheduler runs, which closes the induction
+    always_comb begin
+      if (rst_n && timebase.running) begin
+        for (int copy = 0; copy < STROBE_COPIES; copy++) begin
+          working_copy :
+          assert (u_merge.g_plane_masks.working_copy_q[copy]
+                  == {u_merge.turn_q.working[1] && u_merge.speedup, u_merge.turn_q.working[0]});
+        end
       end
     end
 

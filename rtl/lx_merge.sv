@@ -67,11 +67,14 @@ module lx_merge
     end
   end
 
-  // Builds without the mode tie it low, so their merge keeps one sub-slot
-  logic speedup;
+  // Builds without the mode tie it low, so their merge keeps one sub-slot.
+  // The per-port logic reads one copy of the mode per port group.
+  logic      speedup;
+  port_vec_t speedup_port;
 
   if (SPEEDUP_AVAILABLE) begin : g_mode
-    logic speedup_q;
+    logic                     speedup_q;
+    logic [STROBE_COPIES-1:0] speedup_copy_q;
 
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
@@ -82,9 +85,25 @@ module lx_merge
       end
     end
 
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          speedup_copy_q[copy] <= CFG_RESET.speedup;
+        end else begin
+          speedup_copy_q[copy] <= csr_all_cfg_ahead.speedup;
+        end
+      end
+    end
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      assign speedup_port[port] = speedup_copy_q[port/STROBE_GROUP];
+    end
+
     assign speedup = speedup_q;
   end else begin : g_no_mode
-    assign speedup = 1'b0;
+    assign speedup      = 1'b0;
+    assign speedup_port = '0;
   end
 
   lx_stage_strobe #(
@@ -289,26 +308,42 @@ module lx_merge
   port_t     [SUBSLOTS-1:0][PORTS-1:0] uc_index;
 
   // With planes each matching has its own lanes and credit places, and a
-  // matching without a working plane grants nothing.
-  logic                                plane_pairs;
+  // matching without a working plane grants nothing. Each port group keeps
+  // its own copy of the working bits, loaded with the turn at b(m).
+  port_vec_t                           plane_pairs;
 
   if (PLANES > 1) begin : g_plane_masks
-    logic [SUBSLOTS-1:0] working;
+    logic [STROBE_COPIES-1:0][SUBSLOTS-1:0] working_copy_q;
 
-    assign working[0]  = turn_q.working[0];
-    assign working[1]  = turn_q.working[1] && speedup;
-    assign plane_pairs = speedup;
+    for (genvar copy = 0; copy < STROBE_COPIES; copy++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          working_copy_q[copy] <= '0;
+        end else if (slot_all_ahead.start) begin
+          working_copy_q[copy][0] <= slot_all_turn_ahead.working[0];
+          working_copy_q[copy][1] <= slot_all_turn_ahead.working[1] && SPEEDUP_AVAILABLE
+              && csr_all_cfg_ahead.speedup;
+        end
+      end
+    end
 
     for (genvar matching = 0; matching < SUBSLOTS; matching++) begin : g_matching
-      assign in_eligible[matching]  = cred_all_in_match[matching] & {PORTS{working[matching]}};
-      assign out_eligible[matching] = cred_all_out_match[matching] & {PORTS{working[matching]}};
+      for (genvar port = 0; port < PORTS; port++) begin : g_port
+        assign in_eligible[matching][port] = cred_all_in_match[matching][port]
+            && working_copy_q[port/STROBE_GROUP][matching];
+        assign out_eligible[matching][port] = cred_all_out_match[matching][port]
+            && working_copy_q[port/STROBE_GROUP][matching];
+      end
     end
+
+    assign plane_pairs = speedup_port;
   end else begin : g_port_masks
     assign in_eligible[0]  = cred_all_in_mask;
     assign in_eligible[1]  = cred_all_in_mask;
     assign out_eligible[0] = cred_all_out_mask;
-    assign out_eligible[1] = speedup ? cred_all_out_mask_second : '0;
-    assign plane_pairs     = 1'b0;
+    assign out_eligible[1] = cred_all_out_mask_second & speedup_port;
+    assign plane_pairs     = '0;
   end
 
   always_comb begin
@@ -408,8 +443,8 @@ module lx_merge
     end
 
     lx_merge_place u_place (
-        .fixed        (mc_first_port[output_port] && !plane_pairs),
-        .second_enable(speedup),
+        .fixed        (mc_first_port[output_port] && !plane_pairs[output_port]),
+        .second_enable(speedup_port[output_port]),
         .pick         (pick),
         .allowed      (allowed),
         .keep         (keep),
@@ -429,6 +464,58 @@ module lx_merge
     end
   end
 
+  // With planes the unicast conflicts of a multicast-first slot read a second
+  // placement that sees the eligible pairs alone. It gives the placement of
+  // that slot, and keeps the unicast result off the path into the conflicts.
+  port_vec_t [SUBSLOTS-1:0] first_sent;
+  port_vec_t [SUBSLOTS-1:0] first_kept;
+
+  if (PLANES > 1) begin : g_place_first
+    port_vec_t [SUBSLOTS-1:0][PORTS-1:0] first_keep;
+
+    for (genvar output_port = 0; output_port < PORTS; output_port++) begin : g_output
+      port_vec_t [SUBSLOTS-1:0] pick;
+      port_vec_t [SUBSLOTS-1:0] allowed;
+      port_vec_t [SUBSLOTS-1:0] keep;
+      logic      [SUBSLOTS-1:0] kept;
+      /* verilator lint_off UNUSEDSIGNAL */
+      port_t     [SUBSLOTS-1:0] source;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (genvar subslot = 0; subslot < SUBSLOTS; subslot++) begin : g_subslot
+        assign pick[subslot]                    = mcsel_merge_grant[subslot][output_port];
+        assign allowed[subslot]                 = eligible[subslot][output_port];
+        assign first_keep[subslot][output_port] = keep[subslot];
+        assign first_kept[subslot][output_port] = kept[subslot];
+      end
+
+      lx_merge_place u_place (
+          .fixed        (1'b0),
+          .second_enable(speedup_port[output_port]),
+          .pick         (pick),
+          .allowed      (allowed),
+          .keep         (keep),
+          .kept         (kept),
+          .source       (source)
+      );
+    end
+
+    always_comb begin
+      for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+        first_sent[subslot] = '0;
+        for (int port = 0; port < PORTS; port++) begin
+          for (int other = 0; other < PORTS; other++) begin
+            first_sent[subslot][port] = first_sent[subslot][port]
+                | first_keep[subslot][other][port];
+          end
+        end
+      end
+    end
+  end else begin : g_no_place_first
+    assign first_sent = '0;
+    assign first_kept = '0;
+  end
+
   // ---------------------------------------------------------------------------
   // Unicast conflicts
   // ---------------------------------------------------------------------------
@@ -442,8 +529,10 @@ module lx_merge
 
   always_comb begin
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
-      mc_input_taken[subslot] = plane_pairs ? mc_sent[subslot] : pick_input_taken[subslot];
-      mc_output_taken[subslot] = plane_pairs ? mc_output_kept[subslot] : pick_output_taken[subslot];
+      mc_input_taken[subslot] = (plane_pairs & first_sent[subslot])
+          | (~plane_pairs & pick_input_taken[subslot]);
+      mc_output_taken[subslot] = (plane_pairs & first_kept[subslot])
+          | (~plane_pairs & pick_output_taken[subslot]);
 
       for (int input_port = 0; input_port < PORTS; input_port++) begin
         if (mc_first_port[input_port]) begin
@@ -479,7 +568,8 @@ module lx_merge
             || mc_keep[1][output_port][input_port];
       end
       for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
-        in_grant_d[input_port].mc_subslot[subslot] = speedup && mc_sent[subslot][input_port];
+        in_grant_d[input_port].mc_subslot[subslot] = speedup_port[input_port]
+            && mc_sent[subslot][input_port];
         if (uc_keep[subslot][input_port]) begin
           in_grant_d[input_port].uc[subslot] = ucm_merge_match[subslot][input_port];
         end else begin

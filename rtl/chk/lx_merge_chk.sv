@@ -25,7 +25,8 @@ module lx_merge_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input port_vec_t      [     SUBSLOTS-1:0]            in_eligible,
     input port_vec_t      [     SUBSLOTS-1:0]            out_eligible,
-    input logic                                          plane_pairs,
+    input port_vec_t                                     plane_pairs,
+    input port_vec_t                                     speedup_port,
     input logic                                          ratio_step,
     input logic                                          owns_slot,
     input logic                                          mc_first,
@@ -150,7 +151,7 @@ module lx_merge_chk
         merge_cycle |-> (in_eligible == in_ok) && (out_eligible == out_ok));
 
     a_plane_pairs :
-    assert property (@(posedge clk) disable iff (!rst_n) plane_pairs == speedup);
+    assert property (@(posedge clk) disable iff (!rst_n) plane_pairs == {PORTS{speedup}});
 
     a_turn_info :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,7 +191,7 @@ module lx_merge_chk
 
     a_port_masks :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (in_eligible == in_ok) && (out_eligible == out_ok) && !plane_pairs);
+        (in_eligible == in_ok) && (out_eligible == out_ok) && (plane_pairs == '0));
 
     a_ratio_slot :
     assert property (@(posedge clk) disable iff (!rst_n) ratio_step == ratio_enable_q);
@@ -207,7 +208,7 @@ module lx_merge_chk
       .owns_slot         (owns_slot),
       .mc_first          (mc_first),
       .speedup           (speedup),
-      .place_always      (plane_pairs),
+      .place_always      ((PLANES > 1) && speedup),
       .ucm_merge_match   (ucm_merge_match),
       .mcsel_merge_grant (mcsel_merge_grant),
       .in_ok             (in_ok),
@@ -379,6 +380,9 @@ module lx_merge_chk
       csr_all_cfg_ahead.mc_slots
   ));
 
+  a_speedup_port_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) speedup_port == {PORTS{speedup}});
+
   a_speedup_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       speedup == (SPEEDUP_AVAILABLE && armed_q && $past(
@@ -403,6 +407,7 @@ bind lx_merge lx_merge_chk u_lx_merge_chk (
     .in_eligible             (in_eligible),
     .out_eligible            (out_eligible),
     .plane_pairs             (plane_pairs),
+    .speedup_port            (speedup_port),
     .ratio_step              (ratio_step),
     .owns_slot               (owns_slot_q),
     .mc_first                (mc_first_q),
