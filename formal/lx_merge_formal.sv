@@ -22,6 +22,7 @@
 //   plane_working      a_plane_working (planes)
 //   turn_info          a_turn_info (planes)
 //   working_copy       a_plane_masks (planes)
+//   mask_copy          a_plane_masks (planes)
 //   speedup_copy       a_speedup_copy
 //   ratio_strobe       a_ratio_strobe
 //   plan_strobe        a_plan_strobe
@@ -124,6 +125,15 @@ module lx_merge_formal
     delay_q <= delay_in;
   end
 
+  // The masks per matching change only into c1, as lx_cred loads them in c0
+  port_vec_t [SUBSLOTS-1:0] in_match_past_q;
+  port_vec_t [SUBSLOTS-1:0] out_match_past_q;
+
+  always_ff @(posedge clk) begin
+    in_match_past_q  <= in_match_in;
+    out_match_past_q <= out_match_in;
+  end
+
   // Registers and D(m) change only at a boundary, and SPEEDUP only before the
   // first one. At the merge the unicast pairs of each sub-slot form a
   // matching, each multicast column is one-hot or empty, and the two picks of
@@ -140,6 +150,9 @@ module lx_merge_formal
     end
     if (rst_n) begin
       assume (delay_in >= DELAY_W'(DELAY_MIN));
+    end
+    if (rst_n && !(timebase.running && (timebase.cycle == CYCLE_W'(1)))) begin
+      assume ((in_match_in == in_match_past_q) && (out_match_in == out_match_past_q));
     end
     for (int output_port = 0; output_port < PORTS; output_port++) begin
       if (rst_n && merge_load) begin
@@ -325,6 +338,15 @@ module lx_merge_formal
           assert (u_merge.g_plane_masks.working_copy_q[copy]
                   == {u_merge.turn_q.working[1] && u_merge.speedup, u_merge.turn_q.working[0]});
         end
+      end
+    end
+
+    // The copies of the masks follow the masks from c2 on
+    always_comb begin
+      if (rst_n && timebase.running && (timebase.cycle > CYCLE_W'(1))) begin
+        mask_copy :
+        assert ((u_merge.g_plane_masks.in_match_q == in_ok)
+                && (u_merge.g_plane_masks.out_match_q == out_ok));
       end
     end
 

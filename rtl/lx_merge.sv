@@ -328,16 +328,32 @@ module lx_merge
       end
     end
 
-    for (genvar matching = 0; matching < SUBSLOTS; matching++) begin : g_matching
-      for (genvar port = 0; port < PORTS; port++) begin : g_port
-        assign in_eligible[matching][port] = cred_all_in_match[matching][port]
-            && working_copy_q[port/STROBE_GROUP][matching];
-        assign out_eligible[matching][port] = cred_all_out_match[matching][port]
-            && working_copy_q[port/STROBE_GROUP][matching];
+    // The masks of lx_cred are loaded in c0 and held through the slot. The
+    // merge takes its own copies in c1, so that their fanout starts at its own
+    // flops.
+    port_vec_t [SUBSLOTS-1:0] in_match_q;
+    port_vec_t [SUBSLOTS-1:0] out_match_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_match_q  <= '0;
+        out_match_q <= '0;
+      end else if (plan_enable_q) begin
+        for (int matching = 0; matching < SUBSLOTS; matching++) begin
+          for (int port = 0; port < PORTS; port++) begin
+            in_match_q[matching][port] <= cred_all_in_match[matching][port]
+                && working_copy_q[port/STROBE_GROUP][matching];
+            out_match_q[matching][port] <= cred_all_out_match[matching][port]
+                && working_copy_q[port/STROBE_GROUP][matching];
+          end
+        end
       end
     end
 
-    assign plane_pairs = speedup_port;
+    assign in_eligible  = in_match_q;
+    assign out_eligible = out_match_q;
+
+    assign plane_pairs  = speedup_port;
   end else begin : g_port_masks
     assign in_eligible[0]  = cred_all_in_mask;
     assign in_eligible[1]  = cred_all_in_mask;
