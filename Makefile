@@ -357,7 +357,7 @@ synth: check-flow
 	  RUN_LOG_NAME_STEM=1_3_timing < /dev/null
 
 # Where a flat run does not fit, every unit is synthesized alone at the build
-# named by SYNTH_PORTS, SYNTH_CLASSES and SYNTH_SLOT_CYCLES, from the same
+# named by SYNTH_PORTS, SYNTH_CLASSES, SYNTH_SLOT_CYCLES and SYNTH_PLANES, from the same
 # config and SDC, then buffered and sized alone, and lx_top's own logic is
 # synthesized with the units as black boxes. The netlists are then linked
 # under lx_top and timed as one in OpenSTA, so that every path between units
