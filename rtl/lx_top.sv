@@ -52,7 +52,6 @@ module lx_top
   logic           [DATA_SLOT_DELAY_W-1:0]            slot_ctx_ds_cycles;
   logic                                              slot_xcfg_prelaunch;
   slot_t                                             slot_xcfg_data_slot;
-  lx_turn_t                                          slot_all_turn_ahead;
   logic                                              slot_csr_wait_sync;
   logic                                              slot_csr_sync_lost;
   logic                                              slot_csr_slewing;
