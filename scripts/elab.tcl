@@ -118,7 +118,9 @@ if {$cfg_bits == 0} {
 # capture strobe, match valid bits, input mask and one-hot grant classes once
 # per port group, and with speedup mode the one-hot classes of its M(m,0)
 # accepts as well. lx_merge keeps the multicast-first bit of the slot ratio
-# once per port group beside its merge strobe.
+# once per port group beside its merge strobe, and with speedup mode a copy of
+# the mode per port group. With planes, lx_mcib keeps a copy of the plane and
+# lane enables, and lx_merge two working bits of the turn per port group.
 set ports       $::env(ELAB_PORTS)
 set classes     $::env(ELAB_CLASSES)
 set slot_cycles $::env(ELAB_SLOT_CYCLES)
@@ -127,16 +129,18 @@ set banks       [expr {($ports + 1) / 2}]
 set pick_copies [expr {$slot_cycles > 10 ? $copies : 0}]
 set mode_copies [expr {$slot_cycles >= 12 ? $copies : 0}]
 set mode_bits   [expr {$slot_cycles >= 12 ? 1 : 0}]
+set plane_bits  [expr {$planes > 1 ? $planes * (1 + 2 * $ports) : 0}]
+set turn_bits   [expr {$planes > 1 ? 2 * $copies : 0}]
 set pair_strobes [expr {$slot_cycles >= 12 ? 1 + $copies : 0}]
 set expected_bits [dict create \
   u_slot  [expr {22 + 6 * $ports}] \
   u_crx   [expr {4 * $copies + 8}] \
   u_voq   [expr {$copies + 3 + $banks}] \
   u_cred  [expr {2 * $copies + $mode_copies + 3 + 2 * $ports}] \
-  u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports)}] \
+  u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports) + $plane_bits}] \
   u_mcsel [expr {6 + 2 * $copies + $pick_copies + $pair_strobes + 7 + $copies * $ports}] \
   u_ucm   [expr {2 * $copies * (1 + $ports) + ($copies + $mode_copies) * $ports * $classes}] \
-  u_merge [expr {2 * $copies + 2 + 5 + $mode_bits}] \
+  u_merge [expr {2 * $copies + 2 + 5 + $mode_bits + $mode_copies + $turn_bits}] \
   u_xcfg  $copies \
   u_ctx   $copies \
   u_csr   $cfg_bits]
