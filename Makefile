@@ -15,10 +15,12 @@ COMPILE_JOBS ?= 1
 TOP_LIST     ?= dv/tests/cases/top.list
 LOG_TAIL     ?= 30
 
-# Shipped builds, each named ports_classes_slotcycles and listed largest
-# first, so that make -j starts the longest runs first
-BUILDS      ?= 64_4_12 64_4_10 37_3_13 24_4_16 16_4_14 16_4_12 13_2_11 11_3_15 8_1_10
-ELAB_BUILDS ?= 64_4_12 37_3_13 24_4_16 16_4_14 16_4_12 13_2_11 11_3_15 8_1_10
+# Shipped builds, each named ports_classes_slotcycles[_planes] and listed
+# largest first, so that make -j starts the longest runs first
+BUILDS      ?= 64_4_12_4 64_4_12 64_4_10 37_3_13 24_4_16_4 24_4_16 16_4_14 16_4_12_2 16_4_12 \
+               13_2_11 11_3_15 8_1_10_2 8_1_10
+ELAB_BUILDS ?= 64_4_12_4 64_4_12 37_3_13 24_4_16_4 24_4_16 16_4_14 16_4_12_2 16_4_12 13_2_11 \
+               11_3_15 8_1_10_2 8_1_10
 ELAB_FLAT   ?= 8_1_10
 
 # Wrapper shapes linted alone, each named depth x width
