@@ -157,6 +157,7 @@ module lx_ctx_port_formal
       .ring_slot_tag     (ring_slot_tag),
       .ring_data_tag     (ring_data_tag),
       .ring_ds_base      (ring_ds_base),
+      .ring_plane        ('0),
       .gnt_word_o        (gnt_word),
       .late_event_q      (late_event)
   );
