@@ -730,3 +730,67 @@ release, and their 64-port synthesis with the mode (section 10.1) comes out cell
 the release. ``make equiv`` cannot compare them with the release, because the configuration record
 and the grant record at their ports grew with the mode, so their layouts were not run again.
 lx_xcfg keeps +2.6 ps at WC, the least margin among the clean runs.
+
+11 Crossbar Planes
+==================
+
+The planes builds (PLANES of 2 or 4) change lx_slot, lx_csr, lx_cred, lx_mcib, lx_ucm, lx_merge,
+lx_xcfg and lx_ctx. With PLANES = 1 the new logic sits in generate branches that are not built,
+and the P = 1 ports of every unit and of the top keep their widths. The new logic on the timed
+paths is listed below.
+
+* lx_slot forms the turn of the next matching from the ahead views of the slot number and the
+  configuration, through an add of the delay, the turn rule and a select on the last cycle of the
+  slot. Its consumers register it.
+* lx_cred selects the lane enables of each matching's plane one cycle ahead into flops, so its
+  masks stay an AND of flops.
+* lx_mcib keeps a copy of the plane and lane enables and a reach row per input, PORTS² flops,
+  latched at each boundary.
+* lx_merge places the multicast grants of every slot of a K = 2 planes build by the list of the
+  specification, section 20.7, one output per kept module (``lx_merge_place``), and reads its own
+  copies of the per-matching masks, loaded in c1, and of the working bits and the mode per port
+  group.
+* lx_xcfg selects one of three words per plane ahead of the idle lookup.
+
+11.1 Elaboration
+----------------
+
+``make elab`` elaborates the four planes sets beside the others. The kept flop counts of
+``scripts/elab.tcl`` add the plane and lane copies of lx_mcib (P · (1 + 2 · PORTS) bits), two
+working bits per port group in lx_merge, and, in builds with the mode, one mode copy per port
+group in lx_merge, which the planes change added in every such build. The runs of
+``make elab-SET`` on commit b212a9a, each alone beside other builds, are given in the table below.
+
+=========  ==========  ===========
+Set        Time        Peak memory
+=========  ==========  ===========
+8_1_10_2   4 s         0.1 GB
+16_4_12_2  18 s        0.3 GB
+24_4_16_4  76 s        0.7 GB
+64_4_12_4  411 s       2.7 GB
+=========  ==========  ===========
+
+11.2 Synthesis
+--------------
+
+lx_merge was sized alone at 32/4/12 before placement with ``make size-unit-lx_merge
+SYNTH_PORTS=32`` and ``SYNTH_PLANES``, on the RTL of the planes branch before integration. The
+copies of the per-matching masks that lx_merge loads in c1 came after these runs and were not
+timed. With
+one output's placement in its own kept module, each run finishes in about three minutes, where
+the flat speedup merge had stalled in ABC for hours at 64 ports. Setup is missed in every run, as
+the table below gives. The worst paths start at input ports, which carry the input budget of
+512 ps, while in the block they are flops of lx_ucm and lx_cred, so a linked run is needed to
+tell how much of the miss the budget makes.
+
+=====================================  =======  ===========  ===================================================
+Build at 32/4/12                       Cells    Worst slack  Worst path
+=====================================  =======  ===========  ===================================================
+P = 4, first version                   43,020   −906 ps      mask, unicast OR, placement, multicast OR, conflict
+P = 4, with the copies of 6e67225      60,795   −404 ps      ``ucm_merge_match``, placement, ``merge_all_idle``
+P = 1, speedup mode built in           47,461   −565 ps      ``cred_all_in_mask`` to ``merge_all_idle``
+=====================================  =======  ===========  ===================================================
+
+No unit was synthesized at 64 ports with planes, ``make synth-units`` was not run with
+``SYNTH_PLANES``, and no unit was laid out with planes, so the closure runs of the planes builds
+are still open. ``make netlist-sim`` has no planes test.

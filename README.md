@@ -6,7 +6,8 @@ queue, every egress credit and every multicast head-of-line cell, computes one u
 matching, and sends one grant message on every grant link and one configuration word to the
 crossbar. The default build has 64 ports, four classes and a slot of twelve cycles at
 585.9375 MHz (20.48 ns). In speedup-two mode the crossbar runs at twice the port rate, and every
-slot yields two matchings and two configuration words.
+slot yields two matchings and two configuration words. A build with PLANES of 2 or 4 drives that
+many crossbar planes, each with its own configuration bus, and spreads the matchings over them.
 
 The block is specified in the Landler-XBS Crossbar Scheduler Interface Specification. Its tests
 and their results are given in the Landler-XBS Crossbar Scheduler Test Plan, the review findings
@@ -33,8 +34,9 @@ layout and CI cost in the Landler-XBS Crossbar Scheduler Implementation.
 Every feature below is built in RTL and exercised by the tests of section 2 of the Landler-XBS
 Crossbar Scheduler Test Plan. The flop copies of the last item are checked by `make elab`.
 
-- PORTS 8 to 64, CLASSES 1 to 4 and SLOT_CYCLES (S) 10 to 16, set by defines. CI lints the nine
-  sets of `BUILDS`, elaborates the eight of `ELAB_BUILDS` and runs tests at nine sets.
+- PORTS 8 to 64, CLASSES 1 to 4, SLOT_CYCLES (S) 10 to 16 and PLANES 1, 2 or 4, set by defines.
+  CI lints the 13 sets of `BUILDS`, elaborates the 12 of `ELAB_BUILDS` and runs tests at 13 sets,
+  four of them with planes (8/1/10 and 16/4/12 with two planes, 24/4/16 and 64/4/12 with four).
 - Control receive with deframing, CRC-16, sequence-gap counting, field checks, a two-message lane
   buffer and a restart handshake that ignores stale acknowledgements of a previous run.
 - VOQ counters of 12 bits in 1R1W RAM banks of two inputs, with clamps and the absolute refresh.
@@ -60,6 +62,14 @@ Crossbar Scheduler Test Plan. The flop copies of the last item are checked by `m
   with an output capacity of two, a merge that moves multicast grants into the sub-slots that
   unicast left free, two configuration words per data slot, and the second unicast grant and
   the multicast sub-slots in word 2 of the grant message.
+- Crossbar planes (PLANES of 2 or 4). The K matchings of a slot (one, or two with speedup) go to
+  the planes of the slot's turn group, each plane holds its word for P/K slots on its own bus, and
+  the first matching of a pair alternates between its two planes. PLANE_ENABLE and a transmit and
+  receive enable per lane and plane take planes and lanes out of service from a chosen data slot,
+  without losing granted cells. Eligibility, unicast masks and the multicast placement follow the
+  lanes of each matching, residue bits of outputs that an input no longer reaches are pruned, the
+  slot ratio steps once per turn, a CFG_LEAD rise reserves one data slot per turn group, word 2
+  of the grant message names the plane, and a counter per plane counts the cells it carried.
 - Stage strobes and configuration fields held in flops of each unit, so none is broadcast from
   lx_slot or lx_csr. `make elab` fails when a unit's kept flop count differs from the count that
   its build parameters give.
