@@ -774,9 +774,9 @@ Set        Time        Peak memory
 --------------
 
 lx_merge was sized alone at 32/4/12 before placement with ``make size-unit-lx_merge
-SYNTH_PORTS=32`` and ``SYNTH_PLANES``, on the RTL of the planes branch before integration. The
-copies of the per-matching masks that lx_merge loads in c1 came after these runs and were not
-timed. With
+SYNTH_PORTS=32`` and ``SYNTH_PLANES``, on the RTL of the planes branch before integration. Whether
+the second P = 4 run already held the copies of the per-matching masks that lx_merge loads in c1
+was not recorded, so those copies count as untimed. With
 one output's placement in its own kept module, each run finishes in about three minutes, where
 the flat speedup merge had stalled in ABC for hours at 64 ports. Setup is missed in every run, as
 the table below gives. The worst paths start at input ports, which carry the input budget of
