@@ -94,6 +94,13 @@ names the mode (section 4).
 | Speedup mode: 2/3 of each input's load to output i and 1/3 to i + 1, 95 % load, 3,000 slots, accepted ≥ 98 % | 1.0000 of offered (normal mode 0.9156), mean VOQ occupancy 3.8 cells per input in both halves | `make test` (`speedup_target_own_output_95_short`) | 1da3dac, a66a6cf |
 | Speedup mode: multicast, mean fanout four, load 0.748, j = 8, mean cell delay at most half of normal mode's | 1.326 slots against 11.68 slots (0.114) | `make test` (`speedup_target_mc_delay_j8_short`) | 1da3dac, a66a6cf |
 | The three speedup targets over 20,000 slots | uniform 99 %: 0.9986 of offered (normal 0.9717), mean VOQ occupancy 23.4 and 30.2 cells per input; two outputs per input: 1.0000 (normal 0.9155), 3.8 cells in both halves; multicast: 1.323 slots against 11.61 (0.114) | `make -C dv test-long` (`speedup_target_*`) | 1da3dac |
+| Crossbar planes: the 45 planes lines of the test list against the RTL at 8/1/10 and 16/4/12 with two planes and 24/4/16 and 64/4/12 with four | 45 passed, 0 failed | `make test` (`planes_*`, run as lists of those lines) | 4aed259, b212a9a |
+| Planes, uniform unicast at 95 % load with K = 1, accepted ≥ 94 % (normal-mode target) | 0.9974 at 16/4/12 with two planes, 0.9959 at 64/4/12 with four (about 3,000 and 2,300 slots) | `make test` (`planes_uniform_95_*`) | 4aed259, b212a9a |
+| Planes, uniform unicast at 99 % load with K = 2, accepted ≥ 98 % (speedup target) | 0.9976 and 0.9940 | `make test` (`planes_uniform_99_speedup_*`) | 4aed259, b212a9a |
+| Planes, share of each plane at 95 % load, 0.99/P to 1.01/P | K = 1: 0.4999 to 0.5001 and 0.2499 to 0.2502; K = 2: 0.4988 to 0.5012 and 0.2493 to 0.2508 | `make test` (`planes_uniform_95_*`) | 4aed259, b212a9a |
+| Planes, one plane disabled by a commit at 95 % load, K = 2, accepted ≥ 94 %, no grant on it from the first data slot the commit governs, none lost or duplicated | 0.9924 and 0.9993, with the harness checks of every plane, lane and cell passing | `make test` (`planes_plane_disable_95_speedup_*`) | 4aed259, b212a9a |
+| Planes, one transmit lane of input 5 disabled at 95 % load, K = 1: that input within 1 % of min(offered, (P − 1)/P), every other input as in normal mode | 0.5000 cells per slot (limit 0.5) and 0.7500 (limit 0.75); other inputs 0.9986 and 0.9984 of offered | `make test` (`planes_tx_lane_target_*`) | 4aed259, b212a9a |
+| The planes targets over 20,000 slots at 16/4/12 with two planes | uniform 95 %: 0.9996 (K = 1) and 0.9999 (K = 2), shares 0.4999 to 0.5001; 99 % with K = 2: 0.9989; plane disabled: 0.9988; lane: 0.5000 cells per slot, other inputs 1.0000 of offered | `make -C dv test-long` (`planes_*_20000_slots_16_4_12_2`, run one by one) | b212a9a |
 | Request-to-earliest-grant latency fixed, at most three slots | three slots for every isolated request | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
 | No word that carries cells held short across CFG_LEAD rises | none in any top-level test | `make test` (`lead_*` and the harness word check) | 6b4de81 |
 | Unicast at 95 % load, 4,000 slots, accepted ≥ 94 % of offered | 0.9986, mean VOQ occupancy 23.8 and 26.7 cells per input (first and second half) | `make test` (`throughput_uniform_95_load_short`) | 6b4de81 |
@@ -171,6 +178,26 @@ them apart and do not fail on them.
   slots). The harness bound on it (second-half mean at most 1.5 times the first plus one) holds.
 - The egress model of the harness takes both cells of a slot before it drains one, which is the
   largest occupancy that the specification allows.
+- Crossbar planes are built, simulated, elaborated and proved at small size, but not closed in
+  implementation. No unit was synthesized at 64 ports with planes, `make synth-units` was not run
+  with `SYNTH_PLANES`, no unit was laid out with planes and `make netlist-sim` has no planes test
+  (its script takes three-field set names). lx_merge alone at 32/4/12 misses setup before
+  placement, by 404 ps with four planes and by 565 ps with one plane and speedup mode built in,
+  on paths from its input ports with the 512 ps input budget (implementation, section 11.2).
+- `make coverage` runs no planes build, so the plane logic has no line, branch or cover-point
+  figure. It is exercised by the planes tests of `make test`, the bound checkers and the
+  lx_merge_planes proof.
+- Row R25 of the design review is not measured: no test reports the unicast match size of each
+  matching against the maximum in speedup mode, with or without planes.
+- With every transmit lane of an input down, or every plane disabled, the input reaches no output,
+  so its multicast HOL cells retire unserved at their first matching, as the cells of an input
+  whose outputs are all disabled do (specification, section 21.2).
+- The harness delivers a cell when its data slot is resolved and does not model its T slots in
+  flight. It checks the HOL bound with lanes down as the bound of the requirements times T, for
+  cells that reach HOL after the commit, because the specification states the bound only with
+  every plane and lane enabled. The line-card model announces again the copies that pruning
+  removed. Applying a lane enable one slot early is not caught by the lane tests, only a plane
+  enable by the plane test.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2). The
