@@ -101,6 +101,7 @@ names the mode (section 4).
 | Planes, one plane disabled by a commit at 95 % load, K = 2, accepted ≥ 94 %, no grant on it from the first data slot the commit governs, none lost or duplicated | 0.9924 and 0.9993, with the harness checks of every plane, lane and cell passing | `make test` (`planes_plane_disable_95_speedup_*`) | 4aed259, b212a9a |
 | Planes, one transmit lane of input 5 disabled at 95 % load, K = 1: that input within 1 % of min(offered, (P − 1)/P), every other input as in normal mode | 0.5000 cells per slot (limit 0.5) and 0.7500 (limit 0.75); other inputs 0.9986 and 0.9984 of offered | `make test` (`planes_tx_lane_target_*`) | 4aed259, b212a9a |
 | The planes targets over 20,000 slots at 16/4/12 with two planes | uniform 95 %: 0.9996 (K = 1) and 0.9999 (K = 2), shares 0.4999 to 0.5001; 99 % with K = 2: 0.9989; plane disabled: 0.9988; lane: 0.5000 cells per slot, other inputs 1.0000 of offered | `make -C dv test-long` (`planes_*_20000_slots_16_4_12_2`, run one by one) | b212a9a |
+| The planes targets over 20,000 slots at 64/4/12 with four planes | uniform 95 %: 0.9997 (K = 1) and 1.0000 (K = 2), shares 0.2498 to 0.2505; 99 % with K = 2: 0.9990; plane disabled: 1.0000; lane: 0.7500 cells per slot, other inputs 0.9998 of offered | `make -C dv test-long` (`planes_*_20000_slots_64_4_12_4`, run one by one) | b212a9a |
 | Request-to-earliest-grant latency fixed, at most three slots | three slots for every isolated request | `make test` (`latency_fixed_three_slots_*`, `fibers_skew_cancelled_*`) | 6b4de81 |
 | No word that carries cells held short across CFG_LEAD rises | none in any top-level test | `make test` (`lead_*` and the harness word check) | 6b4de81 |
 | Unicast at 95 % load, 4,000 slots, accepted ≥ 94 % of offered | 0.9986, mean VOQ occupancy 23.8 and 26.7 cells per input (first and second half) | `make test` (`throughput_uniform_95_load_short`) | 6b4de81 |
