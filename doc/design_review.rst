@@ -20,7 +20,9 @@ The plan of speedup-two mode (specification, section 20) was read against the re
 its design. Concrete cases of its mode register, its unicast sub-slots and its merge were worked
 through it and added the rows R22 to R24, which are functional cases. No timing or VOQ bank budget
 of the mode is recomputed in these rows. The row R25 was added later, when the iteration count
-of the mode was checked against the requirements.
+of the mode was checked against the requirements. The plan of crossbar planes (specification,
+section 21) was read against the requirements before its design, and the cases worked through its
+turns, slot ratio, plane and lane enables and CFG_DELAY changes added the rows R26 to R30.
 
 2 Findings
 ==========
@@ -440,6 +442,108 @@ target is named.
      - No test measures the match-size loss of two iterations per matching. The SciPy match-size
        report runs only on the dumps of normal-mode tests. The speedup targets are measured with
        this split by ``speedup_target_*`` (Landler-XBS Crossbar Scheduler Test Plan, section 2.4).
+   * - R26
+     - PLANES = 4, K = 1, CFG_DELAY 3 and MC_SLOTS 4. An accumulator that steps in every slot marks
+       every fourth slot, and the data slots of all marked matchings fall in turn group 0, so plane 0
+       carries every multicast-first matching. Once PLANE_ENABLE[0] is cleared no matching is
+       multicast-first, and the multicast share that MC_SLOTS sets is gone. Every MC_SLOTS whose
+       period is a multiple of T does the same.
+     - high
+     - The accumulator steps only for the matchings M(m) with m mod T = 0, so the T matchings that
+       share one decision cover each turn group once. The pair rotation r(x) takes bit 4 of the
+       turn number besides bit 0, so matching 0 of a pair does not follow the 16-turn cycle of the
+       ratio (specification, sections 21.1 and 21.4).
+     - ``planes_r26_mc_first_16_4_12_2`` and ``planes_r26_mc_first_24_4_16_4`` (K = 1, T = 2 and
+       4) count the multicast-first turns of each plane at MC_SLOTS 1, 2, 4 and 8 over 640 slots
+       each, first with every plane enabled and then with plane 1 (16_4_12_2) or plane 0
+       (24_4_16_4) disabled. Each working plane must take MC_SLOTS in 16 of its turns to within two
+       turns, and a disabled plane must carry no matching. The tests count turns, not multicast
+       cells. The model self-test ``planes_slot_ratio_per_turn`` works the case above at 8 ports
+       with PLANE_ENABLE 0xF and 0xE, and the step pattern with K = 2 at P = 4. The K = 2 line
+       ``planes_r26_mc_first_speedup_24_4_16_4`` is in ``dv/tests/cases/long.list`` and has not
+       been run.
+   * - R27
+     - P = 2, K = 1. Both lanes of port 9 on plane 1 are down, and plane 0 is then disabled. No
+       matching has output 9 eligible, but OUT_ENABLE still holds it, so its residue bits stay.
+       Input 3's cell to {9, 20} is served to 20 and keeps {9}, input 3 is never valid again, the
+       cell never retires and its announce queue fills. An input and an output that share no plane
+       with both lanes up end the same way.
+     - high
+     - Input i reaches output o when some enabled plane has the transmit lane of i and the receive
+       lane of o enabled. The reach matrix is formed at the boundary at which a commit takes
+       effect, and the residue bits of outputs that the input does not reach are pruned from the
+       first matching of the commit, as those of a disabled output are (specification, section
+       21.2).
+     - Four tests at 16_4_12_2 under multicast at 0.15 cells per input and slot, mean fanout four
+       and j = PORTS: ``planes_r27_lane_then_plane_16_4_12_2`` (both lanes of port 9 on plane 1
+       cleared, then plane 0, the case above), ``planes_r27_split_lanes_16_4_12_2`` (input 3 left
+       with its transmit lane on plane 0 only and output 9 with its receive lane on plane 1 only,
+       then input 12 and output 2 in the same way), ``planes_output_down_mc_16_4_12_2`` (every
+       receive lane of output 7, then of output 0) and ``planes_input_down_mc_16_4_12_2`` (every
+       transmit lane of input 4, then of input 15, with unicast at 0.2). From bound + 8 slots after
+       each commit of the enables, and for the next 300 slots, the scoreboard fails any HOL cell
+       that waits more than 32 matchings, T times the bound of the requirements for j = PORTS. The
+       drain at the end, with every lane enabled again, must empty every queue. The model
+       self-test ``planes_residue_prune_at_commit`` works the case and three variants at 24 ports
+       and checks the served set, residue and retire of each matching.
+   * - R28
+     - 16/4/12, P = 2, K = 1, uniform unicast at 95 %. With one enable per lane, clearing input 5's
+       lane on plane 1 also takes output 5 out of every odd data slot, so output 5 takes at most 0.5
+       cells per slot against 0.89 offered. Every other input loses about 3 %, its VOQ to output 5
+       grows by about 560 cells over 20,000 slots, and the lane target fails.
+     - medium
+     - Each lane has two enables: TX_LANE_ENABLE for the lane from the line card into the plane,
+       used by the input, and RX_LANE_ENABLE for the lane from the plane to the egress, used by the
+       output (specification, sections 21.2 and 21.3).
+     - ``planes_tx_lane_target_16_4_12_2`` and ``planes_tx_lane_target_64_4_12_4`` clear the
+       transmit lane of input 5 on plane 1 under uniform unicast at 0.95 in normal mode. Input 5
+       must take the lesser of its offered rate and (P − 1)/P cells per slot to within 1 %, and the
+       other inputs together at least 0.94 of their offered cells (Landler-XBS Crossbar Scheduler
+       Test Plan, section 2.5). A loss of 3 % at the other inputs alone would pass that limit, so
+       the case rests on the comparison with the model in every cycle.
+       ``planes_r28_rx_lane_16_4_12_2`` clears the receive lane of output 5 on plane 1 for 2,000
+       slots under the same load and checks every matching, word and cell against the model and
+       the crossbar model per plane. It sets no throughput limit.
+   * - R29
+     - P = 4, K = 2, CFG_DELAY 3, PLANE_ENABLE[1] cleared by a commit at b(100). M(98,0) went to
+       plane 1 for data slot 102 and its grants left at b(99). Launching that word puts a grant on
+       the disabled plane after the commit, and blanking it loses cells that line cards were told
+       to send.
+     - medium
+     - A plane or lane enable committed at b(c) governs M(c) and the later matchings, from data
+       slot c + 1 + D(c) on. Words already computed are launched and held as computed, and the
+       targets are measured from that data slot (specification, sections 21.2 and 21.10).
+     - ``planes_r29_disable_plane_1_speedup_24_4_16_4`` runs the case under unicast at 0.95 and
+       enables plane 1 again after 400 slots. ``planes_plane_lane_sweep_delays_16_4_12_2``,
+       ``planes_plane_lane_sweep_delays_speedup_16_4_12_2``,
+       ``planes_plane_lane_sweep_delays_24_4_16_4`` and ``planes_lane_sweep_delays_8_1_10_2``
+       disable a plane, a transmit lane and a receive lane and enable them again at every
+       CFG_DELAY from 1 to 7, and ``planes_pair_one_plane_speedup_24_4_16_4`` and
+       ``planes_lane_sweep_delays_64_4_12_4`` do so at 1, 4 and 7, with K = 2 in the speedup lines
+       and K = 1 in the others. The crossbar model checks every grant of M(m) against the enables
+       of the commit that governs M(m) and that every granted cell arrives once, and each of these
+       tests fails unless some cell of a word computed before a disabling commit was carried on
+       the disabled plane or lane. The model self-test ``planes_disable_from_committed_slot``
+       works the case and checks that the word of data slot c + 2 carries M(c − 2) on plane 1 and
+       that no later matching has plane 1 working.
+   * - R30
+     - P = 2, K = 1, CFG_DELAY falls from 3 to 1 at b(100). M(98) and M(99) own data slots 102 and
+       103 on planes 0 and 1. As the plan was worded, the empty matchings M(100) and M(101) of the
+       fall gave those planes empty words, and cells already granted and charged to credit were
+       lost.
+     - medium
+     - The matchings that a fall leaves without a data slot launch no word, and every plane keeps
+       the words computed for the data slots that earlier matchings own. Only a rise leaves data
+       slots with empty words (specification, section 21.5).
+     - ``planes_r30_delay_fall_3_1_16_4_12_2`` commits CFG_DELAY 1, 3 and 1 from 3, 100 slots
+       apart, under unicast at 0.9 and multicast at 0.02. ``planes_delay_falls_rises_16_4_12_2``,
+       ``planes_delay_falls_rises_24_4_16_4`` and their speedup lines step CFG_DELAY from 2
+       through 1, 6, 2, 5, 1, 4, 3, 7 and 1, 80 slots apart, which gives falls of 1, 4 and 6 and
+       rises of 3, 4 and 5 at P = 2 and 4 in both K. The crossbar model per plane checks that each
+       bus changes only in its launch cycles and holds each word for T data slots, and that every
+       granted cell arrives once. The model self-tests ``planes_delay_fall_writes_no_word``
+       (the case above) and ``planes_delay_steps_per_plane`` (P = 4, K = 2, falls of 6, 5, 1 and
+       3 and rises of 6, 3 and 2) check every plane word against the owner of its data slot.
 
 A CFG_LEAD rise in speedup mode could reserve only sub-slot 1 of x0, because only that word is
 shortened. A rise is rare, so the whole data slot stays reserved and both modes keep one rule.

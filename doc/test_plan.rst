@@ -70,10 +70,11 @@ fewer, and lx_mcsel at four ports (section 5). Expected values come from the ref
 from a model in the unit testbench, never from the design.
 
 A test is one line of a test list: name, parameter set (ports_classes_slotcycles), seed, scenario
-and options. ``dv/tests/cases/top.list`` runs under ``make test``, and ``dv/tests/cases/long.list``
-holds longer runs outside CI. Each scenario names the options that it reads, and the harness
-fails a test with an option outside them before the run starts. An option that the scenario names
-but does not read fails an otherwise passing test at its end.
+and options. The set of a planes build adds PLANES as a fourth field (16_4_12_2, for example).
+``dv/tests/cases/top.list`` runs under ``make test``, and ``dv/tests/cases/long.list`` holds
+longer runs outside CI. Each scenario names the options that it reads, and the harness fails a
+test with an option outside them before the run starts. An option that the scenario names but does
+not read fails an otherwise passing test at its end.
 
 A drain that runs out of time prints the model's nonzero event counters and a line for each output
 without credit or with cells in its egress buffer, for the data slots still in flight, for each port
@@ -89,7 +90,7 @@ Such a test is not failed, because some tests overload an output on purpose.
 The top-level tests are grouped by the feature that they exercise in the table below. A test
 usually touches several features and is listed under its main one. The tests of
 ``dv/tests/cases/long.list`` are marked (long). The tests of speedup-two mode are listed by name
-pattern in section 2.3.
+pattern in section 2.3, and those of the crossbar planes in section 2.5.
 
 .. list-table::
    :header-rows: 1
@@ -773,7 +774,8 @@ and ends with the count of passed and failed runs. A failed run of a test named 
 ``dv/tests/cases/known_issues.list`` is counted apart.
 
 A test listed at 8_1_10 or 64_4_12 runs at its own set, and the tests listed at 16_4_12, 16_4_14
-and 24_4_16 run at 16_4_12. The tests at 11_3_15, 13_2_11, 37_3_13 and 8_1_16 are not swept. A
+and 24_4_16 run at 16_4_12. The tests at 11_3_15, 13_2_11, 37_3_13 and 8_1_16 are not swept, and
+SWEEP_MAP maps no planes set, so the planes tests of section 2.5 have not been swept. A
 test is swept when its scenario draws traffic, errors, events or register data from the seed.
 ``register_map_sweep_*`` are swept because the data and strobes of their second pass come from
 the seed and every read is compared with the model, although their output digest does not change
@@ -974,6 +976,237 @@ random draw offered output 11 1.032 cells per slot, more than it can take, so th
 grows slowly. In normal mode on the same arrivals it was 47.0 and 75.2 cells. In the run with two outputs per input
 it was 3.8 cells in both halves, against 107 and 228 in normal mode.
 
+2.5 Crossbar Planes
+-------------------
+
+The crossbar planes are tested at the sets 8_1_10_2, 16_4_12_2, 24_4_16_4 and 64_4_12_4. At these
+sets the line cards, the crossbar model and the scoreboard of every test check the planes as
+follows.
+
+* Line cards. A line card takes the plane of matching 0 from bits 1:0 of word 2 of its grant
+  message, and that of matching 1 as the same plane with bit 0 inverted. It sends the cell of
+  matching k for the data slot of the message on its own lane into that plane.
+* Crossbar model. The model keeps one bus per plane and one lane per input and plane. The selects
+  and parity of a bus may change only in a cycle in which its valid is set, each data slot must
+  launch words on exactly the planes of its turn group, and each word must be held for T data
+  slots. A lane that starts a cell is busy for T data slots and may not start another. In every
+  data slot the selects of each plane must match the matching that goes to that plane, with every
+  unmatched output on an idle input, every cell must be switched to each of its outputs, and every
+  grant must arrive exactly once. The egress takes the cells of a data slot in the order of their
+  matchings.
+* Enables. The harness keeps the plane and lane enables of every commit with the boundary at which
+  they take effect. The turn of each matching that owns a data slot must follow the turn rule of
+  section 21.1 of the specification, worked out by the harness from the PLANE_ENABLE of the commit
+  that governs the matching, and no grant, cell or received copy may use a plane or lane that this
+  commit disables. The cells of words computed before a disabling commit that are carried on the
+  disabled plane or lane are counted.
+* Scoreboard. The plane field of every grant message must follow the turn rule for its data tag.
+  In each matching of the model's record of every slot an output takes at most one input and an
+  input sends at most one cell, from its own requests and only between inputs and outputs that the
+  model makes eligible in that matching, with strict class priority where K = 2. The buses of all
+  planes are compared with the model in every cycle. With planes the scoreboard does not recompute
+  the multicast placement of section 2.3, which is then checked by the comparison with the model
+  alone.
+
+The HOL bound that the planes tests check is T·(PORTS + f·PORTS/a − 1) matchings, the bound of
+the requirements for j = PORTS stretched by the turn, because an output that only one plane
+reaches takes one matching in T. It is 32 matchings at 16_4_12_2 with the usual weights a = 15 and
+f = 1.
+
+The tests are the lines of ``dv/tests/cases/top.list`` whose names start with ``planes_``. They
+are given in the table below by name pattern. K is 2 in the lines whose names hold ``speedup`` and
+1 in the others. The slots are those that the line or its scenario sets, or else the running slots
+of the runs given after the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 44 14
+
+   * - Tests
+     - Sets
+     - What it checks
+     - Slots
+   * - ``planes_uniform_95_*``
+     - 16_4_12_2, 64_4_12_4
+     - Uniform unicast at 0.95 in both K. At least 0.94 of the offered cells accepted in the
+       window, no input above 1,000 cells, and each plane's share of the cells between 0.99/P and
+       1.01/P
+     - 3,000 (16 ports) or 2,000 (64 ports) after 300
+   * - ``planes_uniform_99_speedup_*``
+     - 16_4_12_2, 64_4_12_4
+     - Uniform unicast at 0.99 with K = 2, at least 0.98 of the offered cells accepted
+     - as above
+   * - ``planes_plane_disable_95_speedup_*``
+     - 16_4_12_2, 64_4_12_4
+     - K = 2 at 0.95, with plane 0 (16 ports) or plane 1 (64 ports) disabled by a commit under
+       traffic. At least 0.94 of the offered cells accepted after the commit, and some cell of a
+       word computed before it carried on the disabled plane
+     - 3,000 or 2,000 after the commit
+   * - ``planes_tx_lane_target_*``
+     - 16_4_12_2, 64_4_12_4
+     - K = 1 at 0.95, with the transmit lane of input 5 on plane 1 disabled. Input 5 takes the
+       lesser of its offered rate and (P − 1)/P cells per slot to within 1 %, and the other inputs
+       together at least 0.94 of their offered cells
+     - 3,000 or 2,000 after 600
+   * - ``planes_r28_rx_lane_16_4_12_2``
+     - 16_4_12_2
+     - K = 1 at 0.95, with the receive lane of output 5 on plane 1 disabled for 2,000 slots
+       (design review row R28). No throughput limit is set
+     - 3,239
+   * - ``planes_plane_lane_sweep_delays_*``, ``planes_lane_sweep_delays_*``
+     - all four
+     - At each CFG_DELAY from 1 to 7 (1, 4 and 7 at 64_4_12_4), a plane disabled and enabled
+       again, the other plane as well at 16_4_12_2, then a transmit lane and a receive lane, under
+       unicast at 0.8 (0.9 with K = 2) and multicast at 0.02. K = 2 in the speedup line at
+       16_4_12_2. Some cell of a word computed before a disabling commit must be carried on the
+       disabled plane or lane (design review row R29)
+     - 1,364 to 3,647
+   * - ``planes_pair_one_plane_speedup_24_4_16_4``
+     - 24_4_16_4
+     - K = 2 at CFG_DELAY 1, 4 and 7, with plane 0 and then plane 3 disabled, so that one pair
+       runs with one working plane
+     - 2,513
+   * - ``planes_r29_disable_plane_1_speedup_24_4_16_4``
+     - 24_4_16_4
+     - The case of design review row R29: K = 2, CFG_DELAY 3, plane 1 disabled under unicast at
+       0.95 and enabled again 400 slots later
+     - 1,043
+   * - ``planes_r27_*``, ``planes_output_down_mc_*``, ``planes_input_down_mc_*``
+     - 16_4_12_2
+     - Multicast at 0.15 cells per input and slot with mean fanout four and j = PORTS, while the
+       lanes of the cases of design review row R27 are cleared. No HOL cell may wait past the
+       bound above once each commit applies
+     - 1,601 each
+   * - ``planes_r26_mc_first_*``
+     - 16_4_12_2, 24_4_16_4
+     - Multicast-first turns of each plane at MC_SLOTS 1, 2, 4 and 8, with every plane enabled
+       and then with one disabled (design review row R26)
+     - 640 per MC_SLOTS and round
+   * - ``planes_r30_delay_fall_3_1_16_4_12_2``
+     - 16_4_12_2
+     - CFG_DELAY 3 to 1, 3 and 1, 100 slots apart (design review row R30)
+     - 537
+   * - ``planes_delay_falls_rises_*``
+     - 16_4_12_2, 24_4_16_4
+     - CFG_DELAY stepped from 2 through 1, 6, 2, 5, 1, 4, 3, 7 and 1 in both K, 80 slots apart
+     - 957 to 959
+   * - ``planes_lead_rise_*``
+     - 16_4_12_2, 24_4_16_4
+     - The CFG_LEAD scenario of section 2 at T = 2 (16_4_12_2, and 24_4_16_4 with K = 2) and
+       T = 4. Every rise must reserve data slots in the model's records
+     - 349 to 361
+   * - ``planes_resync_16_4_12_2``
+     - 16_4_12_2
+     - The re-sync scenario of section 2, with plane words held through slewed slots
+     - 1,539
+   * - ``planes_reset_first_read_24_4_16_4``, ``planes_reset_first_write_16_4_12_2``
+     - 24_4_16_4, 16_4_12_2
+     - Four resets in mid-traffic with the last plane, the transmit lane of port 2 and the
+       receive lane of port 3 on plane 0 disabled, each with a read or write of PLANE_ENABLE whose
+       access phase starts in one of the cycles of the ``reset_first_*`` tests. Each access
+       completes in the cycle after the RAM clear, a write is staged, a read returns the reset
+       value, and the lane enables read their reset values
+     - 150 per reset
+   * - ``planes_registers_*``
+     - all four
+     - Reset values and read-back of PLANE_ENABLE and the lane enables, bits of absent planes and
+       ports read as 0, then each PLANE_GRANTS counter after a drain against the cells that the
+       crossbar model counted on its plane
+     - 652 to 669
+   * - ``planes_register_map_16_4_12_2``
+     - 16_4_12_2
+     - The register sweep of section 2, the plane registers included
+     - none
+   * - ``planes_mc_broadcast_24_4_16_4``, ``planes_mc_all_equal_weights_24_4_16_4``,
+       ``planes_mc_credits_mid_residue_24_4_16_4``, ``planes_mc_j_changed_24_4_16_4``
+     - 24_4_16_4
+     - Corner cases of the requirements with four planes: broadcast, all-equal weights, credits
+       exhausted mid-residue with egress buffers of four cells, and j changed to 8, 0, 64, 1 and 3
+       under traffic
+     - 616 to 2,017
+   * - ``planes_lost_requests_healed_24_4_16_4``
+     - 24_4_16_4
+     - Lost request messages healed by refresh, with four planes
+     - 1,330
+
+``dv/tests/cases/long.list`` holds the runs of 20,000 slots of the target lines and nine further
+planes lines, among them ``planes_r26_mc_first_speedup_24_4_16_4``. None of them has been run.
+
+The 38 lines at 8_1_10_2, 16_4_12_2 and 24_4_16_4 ran in ``make test`` on a list of those lines,
+on commit 4aed259 with the change of commit b212a9a, and all 38 passed. The seven lines at
+64_4_12_4 ran in a second ``make test`` on a list of their own, on the same RTL and harness, and
+all seven passed. Both runs also ran the six unit testbenches, which passed.
+
+The targets of the plan of crossbar planes are measured at 16_4_12_2 and 64_4_12_4 in both K. The
+short runs in ``make test`` take 3,000 slots at 16 ports and 2,000 at 64 ports, against the
+20,000 slots of the targets. The figures of these runs are given in the table below, each read
+from the log of the ``make test`` line named beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 34 20
+
+   * - Case
+     - Target
+     - Line of ``make test``
+     - Figure
+   * - Uniform unicast at 0.95, K = 1
+     - accepted ≥ 0.94 of offered
+     - ``planes_uniform_95_16_4_12_2``
+     - 0.9974
+   * -
+     -
+     - ``planes_uniform_95_64_4_12_4``
+     - 0.9959
+   * - Uniform unicast at 0.99, K = 2
+     - accepted ≥ 0.98 of offered
+     - ``planes_uniform_99_speedup_16_4_12_2``
+     - 0.9976
+   * -
+     -
+     - ``planes_uniform_99_speedup_64_4_12_4``
+     - 0.9940
+   * - Uniform unicast at 0.95, K = 1
+     - each plane 0.99/P to 1.01/P of the cells
+     - ``planes_uniform_95_16_4_12_2``
+     - 0.5001, 0.4999
+   * -
+     -
+     - ``planes_uniform_95_64_4_12_4``
+     - 0.2502, 0.2500, 0.2499, 0.2499
+   * - Uniform unicast at 0.95, K = 2
+     - each plane 0.99/P to 1.01/P of the cells
+     - ``planes_uniform_95_speedup_16_4_12_2``
+     - 0.4988, 0.5012
+   * -
+     -
+     - ``planes_uniform_95_speedup_64_4_12_4``
+     - 0.2508, 0.2493, 0.2503, 0.2496
+   * - One plane disabled under unicast at 0.95, K = 2
+     - accepted ≥ 0.94 of offered, no granted cell lost
+     - ``planes_plane_disable_95_speedup_16_4_12_2``
+     - 0.9924
+   * -
+     -
+     - ``planes_plane_disable_95_speedup_64_4_12_4``
+     - 0.9993
+   * - Transmit lane of input 5 on plane 1 disabled, unicast at 0.95, K = 1
+     - input 5 within 1 % of min(offered, (P − 1)/P), other inputs ≥ 0.94 of offered
+     - ``planes_tx_lane_target_16_4_12_2``
+     - 0.5000 cells per slot (offered 0.9503, expected 0.5000), others 0.9986
+   * -
+     -
+     - ``planes_tx_lane_target_64_4_12_4``
+     - 0.7500 cells per slot (offered 0.9410, expected 0.7500), others 0.9984
+
+The shares are those of the cells that each plane switched in the window, planes in order from
+plane 0. In the uniform runs at 0.95 the largest input held 45 and 36 cells in normal mode and 11
+and 12 in speedup mode, at 16 and 64 ports, against the limit of 1,000. The plane-disable runs
+carried 54 and 108 cells of words computed before the commit on the disabled plane. The targets
+are checked against fixed limits, not against a run with one plane on the same arrivals. The
+targets of speedup-two mode with two outputs per input and under multicast (section 2.4) are not
+measured in a planes build.
+
 3 Cover Points
 ==============
 
@@ -1094,7 +1327,8 @@ words launched in consecutive cycles, and fail if there is none.
 ``make coverage`` builds the harness with Verilator line, branch and cover-point coverage at the
 parameter sets 8_1_10 and 24_4_16, runs every test of ``dv/tests/cases/top.list`` at those sets
 and merges the coverage of the tests that pass with ``verilator_coverage``. The 64-port tests are
-not run, because a 64-port build with coverage takes too long to make twice. Counting starts when
+not run, because a 64-port build with coverage takes too long to make twice. COV_SETS holds no
+planes set, so no planes test runs under ``make coverage``. Counting starts when
 the first reset of a test asserts, so the cycles that the harness runs from random state before it
 are not counted.
 
@@ -1151,36 +1385,39 @@ assertions of the unit's bound checker and run in every Verilator test. The othe
 harness tie the unit's state to its reference, so that the induction closes. A task that is
 undecided, fails or runs past FORMAL_TIMEOUT (600 s) fails the target.
 
-Every task is listed in the table below. The build is given as ports_classes_slotcycles. The
-depth is the length of the induction, or of the cover search, in cycles, and a slot is at most
-S + 1 cycles (11 at S = 10, 13 at S = 12). Every engine is smtbmc.
+Every task is listed in the table below. The build is given as ports_classes_slotcycles, with
+PLANES as a fourth field in a planes build. The depth is the length of the induction, or of the
+cover search, in cycles, and a slot is at most S + 1 cycles (11 at S = 10, 13 at S = 12). Every
+engine is smtbmc.
 
-===========================  ======  =====  ========  ====================
-Task                         Build   Depth  Solver    Target
-===========================  ======  =====  ========  ====================
-lx_voq_bank prove            4_2_10  13     Yices     ``make formal``
-lx_voq_bank cover            4_2_10  36     Yices     ``make formal``
-lx_voq_bank_speedup prove    4_2_12  15     Yices     ``make formal``
-lx_voq_bank_speedup cover    4_2_12  40     Yices     ``make formal``
-lx_crx_lane prove            8_2_10  24     Yices     ``make formal``
-lx_crx_lane cover            8_2_10  48     Yices     ``make formal``
-lx_ctx_port prove            8_1_10  16     Yices     ``make formal``
-lx_ctx_port cover            8_1_10  48     Yices     ``make formal``
-lx_merge prove               8_4_10  24     Yices     ``make formal``
-lx_merge cover               8_4_10  24     Yices     ``make formal``
-lx_merge_matching prove      8_4_12  4      Bitwuzla  ``make formal``
-lx_merge_matching cover      8_4_12  28     Yices     ``make formal``
-lx_merge_matching_ten prove  8_4_10  4      Bitwuzla  ``make formal``
-lx_merge_matching_ten cover  8_4_10  28     Yices     ``make formal``
-lx_mcsel prove               4_1_10  14     Bitwuzla  ``make formal``
-lx_mcsel prove8              8_1_10  14     Bitwuzla  ``make formal-long``
-lx_mcsel cover               8_1_10  24     Bitwuzla  ``make formal``
-lx_mcsel_speedup prove       4_1_12  16     Bitwuzla  ``make formal``
-lx_mcsel_speedup cover       4_1_12  30     Bitwuzla  ``make formal``
-===========================  ======  =====  ========  ====================
+=============================  ========  =====  ========  ====================
+Task                           Build     Depth  Solver    Target
+=============================  ========  =====  ========  ====================
+lx_voq_bank prove              4_2_10    13     Yices     ``make formal``
+lx_voq_bank cover              4_2_10    36     Yices     ``make formal``
+lx_voq_bank_speedup prove      4_2_12    15     Yices     ``make formal``
+lx_voq_bank_speedup cover      4_2_12    40     Yices     ``make formal``
+lx_crx_lane prove              8_2_10    24     Yices     ``make formal``
+lx_crx_lane cover              8_2_10    48     Yices     ``make formal``
+lx_ctx_port prove              8_1_10    16     Yices     ``make formal``
+lx_ctx_port cover              8_1_10    48     Yices     ``make formal``
+lx_merge prove                 8_4_10    24     Yices     ``make formal``
+lx_merge cover                 8_4_10    24     Yices     ``make formal``
+lx_merge_matching prove        8_4_12    4      Bitwuzla  ``make formal``
+lx_merge_matching cover        8_4_12    28     Yices     ``make formal``
+lx_merge_matching_ten prove    8_4_10    4      Bitwuzla  ``make formal``
+lx_merge_matching_ten cover    8_4_10    28     Yices     ``make formal``
+lx_mcsel prove                 4_1_10    14     Bitwuzla  ``make formal``
+lx_mcsel prove8                8_1_10    14     Bitwuzla  ``make formal-long``
+lx_mcsel cover                 8_1_10    24     Bitwuzla  ``make formal``
+lx_mcsel_speedup prove         4_1_12    16     Bitwuzla  ``make formal``
+lx_mcsel_speedup cover         4_1_12    30     Bitwuzla  ``make formal``
+lx_merge_planes prove          4_1_12_2  4      Bitwuzla  ``make formal``
+lx_merge_planes cover          4_1_12_2  28     Yices     ``make formal``
+=============================  ========  =====  ========  ====================
 
-The sizes of 4_2_10, 4_2_12, 4_1_10 and 4_1_12 are below the shipped range of 8 to 64 ports.
-Sections 5.1 and 5.2 give the reason for each.
+The sizes of 4_2_10, 4_2_12, 4_1_10, 4_1_12 and 4_1_12_2 are below the shipped range of 8 to 64
+ports. Sections 5.1 and 5.2 give the reason for each but the last.
 
 The last full run of ``make formal`` was made by ``.ci/run`` on commit 2879cae and passed 18 of 18
 tasks in 293 s, which are every task of the table above but the eight-port task of
@@ -1313,6 +1550,20 @@ per sub-slot and the served set as the union of both sub-slots. The final matchi
 the merge cycle and held, so an induction of depth 4 is complete. Yices took minutes per step
 after the first merge and PDR left the sub-slot properties open, so Bitwuzla proves these tasks.
 
+The lx_merge_planes tasks run the same harness at 4_1_12_2, four ports with two planes, again with
+SPEEDUP free until the first boundary, so that K = 1 and K = 2 are both proved. The turn and the
+input and output masks of each matching are free inputs, so the turn rule itself is left to the
+simulation checks of section 2.5. Besides the reference merge, one input per output and one cell
+per input in each matching, and every grant within the masks of its matching, the proof shows that
+a matching whose turn has no working plane carries no grant and that the final matching carries the
+turn that it was computed for. Four ports lies below the shipped range, and no task runs the
+planes proof at eight ports. The cover task reaches a multicast-first matching in which a pick of
+the selection moves to matching 1. The prove task passed in 11 s, run alone on the files of the
+proof as they stand since commit 2199877. The cover task was last run alone on the working files
+just before that commit, where it passed in 3 s. Neither task has yet run in a full
+``make formal``. The lx_ctx_port proof runs at one plane, with the plane input of its message ring
+tied to 0.
+
 5.3 Mutant Equivalence
 ----------------------
 
@@ -1381,7 +1632,12 @@ built, and m38 to m47 were drawn from the lines changed for it (``scripts/mutant
 statement with two more spaces of indent. Row m41 left the table with its line when lx_ucm came
 to gather its M(m,0) accepts by an OR, and m48 and m49 were drawn on the lines of lx_ucm changed
 by that edit and by the masked match record that followed it. m50 was drawn on the accept rows of
-lx_ucm when they came to read the class of each grant from flops. The table now holds 38 rows.
+lx_ucm when they came to read the class of each grant from flops. m51 and m52 were drawn on lines
+of lx_ucm and lx_merge changed by later timing edits. Rows m44, m45 and m52 left the table when
+the planes change rewrote their lines, and m53 to m64 were drawn with seed 37 from the lines
+changed since commit a3486a2, which added the PLANES parameter. Eleven of the twelve new rows name
+a planes test of section 2.5, and m60 names ``speedup_mc_unicast_first_24_4_16``. The table now
+holds 49 rows. The twelve new rows have not been run.
 
 The last full run of ``make mutants`` was made by ``.ci/run`` on commit 2879cae, with the 40 rows
 of the table. It killed 36 of them and proved the other four equivalent (m06, m25, m28 and m36),
