@@ -1130,7 +1130,10 @@ of the runs given after the table.
      - 1,330
 
 ``dv/tests/cases/long.list`` holds the runs of 20,000 slots of the target lines and nine further
-planes lines, among them ``planes_r26_mc_first_speedup_24_4_16_4``. None of them has been run.
+planes lines, among them ``planes_r26_mc_first_speedup_24_4_16_4``. The ten target lines of
+20,000 slots passed on commit b212a9a, each run alone by ``dv/tb/run_test.sh`` on the harness
+builds of the runs above. Their figures are given in the README. The nine further planes lines of
+``long.list`` have not been run against the RTL.
 
 The 38 lines at 8_1_10_2, 16_4_12_2 and 24_4_16_4 ran in ``make test`` on a list of those lines,
 on commit 4aed259 with the change of commit b212a9a, and all 38 passed. The seven lines at
@@ -1637,7 +1640,17 @@ of lx_ucm and lx_merge changed by later timing edits. Rows m44, m45 and m52 left
 the planes change rewrote their lines, and m53 to m64 were drawn with seed 37 from the lines
 changed since commit a3486a2, which added the PLANES parameter. Eleven of the twelve new rows name
 a planes test of section 2.5, and m60 names ``speedup_mc_unicast_first_24_4_16``. The table now
-holds 49 rows. The twelve new rows have not been run.
+holds 49 rows.
+
+The twelve new rows were run with ``scripts/mutants.py run`` on commit d6180d4. Nine were killed
+by the tests first named. m54, m58, m61 and m64 survived. m61 (the straight placement of
+``lx_merge_place``) and m64 (the idle encoder of the word of matching 1) sat on lines that their
+first tests do not reach, a multicast-free slot and a K = 1 build, so they now name
+``speedup_mc_unicast_first_24_4_16`` and ``planes_uniform_95_speedup_16_4_12_2``, which killed
+both. m58 was moved to the same K = 2 test and survives there. m54 and m58 carry the two waivers
+that the table allows, as equivalent by reading and not by proof: m54 swaps a generate branch
+that is built only without speedup mode, where both branches read the same mask, and m58 changes
+the default of an encoder that no output reads when no input is idle.
 
 The last full run of ``make mutants`` was made by ``.ci/run`` on commit 2879cae, with the 40 rows
 of the table. It killed 36 of them and proved the other four equivalent (m06, m25, m28 and m36),
