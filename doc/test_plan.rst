@@ -1642,7 +1642,7 @@ changed since commit a3486a2, which added the PLANES parameter. Eleven of the tw
 a planes test of section 2.5, and m60 names ``speedup_mc_unicast_first_24_4_16``. The table now
 holds 49 rows.
 
-The twelve new rows were run with ``scripts/mutants.py run`` on commit d6180d4. Nine were killed
+The twelve new rows were run with ``scripts/mutants.py run`` on commit d6180d4. Eight were killed
 by the tests first named. m54, m58, m61 and m64 survived. m61 (the straight placement of
 ``lx_merge_place``) and m64 (the idle encoder of the word of matching 1) sat on lines that their
 first tests do not reach, a multicast-free slot and a K = 1 build, so they now name
