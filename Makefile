@@ -15,12 +15,13 @@ COMPILE_JOBS ?= 1
 TOP_LIST     ?= dv/tests/cases/top.list
 LOG_TAIL     ?= 30
 
-# Shipped builds, each named ports_classes_slotcycles[_planes] and listed
-# largest first, so that make -j starts the longest runs first
-BUILDS      ?= 64_4_12_4 64_4_12 64_4_10 37_3_13 24_4_16_4 24_4_16 16_4_14 16_4_12_2 16_4_12 \
-               13_2_11 11_3_15 8_1_10_2 8_1_10
-ELAB_BUILDS ?= 64_4_12_4 64_4_12 37_3_13 24_4_16_4 24_4_16 16_4_14 16_4_12_2 16_4_12 13_2_11 \
-               11_3_15 8_1_10_2 8_1_10
+# Shipped builds, each named ports_classes_slotcycles[_planes]. The sets of
+# HEAVY_PORTS ports or more come last, so that in CI the harness builds of
+# make test take the large-build slots first.
+BUILDS      ?= 37_3_13 24_4_16_4 24_4_16 16_4_14 16_4_12_2 16_4_12 13_2_11 11_3_15 8_1_10_2 \
+               8_1_10 64_4_12_4 64_4_12 64_4_10
+ELAB_BUILDS ?= 37_3_13 24_4_16_4 24_4_16 16_4_14 16_4_12_2 16_4_12 13_2_11 11_3_15 8_1_10_2 \
+               8_1_10 64_4_12_4 64_4_12
 ELAB_FLAT   ?= 8_1_10
 
 # Wrapper shapes linted alone, each named depth x width
@@ -73,6 +74,19 @@ ELAB_DIR     = $(BUILD_ROOT)/elab
 
 build_field  = $(word $2,$(subst _, ,$1))
 build_planes = $(or $(call build_field,$1,4),1)
+
+# A build of HEAVY_PORTS ports or more takes several GB in Verilator, Yosys or
+# the harness compile. Lint, elaboration and the harness builds of make test
+# hold one of HEAVY_SLOTS slots for each such build, so that the targets of CI
+# stay within the memory of the machine when they run side by side. The
+# harness builds of those sets also compile on at most HEAVY_JOBS jobs.
+HEAVY_PORTS ?= 48
+HEAVY_SLOTS ?= 2
+HEAVY_JOBS  ?= 2
+HEAVY_DIR    = $(abspath $(BUILD_ROOT))/heavy
+is_heavy     = $(shell [ $(call build_field,$1,1) -ge $(HEAVY_PORTS) ] && echo yes)
+heavy        = $(if $(call is_heavy,$1),scripts/heavy.sh $(HEAVY_DIR) $(HEAVY_SLOTS))
+heavy_jobs   = $(if $(call is_heavy,$1),$(shell echo $$(( $(COMPILE_JOBS) < $(HEAVY_JOBS) ? $(COMPILE_JOBS) : $(HEAVY_JOBS) ))),$(COMPILE_JOBS))
 # Set names carry the plane count only where it is above one
 plane_suffix = $(if $(filter-out 1,$1),_$1)
 define_args  = $(1)LX_PORTS=$(call build_field,$2,1) \
@@ -149,7 +163,7 @@ lint:
 
 lint-verilator-%: FORCE
 	@mkdir -p $(LINT_DIR)/$*
-	@if verilator --lint-only -Wall --quiet --top-module $(TOP) --Mdir $(LINT_DIR)/$*/obj \
+	@if $(call heavy,$*) verilator --lint-only -Wall --quiet --top-module $(TOP) --Mdir $(LINT_DIR)/$*/obj \
 	    $(call define_args,+define+,$*) $(LINT_WAIVERS) -F $(RTL_F) -F $(CHK_F) \
 	    > $(LINT_DIR)/$*/verilator.log 2>&1; then \
 	  echo "lint verilator $*: clean"; \
@@ -214,7 +228,7 @@ elab-%: FORCE
 	export ELAB_SLANG_ARGS="--top $(TOP) $(SLANG_UNROLL) $(if $(filter $*,$(ELAB_FLAT)),,--keep-hierarchy) \
 	  $(call define_args,-D,$*) -F $(RTL_F)"; \
 	start=$$SECONDS; \
-	if yosys -q -l $(ELAB_DIR)/$*/yosys.log -c scripts/elab.tcl > /dev/null 2>&1; then \
+	if $(call heavy,$*) yosys -q -l $(ELAB_DIR)/$*/yosys.log -c scripts/elab.tcl > /dev/null 2>&1; then \
 	  echo "elab $*: clean in $$((SECONDS - start)) s"; \
 	else \
 	  tail -n 60 $(ELAB_DIR)/$*/yosys.log; \
@@ -313,8 +327,8 @@ $(RESULTS)/top.result: $(addprefix $(RUN_ROOT)/sets/,$(addsuffix .status,$(TOP_S
 
 $(RUN_ROOT)/sets/%.status: FORCE
 	@mkdir -p $(@D) $(RUN_ROOT)/dv/$*
-	@if $(MAKE) --no-print-directory -C dv build $(DV_VARS) $(call dv_set_vars,$*) \
-	    > $(RUN_ROOT)/dv/$*/build.log 2>&1 < /dev/null; then \
+	@if $(call heavy,$*) $(MAKE) --no-print-directory -C dv build $(DV_VARS) $(call dv_set_vars,$*) \
+	    JOBS=$(call heavy_jobs,$*) > $(RUN_ROOT)/dv/$*/build.log 2>&1 < /dev/null; then \
 	  echo PASS > $@; \
 	else \
 	  echo BUILD-ERROR > $@; \
