@@ -85,6 +85,7 @@ names the mode (section 4).
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
+| Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with planes | 572 passed, 0 failed (including the 45 planes lines), the two listed known issues failing as listed | `make test` (in `.ci/run`) | df315cc |
 | Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 521 passed, 0 failed (230 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | 2879cae |
 | Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
 | Speedup-mode tests on 8 fresh seeds and normal-mode tests on 3, at 16/4/12 | 232 and 186 runs, 0 failed | `make -C dv sweep SWEEP_TESTS=... SWEEP_SKIP=...` | cc012fc |
@@ -115,6 +116,10 @@ names the mode (section 4).
 | The same on the RTL, same arrivals, 3,000 slots | 1.208, missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 |
 | The same over 20,000 slots | 1.166, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 735f1ec |
 | Runs of `dv/tests/cases/long.list` and the 64-port unit testbenches | 17 passed, 0 failed | `make -C dv test-long` | 735f1ec |
+| Line and branch coverage after exclusions, one-plane builds | 100.0 % of lines and branches after the exclusions of the plane-only code, 44 of 44 cover points | `make coverage` (in `.ci/run`) | df315cc |
+| Formal proofs with the planes proof | 20 of 20 tasks passed | `make formal` (in `.ci/run`) | df315cc |
+| 49 one-line RTL mutants with the planes rows | 43 killed, 4 proved equivalent, 2 waived as equivalent by reading (m54, m58) | `make mutants` (in `.ci/run`) | df315cc |
+| CI with the planes sets on eight cores | 2,252 s (clean clone, empty HOME, idle machine), over the half hour that CI aims at; lint was the last target, its three 64-port builds waiting for the large-build slots | `.ci/run` | df315cc |
 | Line and branch coverage after exclusions | 100.0 % of 582 lines, 100.0 % of 550 branches, 44 of 44 cover points | `make coverage` | c34aa07 |
 | Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | 2879cae |
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 603 s on an idle machine | `make formal-long` | 735f1ec |
@@ -199,6 +204,10 @@ them apart and do not fail on them.
   every plane and lane enabled. The line-card model announces again the copies that pruning
   removed. Applying a lane enable one slot early is not caught by the lane tests, only a plane
   enable by the plane test.
+- With the planes sets, `.ci/run` took 2,252 s on eight cores, over the half hour that CI aims
+  at. The 64-port lint, elaboration and harness builds share two large-build slots, because run
+  all at once they exceeded the memory of the machine and the kernel stopped one of them. CI on
+  two cores was not measured with the planes sets.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
   refresh rotation (up to PORTS x CLASSES slots).
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2). The
@@ -240,7 +249,8 @@ installs ccache (Debian) and numpy and SciPy (PyPI), fails when a tool is missin
 versions and runs the six targets side by side, each as its own make with its log in
 `build/logs/`. It ends with one line per target and the count passed and failed, and fails when
 any target fails. `make test` and every `make test-one` build in folders of their own under
-`build/`, so they can run side by side. Build products go to `build/`.
+`build/`, so they can run side by side. Builds of 48 ports or more hold one of two large-build
+slots (`HEAVY_SLOTS`) in every target, to keep CI within memory. Build products go to `build/`.
 
 Outside CI run the 20,000-slot runs, the 64/4/10 runs and the 64-port unit testbench builds
 (`make -C dv test-long`), the eight-port lx_mcsel proof (`make formal-long`), the WBA grid
