@@ -573,6 +573,15 @@ af11c37, eight cores  533 s      488 s, 253 passed    527 s     488 s    433 s, 
 a66a6cf, eight cores  1,543 s    1,492 s, 515 passed  1,532 s   1,520 s  935 s, 34 killed, 4 proved    936 s  293 s, 18 passed
 ====================  =========  ===================  ========  =======  ============================  =====  ================
 
+With the four planes sets, the first ``.ci/run`` on eight cores was stopped after the kernel
+killed a Verilator process of 3.8 GB for lack of memory: the 64-port lint, elaboration and harness
+builds of three targets ran at once. Builds of 48 ports or more now hold one of two large-build
+slots (``scripts/heavy.sh``, ``HEAVY_SLOTS``), and their harness compiles run on at most two jobs
+(``HEAVY_JOBS``). The run of commit df315cc then passed every target in 2,252 s on an otherwise
+idle machine, with test 1,499 s (572 passed), coverage 1,581 s, lint 2,252 s, mutants 1,138 s
+(43 killed, 4 proved, 2 waived), elab 1,985 s and formal 309 s (20 passed). Lint ends last, because
+its three 64-port builds wait for the slots. CI on two cores was not run with the planes sets.
+
 9.3 Runs Outside CI
 -------------------
 
