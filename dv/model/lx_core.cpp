@@ -125,6 +125,27 @@ WrrmResult wrrm_by_rank(int ports, const std::vector<uint64_t>& request,
   return result;
 }
 
+// The placement list of an output's two multicast picks: both kept in order, both kept swapped,
+// then one alone, the heavier first, each in matching 0 before matching 1.
+template <typename Fits, typename Place>
+void place_by_list(int output, int heavier, int lighter, const Fits& fits, const Place& place) {
+  if (fits(0, heavier) && fits(1, lighter)) {
+    place(0, output, heavier);
+    place(1, output, lighter);
+  } else if (fits(1, heavier) && fits(0, lighter)) {
+    place(1, output, heavier);
+    place(0, output, lighter);
+  } else if (fits(0, heavier)) {
+    place(0, output, heavier);
+  } else if (fits(1, heavier)) {
+    place(1, output, heavier);
+  } else if (fits(0, lighter)) {
+    place(0, output, lighter);
+  } else if (fits(1, lighter)) {
+    place(1, output, lighter);
+  }
+}
+
 }  // namespace
 
 // ---- Turn -------------------------------------------------------------------
@@ -541,21 +562,7 @@ void SlotCore::Impl::merge_speedup(MatchRecord& record, const SubSlotGrant& sele
       return input >= 0 && ((sub[sub_slot].out_mask >> output) & 1) &&
              !((uc_outputs[sub_slot] >> output) & 1) && !((uc_inputs[sub_slot] >> input) & 1);
     };
-    if (fits(0, heavier) && fits(1, lighter)) {
-      place_mc(0, output, heavier);
-      place_mc(1, output, lighter);
-    } else if (fits(1, heavier) && fits(0, lighter)) {
-      place_mc(1, output, heavier);
-      place_mc(0, output, lighter);
-    } else if (fits(0, heavier)) {
-      place_mc(0, output, heavier);
-    } else if (fits(1, heavier)) {
-      place_mc(1, output, heavier);
-    } else if (fits(0, lighter)) {
-      place_mc(0, output, lighter);
-    } else if (fits(1, lighter)) {
-      place_mc(1, output, lighter);
-    }
+    place_by_list(output, heavier, lighter, fits, place_mc);
   }
 }
 
@@ -596,21 +603,7 @@ void SlotCore::Impl::merge_planes(MatchRecord& record, const SubSlotGrant& selec
       return record.mc_first ||
              (!((uc_outputs[match] >> output) & 1) && !((uc_inputs[match] >> input) & 1));
     };
-    if (fits(0, heavier) && fits(1, lighter)) {
-      place_mc(0, output, heavier);
-      place_mc(1, output, lighter);
-    } else if (fits(1, heavier) && fits(0, lighter)) {
-      place_mc(1, output, heavier);
-      place_mc(0, output, lighter);
-    } else if (fits(0, heavier)) {
-      place_mc(0, output, heavier);
-    } else if (fits(1, heavier)) {
-      place_mc(1, output, heavier);
-    } else if (fits(0, lighter)) {
-      place_mc(0, output, lighter);
-    } else if (fits(1, lighter)) {
-      place_mc(1, output, lighter);
-    }
+    place_by_list(output, heavier, lighter, fits, place_mc);
   }
 
   // unicast pairs
