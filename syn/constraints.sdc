@@ -23,23 +23,29 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # ---- Wire allowance ----------------------------------------------------------
 # Timing before placement sees cell delays only. make synth and make
 # synth-units set LX_WIRE_ALLOWANCE, which holds back 15 % of the period
-# (256 ps at 585.9375 MHz) as setup uncertainty for wires and clock skew.
-# Layout runs time real wires and a real tree, so they leave it out. The
-# ten-cycle link keeps its own clock without it, because only the pick and
-# merge cycle is timed there.
+# (256 ps at 585.9375 MHz, 307.2 ps at 488.28 MHz) as setup uncertainty for
+# wires and clock skew. Layout runs time real wires and a real tree, so they
+# leave it out.
 set before_placement [expr {[info exists ::env(LX_WIRE_ALLOWANCE)]
                             && $::env(LX_WIRE_ALLOWANCE)}]
-if {$before_placement && $slot_cycles != 10} {
+if {$before_placement} {
   set_clock_uncertainty -setup [expr {0.15 * $clk_period}] [get_clocks clk]
 }
 
 # ---- Port budgets ------------------------------------------------------------
-# Neighbouring logic gets 30 % of the cycle on either side. The negative
-# minimum output delay stands for a 20 ps hold time at the receiving flop.
+# Neighbouring logic gets 30 % of the cycle on either side. Every output is
+# held to change no earlier than port_hold after the clock, a 20 ps hold time
+# at the receiving flop, and every input is timed for hold as if it changed
+# that early. The minimum budgets of two units that face each other then meet.
+set port_hold        20.0
 set input_delay_max  [expr {0.30 * $clk_period}]
-set input_delay_min  [expr {0.05 * $clk_period}]
+set input_delay_min  $port_hold
 set output_delay_max [expr {0.30 * $clk_period}]
-set output_delay_min -20.0
+set output_delay_min [expr {-$port_hold}]
+
+# Each output drives the wire to its neighbour, taken as 20 um of signal wire
+# (0.173 fF/um in the platform's RC set) and one BUFx2 input (0.51 fF).
+set output_load 4.0
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
@@ -64,6 +70,7 @@ set_input_delay -max $input_delay_max -clock clk {*}$reference_args $data_inputs
 set_input_delay -min $input_delay_min -clock clk {*}$reference_args $data_inputs
 set_output_delay -max $output_delay_max -clock clk {*}$reference_args $data_outputs
 set_output_delay -min $output_delay_min -clock clk {*}$reference_args $data_outputs
+set_load $output_load $data_outputs
 
 set driven_inputs {}
 foreach port $data_inputs {
