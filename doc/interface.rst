@@ -121,12 +121,13 @@ is first sampled high at the clock edge that ends cycle t is seen in cycle t + 2
 pulse should be high for at least two cycles. A pulse is on phase when it is seen in the last cycle
 of a slot, so that the next cycle is a boundary.
 
-While ENABLE is active and the scheduler has not started, the first pulse seen, in cycle T,
-aligns the timebase: cycle T ends the current slot, whatever its length so far, and T + 1 is
-b(0), the boundary of slot 0, from which the scheduler runs. A commit can take effect at the end
-of that shortened slot like at any other boundary. Before that pulse STATUS.WAIT_SYNC is 1. Once started, the scheduler is
-never stopped again except by reset. Clearing ENABLE later masks every port (section 7.3), which
-pauses matching while the timebase, the messages and the configuration words go on.
+While ENABLE is active and the scheduler has not started, the first pulse seen, in cycle T, aligns
+the timebase: cycle T ends the current slot, whatever its length so far, and T + 1 is b(0), the
+boundary of slot 0, from which the scheduler runs. A commit can take effect at the end of that
+shortened slot like at any other boundary. STATUS.WAIT_SYNC is 1 while ENABLE is active and the
+scheduler has not started, and 0 otherwise. Once started, the scheduler is never stopped again
+except by reset. Clearing ENABLE later masks every port (section 7.3), which pauses matching while
+the timebase, the messages and the configuration words go on.
 
 4.3 Re-sync by slew
 -------------------
@@ -152,7 +153,7 @@ so a slew loses and repeats no slot.
 -------------
 
 While the scheduler runs, a count of slots without a pulse is kept. At each boundary it is cleared
-if a pulse was seen in the slot that ends there, and incremented otherwise. When it reaches
+if a pulse was seen in the slot that ends there, and incremented otherwise. When it is at or above
 SYNC_CTRL.LOSS (0 acts as 1), STATUS.SYNC_LOST is set and the SYNC_LOSS event is raised once. The
 timebase then free-runs at length S. The next seen pulse clears SYNC_LOST and is measured as in
 section 4.3. A slew already planned goes on while sync is lost.
@@ -423,10 +424,12 @@ before the current one in which it was HOL, saturating at 1023.
 
 After M(m), input i's residue left is residue & ~served & OUT_ENABLE, where served is the set of
 outputs that the final matching of M(m) grants to input i as multicast and OUT_ENABLE is the value
-latched for M(m). Outputs removed by OUT_ENABLE are pruned: the cell gives up those copies. If the
-residue left is empty the cell retires with M(m). A retired cell leaves the queue, and the next
-queued cell, if any, is HOL for M(m + 1) with age 0. A cell that stays HOL has age + 1 in M(m + 1).
-A cell announced into an empty queue in slot m is HOL for M(m + 1) with age 0.
+latched for M(m). Outputs removed by OUT_ENABLE are pruned: the cell gives up those copies. An
+output that is not live is not pruned, so a cell that names it waits until the port is live or
+OUT_ENABLE removes it. Software clears OUT_ENABLE of a port that will not restart. If the residue
+left is empty the cell retires with M(m). A retired cell leaves the queue, and the next queued cell,
+if any, is HOL for M(m + 1) with age 0. A cell that stays HOL has age + 1 in M(m + 1). A cell
+announced into an empty queue in slot m is HOL for M(m + 1) with age 0.
 
 8.3 Weight
 ----------
@@ -452,18 +455,20 @@ V − 1 for V valid inputs. The class of a multicast cell takes no part in the r
 9.2 Weighted stage
 ------------------
 
-Valid input i is effective when it is the valid requester of least rank of at least one output,
-that is, when it wins at least one output under pure weight-based arbitration. With j = MC_J (0 to
-64, larger values act as 64), the threshold T is the rank of the j-th effective input in rank
-order. T is unlimited when fewer than j inputs are effective, and there is no threshold when j is
-0. Each output whose valid requester of least rank has a rank at most T is granted to that
-requester.
+Valid input i is effective when it is the valid requester of least rank of at least one output, that
+is, when it wins at least one output under pure weight-based arbitration. With j = MC_J (0 to 64,
+larger values act as 64), the threshold T is the rank of the j-th effective input in rank order. T
+is unlimited when fewer than j inputs are effective. When j is 0 the weighted stage grants no
+output, so OPI is rp and the round-robin completion of section 9.3 grants every output. Each output
+whose valid requester of least rank has a rank at most T is granted to that requester.
 
 This is the result of j iterations of the sequential weight-based arbiter in which the outputs
 granted so far are masked out of the requests. Each iteration gives the heaviest input that still
 has a free requested output all of its free requested outputs, so an input whose requested outputs
-are all taken uses up no iteration. When j is at least the number of effective inputs the result
-is pure weight-based arbitration.
+are all taken uses up no iteration. When j is at least the number of effective inputs the result is
+pure weight-based arbitration. With multicast traffic only, j at least PORTS, WEIGHT_A at least 1
+and every output that a cell names eligible, the age of a HOL cell in the matching that retires it
+is at most PORTS − 1 + f·PORTS/a.
 
 9.3 Round-robin completion
 --------------------------
@@ -671,10 +676,11 @@ Word   Bits    Field                                                   Meaning
 =====  ======  ======================================================  ================================================================
 
 ds_delay is b(m + 1 + D(m)) − (b(m + 1) + 2 + k(p, m)), in two's complement. The slot lengths that
-it needs are fixed in advance (section 4.3), so it is exact during a slew. When mc.hol is 0 the
-mc fields other than expected_seq are 0. Fields of a matching that owns no data slot are filled in
-the same way, and it grants nothing. Bits 18:8 of word 2 are used in speedup-two mode (section
-20.9).
+it needs are fixed in advance (section 4.3), so it is exact during a slew. When mc.hol is 0 the mc
+fields other than expected_seq are 0. When uc.valid is 0, uc.port and uc.class are 0, and so are
+uc_second.port and uc_second.class when uc_second.valid is 0 (section 20.9). Fields of a matching
+that owns no data slot are filled in the same way, and it grants nothing. Bits 18:8 of word 2 are
+used in speedup-two mode (section 20.9).
 
 14 Registers
 ============
@@ -811,8 +817,8 @@ Number  Event           Raised by                                       Raised i
                                                                         the slew is seen (section 4.2)
 11      SYNC_LOSS       sync lost                                       the boundary at which the
                                                                         count of slots without a
-                                                                        pulse reaches LOSS
-                                                                        (section 4.4)
+                                                                        pulse is first at or above
+                                                                        LOSS (section 4.4)
 12      LAUNCH_LATE     a grant message that starts after its launch    the cycle in which word 0 of
                         cycle (section 13.1)                            the message is on
                                                                         ``gnt_word_o``
@@ -857,6 +863,11 @@ INT_STATUS bits cleared                                                         
 INT_ENABLE changed                                                                 W + 1
 ``irq_o`` falls, when the write clears or masks the last enabled bit that is set   W + 2
 =================================================================================  ===========
+
+A read sees SYNC_LOST set and SLEWING cleared from the boundary at which they change, and SYNC_LOST
+cleared and SLEWING set from the cycle after the one in which the pulse that clears or confirms them
+is seen. LANE_PHASE shows the phase of a message from cycle t + 2 (section 15.1), the cycle of its
+events.
 
 A read returns the contents of its last wait state (section 14.1), so it includes a count exactly
 when that wait state is at or after the cycle in which the count is first seen. Counts and status
