@@ -47,7 +47,6 @@ module lx_slot
     logic                        enable;
     logic [SYNC_TOLERANCE_W-1:0] sync_tolerance;
     logic [SYNC_CONFIRM_W-1:0]   sync_confirm;
-    logic [SYNC_LOSS_W-1:0]      sync_loss;
     logic [DELAY_W-1:0]          cfg_delay;
     logic [LEAD_W-1:0]           cfg_lead;
     offset_t [PORTS-1:0]         launch_offset;
@@ -60,7 +59,6 @@ module lx_slot
       cfg.enable,
       cfg.sync_tolerance,
       cfg.sync_confirm,
-      cfg.sync_loss,
       cfg.cfg_delay,
       cfg.cfg_lead,
       cfg.launch_offset
@@ -328,7 +326,8 @@ module lx_slot
   logic                   loss_detect;
   logic                   sync_lost_q;
 
-  // Counted in the last cycle of each running slot, so the result shows at the boundary
+  // Counted in the last cycle of each running slot, so the result shows at the
+  // boundary. LOSS is that of the next cycle, so a commit at the boundary applies.
   assign pulse_in_slot = pulse_in_slot_q | sync_seen;
   assign loss_step = last & running_q;
 
@@ -342,7 +341,7 @@ module lx_slot
   end
 
   assign loss_detect = loss_step & ~pulse_in_slot & ~sync_lost_q
-                     & (loss_count_next >= cfg_q.sync_loss);
+                     & (loss_count_next >= csr_all_cfg_ahead.sync_loss);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
