@@ -14,13 +14,15 @@ module lx_slot_chk
     input logic                       slot_xcfg_prelaunch,
     input slot_t                      slot_xcfg_data_slot,
     input logic                       slot_csr_wait_sync,
+    input logic                       slot_csr_sync_lost,
     input logic                       slot_csr_slewing,
     input logic                       slot_csr_resync_event,
     input logic                       slot_csr_sync_loss_event,
+    input logic                       sync_seen,
     input logic                       offset_update,
     input cycle_t                     prelaunch_target_now,
     input logic                       enable,
-    // Only the delay, mode and plane enables are checked here
+    // Only LOSS, the mode and the plane enables are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input lx_cfg_t                    csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -244,6 +246,60 @@ module lx_slot_chk
   a_sync_loss_running :
   assert property (@(posedge clk) disable iff (!rst_n) slot_csr_sync_loss_event |-> running);
 
+  // ---------------------------------------------------------------------------
+  // Sync loss
+  // ---------------------------------------------------------------------------
+  // At each running boundary the slots without a pulse are compared with the
+  // LOSS active in the boundary cycle, so a commit there already counts.
+  logic                   pulse_q;
+  logic                   ended_pulse_q;
+  logic                   ended_running_q;
+  logic                   seen_q;
+  logic                   lost_q;
+  logic [SYNC_LOSS_W-1:0] loss_q;
+  logic [SYNC_LOSS_W-1:0] loss_limit;
+  logic [SYNC_LOSS_W-1:0] missed_q;
+  logic [SYNC_LOSS_W-1:0] missed;
+  logic                   boundary;
+  logic                   loss_expected;
+
+  assign boundary      = start && ended_running_q;
+  assign loss_limit    = (loss_q == '0) ? SYNC_LOSS_W'(1) : loss_q;
+  assign missed        = ended_pulse_q ? '0 : (missed_q == '1) ? missed_q : missed_q + 1'b1;
+  assign loss_expected = boundary && !ended_pulse_q && !lost_q && (missed >= loss_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_q         <= 1'b0;
+      ended_pulse_q   <= 1'b0;
+      ended_running_q <= 1'b0;
+      seen_q          <= 1'b0;
+      lost_q          <= 1'b0;
+      loss_q          <= RESET_SYNC_LOSS;
+      missed_q        <= '0;
+    end else begin
+      pulse_q         <= !last && (pulse_q || sync_seen);
+      ended_running_q <= last && running;
+      seen_q          <= sync_seen;
+      lost_q          <= slot_csr_sync_lost;
+      loss_q          <= csr_all_cfg_ahead.sync_loss;
+      if (last) begin
+        ended_pulse_q <= pulse_q || sync_seen;
+      end
+      if (boundary) begin
+        missed_q <= missed;
+      end
+    end
+  end
+
+  a_sync_loss_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q |-> slot_csr_sync_loss_event == loss_expected);
+
+  a_sync_lost_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed_q |-> slot_csr_sync_lost == (!seen_q && (lost_q || loss_expected)));
+
 endmodule
 
 bind lx_slot lx_slot_chk u_lx_slot_chk (
@@ -256,9 +312,11 @@ bind lx_slot lx_slot_chk u_lx_slot_chk (
     .slot_xcfg_prelaunch     (slot_xcfg_prelaunch),
     .slot_xcfg_data_slot     (slot_xcfg_data_slot),
     .slot_csr_wait_sync      (slot_csr_wait_sync),
+    .slot_csr_sync_lost      (slot_csr_sync_lost),
     .slot_csr_slewing        (slot_csr_slewing),
     .slot_csr_resync_event   (slot_csr_resync_event),
     .slot_csr_sync_loss_event(slot_csr_sync_loss_event),
+    .sync_seen               (sync_seen),
     .offset_update           (offset_update),
     .prelaunch_target_now    (start_q ? prelaunch_cycle : prelaunch_cycle_q),
     .enable                  (cfg_q.enable),
