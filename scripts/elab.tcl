@@ -106,8 +106,8 @@ if {$cfg_bits == 0} {
 }
 
 # Kept flop bits of each unit instance at this build. Fixed field widths are
-# those of lx_pkg. lx_slot keeps ENABLE, the sync fields, CFG_DELAY, CFG_LEAD
-# and the launch offsets (22 bits and OFFSET_W per port). A strobe
+# those of lx_pkg. lx_slot keeps ENABLE, TOLERANCE, CONFIRM, CFG_DELAY, CFG_LEAD
+# and the launch offsets (14 bits and OFFSET_W per port). A strobe
 # with a single copy counts one bit: three in lx_voq and lx_cred, two in
 # lx_merge and six in lx_mcsel. The pick strobe of lx_mcsel exists only in
 # slots of eleven cycles or more, and lx_mcsel keeps a PORTS-bit copy of its
@@ -133,7 +133,7 @@ set plane_bits  [expr {$planes > 1 ? $planes * (1 + 2 * $ports) : 0}]
 set turn_bits   [expr {$planes > 1 ? 2 * $copies : 0}]
 set pair_strobes [expr {$slot_cycles >= 12 ? 1 + $copies : 0}]
 set expected_bits [dict create \
-  u_slot  [expr {22 + 6 * $ports}] \
+  u_slot  [expr {14 + 6 * $ports}] \
   u_crx   [expr {4 * $copies + 8}] \
   u_voq   [expr {$copies + 3 + $banks}] \
   u_cred  [expr {2 * $copies + $mode_copies + 3 + 2 * $ports}] \
