@@ -198,12 +198,17 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
 
   bool last  = cycle_in_slot + 1 == length;
   bool align = false;
-  if (!running) {
-    if (active.enable() && seen) {
-      align = true;
-      last  = true;
-    }
-  } else {
+  if (!running && active.enable() && seen) {
+    align = true;
+    last  = true;
+  }
+
+  // Decisions made here for the next boundary use the registers active at it, a commit that
+  // takes effect there included.
+  const bool commit_now          = commit_pending && last && !rise_pending;
+  const RegisterSet& at_boundary = commit_now ? staging : active;
+
+  if (running) {
     // sync loss: slots that end without a seen pulse
     if (seen) {
       sync_lost     = false;
@@ -214,7 +219,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
         loss_count = 0;
       } else {
         if (loss_count < 0xFFFF) ++loss_count;
-        if (!sync_lost && loss_count >= active.loss()) {
+        if (!sync_lost && loss_count >= at_boundary.loss()) {
           sync_lost = true;
           ++events[kSyncLoss];
         }
@@ -222,7 +227,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
       pulse_in_slot = false;
     }
 
-    // phase measurement
+    // phase measurement, with the values of the slot in which the pulse is seen
     if (seen && !slewing) {
       int phase = static_cast<int>((cycle_in_slot + 1) % length);
       int error = 2 * phase < static_cast<int>(length) ? phase : phase - static_cast<int>(length);
@@ -245,7 +250,7 @@ void Model::Impl::step(const CycleIn& in, CycleOut& out) {
 
   // commit at the boundary, unless a CFG_LEAD rise is pending there
   committed_now = false;
-  if (commit_pending && last && !rise_pending) {
+  if (commit_now) {
     active         = staging;
     commit_pending = false;
     committed_now  = true;

@@ -4,6 +4,7 @@
 
 #include "lx_model.h"
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstring>
@@ -954,6 +955,74 @@ void test_slew() {
   // the count raised at that boundary is seen three cycles after it
   bench.steps(2);
   EXPECT(bench.model.counter(lx::kSyncLoss) == 1 && ((bench.model.int_status() >> lx::kSyncLoss) & 1));
+}
+
+// ---- Sync loss at a boundary that takes a commit of LOSS ----------------------
+// One pulse starts the scheduler and none follows, so the count of slots without a pulse is k at
+// b(k) = b(0) + 12·k. LOSS 'before' is active from b(0). A commit of LOSS 'after', written in
+// cycle b(0) + commit_at, must take effect at b(effect), and SYNC_LOST must be set from b(lost)
+// on with a single count from b(lost) + 3. With 'lead_rise', a CFG_LEAD rise from 0 to 3 takes
+// effect at b(1) first and reserves data slot 4, so the LOSS commit is held to b(5).
+struct SyncLossCase {
+  int before;
+  int after;
+  bool lead_rise;
+  uint64_t commit_at;
+  int effect;
+  int lost;
+};
+
+uint32_t sync_ctrl_loss(int loss) { return 0x00000301u | (static_cast<uint32_t>(loss) << 16); }
+
+void sync_loss_case(const SyncLossCase& test) {
+  lx::Params params{8, 1, 12};
+  Bench bench(params);
+  bench.reset();
+  bench.write(0x018, sync_ctrl_loss(test.before));
+  const uint64_t b0 = bench.start();
+  auto boundary     = [&](int slot) { return b0 + 12 * static_cast<uint64_t>(slot); };
+
+  if (test.lead_rise) {
+    bench.write(0x01C, 0x0302);
+    bench.write(0x00C, 1);
+  }
+  bench.write(0x018, sync_ctrl_loss(test.after));
+  EXPECT(bench.cycle <= b0 + test.commit_at);
+  while (bench.cycle < b0 + test.commit_at) bench.step();
+  bench.write(0x00C, 1);
+  EXPECT(bench.model.read(0x018) == sync_ctrl_loss(test.after));
+
+  const uint64_t end = boundary(std::max(test.effect, test.lost) + 3);
+  while (bench.cycle < end) {
+    const uint32_t status = bench.model.read(0x010);
+    EXPECT((status & 1) == (bench.cycle < boundary(test.effect) ? 1u : 0u));
+    EXPECT(((status >> 3) & 1) == (bench.cycle >= boundary(test.lost) ? 1u : 0u));
+    EXPECT(bench.model.counter(lx::kSyncLoss) == (bench.cycle >= boundary(test.lost) + 3 ? 1u : 0u));
+    if (test.lead_rise && bench.cycle == boundary(4) - 1) EXPECT(bench.model.lead_rise_pending());
+    bench.step();
+  }
+}
+
+void test_sync_loss_commit() {
+  const SyncLossCase cases[] = {
+      // LOSS 6 to 1 at b(1), where the count becomes 1
+      {6, 1, false, 10, 1, 1},
+      // the same commit a cycle later takes effect at b(2), so b(1) still compares with 6
+      {6, 1, false, 11, 2, 2},
+      // LOSS 1 to 6 at b(1): no loss until the count reaches 6
+      {1, 6, false, 10, 1, 6},
+      // the same commit a cycle later: LOSS 1 is still active at b(1)
+      {1, 6, false, 11, 2, 1},
+      // LOSS 16 to 1 at b(7), count 7
+      {16, 1, false, 82, 7, 7},
+      // LOSS 6 to 2 at b(3), count 3
+      {6, 2, false, 29, 3, 3},
+      // LOSS 0 acts as 1
+      {6, 0, false, 1, 1, 1},
+      // LOSS 16 to 1 held by a CFG_LEAD rise until b(5), count 5
+      {16, 1, true, 14, 5, 5},
+  };
+  for (const SyncLossCase& test : cases) sync_loss_case(test);
 }
 
 // ---- Event, counter and interrupt cycles ------------------------------------
@@ -2327,6 +2396,7 @@ int main(int argc, char** argv) {
   run("offset_and_delay_changes", test_offset_and_delay);
   run("lead_rise_reserved_slot", test_lead_rise);
   run("slew_phase_step", test_slew);
+  run("sync_loss_at_commit_boundary", test_sync_loss_commit);
   run("event_counter_irq_cycles", test_event_timing);
   run("traffic_8_1_10", [] { test_traffic(lx::Params{8, 1, 10}, 2000, 0.8, false); });
   run("traffic_24_4_16", [] { test_traffic(lx::Params{24, 4, 16}, 2000, 0.8, false); });
