@@ -2615,6 +2615,167 @@ bool commit_pairs(Bench& bench, const Args& args) {
   return finish(bench, args, kCleanEvents);
 }
 
+// ---- Sync loss at the boundary of a LOSS commit ------------------------------------------------
+
+struct LossCase {
+  int before = 0;  // LOSS active when the pulses stop
+  int after  = 0;  // LOSS of the commit
+  int count  = 0;  // slots without a pulse at the boundary that takes the commit
+};
+
+bool parse_loss_cases(const std::string& text, std::vector<LossCase>& cases) {
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    LossCase entry;
+    if (sscanf(item.c_str(), "%d:%d:%d", &entry.before, &entry.after, &entry.count) != 3) return false;
+    if (entry.before < 0 || entry.before > 255 || entry.after < 0 || entry.after > 255 || entry.count < 1 ||
+        entry.count > std::max(entry.before, 1)) {
+      return false;
+    }
+    cases.push_back(entry);
+  }
+  return !cases.empty();
+}
+
+// Four transfers back to back around the boundary b of 'slot': a read of STATUS whose wait state
+// is b - 5, a write that completes in b - 2 (COMMIT, or else INT_ENABLE unchanged), a read of
+// STATUS in b and one of COUNTER[SYNC_LOSS] in b + 3. SYNC_LOST must be 0 before b and 'lost'
+// from b on, and a count raised at b must be in the counter from b + 3 and on irq_o from b + 4.
+bool probe_loss(Bench& bench, int64_t slot, bool commit, bool lost, uint32_t losses) {
+  const int slot_cycles = bench.params.slot_cycles;
+  auto left             = [&] { return int64_t(bench.model.slot_length()) - bench.model.cycle_in_slot(); };
+  const int64_t upcoming = bench.slot() + (bench.model.cycle_in_slot() == 0 ? 1 : 0);
+  if (upcoming > slot - 1 || (upcoming == slot - 1 && left() < 6)) {
+    bench.context.fail(strf("the boundary of slot %lld came before the test could aim at it",
+                            static_cast<long long>(slot)));
+    return false;
+  }
+  if (!bench.run_until([&] { return bench.slot() == slot - 1 && left() == 6 && bench.apb.idle(); },
+                       (slot - upcoming + 2) * (slot_cycles + 2),
+                       strf("cycle b - 6 of the boundary of slot %lld", static_cast<long long>(slot)))) {
+    return false;
+  }
+  const int64_t boundary = bench.context.cycle + 6;
+  std::array<int64_t, 4> completed{};
+
+  const uint32_t early = bench.read(kRegStatus);
+  completed[0]         = bench.last_transfer().completed;
+  const bool written   = commit ? bench.commit() : bench.write(kRegIntEnable, bit(lx::kSyncLoss));
+  completed[1]         = bench.last_transfer().completed;
+  const uint32_t status = bench.read(kRegStatus);
+  completed[2]          = bench.last_transfer().completed;
+  const uint32_t count  = bench.read(uint16_t(kRegCounterBase + 4 * lx::kSyncLoss));
+  completed[3]          = bench.last_transfer().completed;
+  if (!bench.ok() || !written) return false;
+
+  const std::array<int64_t, 4> expected = {boundary - 4, boundary - 2, boundary + 1, boundary + 4};
+  if (completed != expected) {
+    bench.context.fail(strf("the transfers around the boundary of slot %lld completed %+lld, %+lld, %+lld and %+lld "
+                            "cycles from it, not -4, -2, +1 and +4", static_cast<long long>(slot),
+                            static_cast<long long>(completed[0] - boundary),
+                            static_cast<long long>(completed[1] - boundary),
+                            static_cast<long long>(completed[2] - boundary),
+                            static_cast<long long>(completed[3] - boundary)));
+    return false;
+  }
+  const std::string where = strf("at the boundary of slot %lld", static_cast<long long>(slot));
+  if (early & kStatusSyncLost) {
+    bench.context.fail("STATUS.SYNC_LOST is set five cycles before the boundary of slot " + std::to_string(slot));
+    return false;
+  }
+  if (commit && (status & kStatusCommitPending)) {
+    bench.context.fail("COMMIT_PENDING is still set " + where);
+    return false;
+  }
+  if (((status & kStatusSyncLost) != 0) != lost) {
+    bench.context.fail(strf("STATUS.SYNC_LOST reads %d %s, expected %d", (status & kStatusSyncLost) != 0,
+                            where.c_str(), lost));
+    return false;
+  }
+  if (count != losses + (lost ? 1 : 0)) {
+    bench.context.fail(strf("COUNTER[SYNC_LOSS] reads %u three cycles after the boundary of slot %lld, expected %u",
+                            count, static_cast<long long>(slot), losses + (lost ? 1 : 0)));
+    return false;
+  }
+  if (bench.irq != lost) {
+    bench.context.fail(strf("irq_o is %d four cycles after the boundary of slot %lld, expected %d", bench.irq,
+                            static_cast<long long>(slot), lost));
+    return false;
+  }
+  return true;
+}
+
+// LOSS is changed by a commit that takes effect at the boundary at which the count of slots
+// without a pulse becomes --cases count, given as before:after:count. The count is compared with
+// the LOSS active at that boundary, the new one, so SYNC_LOSS is raised there exactly when the
+// count is at or above the new LOSS, and otherwise when the count reaches it. The timing card
+// stops right after a seen pulse, from which the boundary is taken in the harness's slot count,
+// and starts again on phase after each case, so that no pulse of the test slews.
+bool sync_loss_commit(Bench& bench, const Args& args) {
+  const int slot_cycles = bench.params.slot_cycles;
+  const int64_t hold    = args.integer("hold-slots", 20);
+  std::vector<LossCase> cases;
+  if (!parse_loss_cases(args.text("cases", "6:1:1,1:6:1,16:1:7,6:2:3"), cases)) {
+    bench.context.fail("--cases takes before:after:count triples, LOSS 0 to 255, count 1 to the LOSS before");
+    return false;
+  }
+  Setup setup             = setup_from(args);
+  setup.sync_period_slots = 1;
+  if (!start_traffic(bench, args, setup, hold)) return false;
+  if (!bench.write(kRegIntEnable, bit(lx::kSyncLoss))) return false;
+
+  uint32_t losses = 0;
+  for (const LossCase& entry : cases) {
+    // LOSS before, then LOSS after staged
+    bench.write(kRegSyncCtrl, sync_ctrl_value(setup.sync_tolerance, setup.sync_confirm, entry.before));
+    bench.commit();
+    if (!wait_status(bench, kStatusCommitPending, false, 4, "the commit of the LOSS before")) return false;
+    if (!bench.run_slots(hold)) return false;
+    bench.write(kRegSyncCtrl, sync_ctrl_value(setup.sync_tolerance, setup.sync_confirm, entry.after));
+
+    // Pulses stop after the next seen one, so the count is k at the boundary of slot seen + 1 + k
+    int64_t seen = -1;
+    bench.on_sync_seen = [&](int64_t) {
+      if (seen >= 0) return;
+      seen = bench.slot();
+      bench.timing.stop();
+    };
+    if (!bench.run_until([&] { return seen >= 0; }, 2 * (slot_cycles + 1), "a sync pulse")) return false;
+    bench.on_sync_seen = nullptr;
+
+    int lost = 1;
+    while (lost < std::max(lost < entry.count ? entry.before : entry.after, 1)) ++lost;
+    printf("case LOSS %d to %d at count %d: pulse seen in slot %lld, commit at the boundary of slot %lld, loss "
+           "expected at that of slot %lld\n", entry.before, entry.after, entry.count, static_cast<long long>(seen),
+           static_cast<long long>(seen + 1 + entry.count), static_cast<long long>(seen + 1 + lost));
+    if (!probe_loss(bench, seen + 1 + entry.count, true, lost == entry.count, losses)) return false;
+    if (lost != entry.count && !probe_loss(bench, seen + 1 + lost, false, true, losses)) return false;
+    ++losses;
+
+    // Pulses again, seen in the last cycle of a slot
+    if (!bench.write(kRegIntStatus, bit(lx::kSyncLoss))) return false;
+    const int64_t left = int64_t(bench.model.slot_length()) - bench.model.cycle_in_slot();
+    bench.timing.start(bench.context.cycle + left + slot_cycles - 1 - kSyncLatency, slot_cycles);
+    if (!wait_status(bench, kStatusSyncLost, false, 4, "SYNC_LOST to clear")) return false;
+  }
+
+  bench.write(kRegSyncCtrl, sync_ctrl_value(setup.sync_tolerance, setup.sync_confirm, setup.sync_loss));
+  bench.commit();
+  if (!bench.run_slots(hold)) return false;
+  const uint32_t counted = bench.read_counter(lx::kSyncLoss);
+  printf("figure sync_loss_cases        %zu\n", cases.size());
+  printf("figure sync_loss_events       %u\n", counted);
+  if (bench.ok() && counted != losses) {
+    bench.context.fail(strf("SYNC_LOSS counted %u times over %u losses", counted, losses));
+    return false;
+  }
+  if (!bench.expect_zero_counters(bit(lx::kResync), "with every pulse on phase")) return false;
+  bench.write(kRegIntEnable, 0);
+  bench.print_figures();
+  return finish(bench, args, kCleanEvents);
+}
+
 }  // namespace
 
 // ---- Slot number wrap --------------------------------------------------------------------------
@@ -6173,6 +6334,7 @@ const std::map<std::string, ScenarioEntry>& scenarios() {
                 "cells", "exact", "hold-slots", "limit-input", "limit-output"})}},
       {"sync_limits", {sync_limits, options(kSetup | kTraffic | kDrain, {"hold-slots", "silent-slots"})}},
       {"commit_pairs", {commit_pairs, options(kSetup | kTraffic | kDrain, {"hold-slots", "rounds", "slew"})}},
+      {"sync_loss_commit", {sync_loss_commit, options(kSetup | kTraffic | kDrain, {"cases", "hold-slots"})}},
       {"slot_wrap", {slot_wrap, options(kSetup | kTraffic | kDrain, {"after-slots", "delay-fall"})}},
       {"history_edges", {history_edges, options(kSetup | kTraffic | kDrain, {
                 "ack-distances", "credit-backlog", "credit-distances", "refresh-backlog"})}},
