@@ -158,8 +158,9 @@ pattern in section 2.3, and those of the crossbar planes in section 2.5.
        ``resync_every_fourth_slot_24_4_16``, ``resync_steps_drift_loss_64_4_10`` (long),
        ``start_near_sync_8_1_10``, ``start_near_sync_13_2_11``, ``start_near_sync_16_4_14``,
        ``start_near_sync_24_4_16``, ``sync_ctrl_limits_8_1_10``, ``resync_all_limits_16_4_14``,
-       ``resync_wide_pulse_16_4_12``, ``resync_hot_spot_16_4_12``
-     -
+       ``resync_wide_pulse_16_4_12``, ``resync_hot_spot_16_4_12``,
+       ``sync_loss_at_commit_8_1_10``, ``sync_loss_at_commit_16_4_12``, ``sync_loss_at_commit_64_4_12``
+     - model self-test
    * - Grant and control fibers, launch offsets against fiber skew
      - ``fibers_skew_cancelled_8_1_10``, ``fibers_skew_cancelled_slew_13_2_11``,
        ``fibers_skew_cancelled_reset_24_4_16``, ``fibers_skew_cancelled_64_4_12``
@@ -1099,6 +1100,11 @@ of the runs given after the table.
      - 16_4_12_2
      - The re-sync scenario of section 2, with plane words held through slewed slots
      - 1,539
+   * - ``planes_sync_loss_at_commit_*``
+     - 8_1_10_2, 24_4_16_4
+     - Commits of LOSS from 6 to 1, 1 to 6, 16 to 1 and 6 to 2 that take effect at the boundary
+       at which the count of slots without a pulse is compared with them
+     - 169 to 172
    * - ``planes_reset_first_read_24_4_16_4``, ``planes_reset_first_write_16_4_12_2``
      - 24_4_16_4, 16_4_12_2
      - Four resets in mid-traffic with the last plane, the transmit lane of port 2 and the
