@@ -179,9 +179,8 @@ module lx_mcsel_formal
       count_strobe_matches : assert (u_mcsel.count_stage_q == at_cycle(EFFECTIVE_CYCLE + 1));
       window_strobe_matches : assert (u_mcsel.window_stage_q == at_cycle(EFFECTIVE_CYCLE + 2));
       pick_strobe_matches :
-      assert (u_mcsel.pick_stage_q == {STROBE_COPIES{(MERGE_CYCLE > EFFECTIVE_CYCLE + 3)
-                                                     && at_cycle(
-          EFFECTIVE_CYCLE + 3
+      assert (u_mcsel.pick_stage_q == {STROBE_COPIES{at_cycle(
+          (MERGE_CYCLE > EFFECTIVE_CYCLE + 3) ? EFFECTIVE_CYCLE + 3 : EFFECTIVE_CYCLE + 2
       )}});
       mc_j_copy_matches : assert (u_mcsel.mc_j_q == cfg_q.mc_j);
     end
@@ -370,7 +369,7 @@ module lx_mcsel_formal
       assert (u_mcsel.u_threshold.threshold_q == {STROBE_COPIES{threshold_reference}});
     end
     if (rst_n && merge_cycle) begin
-      window_is_reference : assert (u_mcsel.opi_after_q == window_reference);
+      window_is_reference : assert (u_mcsel.opi_after == window_reference);
     end
   end
 

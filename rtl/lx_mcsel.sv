@@ -24,9 +24,11 @@ module lx_mcsel
   // Stage strobes
   // ---------------------------------------------------------------------------
   // Stages sit at fixed cycles. Where the merge comes after c8 the pick is
-  // registered at the end of c8 and held until the merge at c(S - 2). The
-  // compare, tree and pick strobes each enable thousands of flops, so they
-  // have one copy per group of inputs (compare) or outputs (tree and pick).
+  // registered at the end of c8 and held until the merge at c(S - 2). At
+  // S = 10 the merge falls in c8, so the round-robin search is registered at
+  // the end of c7 and the pick strobe moves there. The compare, tree and pick
+  // strobes each enable thousands of flops, so they have one copy per group of
+  // inputs (compare) or outputs (tree and pick).
   //
   // Where speedup mode is built (S >= 12) every output has up to two places.
   // The roots are then registered at c5 and the stages after them move one
@@ -161,20 +163,15 @@ module lx_mcsel
     assign weighted_stage_q = {STROBE_COPIES{window_stage_q}};
   end
 
-  // At S = 10 the pick goes straight to the merge and has no strobe
-  if (GRANT_REGISTERED) begin : g_pick_strobe
-    lx_stage_strobe #(
-        .COPIES(STROBE_COPIES),
-        .CYCLE (CYCLE_PICK)
-    ) u_pick_strobe (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .slot_all_ahead(slot_all_ahead),
-        .stage_q       (pick_stage_q)
-    );
-  end else begin : g_pick_unused
-    assign pick_stage_q = '0;
-  end
+  lx_stage_strobe #(
+      .COPIES(STROBE_COPIES),
+      .CYCLE (GRANT_REGISTERED ? CYCLE_PICK : CYCLE_WINDOW)
+  ) u_pick_strobe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_all_ahead(slot_all_ahead),
+      .stage_q       (pick_stage_q)
+  );
 
   // ---------------------------------------------------------------------------
   // MC_J copy
@@ -253,7 +250,7 @@ module lx_mcsel
   logic      [ROOTS-1:0]             root_valid;
   logic      [ROOTS-1:0][PORT_W-1:0] root_rank;
   port_vec_t                         rank_weighted_q;
-  port_vec_t                         opi_after_q;
+  port_vec_t                         opi_after;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -287,7 +284,7 @@ module lx_mcsel
           .rank           (rank_q),
           .second_eligible(cred_all_out_mask_second[output_port]),
           .rank_weighted  (rank_weighted_q),
-          .pointer_after  (opi_after_q),
+          .pointer_after  (opi_after),
           .root_valid     (root_valid[output_port]),
           .root_rank      (root_rank[output_port]),
           .second_valid   (root_valid[PORTS+output_port]),
@@ -311,7 +308,7 @@ module lx_mcsel
           .column        (column),
           .rank          (rank_q),
           .rank_weighted (rank_weighted_q),
-          .pointer_after (opi_after_q),
+          .pointer_after (opi_after),
           .root_valid    (root_valid[output_port]),
           .root_rank     (root_rank[output_port]),
           .grant         (mcsel_merge_grant[0][output_port])
@@ -325,7 +322,8 @@ module lx_mcsel
   // Threshold and output pointer index (c5 to c7, c6 to c8 at S >= 12)
   // ---------------------------------------------------------------------------
   lx_mcsel_threshold #(
-      .ROOTS(ROOTS)
+      .ROOTS            (ROOTS),
+      .WINDOW_REGISTERED(GRANT_REGISTERED)
   ) u_threshold (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -339,7 +337,7 @@ module lx_mcsel
       .iterations     (iterations_q),
       .rotate_after   (rotate_after_q),
       .rank_weighted_q(rank_weighted_q),
-      .pointer_after_q(opi_after_q)
+      .pointer_after  (opi_after)
   );
 
 endmodule

@@ -12,10 +12,7 @@ module lx_mcsel_pick
     input  logic                               tree_stage,
     input  logic                               root_stage,
     input  logic                               weighted_stage,
-    // The pick strobe is not needed where the pick goes straight to the merge
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                               pick_stage,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  port_vec_t                          column,
     input  logic      [ PORTS-1:0][PORT_W-1:0] rank,
     input  port_vec_t                          rank_weighted,
@@ -153,7 +150,7 @@ module lx_mcsel_pick
 
   // The early pick is the weighted winner, or else the lowest requester, which
   // the round robin takes when no requester lies after the OPI. Neither needs
-  // the window, so only the windowed search is left to c8.
+  // the window.
   assign early_index_d   = weighted_d ? PORT_W'(root_q.index) : one_hot_index(lowest_set(column));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,7 +166,7 @@ module lx_mcsel_pick
   end
 
   // ---------------------------------------------------------------------------
-  // Final pick (c8)
+  // Round robin and final pick (c8)
   // ---------------------------------------------------------------------------
   port_vec_t column_after;
   port_vec_t early_pick;
@@ -184,15 +181,15 @@ module lx_mcsel_pick
 
   assign column_after = column & pointer_after;
   assign round_robin  = lowest_set(column_after);
-  assign pick         = (!weighted_q && (column_after != '0)) ? round_robin : early_pick;
 
-  // ---------------------------------------------------------------------------
-  // Grant register (end of c8)
-  // ---------------------------------------------------------------------------
-  // Where the merge comes after c8 it reads the pick from flops. At S = 10 the
-  // pick and the merge share c8, so the pick goes straight to the merge.
+  // Where the merge comes after c8 it reads the pick from the grant register.
+  // At S = 10 the pick and the merge share c8, so the window arrives
+  // unregistered in c7 and the round-robin search is registered at the end of
+  // c7 beside the early pick. Only the select is left to the merge cycle.
   if (GRANT_REGISTERED) begin : g_grant_register
     port_vec_t grant_q;
+
+    assign pick = (!weighted_q && (column_after != '0)) ? round_robin : early_pick;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -203,7 +200,21 @@ module lx_mcsel_pick
     end
 
     assign grant = grant_q;
-  end else begin : g_grant_direct
+  end else begin : g_round_robin_register
+    port_vec_t round_robin_q;
+    logic      requester_after_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        round_robin_q     <= '0;
+        requester_after_q <= 1'b0;
+      end else if (pick_stage) begin
+        round_robin_q     <= round_robin;
+        requester_after_q <= column_after != '0;
+      end
+    end
+
+    assign pick  = (!weighted_q && requester_after_q) ? round_robin_q : early_pick;
     assign grant = pick;
   end
 

@@ -5,13 +5,17 @@
 module lx_mcsel_threshold
   import lx_pkg::*;
 #(
-    parameter int unsigned ROOTS = PORTS
+    parameter int unsigned ROOTS             = PORTS,
+    parameter bit          WINDOW_REGISTERED = 1'b1
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               effective_stage,
     input  logic                               count_stage,
+    // The window strobe is not needed where the window is not registered
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                               window_stage,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [ ROOTS-1:0]             root_valid,
     input  logic      [ ROOTS-1:0][PORT_W-1:0] root_rank,
     input  port_vec_t                          request_valid,
@@ -19,7 +23,7 @@ module lx_mcsel_threshold
     input  logic      [MC_J_W-1:0]             iterations,
     input  port_vec_t                          rotate_after,
     output port_vec_t                          rank_weighted_q,
-    output port_vec_t                          pointer_after_q
+    output port_vec_t                          pointer_after
 );
 
   localparam int unsigned BLOCK = 8;
@@ -189,12 +193,26 @@ module lx_mcsel_threshold
   end
 
   // Window after the OPI or rp
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pointer_after_q <= '0;
-    end else if (window_stage) begin
-      pointer_after_q <= (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
+  port_vec_t window;
+
+  assign window = (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
+
+  // At S = 10 the round-robin search runs on this window in the same cycle,
+  // so the window leaves unregistered.
+  if (WINDOW_REGISTERED) begin : g_window_register
+    port_vec_t pointer_after_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pointer_after_q <= '0;
+      end else if (window_stage) begin
+        pointer_after_q <= window;
+      end
     end
+
+    assign pointer_after = pointer_after_q;
+  end else begin : g_window_direct
+    assign pointer_after = window;
   end
 
 endmodule

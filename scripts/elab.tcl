@@ -109,9 +109,9 @@ if {$cfg_bits == 0} {
 # those of lx_pkg. lx_slot keeps ENABLE, the sync fields, CFG_DELAY, CFG_LEAD
 # and the launch offsets (22 bits and OFFSET_W per port). A strobe
 # with a single copy counts one bit: three in lx_voq and lx_cred, two in
-# lx_merge and six in lx_mcsel. The pick strobe of lx_mcsel exists only in
-# slots of eleven cycles or more, and lx_mcsel keeps a PORTS-bit copy of its
-# threshold for every group of eight inputs. Where speedup mode is built
+# lx_merge and six in lx_mcsel. lx_mcsel keeps its compare, tree and pick
+# strobes and a PORTS-bit copy of its threshold for every group of eight
+# ports. Where speedup mode is built
 # (twelve cycles or more) lx_mcsel adds an effective-rank strobe and a
 # weighted-place strobe per group of outputs, lx_cred keeps a copy of the mode
 # per port group and lx_merge one copy. lx_ucm keeps its pointer strobe,
@@ -126,7 +126,6 @@ set classes     $::env(ELAB_CLASSES)
 set slot_cycles $::env(ELAB_SLOT_CYCLES)
 set copies      [expr {($ports + 7) / 8}]
 set banks       [expr {($ports + 1) / 2}]
-set pick_copies [expr {$slot_cycles > 10 ? $copies : 0}]
 set mode_copies [expr {$slot_cycles >= 12 ? $copies : 0}]
 set mode_bits   [expr {$slot_cycles >= 12 ? 1 : 0}]
 set plane_bits  [expr {$planes > 1 ? $planes * (1 + 2 * $ports) : 0}]
@@ -138,7 +137,7 @@ set expected_bits [dict create \
   u_voq   [expr {$copies + 3 + $banks}] \
   u_cred  [expr {2 * $copies + $mode_copies + 3 + 2 * $ports}] \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports) + $plane_bits}] \
-  u_mcsel [expr {6 + 2 * $copies + $pick_copies + $pair_strobes + 7 + $copies * $ports}] \
+  u_mcsel [expr {6 + 3 * $copies + $pair_strobes + 7 + $copies * $ports}] \
   u_ucm   [expr {2 * $copies * (1 + $ports) + ($copies + $mode_copies) * $ports * $classes}] \
   u_merge [expr {2 * $copies + 2 + 5 + $mode_bits + $mode_copies + $turn_bits}] \
   u_xcfg  $copies \

@@ -25,7 +25,7 @@ module lx_mcsel_chk
     input port_vec_t      [STROBE_COPIES-1:0]             threshold_q,
     input port_vec_t                                      rank_weighted_q,
     input logic           [        PORTS-1:0][PORT_W-1:0] window_rank_q,
-    input port_vec_t                                      opi_after_q,
+    input port_vec_t                                      opi_after,
     input logic                                           boundary_stage_q,
     input logic                                           pointer_stage_q,
     input logic           [STROBE_COPIES-1:0]             compare_stage_q,
@@ -46,6 +46,9 @@ module lx_mcsel_chk
   localparam int unsigned COUNT_CYCLE = EFFECTIVE_CYCLE + 1;
   localparam int unsigned WINDOW_CYCLE = EFFECTIVE_CYCLE + 2;
   localparam int unsigned PICK_CYCLE = EFFECTIVE_CYCLE + 3;
+  // At S = 10 the merge falls in the pick cycle, so the pick registers load
+  // in the window cycle
+  localparam int unsigned GRANT_CYCLE = (MERGE_CYCLE > PICK_CYCLE) ? PICK_CYCLE : WINDOW_CYCLE;
 
   // ---------------------------------------------------------------------------
   // Timebase seen by the unit
@@ -110,12 +113,10 @@ module lx_mcsel_chk
         cycle_t'(4)
     ));
 
-    // Only a registered grant has a pick strobe
     pick_strobe_matches :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pick_stage_q[copy] == ((MERGE_CYCLE > PICK_CYCLE) && at_cycle(
-        cycle_t'(PICK_CYCLE)
-    )));
+    assert property (@(posedge clk) disable iff (!rst_n) pick_stage_q[copy] == at_cycle(
+        cycle_t'(GRANT_CYCLE)
+    ));
   end
 
   // The first cycle after reset holds the reset configuration
@@ -308,7 +309,7 @@ module lx_mcsel_chk
 
   window_after_opi :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_cycle |-> opi_after_q == window_expected);
+      merge_cycle |-> opi_after == window_expected);
 
   // ---------------------------------------------------------------------------
   // Grants per output
@@ -371,19 +372,14 @@ module lx_mcsel_chk
   // ---------------------------------------------------------------------------
   // Grant register
   // ---------------------------------------------------------------------------
-  // Where the merge comes after the pick the grant loads only at the edge
-  // ending the pick cycle, so the merge sees the pick of its own slot whatever
-  // the slot length.
-  if (MERGE_CYCLE > PICK_CYCLE) begin : g_registered
-    logic pick_cycle;
+  // The grant changes only at the edge ending the cycle that registers the
+  // pick, so the merge sees the pick of its own slot whatever the slot length
+  logic grant_cycle;
 
-    assign pick_cycle = timebase_q.running && (timebase_q.cycle == CYCLE_W'(PICK_CYCLE));
+  assign grant_cycle = timebase_q.running && (timebase_q.cycle == CYCLE_W'(GRANT_CYCLE));
 
-    grant_loads_after_pick :
-    assert property (@(posedge clk) disable iff (!rst_n) !pick_cycle |=> $stable(
-        mcsel_merge_grant
-    ));
-  end
+  grant_loads_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_cycle |=> $stable(mcsel_merge_grant));
 
 endmodule
 
@@ -402,7 +398,7 @@ bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
     .threshold_q             (u_threshold.threshold_q),
     .rank_weighted_q         (rank_weighted_q),
     .window_rank_q           (u_threshold.window_rank_q),
-    .opi_after_q             (opi_after_q),
+    .opi_after               (opi_after),
     .boundary_stage_q        (boundary_stage_q),
     .pointer_stage_q         (pointer_stage_q),
     .compare_stage_q         (compare_stage_q),
