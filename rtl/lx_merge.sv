@@ -295,8 +295,8 @@ module lx_merge
   // ---------------------------------------------------------------------------
   // Eligible pairs and unicast sources
   // ---------------------------------------------------------------------------
-  // The multicast pick arrives late in this cycle, and at S = 10 it comes
-  // straight from the pick logic. Everything taken from the unicast match and
+  // The multicast pick arrives late in this cycle, and at S = 10 after the
+  // final select of lx_mcsel. Everything taken from the unicast match and
   // the masks is formed beside it, the sources of both sides included.
   port_vec_t [SUBSLOTS-1:0]            in_eligible;
   port_vec_t [SUBSLOTS-1:0]            out_eligible;
