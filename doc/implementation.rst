@@ -31,24 +31,22 @@ reset nets are left unbuffered and ideal, because their tree is built at placeme
 2 Wire Allowance
 ================
 
-Timing before placement sees cell delays only. ``make synth`` and ``make synth-units`` therefore
-hold back 15 % of the period (256 ps at 585.9375 MHz) as setup clock uncertainty for wires and
-clock skew. Both set LX_WIRE_ALLOWANCE, on which the SDC applies it. Layout runs time real wires
-and a real clock tree and keep their own figures without it. The ten-cycle link times only the
-cycle of the pick and the merge and keeps its 2,048 ps figure without the allowance. Hold is not
-changed. The setup uncertainty of each run is given in the table below.
+Timing before placement sees cell delays only. ``make synth``, ``make synth-units`` and
+``make synth-units-ten`` therefore hold back 15 % of the period as setup clock uncertainty for
+wires and clock skew, at every slot length. Each sets LX_WIRE_ALLOWANCE, on which the SDC applies
+it. Layout runs time real wires and a real clock tree and keep their own figures without it. Hold
+is not changed. The setup uncertainty of each run is given in the table below.
 
 ===========================================  ===========  ======================
 Run                                          Period (ps)  Setup uncertainty (ps)
 ===========================================  ===========  ======================
 ``make synth`` at S = 11 to 16               1,706.67     256
 ``make synth-units`` at S = 11 to 16         1,706.67     256
-``make synth-units-ten``, any run at S = 10  2,048        0
+``make synth-units-ten``, any run at S = 10  2,048        307.2
 ``make pnr``                                 1,706.67     0
 ===========================================  ===========  ======================
 
-The figures of sections 3 and 5 are measured with the allowance, and those of section 4 without
-it. Before the allowance the linked top at 64/4/12 had its worst slacks in lx_mcib (+54.6 ps),
+The figures of sections 3, 4 and 5 are measured with the allowance. Before the allowance the linked top at 64/4/12 had its worst slacks in lx_mcib (+54.6 ps),
 lx_mcsel (+128.7 ps) and lx_ucm (+150.2 ps), all below 256 ps. Those paths were fixed in the RTL
 (section 3.2), without any change to the clock or a timing exception.
 
@@ -260,10 +258,16 @@ keep every clock ideal and time the ports from the clock edge.
 Port delay       Value
 ===============  ==================================================
 Input, maximum   30 % of the period (512.0 ps)
-Input, minimum   5 % of the period (85.3 ps)
+Input, minimum   20 ps
 Output, maximum  30 % of the period (512.0 ps)
 Output, minimum  −20 ps, a 20 ps hold time at the receiving flop
+Output load      4.0 fF, 20 um of signal wire and one BUFx2 input
 ===============  ==================================================
+
+Every output is held to change no earlier than 20 ps after the clock, and every input is timed
+for hold as if it changed that early, so the minimum budgets of two units that face each other
+meet. The output load stands for the wire to the neighbouring unit, at the platform's 0.173 fF/um,
+and every input is driven by a BUFx2.
 
 Two ways of giving a virtual clock the insertion delay of the tree were tried first and failed,
 as the table below shows. One source latency for every unit, 180 ps, lay between the BC

@@ -1007,9 +1007,11 @@ c0              final matching of M(m − 1) and updates of slot m are visible; 
 c1              eligibility masks visible; unicast grant 1; multicast valid and weight
 c2              unicast accept 1; multicast pairwise compare
 c3 to c7        multicast rank (c3), least-rank requester of each output (c4, c5), effective ranks
-                and threshold (c6), OPI, weighted stage and early pick (c7)
+                and threshold (c6), OPI, weighted stage and early pick (c7), and at S = 10 the
+                round-robin search (c7)
 c3 to c(2·U)    further unicast iterations, grant at odd and accept at even cycles
-c8              multicast round-robin completion and final pick (c9 where S ≥ 12)
+c8              multicast round-robin completion and final pick (c9 where S ≥ 12, the final
+                pick alone at S = 10)
 c(S − 2)        merge; final matching of M(m) registered at the edge ending this cycle
 c0 to c8        VOQ RAM read-modify-writes of slot m (c0 to c10 where S ≥ 12), flags valid by
                 the edge ending c(S − 2)
@@ -1018,8 +1020,9 @@ c0 to c8        VOQ RAM read-modify-writes of slot m (c0 to c10 where S ≥ 12),
 Where S ≥ 11 the multicast grant is registered at the end of c8 and the merge reads flops only.
 Where S ≥ 12 the selection with capacity of section 20.6 takes the spare cycle before the merge,
 so from the roots on every stage of ``lx_mcsel`` loads one cycle later, in both modes. At S = 10
-the merge falls in c8, so the final pick and the merge share that cycle. The cycle at
-whose ending edge each register of the loop loads is given in the table below for every slot
+the merge falls in c8, so the round-robin search on the OPI window is registered at the end of c7,
+and only the select between its candidate and the early pick shares c8 with the merge. The cycle
+at whose ending edge each register of the loop loads is given in the table below for every slot
 length. Grant and accept registers of ``lx_ucm`` load in every odd and every even cycle of their
 range, and the unicast match is also cleared at c0.
 
@@ -1040,7 +1043,9 @@ lx_mcsel lower levels of the minimum trees      c4        c4        c4         c
 lx_mcsel roots                                  c5        c5        c5         c5         c5         c5         c5
 lx_mcsel effective ranks and pair sums          c5        c5        c6         c6         c6         c6         c6
 lx_mcsel threshold, weighted ranks              c6        c6        c7         c7         c7         c7         c7
-lx_mcsel OPI window, weighted flag, early pick  c7        c7        c8         c8         c8         c8         c8
+lx_mcsel OPI window                             none      c7        c8         c8         c8         c8         c8
+lx_mcsel weighted flag, early pick              c7        c7        c8         c8         c8         c8         c8
+lx_mcsel round-robin candidate                  c7        none      none       none       none       none       none
 lx_mcsel multicast grant                        none      c8        c9         c9         c9         c9         c9
 lx_ucm pointers                                 c0        c0        c0         c0         c0         c0         c0
 lx_ucm grants                                   c1 to c5  c1 to c7  c1 to c7   c1 to c9   c1 to c9   c1 to c11  c1 to c11
@@ -1058,8 +1063,8 @@ round-robin candidates at c8.
 
 The default build and every build with S ≥ 11 are timed at 585.9375 MHz. A build with S = 10 is
 timed at 488.28 MHz (a 2,048 ps period), so that its slot of ten cycles also lasts 20.48 ns. The
-path from the multicast request flops of ``lx_mcib`` through the round-robin pick and the merge to
-the final matching register then has one such period.
+path from the round-robin candidate and early pick flops of ``lx_mcsel`` through the final pick and
+the merge to the final matching register then has one such period.
 
 The final matching of M(m) is valid from the cycle after its merge until the merge of M(m + 1).
 The update of a lane for slot m is valid from b(m) until the last cycle of slot m. The
