@@ -165,36 +165,53 @@ lx_mcib.
 4 Ten-Cycle Path at 64/4/10
 ===========================
 
-In a build with ten-cycle slots the pick of lx_mcsel and the merge share one cycle of 2,048 ps.
-``make synth-units-ten SYNTH_PORTS=64`` synthesizes and sizes lx_mcib, lx_mcsel and lx_merge
-alone at 64/4/10 and links them under lx_top, without the allowance of section 2. The other eight
-units (lx_voq, lx_ctx, lx_ucm, lx_crx, lx_cred, lx_xcfg, lx_csr and lx_slot) are black boxes, so
-paths to and from them are not timed in this build. The run below was made by the target itself
-(``make -j3``) on the RTL of commit 600971a, whose three path units are those of the current
-design, on a machine of eight cores shared with the runs of section 3. The figures are those of
+In a build with ten-cycle slots the final pick of lx_mcsel and the merge share c8, a cycle of
+2,048 ps. ``make synth-units-ten SYNTH_PORTS=64`` synthesizes and sizes lx_mcib, lx_mcsel and
+lx_merge alone at 64/4/10 and links them under lx_top, with the allowance of section 2
+(307.2 ps). The other eight units (lx_voq, lx_ctx, lx_ucm, lx_crx, lx_cred, lx_xcfg, lx_csr and
+lx_slot) are black boxes, so paths to and from them are not timed in this build. The runs below
+were made by the target itself (``make -j3``) on a machine of eight cores, the first beside
+simulation builds and the second beside ``.ci/run``. The figures are those of
 ``syn/units_report.py``.
 
-The link has no failing endpoint at the slow corner. The ten worst paths, +160.3 ps to +164.5 ps,
-all start at one request flop of lx_mcib (input 49), run through the pick of lx_mcsel and end on
-the final matching flops of lx_merge. Reset recovery is +1,965.6 ps and removal +47.8 ps from the
-reset synchronizer with an ideal reset net, which is the only net over the limit of 32 loads
-(47,542 loads). The units are listed in the table below, with the worst endpoint in each unit
-from any start. The row of the link gives the buffers of both kinds together.
+The two runs are given in the table below. In the first, every one of the ten worst paths ran
+from a request flop of lx_mcib (input 3) through the OPI window, the 64-bit lowest-set search and
+the select of lx_mcsel and the merge into the final matching flops of lx_merge, about 1,000 ps in
+lx_mcsel and 800 ps in lx_merge. At S = 10 the round-robin search on the OPI window now runs in c7
+and registers its one-hot candidate and a flag for a requester after the OPI, so c8 keeps only the
+select between that candidate and the early pick, and the merge. ``make equiv`` at 16/4/12 and
+16/4/11 proves lx_mcsel and lx_merge unchanged for S ≥ 11. In the second run the c8 path passes
+(lx_merge's worst endpoint has +413.5 ps), and the failing paths moved into c7. They run from the
+window rank flops of the threshold stage through the window decode, the AND with the request
+column and the 64-input OR into the requester-after flag of every output, within 0.1 ps of each
+other.
+
+==========  ================  ===========  =================  =========================================
+RTL commit  Change            Worst slack  Failing endpoints  Worst path
+==========  ================  ===========  =================  =========================================
+523d596     none              −99.5 ps     693                request flop of lx_mcib, pick of lx_mcsel,
+                                                              merge, ``merge_all_in_grant``
+b5065ee     search at c7      −57.8 ps     221                ``window_rank_q`` to ``requester_after_q``
+                                                              in lx_mcsel
+==========  ================  ===========  =================  =========================================
+
+The units of the second run are listed in the table below, with the worst endpoint in each unit
+from any start. The row of the link gives the buffers of both kinds together. Reset recovery is
++1,658.4 ps and removal +47.8 ps from the reset synchronizer with an ideal reset net, which is
+the only net over the limit of 32 loads (52,173 loads).
 
 ===============================  =======  ============  =========================  ======  ================  =================
 Unit at 64/4/10                  Cells    Port buffers  ``repair_design`` buffers  Flops   Slack alone (ps)  Slack linked (ps)
 ===============================  =======  ============  =========================  ======  ================  =================
-lx_mcsel                         401,545  8,691         34,374                     8,131   +833.6            +833.6
-lx_mcib                          303,638  18,959        17,928                     33,904  +867.2            +867.2
-lx_merge                         86,403   10,252        6,432                      5,499   +918.4            +160.3
-lx_top glue, reset synchronizer  5                                                 2                         +1,909.3
-Linked                           791,591  96,636                                   47,536                    none fails
+lx_mcsel                         436,204  8,693         35,684                     12,235  −57.8             −57.8
+lx_mcib                          303,638  18,959        17,928                     33,904  +560.0            +560.0
+lx_merge                         121,792  14,938        4,355                      6,026   +413.5            +413.5
+lx_top glue, reset synchronizer  5                                                 2                         +1,602.1
+Linked                           861,639  100,557                                  52,167                    221 failing
 ===============================  =======  ============  =========================  ======  ================  =================
 
-The worst path inside lx_mcsel runs from the pair sums of the effective ranks to the threshold,
-and that inside lx_mcib from the announce queue to the missing-output count. Yosys took
-20 minutes and 3.5 GB for lx_mcsel. On commit 664f70b, before the release changes of lx_mcib and
-lx_mcsel, the ten worst paths of the same link ran +131.5 ps to +136.7 ps along the same route.
+The ten-cycle build misses 488.28 MHz before placement by 57.8 ps after one change to the RTL. A
+second change has not been made.
 
 5 Whole Top at 16/4/12
 ======================
@@ -308,7 +325,10 @@ because the detailed routes load the nets more than the global-route estimate.
 6.2 Results
 -----------
 
-The runs on the release RTL with the port budgets of section 6.1 are listed in the table below.
+The runs on the release RTL are listed in the table below. They took the port budgets of
+section 6.1 with a minimum input delay of 85.3 ps (5 % of the period) and no output load, so their
+hold figures at the inputs count 65.3 ps of arrival that the outputs of other units do not
+promise. The units laid out again with the current budgets are given in section 12.
 Run time is the sum of the flow's step logs, synthesis included, and the hold buffers are those
 that the flow inserted after CTS and after global routing.
 
@@ -584,7 +604,10 @@ slots (``scripts/heavy.sh``, ``HEAVY_SLOTS``), and their harness compiles run on
 (``HEAVY_JOBS``). The run of commit df315cc then passed every target in 2,252 s on an otherwise
 idle machine, with test 1,499 s (572 passed), coverage 1,581 s, lint 2,252 s, mutants 1,138 s
 (43 killed, 4 proved, 2 waived), elab 1,985 s and formal 309 s (20 passed). Lint ends last, because
-its three 64-port builds wait for the slots. CI on two cores was not run with the planes sets.
+its three 64-port builds wait for the slots. CI on two cores was not run with the planes sets. The run of
+commit 1039cfa, beside the 64-port ten-cycle synthesis of section 4 (three threads), passed every
+target in 3,999 s, with test 3,030 s (577 passed), coverage 3,516 s, lint 3,457 s, mutants
+2,299 s (43 killed, 4 proved, 2 waived), elab 3,998 s and formal 687 s (20 passed).
 
 9.3 Runs Outside CI
 -------------------
@@ -682,7 +705,8 @@ of +156.1 ps.
 ----------------------
 
 The units with the mode were laid out by ``make pnr`` at 16/4/12 with the method and port budgets
-of section 6.1, two runs at a time on four cores each, and the results are given in the table
+of section 6.1, with the minimum input delay of 85.3 ps and no output load of section 6.2, two
+runs at a time on four cores each, and the results are given in the table
 below. The instances are the flow's count after routing, without fill cells, run time is the sum
 of the flow's step logs, and peak memory is the largest of their figures. lx_ucm and lx_merge have
 a row for each of their two layouts.
@@ -807,3 +831,32 @@ P = 1, speedup mode built in           47,461   −565 ps      ``cred_all_in_mas
 No unit was synthesized at 64 ports with planes, ``make synth-units`` was not run with
 ``SYNTH_PLANES``, and no unit was laid out with planes, so the closure runs of the planes builds
 are still open. ``make netlist-sim`` has no planes test.
+
+12 Layout with the Current Port Budgets
+=======================================
+
+The units below were laid out again by ``make pnr`` at 16/4/12 with the port budgets of
+section 6.1, in which the minimum input delay equals what every output promises (20 ps) and every
+output drives 4.0 fF. lx_slot also carries the change of its sync loss rule (Landler-XBS Crossbar
+Scheduler Interface Specification, section 4.4). The runs were made on commit 69deb3a, two at a
+time on four cores each, beside small simulation builds, and each passes
+``scripts/pnr_check.py``. The instances are the flow's count after routing, without fill cells,
+and the hold buffers are those that the flow inserted after CTS and after global routing.
+
+============  =========  ==========  ===============  =============  ============  ========  =======
+Unit          Instances  Core (um2)  Setup WC / BC    Hold WC / BC   Hold buffers  Run time  Peak
+                                     (ps)             (ps)                                   memory
+============  =========  ==========  ===============  =============  ============  ========  =======
+lx_csr        9,590      1,740       +39.9 / +385.3   +67.5 / +38.9  567           24 min    7.6 GB
+lx_voq_bank   7,280      2,484       +229.3 / +754.2  +69.0 / +35.0  163           21 min    3.3 GB
+lx_slot       3,129      496         +496.0 / +621.6  +66.8 / +38.2  268           8 min     2.0 GB
+lx_voq_hist   2,264      448         +109.3 / +419.7  +63.8 / +36.5  45            6 min     1.9 GB
+============  =========  ==========  ===============  =============  ============  ========  =======
+
+lx_csr took 567 hold buffers against 25 in its release layout of section 6.2, and kept +39.9 ps
+of setup at WC. Where the hold buffers stand was not read. The layout of lx_ctx was
+stopped in its first detailed-route optimization pass after about 80 minutes, to leave the
+machine to the ten-cycle run of section 4. lx_ctx, lx_crx, lx_ucm, lx_cred, lx_xcfg, lx_mcsel,
+lx_mcib and lx_merge have not been laid out with the current budgets, so their rows of sections
+6.2 and 10.3 still count the minimum input delay of 85.3 ps.
+

@@ -55,7 +55,7 @@ Crossbar Scheduler Test Plan. The flop copies of the last item are checked by `m
 - APB4 registers that take effect together at a slot boundary, 13 event counters and an
   interrupt. Every output comes from a flop.
 - A decision loop that closes within the slot at every S. The build with S = 10 is clocked at
-  488.28 MHz, so its slot also lasts 20.48 ns.
+  488.28 MHz, so its slot also lasts 20.48 ns. Its timing is not met at 64 ports (section 4).
 - Speedup-two mode in builds with S ≥ 12, chosen by MODE.SPEEDUP before the start. Each slot
   gives two matchings on the same engines: sub-slot eligibility from the egress credits, a VOQ of
   two cells granted in both sub-slots with strict class priority in each, multicast selection
@@ -85,6 +85,7 @@ names the mode (section 4).
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
+| Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with the sync loss tests at a LOSS commit | 577 passed, 0 failed (281 top-level, including the five sync loss lines, and 296 unit testbench runs), the two listed known issues failing as listed | `make test` (in `.ci/run`) | 1039cfa |
 | Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with planes | 572 passed, 0 failed (including the 45 planes lines), the two listed known issues failing as listed | `make test` (in `.ci/run`) | df315cc |
 | Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 521 passed, 0 failed (230 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | 2879cae |
 | Random top-level tests on 20 fresh seeds at 8/1/10, 16/4/12 and 64/4/12 | 2,600 runs, 0 failed (39 runs of the two listed multicast-target tests failing as listed) | `make -C dv sweep` | 6ff2771 |
@@ -125,19 +126,21 @@ names the mode (section 4).
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 603 s on an idle machine | `make formal-long` | 735f1ec |
 | 40 one-line RTL mutants | 36 killed, 4 proved equivalent, none waived | `make mutants` | 2879cae |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
+| CI with the sync loss tests and the ten-cycle change, eight cores | 3,999 s (clean clone, empty HOME, beside the 64-port ten-cycle synthesis): test 3,030 s, 577 passed; formal 20 of 20; mutants 43 killed, 4 proved, 2 waived; coverage 100.0 % of lines and branches, 44 of 44 cover points; lint and elab clean | `.ci/run` | 1039cfa |
 | CI on eight cores, within half an hour | 1,157 s (clean clone, empty HOME, beside a 64-port synthesis), with coverage failing on two stale exclusion lines, fixed in the next commit | `.ci/run` | 2879cae |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
 | Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 0644bdb |
 | Whole top with the mode at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +235.9 ps | `make synth SYNTH_PORTS=16` | 0644bdb |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
-| Ten-cycle path at 64/4/10, 488.28 MHz, before placement | worst setup slack +160.3 ps | `make synth-units-ten SYNTH_PORTS=64` | 600971a |
-| Layout at 16/4/12, unit by unit, final port budgets | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
-| Layout with the mode at 16/4/12, unit by unit | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge misses setup at WC by 125.2 ps after two layouts; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
+| Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | misses by 57.8 ps, 221 failing endpoints, all in the c7 round-robin search of lx_mcsel, the c8 path through the merge passing; before the search moved to c7: −99.5 ps, 693 failing endpoints | `make synth-units-ten SYNTH_PORTS=64` | b5065ee, 523d596 |
+| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | lx_slot, lx_voq_hist, lx_voq_bank and lx_csr clean at WC and BC, least setup slack +39.9 ps (lx_csr at WC), least hold slack +35.0 ps (lx_voq_bank at BC); the other eight units not laid out again | `make pnr` | 69deb3a |
+| Layout at 16/4/12, unit by unit, minimum input delay 85.3 ps | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
+| Layout with the mode at 16/4/12, unit by unit, minimum input delay 85.3 ps | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge misses setup at WC by 125.2 ps after two layouts; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
 Landler-XBS Crossbar Scheduler Test Plan, and every synthesis, layout and CI run in sections 3 to
-9 of the Landler-XBS Crossbar Scheduler Implementation. The layout rows of units that the release
+12 of the Landler-XBS Crossbar Scheduler Implementation. The layout rows of units that the release
 did not change were kept after `make equiv` proved those units unchanged (implementation,
 section 6.4).
 
@@ -158,6 +161,19 @@ them apart and do not fail on them.
   (+3.6 ps), and so does its layout at 16/4/12 (+3.1 ps at WC). No unit is placed at 64 ports.
 - The ten-cycle build is timed at 64 ports only on the path of the pick and the merge (design
   review rows R12 to R14), because the other eight units are black boxes in that link.
+- The ten-cycle build misses 488.28 MHz at 64/4/10 before placement by 57.8 ps (221 endpoints), from
+  the window rank flops of lx_mcsel through the OPI window and the request column into the
+  requester-after flag of the c7 round-robin search (implementation, section 4). One change to the
+  RTL was made, which took the miss from −99.5 ps out of c8.
+- lx_ctx, lx_crx, lx_ucm, lx_cred, lx_xcfg, lx_mcsel, lx_mcib and lx_merge have not been laid out
+  with the current port budgets. Their layouts timed hold at the inputs with a minimum input delay
+  of 85.3 ps, which the outputs of the units that drive them do not promise (they promise 20 ps),
+  so hold between units is signed off only at the inputs of lx_slot, lx_voq_hist, lx_voq_bank and
+  lx_csr. The layout of lx_ctx was stopped for time (implementation, section 12).
+- The maximum port budgets do not meet either. Each layout allows 70 % of the cycle to the logic on
+  its own side of a port, so a path through two units is timed for up to 140 % of the cycle across
+  the two layouts. Setup between units is timed only before placement, by `make synth-units` at
+  64/4/12 and `make synth` at 16/4/12.
 - The block at 64 ports exceeds the cell estimate of row R8 of the design review, because its
   largest structures were not reduced.
 - The line cards of the harness are given their own fiber delays, so the way a line card learns
@@ -204,8 +220,8 @@ them apart and do not fail on them.
   every plane and lane enabled. The line-card model announces again the copies that pruning
   removed. Applying a lane enable one slot early is not caught by the lane tests, only a plane
   enable by the plane test.
-- With the planes sets, `.ci/run` took 2,252 s on eight cores, over the half hour that CI aims
-  at. The 64-port lint, elaboration and harness builds share two large-build slots, because run
+- With the planes sets, `.ci/run` took 2,252 s on eight cores on an idle machine (commit df315cc)
+  and 3,999 s beside a 64-port synthesis (commit 1039cfa), over the half hour that CI aims at. The 64-port lint, elaboration and harness builds share two large-build slots, because run
   all at once they exceeded the memory of the machine and the kernel stopped one of them. CI on
   two cores was not measured with the planes sets.
 - Increments sent in the quiet slots after a reset are ignored, so they come back only through the
