@@ -2744,8 +2744,9 @@ bool sync_loss_commit(Bench& bench, const Args& args) {
     if (!bench.run_until([&] { return seen >= 0; }, 2 * (slot_cycles + 1), "a sync pulse")) return false;
     bench.on_sync_seen = nullptr;
 
-    int lost = 1;
-    while (lost < std::max(lost < entry.count ? entry.before : entry.after, 1)) ++lost;
+    // No count before the commit reaches the LOSS before, so the loss comes at the commit's
+    // boundary or when the count reaches the LOSS after (0 acting as 1)
+    const int lost = std::max(entry.count, std::max(entry.after, 1));
     printf("case LOSS %d to %d at count %d: pulse seen in slot %lld, commit at the boundary of slot %lld, loss "
            "expected at that of slot %lld\n", entry.before, entry.after, entry.count, static_cast<long long>(seen),
            static_cast<long long>(seen + 1 + entry.count), static_cast<long long>(seen + 1 + lost));
