@@ -32,6 +32,9 @@ module lx_mcsel_threshold
   localparam int unsigned SUM_W = MC_J_W + 1;
   localparam int unsigned PAIRS = BLOCKS * BLOCK / 2;
   localparam int unsigned RANKS = 1 << PORT_W;
+  // Where the window is registered each group of inputs looks up T in a copy
+  // of its own. At S = 10 T selects one holder index, so one copy serves.
+  localparam int unsigned THRESHOLD_COPIES = WINDOW_REGISTERED ? STROBE_COPIES : 1;
 
   // ---------------------------------------------------------------------------
   // Effective ranks (c5, c6 at S >= 12)
@@ -86,7 +89,7 @@ module lx_mcsel_threshold
   logic      [   BLOCKS*BLOCK:0]                         weighted_all;
   port_vec_t                                             weighted_d;
   port_vec_t                                             threshold_d;
-  port_vec_t [STROBE_COPIES-1:0]                         threshold_q;
+  port_vec_t [THRESHOLD_COPIES-1:0]                      threshold_q;
 
   // Rank BLOCK * block + position is weighted when the offset count of the
   // blocks below plus the local count stays under 2^MC_J_W. The local count
@@ -146,9 +149,9 @@ module lx_mcsel_threshold
     end
   end
 
-  // Each group of inputs looks up T in a copy of its own, because one
-  // register would drive every OPI lookup through a long buffer chain.
-  for (genvar group = 0; group < STROBE_COPIES; group++) begin : g_threshold
+  // One register would drive every OPI lookup through a long buffer chain, so
+  // the threshold is copied as above.
+  for (genvar group = 0; group < THRESHOLD_COPIES; group++) begin : g_threshold
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -162,45 +165,43 @@ module lx_mcsel_threshold
   // ---------------------------------------------------------------------------
   // Output pointer index and its window (c7, c8 at S >= 12)
   // ---------------------------------------------------------------------------
-  logic      [        PORTS-1:0][PORT_W-1:0] window_rank_q;
-  logic      [STROBE_COPIES-1:0][ RANKS-1:0] threshold_padded;
-  port_vec_t                                 opi_onehot;
-
-  // The ranks are copied with the threshold so that the window starts at its
-  // own flops and not at the rank register, which also loads every pick tree.
-  // The copy uses the count enable because one with the rank enable would be
-  // merged back.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_rank_q <= '0;
-    end else if (count_stage) begin
-      window_rank_q <= rank;
-    end
-  end
-
-  always_comb begin
-    for (int group = 0; group < STROBE_COPIES; group++) begin
-      threshold_padded[group] = RANKS'(threshold_q[group]);
-    end
-  end
-
-  // One-hot OPI
-  always_comb begin
-    for (int input_port = 0; input_port < PORTS; input_port++) begin
-      opi_onehot[input_port] = request_valid[input_port] &&
-          threshold_padded[input_port/STROBE_GROUP][window_rank_q[input_port]];
-    end
-  end
-
-  // Window after the OPI or rp
-  port_vec_t window;
-
-  assign window = (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
-
-  // At S = 10 the round-robin search runs on this window in the same cycle,
-  // so the window leaves unregistered.
+  // The OPI is the valid requester whose rank is T. Valid requesters hold
+  // distinct ranks and T is the rank of a root, so exactly one holds it.
+  // Without T the window is the one after rp.
   if (WINDOW_REGISTERED) begin : g_window_register
-    port_vec_t pointer_after_q;
+    logic      [        PORTS-1:0][PORT_W-1:0] window_rank_q;
+    logic      [THRESHOLD_COPIES-1:0][ RANKS-1:0] threshold_padded;
+    port_vec_t                                 opi_onehot;
+    port_vec_t                                 window;
+    port_vec_t                                 pointer_after_q;
+
+    // The ranks are copied with the threshold so that the window starts at
+    // its own flops and not at the rank register, which also loads every pick
+    // tree. The copy uses the count enable because one with the rank enable
+    // would be merged back.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_rank_q <= '0;
+      end else if (count_stage) begin
+        window_rank_q <= rank;
+      end
+    end
+
+    always_comb begin
+      for (int group = 0; group < THRESHOLD_COPIES; group++) begin
+        threshold_padded[group] = RANKS'(threshold_q[group]);
+      end
+    end
+
+    // One-hot OPI
+    always_comb begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        opi_onehot[input_port] = request_valid[input_port] &&
+            threshold_padded[input_port/STROBE_GROUP][window_rank_q[input_port]];
+      end
+    end
+
+    assign window = (threshold_q[0] != '0) ? above_lowest(opi_onehot) : rotate_after;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -212,7 +213,44 @@ module lx_mcsel_threshold
 
     assign pointer_after = pointer_after_q;
   end else begin : g_window_direct
-    assign pointer_after = window;
+    // At S = 10 the round-robin search runs on the window in c7, so the
+    // window leaves unregistered and starts at flops alone. The valid
+    // requester of every rank is found in c6, beside the count of T, and c7
+    // only selects the holder of T and decodes its index.
+    logic [PORTS-1:0][PORT_W-1:0] holder_d;
+    logic [PORTS-1:0][PORT_W-1:0] holder_q;
+    port_t                        opi;
+    port_vec_t                    opi_above;
+
+    always_comb begin
+      for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+        holder_d[rank_value] = '0;
+        for (int input_port = 0; input_port < PORTS; input_port++) begin
+          holder_d[rank_value] = holder_d[rank_value] | ({PORT_W{request_valid[input_port] &&
+              (rank[input_port] == PORT_W'(rank_value))}} & PORT_W'(input_port));
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        holder_q <= '0;
+      end else if (count_stage) begin
+        holder_q <= holder_d;
+      end
+    end
+
+    always_comb begin
+      opi = '0;
+      for (int rank_value = 0; rank_value < PORTS; rank_value++) begin
+        opi = opi | ({PORT_W{threshold_q[0][rank_value]}} & holder_q[rank_value]);
+      end
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        opi_above[input_port] = port_t'(input_port) > opi;
+      end
+    end
+
+    assign pointer_after = (threshold_q[0] != '0) ? opi_above : rotate_after;
   end
 
 endmodule

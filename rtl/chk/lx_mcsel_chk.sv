@@ -4,7 +4,9 @@
 
 module lx_mcsel_chk
   import lx_pkg::*;
-(
+#(
+    parameter int unsigned THRESHOLD_COPIES = STROBE_COPIES
+) (
     input logic                                           clk,
     input logic                                           rst_n,
     // Only running, start, cycle and MC_J are needed
@@ -22,9 +24,8 @@ module lx_mcsel_chk
     input port_t                                          rotate_q,
     input logic           [       MC_J_W-1:0]             iterations_q,
     input port_vec_t                                      effective_q,
-    input port_vec_t      [STROBE_COPIES-1:0]             threshold_q,
+    input port_vec_t      [THRESHOLD_COPIES-1:0]          threshold_q,
     input port_vec_t                                      rank_weighted_q,
-    input logic           [        PORTS-1:0][PORT_W-1:0] window_rank_q,
     input port_vec_t                                      opi_after,
     input logic                                           boundary_stage_q,
     input logic                                           pointer_stage_q,
@@ -129,10 +130,8 @@ module lx_mcsel_chk
   ));
 
   logic merge_cycle;
-  logic window_cycle;
 
-  assign merge_cycle  = timebase_q.running && (timebase_q.cycle == CYCLE_W'(MERGE_CYCLE));
-  assign window_cycle = timebase_q.running && (timebase_q.cycle == CYCLE_W'(WINDOW_CYCLE));
+  assign merge_cycle = timebase_q.running && (timebase_q.cycle == CYCLE_W'(MERGE_CYCLE));
 
   // ---------------------------------------------------------------------------
   // Reference selection
@@ -301,11 +300,8 @@ module lx_mcsel_chk
 
   threshold_at_jth_effective_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_cycle |-> (threshold_q == {STROBE_COPIES{threshold_expected}}) &&
+      merge_cycle |-> (threshold_q == {THRESHOLD_COPIES{threshold_expected}}) &&
       (rank_weighted_q == rank_weighted_expected));
-
-  window_ranks_match_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) window_cycle |-> window_rank_q == rank_q);
 
   window_after_opi :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -383,7 +379,9 @@ module lx_mcsel_chk
 
 endmodule
 
-bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
+bind lx_mcsel lx_mcsel_chk #(
+    .THRESHOLD_COPIES(GRANT_REGISTERED ? STROBE_COPIES : 1)
+) u_lx_mcsel_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .slot_all_ahead          (slot_all_ahead),
@@ -397,7 +395,6 @@ bind lx_mcsel lx_mcsel_chk u_lx_mcsel_chk (
     .effective_q             (u_threshold.effective_q),
     .threshold_q             (u_threshold.threshold_q),
     .rank_weighted_q         (rank_weighted_q),
-    .window_rank_q           (u_threshold.window_rank_q),
     .opi_after               (opi_after),
     .boundary_stage_q        (boundary_stage_q),
     .pointer_stage_q         (pointer_stage_q),
