@@ -1021,7 +1021,9 @@ Where S ≥ 11 the multicast grant is registered at the end of c8 and the merge 
 Where S ≥ 12 the selection with capacity of section 20.6 takes the spare cycle before the merge,
 so from the roots on every stage of ``lx_mcsel`` loads one cycle later, in both modes. At S = 10
 the merge falls in c8, so the round-robin search on the OPI window is registered at the end of c7,
-and only the select between its candidate and the early pick shares c8 with the merge. The cycle
+and only the select between its candidate and the early pick shares c8 with the merge. The window
+is then not registered. The valid requester that holds each rank is registered at c6 beside the
+threshold, so c7 selects the holder of T and forms the window from its index. The cycle
 at whose ending edge each register of the loop loads is given in the table below for every slot
 length. Grant and accept registers of ``lx_ucm`` load in every odd and every even cycle of their
 range, and the unicast match is also cleared at c0.
@@ -1043,6 +1045,7 @@ lx_mcsel lower levels of the minimum trees      c4        c4        c4         c
 lx_mcsel roots                                  c5        c5        c5         c5         c5         c5         c5
 lx_mcsel effective ranks and pair sums          c5        c5        c6         c6         c6         c6         c6
 lx_mcsel threshold, weighted ranks              c6        c6        c7         c7         c7         c7         c7
+lx_mcsel holder of each rank                    c6        none      none       none       none       none       none
 lx_mcsel OPI window                             none      c7        c8         c8         c8         c8         c8
 lx_mcsel weighted flag, early pick              c7        c7        c8         c8         c8         c8         c8
 lx_mcsel round-robin candidate                  c7        none      none       none       none       none       none
