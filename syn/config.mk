@@ -78,11 +78,11 @@ ifeq ($(DESIGN_NAME),lx_voq_bank)
   export CORE_UTILIZATION = 40
 endif
 
-# lx_ucm has more than 3,300 pins at 16 ports, and a square core at 55 %
+# lx_ucm has more than 3,400 pins at 16 ports, and a square core at 55 %
 # leaves too few pin positions on its edges at two tracks a pin, so it is
-# floorplanned at 50 %.
+# floorplanned at 46 %.
 ifeq ($(DESIGN_NAME),lx_ucm)
-  export CORE_UTILIZATION = 50
+  export CORE_UTILIZATION = 46
 endif
 
 # ---- Timing repair -----------------------------------------------------------
