@@ -76,8 +76,11 @@ struct Selection {
   int iterations = 0;
   int skipped = 0;
   int opi = 0;
+  int rp = 0;
   int weighted_pairs = 0;
   int round_robin_pairs = 0;
+  Row round_robin_outputs = 0;
+  std::vector<int> round_robin_inputs;
 };
 
 // Sequential comparator: each iteration gives the heaviest input one place at
@@ -88,6 +91,7 @@ struct Selection {
 // input the output already took. Places fill sub-slot 0 first.
 Selection select_wrrm(const std::vector<Request>& request, Row second_mask, int mc_j, int rp) {
   Selection result;
+  result.rp = rp;
   const int j = std::min(mc_j, kMcJMax);
 
   std::vector<int> places(kPorts, 1);
@@ -148,11 +152,95 @@ Selection select_wrrm(const std::vector<Request>& request, Row second_mask, int 
       const int i = (result.opi + step) % kPorts;
       if (request[i].valid && ((request[i].row >> o) & 1) && result.grant[o][0] != i) {
         result.grant[o][filled[o]++] = i;
+        result.round_robin_outputs |= Row(1) << o;
+        result.round_robin_inputs.push_back(i);
         if (filled[o] == 2) result.round_robin_pairs++;
       }
     }
   }
   return result;
+}
+
+// ---- Worked cases ------------------------------------------------------------------
+// Grants of outputs 0 to 7 worked by hand from the ranks, T and OPI, with -1
+// for no grant. The weights differ, so the grants hold at every rp unless the
+// case names one. No other output is requested.
+constexpr int kWorkedOutputs = 8;
+constexpr int kEveryRp = -1;
+
+struct WorkedInput {
+  int input;
+  int weight;
+  std::vector<int> outputs;
+};
+
+struct WorkedCase {
+  const char* name;
+  int mc_j;
+  int rp;
+  std::vector<WorkedInput> inputs;
+  std::array<int, kWorkedOutputs> grant;
+};
+
+std::vector<WorkedCase> worked_cases() {
+  constexpr int last = kPorts - 1;
+  constexpr int half = kPorts / 2;
+
+  // Inputs 0, 1, PORTS - 1, 3 and PORTS - 2 in rank order. The first four are
+  // effective.
+  const std::vector<WorkedInput> rp_inputs = {{0, 900, {0, 1}},
+                                              {1, 800, {1, 2}},
+                                              {last, 700, {0, 2, 3}},
+                                              {3, 500, {4}},
+                                              {last - 1, 10, {3, 4}}};
+
+  return {
+      // T = 0 at input PORTS/2. Below it only input PORTS/2 - 1 is valid.
+      {"worked_rank0_invalid_below", 1, kEveryRp,
+       {{half - 1, 200, {1, 2, 4}}, {half, 900, {0}}, {half + 1, 100, {1}}, {last, 50, {2, 3}}},
+       {half, half + 1, last, last, half - 1, -1, -1, -1}},
+
+      // T = 1 at the last input, so the search starts at input 0
+      {"worked_opi_last", 2, kEveryRp,
+       {{2, 900, {0}}, {last, 800, {1}}, {5, 700, {0, 2, 4}}, {3, 300, {3, 4}}, {0, 100, {2, 3}}},
+       {2, last, 0, 0, 3, -1, -1, -1}},
+
+      // T = 2 at input 0. Input 4 of rank 1 is not effective.
+      {"worked_opi_zero", 2, kEveryRp,
+       {{6, 900, {0, 1}},
+        {4, 850, {1}},
+        {0, 800, {2}},
+        {last, 700, {3, 4}},
+        {1, 100, {3}},
+        {2, 50, {4}}},
+       {6, 6, 0, 1, 2, -1, -1, -1}},
+
+      // no T: round robin from rp, or pure weight-based arbitration
+      {"worked_j0_rp_zero", 0, 0, rp_inputs, {last, 1, 1, last - 1, 3, -1, -1, -1}},
+      {"worked_j0_rp_last", 0, last, rp_inputs, {0, 0, 1, last - 1, 3, -1, -1, -1}},
+      {"worked_j5_rp_zero", 5, 0, rp_inputs, {0, 0, 1, last, 3, -1, -1, -1}},
+      {"worked_j5_rp_last", 5, last, rp_inputs, {0, 0, 1, last, 3, -1, -1, -1}},
+      {"worked_j127_rp_zero", 127, 0, rp_inputs, {0, 0, 1, last, 3, -1, -1, -1}},
+      {"worked_j127_rp_last", 127, last, rp_inputs, {0, 0, 1, last, 3, -1, -1, -1}},
+
+      // T at input PORTS - 2, which requests one output. Every output left
+      // free is requested only below it.
+      {"worked_wrap_below_j1", 1, kEveryRp,
+       {{last - 1, 900, {1}},
+        {1, 600, {2, 3}},
+        {3, 500, {3, 4}},
+        {0, 400, {4, 5}},
+        {last - 2, 300, {5, 6}}},
+       {-1, last - 1, 1, 1, 0, 0, last - 2, -1}},
+      {"worked_wrap_below_j2", 2, kEveryRp,
+       {{last, 950, {0}},
+        {last - 1, 900, {1}},
+        {1, 600, {2, 3}},
+        {3, 500, {3, 4}},
+        {0, 400, {4, 5}},
+        {last - 2, 300, {5, 6}}},
+       {last, last - 1, 1, 1, 0, 0, last - 2, -1}},
+  };
 }
 
 // ---- Slot stimulus -----------------------------------------------------------------
@@ -272,6 +360,74 @@ class Bench {
     // cycles to the wrap take a quarter of an hour, so the wrap runs only
     // at smaller builds.
     if (kPorts < 64) wrap_scenario();
+
+    // OPI window, worked by hand and then drawn
+    for (const WorkedCase& worked : worked_cases()) worked_scenario(worked, 4);
+
+    const Exercised top_over_invalid = [](const SlotPlan& plan, const Selection& expected) {
+      int invalid_below = 0;
+      for (int i = 0; i < expected.opi; i++) invalid_below += !plan.request[i].valid;
+      const auto& inputs = expected.round_robin_inputs;
+      const bool served_below = std::any_of(inputs.begin(), inputs.end(),
+                                            [&](int input) { return input < expected.opi; });
+      return plan.mc_j == 1 && expected.iterations == 1 && invalid_below >= 2 && served_below;
+    };
+    scenario("rank0_invalid_below", directed,
+             [&](int) { return drawn([&] { return top_over_invalid_plan(); }, top_over_invalid); },
+             top_over_invalid);
+
+    const auto opi_at = [](int input) -> Exercised {
+      return [input](const SlotPlan& plan, const Selection& expected) {
+        return plan.mc_j > 0 && expected.iterations == plan.mc_j && expected.opi == input &&
+               !expected.round_robin_inputs.empty();
+      };
+    };
+    for (int input : {kPorts - 1, 0}) {
+      scenario(input == 0 ? "opi_zero" : "opi_last", directed,
+               [&](int) { return drawn([&] { return opi_at_plan(input); }, opi_at(input)); },
+               opi_at(input));
+    }
+
+    const auto at_rp_edge = [](const Selection& expected) {
+      return expected.rp == 0 || expected.rp == kPorts - 1;
+    };
+    const Exercised j0_rp_edge = [&](const SlotPlan& plan, const Selection& expected) {
+      const int rp = expected.rp;
+      bool taken = false;
+      for (int o = 0; o < kPorts; o++) {
+        const int input = expected.grant[o][0];
+        if (((plan.request[rp].row >> o) & 1) && input >= 0 && input != rp) taken = true;
+      }
+      return at_rp_edge(expected) && plan.mc_j == 0 && plan.request[rp].valid && taken;
+    };
+    rp_edge_scenario("j0_rp_edges", directed / 2, [&] {
+      SlotPlan plan = random_plan();
+      plan.request[rp_].valid = true;
+      plan.mc_j = 0;
+      return plan;
+    }, j0_rp_edge);
+
+    const Exercised above_rp_edge = [&](const SlotPlan& plan, const Selection& expected) {
+      return at_rp_edge(expected) && expected.iterations > 0 && plan.mc_j > expected.iterations;
+    };
+    rp_edge_scenario("j_above_rp_edges", directed / 2, [&] {
+      SlotPlan plan = random_plan();
+      const int effective = select_wrrm(plan.request, 0, kMcJMax, rp_).iterations;
+      plan.mc_j = chance(25) ? 127 : effective + random_int(1, 4);
+      return plan;
+    }, above_rp_edge);
+
+    const Exercised wrap_below = [](const SlotPlan& plan, const Selection& expected) {
+      if (plan.mc_j == 0 || expected.iterations != plan.mc_j) return false;
+      if (__builtin_popcountll(plan.request[expected.opi].row) > 2) return false;
+      for (int i = expected.opi + 1; i < kPorts; i++) {
+        const Request& request = plan.request[i];
+        if (request.valid && (request.row & expected.round_robin_outputs)) return false;
+      }
+      return !expected.round_robin_inputs.empty();
+    };
+    scenario("wrap_below_opi", directed,
+             [&](int) { return drawn([&] { return wrap_below_plan(); }, wrap_below); }, wrap_below);
   }
 
  private:
@@ -376,9 +532,10 @@ class Bench {
     rp_ = 0;
   }
 
-  Selection running_slot(const SlotPlan& plan, bool check) {
+  Selection running_slot(const SlotPlan& plan, bool check, const Selection* worked = nullptr) {
     const int length = slot_length();
-    const Selection expected = select_wrrm(plan.request, plan.second_mask, plan.mc_j, rp_);
+    const Selection expected =
+        worked ? *worked : select_wrrm(plan.request, plan.second_mask, plan.mc_j, rp_);
 
     drive_config(plan.mc_j);
     for (int cycle = 0; cycle < length; cycle++) {
@@ -503,6 +660,84 @@ class Bench {
     }
     finish("slot_wrap", checked, mismatches_ - mismatches_before,
            context_->errorCount() - assertions_before);
+  }
+
+  // Slots without a valid input up to the given rp
+  void idle_until(int rp) {
+    SlotPlan idle;
+    while (rp_ != rp) {
+      idle.mc_j = random_int(0, 127);
+      running_slot(idle, true);
+    }
+  }
+
+  // The model must agree with the worked grants. A case without its own rp
+  // runs at every rp.
+  void worked_scenario(const WorkedCase& worked, int rounds) {
+    SlotPlan plan;
+    plan.mc_j = worked.mc_j;
+    for (const WorkedInput& entry : worked.inputs) {
+      Request& request = plan.request[entry.input];
+      request.valid = true;
+      request.weight = entry.weight;
+      for (int output : entry.outputs) request.row |= Row(1) << output;
+    }
+
+    const int mismatches_before = mismatches_;
+    const uint64_t assertions_before = context_->errorCount();
+    int checked = 0;
+    int model_differs = 0;
+    for (int round = 0; round < rounds; round++) {
+      if (worked.rp != kEveryRp) idle_until(worked.rp);
+      const int count = (worked.rp == kEveryRp) ? kPorts : 1;
+      for (int index = 0; index < count; index++) {
+        Selection expected = select_wrrm(plan.request, 0, plan.mc_j, rp_);
+        for (int o = 0; o < kPorts; o++) {
+          const Places want{(o < kWorkedOutputs) ? worked.grant[o] : -1, -1};
+          if (expected.grant[o] != want) model_differs++;
+          expected.grant[o] = want;
+        }
+        running_slot(plan, true, &expected);
+        checked++;
+      }
+    }
+
+    if (model_differs > 0) {
+      std::printf("ERROR %s: the model differs from the worked grants %d times\n", worked.name,
+                  model_differs);
+    }
+    finish(worked.name, checked, mismatches_ - mismatches_before + model_differs,
+           context_->errorCount() - assertions_before);
+  }
+
+  // A draw that shows no case after many tries is returned anyway and then
+  // fails its scenario.
+  SlotPlan drawn(const std::function<SlotPlan()>& draw, const Exercised& wanted) {
+    SlotPlan plan;
+    for (int attempt = 0; attempt < 10000; attempt++) {
+      plan = draw();
+      if (wanted(plan, select_wrrm(plan.request, plan.second_mask, plan.mc_j, rp_))) break;
+    }
+    return plan;
+  }
+
+  // Each round draws at rp = 0 and at rp = PORTS - 1
+  void rp_edge_scenario(const char* name, int rounds, const std::function<SlotPlan()>& draw,
+                        const Exercised& wanted) {
+    const int mismatches_before = mismatches_;
+    const uint64_t assertions_before = context_->errorCount();
+    int checked = 0;
+    int missed = 0;
+    for (int round = 0; round < rounds; round++) {
+      for (int rp : {0, kPorts - 1}) {
+        idle_until(rp);
+        const SlotPlan plan = drawn(draw, wanted);
+        if (!wanted(plan, running_slot(plan, true))) missed++;
+        checked++;
+      }
+    }
+    finish(name, checked, mismatches_ - mismatches_before,
+           context_->errorCount() - assertions_before, missed);
   }
 
   // ---- Request sets -------------------------------------------------------------
@@ -700,6 +935,81 @@ class Bench {
       full = select_wrrm(plan.request, 0, kMcJMax, rp_);
     } while (full.iterations == full.valid_count);
     plan.mc_j = std::min(127, full.iterations + random_int(1, 4));
+    return plan;
+  }
+
+  // The top input at j = 1 sits above two or more invalid inputs and one
+  // valid input
+  SlotPlan top_over_invalid_plan() {
+    SlotPlan plan = random_plan();
+    const int top = random_int(3, kPorts - 1);
+    std::vector<int> below(top);
+    for (int i = 0; i < top; i++) below[i] = i;
+    std::shuffle(below.begin(), below.end(), random_);
+    for (int i = 0; i < top; i++) {
+      if (chance(60)) plan.request[i].valid = false;
+    }
+    plan.request[below[0]].valid = false;
+    plan.request[below[1]].valid = false;
+
+    Request& holder = plan.request[top];
+    holder.valid = true;
+    holder.weight = kWeightMax;
+    holder.row = random_row_with(random_int(2, 25));
+    Request& lower = plan.request[below[2]];
+    lower.valid = true;
+    lower.weight = random_int(0, kWeightMax - 1);
+    plan.mc_j = 1;
+    return plan;
+  }
+
+  // MC_J is set to the place of the input among the effective inputs
+  SlotPlan opi_at_plan(int input) {
+    for (;;) {
+      SlotPlan plan = random_plan();
+      Request& holder = plan.request[input];
+      holder.valid = true;
+      if (chance(50)) holder.row = random_row_with(random_int(2, 20));
+      if (chance(30)) holder.weight = kWeightMax;
+      for (int j = 1; j <= kMcJMax; j++) {
+        const Selection trial = select_wrrm(plan.request, 0, j, rp_);
+        if (trial.iterations < j) break;
+        if (trial.opi == input) {
+          plan.mc_j = j;
+          return plan;
+        }
+      }
+    }
+  }
+
+  // The OPI holder requests one or two outputs. Above it only a heavier
+  // input at j = 2 is valid, so every other requester is below it.
+  SlotPlan wrap_below_plan() {
+    SlotPlan plan;
+    const int position = random_int(kPorts / 2, kPorts - 1);
+    const int weight = random_int(kWeightMax / 2, kWeightMax - 1);
+    Request& holder = plan.request[position];
+    holder.valid = true;
+    holder.weight = weight;
+    holder.row = (Row(1) << random_int(0, kPorts - 1)) | (Row(1) << random_int(0, kPorts - 1));
+    plan.mc_j = 1;
+
+    if (position < kPorts - 1 && chance(50)) {
+      Request& heavier = plan.request[random_int(position + 1, kPorts - 1)];
+      heavier.valid = true;
+      heavier.weight = weight + random_int(1, kWeightMax - weight);
+      heavier.row = random_row_with(random_int(2, 20)) & ~holder.row;
+      if (heavier.row == 0) heavier.row = kAllOutputs & ~holder.row;
+      plan.mc_j = 2;
+    }
+
+    const int density = random_int(5, 60);
+    for (int i = 0; i < position; i++) {
+      if (!chance(70)) continue;
+      plan.request[i].valid = true;
+      plan.request[i].row = random_row_with(density);
+      plan.request[i].weight = random_int(0, weight - 1);
+    }
     return plan;
   }
 
