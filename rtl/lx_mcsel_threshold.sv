@@ -83,13 +83,13 @@ module lx_mcsel_threshold
   // ---------------------------------------------------------------------------
   // Weighted ranks and threshold (c6, c7 at S >= 12)
   // ---------------------------------------------------------------------------
-  logic      [ BLOCKS*BLOCK-1:0]                         counted_padded;
-  logic      [         BLOCKS:0][SUM_W-1:0]              block_base;
-  logic      [       BLOCKS-1:0][BLOCK-1:0][LOCAL_W-1:0] local_before;
-  logic      [   BLOCKS*BLOCK:0]                         weighted_all;
-  port_vec_t                                             weighted_d;
-  port_vec_t                                             threshold_d;
-  port_vec_t [THRESHOLD_COPIES-1:0]                      threshold_q;
+  logic      [    BLOCKS*BLOCK-1:0]                         counted_padded;
+  logic      [            BLOCKS:0][SUM_W-1:0]              block_base;
+  logic      [          BLOCKS-1:0][BLOCK-1:0][LOCAL_W-1:0] local_before;
+  logic      [      BLOCKS*BLOCK:0]                         weighted_all;
+  port_vec_t                                                weighted_d;
+  port_vec_t                                                threshold_d;
+  port_vec_t [THRESHOLD_COPIES-1:0]                         threshold_q;
 
   // Rank BLOCK * block + position is weighted when the offset count of the
   // blocks below plus the local count stays under 2^MC_J_W. The local count
@@ -169,11 +169,11 @@ module lx_mcsel_threshold
   // distinct ranks and T is the rank of a root, so exactly one holds it.
   // Without T the window is the one after rp.
   if (WINDOW_REGISTERED) begin : g_window_register
-    logic      [        PORTS-1:0][PORT_W-1:0] window_rank_q;
+    logic      [           PORTS-1:0][PORT_W-1:0] window_rank_q;
     logic      [THRESHOLD_COPIES-1:0][ RANKS-1:0] threshold_padded;
-    port_vec_t                                 opi_onehot;
-    port_vec_t                                 window;
-    port_vec_t                                 pointer_after_q;
+    port_vec_t                                    opi_onehot;
+    port_vec_t                                    window;
+    port_vec_t                                    pointer_after_q;
 
     // The ranks are copied with the threshold so that the window starts at
     // its own flops and not at the rank register, which also loads every pick
@@ -217,10 +217,10 @@ module lx_mcsel_threshold
     // window leaves unregistered and starts at flops alone. The valid
     // requester of every rank is found in c6, beside the count of T, and c7
     // only selects the holder of T and decodes its index.
-    logic [PORTS-1:0][PORT_W-1:0] holder_d;
-    logic [PORTS-1:0][PORT_W-1:0] holder_q;
-    port_t                        opi;
-    port_vec_t                    opi_above;
+    logic      [PORTS-1:0][PORT_W-1:0] holder_d;
+    logic      [PORTS-1:0][PORT_W-1:0] holder_q;
+    port_t                             opi;
+    port_vec_t                         opi_above;
 
     always_comb begin
       for (int rank_value = 0; rank_value < PORTS; rank_value++) begin

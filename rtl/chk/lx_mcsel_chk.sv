@@ -7,37 +7,37 @@ module lx_mcsel_chk
 #(
     parameter int unsigned THRESHOLD_COPIES = STROBE_COPIES
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
+    input logic                                              clk,
+    input logic                                              rst_n,
     // Only running, start, cycle and MC_J are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input lx_timebase_t                                   slot_all_ahead,
-    input lx_cfg_t                                        csr_all_cfg_ahead,
+    input lx_timebase_t                                      slot_all_ahead,
+    input lx_cfg_t                                           csr_all_cfg_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input lx_mc_request_t [        PORTS-1:0]             mcib_mcsel_request,
+    input lx_mc_request_t [           PORTS-1:0]             mcib_mcsel_request,
     // Sub-slot 1 eligibility is read only where speedup mode is built
     /* verilator lint_off UNUSEDSIGNAL */
-    input port_vec_t                                      cred_all_out_mask_second,
+    input port_vec_t                                         cred_all_out_mask_second,
     /* verilator lint_on UNUSEDSIGNAL */
-    input port_vec_t      [     SUBSLOTS-1:0][ PORTS-1:0] mcsel_merge_grant,
-    input logic           [        PORTS-1:0][PORT_W-1:0] rank_q,
-    input port_t                                          rotate_q,
-    input logic           [       MC_J_W-1:0]             iterations_q,
-    input port_vec_t                                      effective_q,
-    input port_vec_t      [THRESHOLD_COPIES-1:0]          threshold_q,
-    input port_vec_t                                      rank_weighted_q,
-    input port_vec_t                                      opi_after,
-    input logic                                           boundary_stage_q,
-    input logic                                           pointer_stage_q,
-    input logic           [STROBE_COPIES-1:0]             compare_stage_q,
-    input logic                                           rank_stage_q,
-    input logic           [STROBE_COPIES-1:0]             tree_stage_q,
-    input logic                                           root_stage_q,
-    input logic                                           effective_stage_q,
-    input logic                                           count_stage_q,
-    input logic                                           window_stage_q,
-    input logic           [STROBE_COPIES-1:0]             pick_stage_q,
-    input logic           [       MC_J_W-1:0]             mc_j_q
+    input port_vec_t      [        SUBSLOTS-1:0][ PORTS-1:0] mcsel_merge_grant,
+    input logic           [           PORTS-1:0][PORT_W-1:0] rank_q,
+    input port_t                                             rotate_q,
+    input logic           [          MC_J_W-1:0]             iterations_q,
+    input port_vec_t                                         effective_q,
+    input port_vec_t      [THRESHOLD_COPIES-1:0]             threshold_q,
+    input port_vec_t                                         rank_weighted_q,
+    input port_vec_t                                         opi_after,
+    input logic                                              boundary_stage_q,
+    input logic                                              pointer_stage_q,
+    input logic           [   STROBE_COPIES-1:0]             compare_stage_q,
+    input logic                                              rank_stage_q,
+    input logic           [   STROBE_COPIES-1:0]             tree_stage_q,
+    input logic                                              root_stage_q,
+    input logic                                              effective_stage_q,
+    input logic                                              count_stage_q,
+    input logic                                              window_stage_q,
+    input logic           [   STROBE_COPIES-1:0]             pick_stage_q,
+    input logic           [          MC_J_W-1:0]             mc_j_q
 );
 
   // Builds with speedup mode register the roots and run the later stages one
