@@ -33,7 +33,8 @@ module lx_mcsel_threshold
   localparam int unsigned PAIRS = BLOCKS * BLOCK / 2;
   localparam int unsigned RANKS = 1 << PORT_W;
   // Where the window is registered each group of inputs looks up T in a copy
-  // of its own. At S = 10 T selects one holder index, so one copy serves.
+  // of its own, because one register would drive every lookup through a long
+  // buffer chain. At S = 10 T selects one holder index, so one copy serves.
   localparam int unsigned THRESHOLD_COPIES = WINDOW_REGISTERED ? STROBE_COPIES : 1;
 
   // ---------------------------------------------------------------------------
@@ -149,8 +150,7 @@ module lx_mcsel_threshold
     end
   end
 
-  // One register would drive every OPI lookup through a long buffer chain, so
-  // the threshold is copied as above.
+  // Threshold copies
   for (genvar group = 0; group < THRESHOLD_COPIES; group++) begin : g_threshold
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
