@@ -60,6 +60,10 @@ each request message early by its control fiber, so that the message completes a
 phase that the line card aims at.
 
 The four hardest units also have testbenches of their own (lx_crx, lx_voq, lx_ucm and lx_mcsel).
+The lx_mcsel testbench runs hand-worked cases of the OPI window beside its random scenarios: T
+held by the top-ranked valid input above inputs without a request (which also have rank 0 inside
+the unit), the OPI at the first and at the last input, no T with rp at 0 and at PORTS − 1, and
+free outputs requested only below the OPI.
 The lx_ctx_port testbench drives one sender per port with offsets that fall against the launch
 rule, so that grant messages start late, which no top-level test can make. It checks every word 0
 cycle and every LAUNCH_LATE against a launch model in the testbench, and reads the count back from
@@ -1525,7 +1529,8 @@ pointer and outputs split between the two stages, so four ports is used although
 shipped range. The prove8 task runs the same harness at 8_1_10. In its last pass, on the RTL
 before the stage strobes, the induction step passed after six minutes and the base case after
 29 minutes, so it runs in ``make formal-long``. It passed again on the release RTL of commit 735f1ec
-(section 5), and it has not been run since lx_mcsel gained its second place per output.
+(section 5), and on commit e34d7fb, whose ten-cycle window is formed from the holder of each
+rank, in 1,450 s beside two layouts.
 The cover task reaches a merge in which the first and the last output take different inputs.
 
 The lx_mcsel_speedup tasks run the same harness at 4_1_12, where speedup mode is built and an
