@@ -123,7 +123,7 @@ names the mode (section 4).
 | CI with the planes sets on eight cores | 2,252 s (clean clone, empty HOME, idle machine), over the half hour that CI aims at; lint was the last target, its three 64-port builds waiting for the large-build slots | `.ci/run` | df315cc |
 | Line and branch coverage after exclusions | 100.0 % of 582 lines, 100.0 % of 550 branches, 44 of 44 cover points | `make coverage` | c34aa07 |
 | Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | 2879cae |
-| Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 603 s on an idle machine | `make formal-long` | 735f1ec |
+| Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 1,450 s beside two layouts | `make formal-long` | e34d7fb |
 | 40 one-line RTL mutants | 36 killed, 4 proved equivalent, none waived | `make mutants` | 2879cae |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
 | CI with the sync loss tests and the ten-cycle change, eight cores | 3,999 s (clean clone, empty HOME, beside the 64-port ten-cycle synthesis): test 3,030 s, 577 passed; formal 20 of 20; mutants 43 killed, 4 proved, 2 waived; coverage 100.0 % of lines and branches, 44 of 44 cover points; lint and elab clean | `.ci/run` | 1039cfa |
