@@ -45,6 +45,8 @@ module lx_mcsel_formal
   // roots, so the stages after them run one cycle later
   localparam bit CAPACITY = SPEEDUP_AVAILABLE;
   localparam int unsigned EFFECTIVE_CYCLE = CAPACITY ? 6 : 5;
+  // One threshold copy serves where the window is not registered
+  localparam int unsigned THRESHOLD_COPIES = (SLOT_CYCLES > 10) ? STROBE_COPIES : 1;
 
   logic                                     rst_n;
   lx_timebase_t                             timebase;
@@ -366,7 +368,7 @@ module lx_mcsel_formal
     if (rst_n && counted) begin
       weighted_ranks_are_reference : assert (u_mcsel.rank_weighted_q == rank_weighted_reference);
       threshold_is_reference :
-      assert (u_mcsel.u_threshold.threshold_q == {STROBE_COPIES{threshold_reference}});
+      assert (u_mcsel.u_threshold.threshold_q == {THRESHOLD_COPIES{threshold_reference}});
     end
     if (rst_n && merge_cycle) begin
       window_is_reference : assert (u_mcsel.opi_after == window_reference);

@@ -111,7 +111,7 @@ if {$cfg_bits == 0} {
 # with a single copy counts one bit: three in lx_voq and lx_cred, two in
 # lx_merge and six in lx_mcsel. lx_mcsel keeps its compare, tree and pick
 # strobes and a PORTS-bit copy of its threshold for every group of eight
-# ports. Where speedup mode is built
+# ports, or one copy with ten-cycle slots. Where speedup mode is built
 # (twelve cycles or more) lx_mcsel adds an effective-rank strobe and a
 # weighted-place strobe per group of outputs, lx_cred keeps a copy of the mode
 # per port group and lx_merge one copy. lx_ucm keeps its pointer strobe,
@@ -131,13 +131,14 @@ set mode_bits   [expr {$slot_cycles >= 12 ? 1 : 0}]
 set plane_bits  [expr {$planes > 1 ? $planes * (1 + 2 * $ports) : 0}]
 set turn_bits   [expr {$planes > 1 ? 2 * $copies : 0}]
 set pair_strobes [expr {$slot_cycles >= 12 ? 1 + $copies : 0}]
+set threshold_copies [expr {$slot_cycles > 10 ? $copies : 1}]
 set expected_bits [dict create \
   u_slot  [expr {14 + 6 * $ports}] \
   u_crx   [expr {4 * $copies + 8}] \
   u_voq   [expr {$copies + 3 + $banks}] \
   u_cred  [expr {2 * $copies + $mode_copies + 3 + 2 * $ports}] \
   u_mcib  [expr {2 * $copies + $copies * (4 + 4 + $ports) + $plane_bits}] \
-  u_mcsel [expr {6 + 3 * $copies + $pair_strobes + 7 + $copies * $ports}] \
+  u_mcsel [expr {6 + 3 * $copies + $pair_strobes + 7 + $threshold_copies * $ports}] \
   u_ucm   [expr {2 * $copies * (1 + $ports) + ($copies + $mode_copies) * $ports * $classes}] \
   u_merge [expr {2 * $copies + 2 + 5 + $mode_bits + $mode_copies + $turn_bits}] \
   u_xcfg  $copies \
