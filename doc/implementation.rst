@@ -316,7 +316,8 @@ whose final SDC leaves a port delay without the reference pin, and prints the in
 the finished tree at both corners.
 
 ``syn/config.mk`` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
-square core at 55 %), a placement density of 0.68, placement that is not timing driven and no
+square core at 55 %, and 46 % for lx_ucm, whose 3,465 pins at 16/4/12 need more edge than a square
+core at 50 % gives at two tracks a pin), a placement density of 0.68, placement that is not timing driven and no
 last-gasp repair. From commit a40c266 on, ``repair_design`` keeps a margin of 20 % under the
 maximum slew and capacitance (SLEW_MARGIN and CAP_MARGIN). Without it lx_merge had nine pins up
 to 6 % over the maximum slew of 320 ps after detailed routing, though none after global routing,
@@ -730,7 +731,8 @@ lx_voq_hist   f44dad4     2,241      448         +124.5 / +426.2  +85.8 / +38.7 
 
 Commit f44dad4 has the RTL of commit a66a6cf. Later commits renamed constants and rewrote the
 mode copies of lx_cred and lx_xcfg, and ``make equiv EQUIV_REF=f44dad4`` on commit 0644bdb proves
-lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot unchanged, so their rows stand. In
+lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot unchanged, so their rows stood
+until the layouts of section 12. In
 the same way ``make equiv EQUIV_REF=d89c834`` proves the lx_mcsel of commit 0644bdb unchanged,
 after the renames of its selection trees. lx_mcsel, with 42,835 cells after synthesis against
 23,091 in the release, ran beside the first layout of lx_merge, the smaller unit, because the
@@ -744,8 +746,8 @@ when that VOQ has no second cell, and it reads the second request at the M(m,0) 
 class of the accepted grant. lx_voq holds that request from c1 to the slot end, so the value read
 at the accept is the one that the M(m,1) grants read before, and no port cycle moves. With less
 logic the unit no longer had room on the edges of a square core at 55 % for its 3,328 pins at two
-tracks a pin (322.5 um of perimeter needed, 319.5 um given), so lx_ucm is floorplanned at 50 % in
-``syn/config.mk``. The second layout is clean, with +105.3 ps at WC.
+tracks a pin (322.5 um of perimeter needed, 319.5 um given), so the second layout of lx_ucm
+was floorplanned at 50 % (46 % now, section 6.1). The second layout is clean, with +105.3 ps at WC.
 
 The first layout of lx_merge missed setup at WC by 233.9 ps. Its worst path ran from the
 multicast-first bit of the slot ratio through ten buffers in a row, each driving ten loads, that
@@ -766,7 +768,7 @@ lx_ctx has not been laid out with the mode. The sources of lx_mcib and lx_crx ar
 release, and their 64-port synthesis with the mode (section 10.1) comes out cell for cell as in
 the release. ``make equiv`` cannot compare them with the release, because the configuration record
 and the grant record at their ports grew with the mode, so their layouts were not run again.
-lx_xcfg keeps +2.6 ps at WC, the least margin among the clean runs.
+The clean run with the least margin was that of lx_xcfg, with +2.6 ps at WC.
 
 11 Crossbar Planes
 ==================
@@ -838,25 +840,38 @@ are still open. ``make netlist-sim`` has no planes test.
 The units below were laid out again by ``make pnr`` at 16/4/12 with the port budgets of
 section 6.1, in which the minimum input delay equals what every output promises (20 ps) and every
 output drives 4.0 fF. lx_slot also carries the change of its sync loss rule (Landler-XBS Crossbar
-Scheduler Interface Specification, section 4.4). The runs were made on commit 69deb3a, two at a
-time on four cores each, beside small simulation builds, and each passes
-``scripts/pnr_check.py``. The instances are the flow's count after routing, without fill cells,
-and the hold buffers are those that the flow inserted after CTS and after global routing.
+Scheduler Interface Specification, section 4.4). The runs were made two at a time on four cores
+each, beside small simulation builds, on the commit given in each row, and each passes
+``scripts/pnr_check.py``. Commit 2c3cd08 differs from 69deb3a in the RTL only in the ten-cycle
+branches of lx_mcsel and lx_merge, and commit df92dc2 from 2c3cd08 in the floorplan of lx_ucm.
+The instances are the flow's count after routing, without fill cells, and the hold buffers are
+those that the flow inserted after CTS and after global routing.
 
-============  =========  ==========  ===============  =============  ============  ========  =======
-Unit          Instances  Core (um2)  Setup WC / BC    Hold WC / BC   Hold buffers  Run time  Peak
-                                     (ps)             (ps)                                   memory
-============  =========  ==========  ===============  =============  ============  ========  =======
-lx_csr        9,590      1,740       +39.9 / +385.3   +67.5 / +38.9  567           24 min    7.6 GB
-lx_voq_bank   7,280      2,484       +229.3 / +754.2  +69.0 / +35.0  163           21 min    3.3 GB
-lx_slot       3,129      496         +496.0 / +621.6  +66.8 / +38.2  268           8 min     2.0 GB
-lx_voq_hist   2,264      448         +109.3 / +419.7  +63.8 / +36.5  45            6 min     1.9 GB
-============  =========  ==========  ===============  =============  ============  ========  =======
+============  ==========  =========  ==========  ===============  =============  ============  ========  =======
+Unit          RTL commit  Instances  Core (um2)  Setup WC / BC    Hold WC / BC   Hold buffers  Run time  Peak
+                                                 (ps)             (ps)                                   memory
+============  ==========  =========  ==========  ===============  =============  ============  ========  =======
+lx_mcib       2c3cd08     42,801     8,108       +25.2 / +378.5   +57.0 / +34.8  1,386         108 min   10.5 GB
+lx_cred       2c3cd08     18,446     3,707       +20.0 / +583.9   +56.2 / +35.1  824           59 min    5.6 GB
+lx_xcfg       2c3cd08     11,473     2,511       +20.5 / +641.6   +66.2 / +39.8  12            29 min    4.3 GB
+lx_csr        69deb3a     9,590      1,740       +39.9 / +385.3   +67.5 / +38.9  567           24 min    7.6 GB
+lx_voq_bank   69deb3a     7,280      2,484       +229.3 / +754.2  +69.0 / +35.0  163           21 min    3.3 GB
+lx_slot       69deb3a     3,129      496         +496.0 / +621.6  +66.8 / +38.2  268           8 min     2.0 GB
+lx_voq_hist   69deb3a     2,264      448         +109.3 / +419.7  +63.8 / +36.5  45            6 min     1.9 GB
+============  ==========  =========  ==========  ===============  =============  ============  ========  =======
 
-lx_csr took 567 hold buffers against 25 in its release layout of section 6.2, and kept +39.9 ps
-of setup at WC. Where the hold buffers stand was not read. The layout of lx_ctx was
-stopped in its first detailed-route optimization pass after about 80 minutes, to leave the
-machine to the ten-cycle run of section 4. lx_ctx, lx_crx, lx_ucm, lx_cred, lx_xcfg, lx_mcsel,
-lx_mcib and lx_merge have not been laid out with the current budgets, so their rows of sections
-6.2 and 10.3 still count the minimum input delay of 85.3 ps.
+The lower minimum input delay shows in the hold buffers. lx_mcib took 1,386 against 1,146 in its
+release layout of section 6.2 and lx_csr 567 against 25, and lx_mcib, lx_cred and lx_xcfg keep
+20 to 25 ps of setup at WC. Where the hold buffers stand was not read. lx_cred and lx_mcib ran
+beside each other, which stretched their detailed routing.
+
+The first run of lx_ucm, on commit 2c3cd08, stopped at pin placement, because its 3,465 pins
+need more than the 3,444 positions on the edges of its core at 50 %. At 46 % (commit df92dc2) it
+passed pin placement, placement, CTS and global routing, with +172.2 ps of setup slack at WC after
+the repair that follows global routing. It was stopped in the first optimization iteration of detailed
+routing after about 35 minutes of it, to leave the machine to the ten-cycle run of section 4, so it has no row above.
+lx_ctx, lx_crx, lx_ucm, lx_mcsel and lx_merge have not been laid out to the end with the current
+budgets, and their rows of sections 6.2 and 10.3 still count the minimum input delay of 85.3 ps.
+An earlier layout of lx_ctx with these budgets was also stopped in detailed routing, after about
+80 minutes.
 

@@ -134,7 +134,7 @@ names the mode (section 4).
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | misses by 57.8 ps, 221 failing endpoints, all in the c7 round-robin search of lx_mcsel, the c8 path through the merge passing; before the search moved to c7: −99.5 ps, 693 failing endpoints | `make synth-units-ten SYNTH_PORTS=64` | b5065ee, 523d596 |
-| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | lx_slot, lx_voq_hist, lx_voq_bank and lx_csr clean at WC and BC, least setup slack +39.9 ps (lx_csr at WC), least hold slack +35.0 ps (lx_voq_bank at BC); the other eight units not laid out again | `make pnr` | 69deb3a |
+| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | lx_mcib, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_slot and lx_voq_hist clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +34.8 ps (lx_mcib at BC); lx_ucm stopped in detailed routing; lx_ctx, lx_crx, lx_mcsel and lx_merge not laid out again | `make pnr` | 2c3cd08, 69deb3a |
 | Layout at 16/4/12, unit by unit, minimum input delay 85.3 ps | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
 | Layout with the mode at 16/4/12, unit by unit, minimum input delay 85.3 ps | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge misses setup at WC by 125.2 ps after two layouts; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
 
@@ -157,19 +157,20 @@ them apart and do not fail on them.
 - `mc_target_hol_latency_j8` fails because the mean HOL time alone (first HOL matching to retire)
   never reaches ten slots at any load, so that reading of the target names no load.
 - Timing at 64 ports is met only before placement, with cell delays, an ideal clock and reset and
-  the setup allowance for wires and skew. The grant iteration of lx_ucm keeps the least of it
-  (+3.6 ps), and so does its layout at 16/4/12 (+3.1 ps at WC). No unit is placed at 64 ports.
+  the setup allowance for wires and skew. The grant iteration of lx_ucm had the least of it in the
+  link of 735f1ec (+3.6 ps), and so did its release layout at 16/4/12 (+3.1 ps at WC). No unit is
+  placed at 64 ports.
 - The ten-cycle build is timed at 64 ports only on the path of the pick and the merge (design
   review rows R12 to R14), because the other eight units are black boxes in that link.
 - The ten-cycle build misses 488.28 MHz at 64/4/10 before placement by 57.8 ps (221 endpoints), from
   the window rank flops of lx_mcsel through the OPI window and the request column into the
   requester-after flag of the c7 round-robin search (implementation, section 4). One change to the
   RTL was made, which took the miss from −99.5 ps out of c8.
-- lx_ctx, lx_crx, lx_ucm, lx_cred, lx_xcfg, lx_mcsel, lx_mcib and lx_merge have not been laid out
-  with the current port budgets. Their layouts timed hold at the inputs with a minimum input delay
-  of 85.3 ps, which the outputs of the units that drive them do not promise (they promise 20 ps),
-  so hold between units is signed off only at the inputs of lx_slot, lx_voq_hist, lx_voq_bank and
-  lx_csr. The layout of lx_ctx was stopped for time (implementation, section 12).
+- lx_ctx, lx_crx, lx_ucm, lx_mcsel and lx_merge have not been laid out to the end with the current
+  port budgets. Their layouts timed hold at the inputs with a minimum input delay of 85.3 ps, which
+  the outputs of the units that drive them do not promise (they promise 20 ps), so hold between
+  units is signed off only at the inputs of the seven other units. The layouts of lx_ctx and
+  lx_ucm were stopped in detailed routing for time (implementation, section 12).
 - The maximum port budgets do not meet either. Each layout allows 70 % of the cycle to the logic on
   its own side of a port, so a path through two units is timed for up to 140 % of the cycle across
   the two layouts. Setup between units is timed only before placement, by `make synth-units` at
