@@ -119,7 +119,7 @@ target is named.
        synthesized unit by unit by ``make synth-units``. The estimate of about 700,000 cells at
        64 ports was exceeded, which stays a known issue.
      - ``make synth-units`` and ``make pnr`` (Landler-XBS Crossbar Scheduler Implementation,
-       sections 3.1 and 6.2). ``make pnr`` lays out lx_voq by its bank and history and every
+       sections 3.1, 6.2 and 12). ``make pnr`` lays out lx_voq by its bank and history and every
        other unit whole.
    * - F1
      - A far port with two slots of fiber each way predicts the data-slot boundary four slots
