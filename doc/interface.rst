@@ -1007,8 +1007,8 @@ c0              final matching of M(m − 1) and updates of slot m are visible; 
 c1              eligibility masks visible; unicast grant 1; multicast valid and weight
 c2              unicast accept 1; multicast pairwise compare
 c3 to c7        multicast rank (c3), least-rank requester of each output (c4, c5), effective ranks
-                and threshold (c6), OPI, weighted stage and early pick (c7), and at S = 10 the
-                round-robin search (c7)
+                (c5), threshold (c6), OPI, weighted stage and early pick (c7), and at S = 10 the
+                holder of each rank (c6) and the round-robin search (c7)
 c3 to c(2·U)    further unicast iterations, grant at odd and accept at even cycles
 c8              multicast round-robin completion and final pick (c9 where S ≥ 12, the final
                 pick alone at S = 10)
