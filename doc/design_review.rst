@@ -205,7 +205,7 @@ target is named.
        the count is kept with the residue as four slice counts, formed at c0 and summed at c1.
        The compare, rank, roots, threshold and OPI take c2 to c7. At S = 10 the round-robin
        search on the OPI window is registered at the end of c7, and the final pick and the merge
-       share c8, with the unicast result used as a mask beside the pick.
+       share c8, with the unicast result used as a mask beside the pick (row R14).
      - The lx_mcsel proof at 4_1_10 (``make formal``) and the 8_1_10 proof of
        ``make formal-long``, outside CI (Landler-XBS Crossbar Scheduler Test Plan, section 5).
        The reference assertions of lx_mcsel_chk run in every top-level test, the resync tests at
@@ -247,7 +247,8 @@ target is named.
      - ``syn/constraints.sdc`` sets the period from the build and holds back the same 15 %
        allowance for wires and skew before placement at every S. ``make synth-units-ten`` at
        64/4/10 links lx_mcib, lx_mcsel and lx_merge, each buffered by ``repair_design``, and
-       misses 2,048 ps by 57.8 ps on 221 endpoints (Landler-XBS Crossbar Scheduler Implementation, section 4).
+       meets 2,048 ps with +361.1 ps on commit fa8a99d (Landler-XBS Crossbar Scheduler
+       Implementation, section 4).
    * - R13
      - No run times the S = 10 variant. ``make synth`` and ``make pnr`` take S = 12, so a
        claim that the shared c8 path meets 2,048 ps at 64 ports would stand unchecked.
@@ -255,22 +256,25 @@ target is named.
      - ``make synth-units-ten`` synthesizes lx_mcib, lx_mcsel and lx_merge at 64/4/10 and times
        them linked under lx_top at 2,048 ps with the 307.2 ps allowance, the shared path through
        the three included.
-     - ``make synth-units-ten SYNTH_PORTS=64`` misses 2,048 ps by 57.8 ps on 221 endpoints, all
-       in the c7 round-robin search of lx_mcsel, and the c8 path through the merge passes
-       (Landler-XBS Crossbar Scheduler Implementation, section 4). The other eight units are black boxes in that link.
+     - ``make synth-units-ten SYNTH_PORTS=64`` on commit fa8a99d has no failing endpoint, worst
+       +361.1 ps in the c7 round-robin search of lx_mcsel (Landler-XBS Crossbar Scheduler
+       Implementation, section 4). The other eight units are black boxes in that link.
    * - R14
      - Forming the unwindowed lowest-set search at c7 takes only a parallel leg out of c8. The
        windowed leg (request and OPI window, a 64-bit lowest-set search, the select) still
        starts at the request flop, so the pick half of the S = 10 path barely shrinks.
      - low
-     - At S = 10 the windowed search runs in c7 on the OPI window as it leaves the threshold
-       stage, and its one-hot candidate and a flag for a requester after the OPI are registered
-       at the end of c7. c8 keeps only the select between that candidate and the early pick, and
+     - At S = 10 the windowed search runs in c7, and its one-hot candidate and a flag for a
+       requester after the OPI are registered at the end of c7. The valid requester of each rank
+       is registered at c6 beside the threshold, so c7 starts at flops with the select of the
+       holder of T and the decode of its index into the window. c8 keeps only the select between that candidate and the early pick, and
        the merge. The input and output views of a multicast-first slot are formed side by side
        from the multicast rows and columns, and both source encodes sit beside the conflict
        logic. Builds with S ≥ 11 are unchanged.
      - The linked run of row R13, before placement and with cell delays only. ``make equiv`` at
-       16/4/12 and 16/4/11 proves lx_mcsel and lx_merge unchanged for S ≥ 11.
+       16/4/12 and 16/4/11 proves lx_mcsel and lx_merge unchanged for S ≥ 11 (Landler-XBS
+       Crossbar Scheduler Implementation, section 4). The OPI window cases of the lx_mcsel
+       testbench and the lx_mcsel proofs at 4_1_10 and 8_1_10.
    * - R15
      - With the multicast grant registered at the end of c8, masking the multicast grants of a
        unicast-first slot at the register input would use an unfinished unicast match at

@@ -171,47 +171,53 @@ lx_merge alone at 64/4/10 and links them under lx_top, with the allowance of sec
 (307.2 ps). The other eight units (lx_voq, lx_ctx, lx_ucm, lx_crx, lx_cred, lx_xcfg, lx_csr and
 lx_slot) are black boxes, so paths to and from them are not timed in this build. The runs below
 were made by the target itself (``make -j3``) on a machine of eight cores, the first beside
-simulation builds and the second beside ``.ci/run``. The figures are those of
+simulation builds and the other two beside ``.ci/run``. The figures are those of
 ``syn/units_report.py``.
 
-The two runs are given in the table below. In the first, every one of the ten worst paths ran
+The three runs are given in the table below. In the first, every one of the ten worst paths ran
 from a request flop of lx_mcib (input 3) through the OPI window, the 64-bit lowest-set search and
 the select of lx_mcsel and the merge into the final matching flops of lx_merge, about 1,000 ps in
-lx_mcsel and 800 ps in lx_merge. At S = 10 the round-robin search on the OPI window now runs in c7
-and registers its one-hot candidate and a flag for a requester after the OPI, so c8 keeps only the
-select between that candidate and the early pick, and the merge. ``make equiv`` at 16/4/12 and
-16/4/11 proves lx_mcsel and lx_merge unchanged for S ≥ 11. In the second run the c8 path passes
-(lx_merge's worst endpoint has +413.5 ps), and the failing paths moved into c7. They run from the
-window rank flops of the threshold stage through the window decode, the AND with the request
-column and the 64-input OR into the requester-after flag of every output, within 0.1 ps of each
-other.
+lx_mcsel and 800 ps in lx_merge. The first change registers the round-robin search on the OPI
+window at the end of c7, with its one-hot candidate and a flag for a requester after the OPI, so
+c8 keeps only the select between that candidate and the early pick, and the merge. In the second
+run the c8 path passed, and the failing paths ran in c7 from the window rank flops of the
+threshold stage through the lookup of T per input (about 340 ps), the prefix over the one-hot OPI
+(about 610 ps), the AND with the request column and the 64-input OR into the requester-after flag
+of every output. The second change registers the valid requester of each rank at c6 beside the
+threshold, so c7 starts at flops with the select of the holder of T and the decode of its index
+into the window (Landler-XBS Crossbar Scheduler Interface Specification, section 19.2). In the third
+run no endpoint fails. ``make equiv EQUIV_REF=2c3cd08`` at 16/4/12 and 16/4/11, with the names
+that moved paired by ``dv/tests/cases/equiv_lx_mcsel_window.map``, proves lx_mcsel unchanged for
+S ≥ 11, and lx_merge has not changed since the first change.
 
-==========  ================  ===========  =================  =========================================
-RTL commit  Change            Worst slack  Failing endpoints  Worst path
-==========  ================  ===========  =================  =========================================
-523d596     none              −99.5 ps     693                request flop of lx_mcib, pick of lx_mcsel,
-                                                              merge, ``merge_all_in_grant``
-b5065ee     search at c7      −57.8 ps     221                ``window_rank_q`` to ``requester_after_q``
-                                                              in lx_mcsel
-==========  ================  ===========  =================  =========================================
+==========  ====================  ===========  =================  ======================================
+RTL commit  Change                Worst slack  Failing endpoints  Worst path
+==========  ====================  ===========  =================  ======================================
+523d596     none                  −99.5 ps     693                request flop of lx_mcib, pick of
+                                                                  lx_mcsel, merge, ``merge_all_in_grant``
+b5065ee     search at c7          −57.8 ps     221                window rank copy to
+                                                                  ``requester_after_q`` in lx_mcsel
+fa8a99d     holder of each rank   +361.1 ps    0                  ``threshold_q`` to
+            at c6                                                 ``requester_after_q`` in lx_mcsel
+==========  ====================  ===========  =================  ======================================
 
-The units of the second run are listed in the table below, with the worst endpoint in each unit
+The units of the third run are listed in the table below, with the worst endpoint in each unit
 from any start. The row of the link gives the buffers of both kinds together. Reset recovery is
 +1,658.4 ps and removal +47.8 ps from the reset synchronizer with an ideal reset net, which is
-the only net over the limit of 32 loads (52,173 loads).
+the only net over the limit of 32 loads (51,731 loads). The run took 84 minutes.
 
 ===============================  =======  ============  =========================  ======  ================  =================
 Unit at 64/4/10                  Cells    Port buffers  ``repair_design`` buffers  Flops   Slack alone (ps)  Slack linked (ps)
 ===============================  =======  ============  =========================  ======  ================  =================
-lx_mcsel                         436,204  8,693         35,684                     12,235  −57.8             −57.8
+lx_mcsel                         436,607  8,669         36,023                     11,793  +361.1            +361.1
 lx_mcib                          303,638  18,959        17,928                     33,904  +560.0            +560.0
 lx_merge                         121,792  14,938        4,355                      6,026   +413.5            +413.5
 lx_top glue, reset synchronizer  5                                                 2                         +1,602.1
-Linked                           861,639  100,557                                  52,167                    221 failing
+Linked                           862,042  100,872                                  51,725                    0 failing
 ===============================  =======  ============  =========================  ======  ================  =================
 
-The ten-cycle build misses 488.28 MHz before placement by 57.8 ps after one change to the RTL. A
-second change has not been made.
+The ten-cycle build meets 488.28 MHz at 64/4/10 before placement, with the allowance, after two
+changes to the RTL. It is not laid out, and the eight black-box units are not timed at S = 10.
 
 5 Whole Top at 16/4/12
 ======================

@@ -55,7 +55,7 @@ Crossbar Scheduler Test Plan. The flop copies of the last item are checked by `m
 - APB4 registers that take effect together at a slot boundary, 13 event counters and an
   interrupt. Every output comes from a flop.
 - A decision loop that closes within the slot at every S. The build with S = 10 is clocked at
-  488.28 MHz, so its slot also lasts 20.48 ns. Its timing is not met at 64 ports (section 4).
+  488.28 MHz, so its slot also lasts 20.48 ns.
 - Speedup-two mode in builds with S ≥ 12, chosen by MODE.SPEEDUP before the start. Each slot
   gives two matchings on the same engines: sub-slot eligibility from the egress credits, a VOQ of
   two cells granted in both sub-slots with strict class priority in each, multicast selection
@@ -126,14 +126,14 @@ names the mode (section 4).
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 1,450 s beside two layouts | `make formal-long` | e34d7fb |
 | 40 one-line RTL mutants | 36 killed, 4 proved equivalent, none waived | `make mutants` | 2879cae |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
-| CI with the sync loss tests and the ten-cycle change, eight cores | 3,999 s (clean clone, empty HOME, beside the 64-port ten-cycle synthesis): test 3,030 s, 577 passed; formal 20 of 20; mutants 43 killed, 4 proved, 2 waived; coverage 100.0 % of lines and branches, 44 of 44 cover points; lint and elab clean | `.ci/run` | 1039cfa |
+| CI with the sync loss tests and the round-robin search at c7, eight cores | 3,999 s (clean clone, empty HOME, beside the 64-port ten-cycle synthesis): test 3,030 s, 577 passed; formal 20 of 20; mutants 43 killed, 4 proved, 2 waived; coverage 100.0 % of lines and branches, 44 of 44 cover points; lint and elab clean | `.ci/run` | 1039cfa |
 | CI on eight cores, within half an hour | 1,157 s (clean clone, empty HOME, beside a 64-port synthesis), with coverage failing on two stale exclusion lines, fixed in the next commit | `.ci/run` | 2879cae |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
 | Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 0644bdb |
 | Whole top with the mode at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +235.9 ps | `make synth SYNTH_PORTS=16` | 0644bdb |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
-| Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | misses by 57.8 ps, 221 failing endpoints, all in the c7 round-robin search of lx_mcsel, the c8 path through the merge passing; before the search moved to c7: −99.5 ps, 693 failing endpoints | `make synth-units-ten SYNTH_PORTS=64` | b5065ee, 523d596 |
+| Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | no failing endpoint, worst setup slack +361.1 ps (c7 round-robin search of lx_mcsel), 862,042 cells; lx_mcib, lx_mcsel and lx_merge linked, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | fa8a99d |
 | Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | lx_mcib, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_slot and lx_voq_hist clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +34.8 ps (lx_mcib at BC); lx_ucm stopped in detailed routing; lx_ctx, lx_crx, lx_mcsel and lx_merge not laid out again | `make pnr` | 2c3cd08, 69deb3a |
 | Layout at 16/4/12, unit by unit, minimum input delay 85.3 ps | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
 | Layout with the mode at 16/4/12, unit by unit, minimum input delay 85.3 ps | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge misses setup at WC by 125.2 ps after two layouts; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
@@ -162,10 +162,6 @@ them apart and do not fail on them.
   placed at 64 ports.
 - The ten-cycle build is timed at 64 ports only on the path of the pick and the merge (design
   review rows R12 to R14), because the other eight units are black boxes in that link.
-- The ten-cycle build misses 488.28 MHz at 64/4/10 before placement by 57.8 ps (221 endpoints), from
-  the window rank flops of lx_mcsel through the OPI window and the request column into the
-  requester-after flag of the c7 round-robin search (implementation, section 4). One change to the
-  RTL was made, which took the miss from −99.5 ps out of c8.
 - lx_ctx, lx_crx, lx_ucm, lx_mcsel and lx_merge have not been laid out to the end with the current
   port budgets. Their layouts timed hold at the inputs with a minimum input delay of 85.3 ps, which
   the outputs of the units that drive them do not promise (they promise 20 ps), so hold between
