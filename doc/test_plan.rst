@@ -1360,15 +1360,15 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
-on commit a66a6cf, with speedup-two mode, from a clean clone on eight cores shared with the other
-five targets. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
+on commit 445d005 from a clean clone on eight cores, shared with the other five targets and a
+64-port synthesis. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               570          570         100.0%
-Branches            544          544         100.0%
-Excluded points     18
+Lines               597          597         100.0%
+Branches            562          562         100.0%
+Excluded points     29
 Cover points hit    44           44
 ==================  ===========  ==========  ========
 
@@ -1432,9 +1432,12 @@ lx_merge_planes cover          4_1_12_2  28     Yices     ``make formal``
 The sizes of 4_2_10, 4_2_12, 4_1_10, 4_1_12 and 4_1_12_2 are below the shipped range of 8 to 64
 ports. Sections 5.1 and 5.2 give the reason for each but the last.
 
-The last full run of ``make formal`` was made by ``.ci/run`` on commit 2879cae and passed 18 of 18
-tasks in 293 s, which are every task of the table above but the eight-port task of
-``make formal-long``. Its task times are not given here.
+The last full run of ``make formal`` was made alone on a clean clone of commit 445d005, beside the
+last steps of ``.ci/run``, and passed 20 of 20 tasks, every task of the table above but the
+eight-port task of ``make formal-long``, in about 205 s. The longest was lx_mcsel_speedup prove
+(186 s). In that ``.ci/run``, which shared the machine with a 64-port synthesis, the same task
+passed its induction step but reached the limit of 600 s in its base case, so the target failed
+there with 19 of 20 tasks passed.
 
 The task times of an earlier run, on commit c14ae24 before speedup-two mode, are given in the
 table below. The target then held ten tasks. ``.ci/run`` ran it restricted to two cores and beside
@@ -1573,9 +1576,7 @@ a matching whose turn has no working plane carries no grant and that the final m
 turn that it was computed for. Four ports lies below the shipped range, and no task runs the
 planes proof at eight ports. The cover task reaches a multicast-first matching in which a pick of
 the selection moves to matching 1. The prove task passed in 11 s, run alone on the files of the
-proof as they stand since commit 2199877. The cover task was last run alone on the working files
-just before that commit, where it passed in 3 s. Neither task has yet run in a full
-``make formal``. The lx_ctx_port proof runs at one plane, with the plane input of its message ring
+proof as they stand since commit 2199877. Both tasks run in ``make formal`` (section 5). The lx_ctx_port proof runs at one plane, with the plane input of its message ring
 tied to 0.
 
 5.3 Mutant Equivalence
@@ -1663,9 +1664,9 @@ that the table allows, as equivalent by reading and not by proof: m54 swaps a ge
 that is built only without speedup mode, where both branches read the same mask, and m58 changes
 the default of an encoder that no output reads when no input is idle.
 
-The last full run of ``make mutants`` was made by ``.ci/run`` on commit 2879cae, with the 40 rows
-of the table. It killed 36 of them and proved the other four equivalent (m06, m25, m28 and m36),
-and none was waived. The run of commit a66a6cf, with 38 rows, killed 34 and proved the same four.
+The last full run of ``make mutants`` was made by ``.ci/run`` on commit 445d005, with the 49 rows
+of the table. It killed 43 of them, proved four equivalent (m06, m25, m28 and m36) and waived m54
+and m58, in 2,087 s on four jobs.
 
 6 Gate-Level Checks
 ===================
