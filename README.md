@@ -85,6 +85,7 @@ names the mode (section 4).
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
+| Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with the OPI window cases of the lx_mcsel testbench | 730 passed, 0 failed (281 top-level and 449 unit testbench runs, 396 of them of lx_mcsel), the two listed known issues failing as listed | `make test` (in `.ci/run`) | 445d005 |
 | Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with the sync loss tests at a LOSS commit | 577 passed, 0 failed (281 top-level, including the five sync loss lines, and 296 unit testbench runs), the two listed known issues failing as listed | `make test` (in `.ci/run`) | 1039cfa |
 | Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with planes | 572 passed, 0 failed (including the 45 planes lines), the two listed known issues failing as listed | `make test` (in `.ci/run`) | df315cc |
 | Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 521 passed, 0 failed (230 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | 2879cae |
@@ -121,12 +122,10 @@ names the mode (section 4).
 | Formal proofs with the planes proof | 20 of 20 tasks passed | `make formal` (in `.ci/run`) | df315cc |
 | 49 one-line RTL mutants with the planes rows | 43 killed, 4 proved equivalent, 2 waived as equivalent by reading (m54, m58) | `make mutants` (in `.ci/run`) | df315cc |
 | CI with the planes sets on eight cores | 2,252 s (clean clone, empty HOME, idle machine), over the half hour that CI aims at; lint was the last target, its three 64-port builds waiting for the large-build slots | `.ci/run` | df315cc |
-| Line and branch coverage after exclusions | 100.0 % of 582 lines, 100.0 % of 550 branches, 44 of 44 cover points | `make coverage` | c34aa07 |
-| Formal proofs, k-induction with a cover task each | 18 of 18 tasks passed | `make formal` | 2879cae |
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 1,450 s beside two layouts | `make formal-long` | e34d7fb |
-| 40 one-line RTL mutants | 36 killed, 4 proved equivalent, none waived | `make mutants` | 2879cae |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
-| CI with the sync loss tests and the round-robin search at c7, eight cores | 3,999 s (clean clone, empty HOME, beside the 64-port ten-cycle synthesis): test 3,030 s, 577 passed; formal 20 of 20; mutants 43 killed, 4 proved, 2 waived; coverage 100.0 % of lines and branches, 44 of 44 cover points; lint and elab clean | `.ci/run` | 1039cfa |
+| CI with the ten-cycle holder change, eight cores | 5,996 s (clean clone, empty HOME, HEAVY_SLOTS 1, beside the 64-port ten-cycle synthesis), failed on one time-out: test 3,985 s, 730 passed; formal 19 of 20, lx_mcsel_speedup prove stopped at the 600 s limit in its base case; mutants 43 killed, 4 proved, 2 waived; coverage 100.0 % of lines and branches, 44 of 44 cover points; lint 13 builds and elab clean | `.ci/run` | 445d005 |
+| Formal proofs of CI, run alone after that CI run | 20 of 20 tasks passed in about 205 s, lx_mcsel_speedup prove in 186 s | `make formal` | 445d005 |
 | CI on eight cores, within half an hour | 1,157 s (clean clone, empty HOME, beside a 64-port synthesis), with coverage failing on two stale exclusion lines, fixed in the next commit | `.ci/run` | 2879cae |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
 | Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 0644bdb |
