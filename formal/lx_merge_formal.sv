@@ -125,13 +125,19 @@ module lx_merge_formal
     delay_q <= delay_in;
   end
 
-  // The masks per matching change only into c1, as lx_cred loads them in c0
+  // The masks change only into c1, as lx_cred loads them in c0
   port_vec_t [SUBSLOTS-1:0] in_match_past_q;
   port_vec_t [SUBSLOTS-1:0] out_match_past_q;
+  port_vec_t                in_mask_past_q;
+  port_vec_t                out_mask_past_q;
+  port_vec_t                out_mask_second_past_q;
 
   always_ff @(posedge clk) begin
-    in_match_past_q  <= in_match_in;
-    out_match_past_q <= out_match_in;
+    in_match_past_q        <= in_match_in;
+    out_match_past_q       <= out_match_in;
+    in_mask_past_q         <= in_mask_in;
+    out_mask_past_q        <= out_mask_in;
+    out_mask_second_past_q <= out_mask_second_in;
   end
 
   // Registers and D(m) change only at a boundary, and SPEEDUP only before the
@@ -153,6 +159,8 @@ module lx_merge_formal
     end
     if (rst_n && !(timebase.running && (timebase.cycle == CYCLE_W'(1)))) begin
       assume ((in_match_in == in_match_past_q) && (out_match_in == out_match_past_q));
+      assume ((in_mask_in == in_mask_past_q) && (out_mask_in == out_mask_past_q)
+              && (out_mask_second_in == out_mask_second_past_q));
     end
     for (int output_port = 0; output_port < PORTS; output_port++) begin
       if (rst_n && merge_load) begin
@@ -341,15 +349,6 @@ module lx_merge_formal
       end
     end
 
-    // The copies of the masks follow the masks from c2 on
-    always_comb begin
-      if (rst_n && timebase.running && (timebase.cycle > CYCLE_W'(1))) begin
-        mask_copy :
-        assert ((u_merge.g_plane_masks.in_match_q == in_ok)
-                && (u_merge.g_plane_masks.out_match_q == out_ok));
-      end
-    end
-
     always_comb begin
       idle_plane_granted = 1'b0;
       for (int matching = 0; matching < SUBSLOTS; matching++) begin
@@ -364,6 +363,14 @@ module lx_merge_formal
       if (rst_n && merge_seen_q) begin
         turn_info : assert (info.turn == turn_q);
       end
+    end
+  end
+
+  // The copies of the masks follow the masks from c2 on, which closes the
+  // induction
+  always_comb begin
+    if (rst_n && timebase.running && (timebase.cycle > CYCLE_W'(1))) begin
+      mask_copy : assert ((u_merge.in_mask_q == in_ok) && (u_merge.out_mask_q == out_ok));
     end
   end
 

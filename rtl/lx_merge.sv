@@ -307,10 +307,17 @@ module lx_merge
   port_vec_t [SUBSLOTS-1:0]            uc_output_taken;
   port_t     [SUBSLOTS-1:0][PORTS-1:0] uc_index;
 
-  // With planes each matching has its own lanes and credit places, and a
-  // matching without a working plane grants nothing. Each port group keeps
-  // its own copy of the working bits, loaded with the turn at b(m).
-  port_vec_t                           plane_pairs;
+  // The masks of lx_cred are loaded in c0 and held through the slot. The
+  // merge takes its own copies in c1, so that their fanout over the eligible
+  // pairs starts at its own flops. With planes each matching has its own
+  // lanes and credit places, and a matching without a working plane grants
+  // nothing. Each port group keeps its own copy of the working bits, loaded
+  // with the turn at b(m).
+  port_vec_t [SUBSLOTS-1:0] in_mask_d;
+  port_vec_t [SUBSLOTS-1:0] out_mask_d;
+  port_vec_t [SUBSLOTS-1:0] in_mask_q;
+  port_vec_t [SUBSLOTS-1:0] out_mask_q;
+  port_vec_t                plane_pairs;
 
   if (PLANES > 1) begin : g_plane_masks
     logic [STROBE_COPIES-1:0][SUBSLOTS-1:0] working_copy_q;
@@ -328,39 +335,38 @@ module lx_merge
       end
     end
 
-    // The masks of lx_cred are loaded in c0 and held through the slot. The
-    // merge takes its own copies in c1, so that their fanout starts at its own
-    // flops.
-    port_vec_t [SUBSLOTS-1:0] in_match_q;
-    port_vec_t [SUBSLOTS-1:0] out_match_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        in_match_q  <= '0;
-        out_match_q <= '0;
-      end else if (plan_enable_q) begin
-        for (int matching = 0; matching < SUBSLOTS; matching++) begin
-          for (int port = 0; port < PORTS; port++) begin
-            in_match_q[matching][port] <= cred_all_in_match[matching][port]
-                && working_copy_q[port/STROBE_GROUP][matching];
-            out_match_q[matching][port] <= cred_all_out_match[matching][port]
-                && working_copy_q[port/STROBE_GROUP][matching];
-          end
+    always_comb begin
+      for (int matching = 0; matching < SUBSLOTS; matching++) begin
+        for (int port = 0; port < PORTS; port++) begin
+          in_mask_d[matching][port] = cred_all_in_match[matching][port]
+              && working_copy_q[port/STROBE_GROUP][matching];
+          out_mask_d[matching][port] = cred_all_out_match[matching][port]
+              && working_copy_q[port/STROBE_GROUP][matching];
         end
       end
     end
 
-    assign in_eligible  = in_match_q;
-    assign out_eligible = out_match_q;
-
-    assign plane_pairs  = speedup_port;
+    assign plane_pairs = speedup_port;
   end else begin : g_port_masks
-    assign in_eligible[0]  = cred_all_in_mask;
-    assign in_eligible[1]  = cred_all_in_mask;
-    assign out_eligible[0] = cred_all_out_mask;
-    assign out_eligible[1] = cred_all_out_mask_second & speedup_port;
-    assign plane_pairs     = '0;
+    // The mode is latched at the boundary, so it can gate the copy
+    assign in_mask_d     = {SUBSLOTS{cred_all_in_mask}};
+    assign out_mask_d[0] = cred_all_out_mask;
+    assign out_mask_d[1] = cred_all_out_mask_second & speedup_port;
+    assign plane_pairs   = '0;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_mask_q  <= '0;
+      out_mask_q <= '0;
+    end else if (plan_enable_q) begin
+      in_mask_q  <= in_mask_d;
+      out_mask_q <= out_mask_d;
+    end
+  end
+
+  assign in_eligible  = in_mask_q;
+  assign out_eligible = out_mask_q;
 
   always_comb begin
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin

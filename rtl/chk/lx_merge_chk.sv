@@ -191,7 +191,10 @@ module lx_merge_chk
 
     a_port_masks :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (in_eligible == in_ok) && (out_eligible == out_ok) && (plane_pairs == '0));
+        merge_cycle |-> (in_eligible == in_ok) && (out_eligible == out_ok));
+
+    a_port_pairs :
+    assert property (@(posedge clk) disable iff (!rst_n) plane_pairs == '0);
 
     a_ratio_slot :
     assert property (@(posedge clk) disable iff (!rst_n) ratio_step == ratio_enable_q);
