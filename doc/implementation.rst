@@ -694,8 +694,8 @@ of its grant one-hot beside the grant, so the accept rows read flops alone, and 
 clock with +13.1 ps. The change of the M(m,1) mask made for its layout (section 10.3) takes the
 second request off the grant arbiters, and the unit then meets the clock alone with +44.8 ps in
 413,635 cells, from a match valid copy through an accept iteration into a grant record flop. lx_merge
-keeps a copy of its multicast-first bit per port group since the same section, and its 64-port
-synthesis was not run again.
+has since taken a copy of its multicast-first bit per port group and a copy of the port masks of
+lx_cred (section 10.3), and its 64-port synthesis was not run again.
 
 10.2 Whole Top at 16/4/12
 -------------------------
@@ -765,10 +765,15 @@ Its worst path starts at the input ``cred_all_in_mask`` with the input budget of
 the mask bit over the eligible pairs through four buffers (about 440 ps) and passes about twelve
 gates of the placement and idle logic into an idle flop. In the block the masks come from flops of
 lx_cred and hold from c1 to the slot end, so the path does not start late there, but the layout
-times the unit with its port budget. The fix in view is the one that lx_ucm took for its input
-mask in the release (section 6.3), a copy of the masks in lx_merge, loaded in c1 and kept once per
-port group. It has not been made, and lx_merge misses setup at WC after two layouts, with a best
-figure of −125.2 ps. Every other check of ``scripts/pnr_check.py`` passes on both runs.
+times the unit with its port budget. Every other check of ``scripts/pnr_check.py`` passes on both
+runs.
+
+Commit ab9f9a1 makes the change that lx_ucm made for its input mask in the release (section 6.3).
+In builds without planes lx_merge now copies the port masks of lx_cred into flops of its own in
+c1, as builds with planes already did with the per-matching masks, so the path from the input
+port ends at a flop and the fanout over the eligible pairs starts inside the unit. The masks hold
+from c1 to the slot end, so the merge reads the same values as before. Both layouts of lx_merge in
+the table above ran before this copy.
 
 lx_ctx has not been laid out with the mode. The sources of lx_mcib and lx_crx are those of the
 release, and their 64-port synthesis with the mode (section 10.1) comes out cell for cell as in
@@ -835,6 +840,9 @@ P = 4, first version                   43,020   −906 ps      mask, unicast OR,
 P = 4, with the copies of 6e67225      60,795   −404 ps      ``ucm_merge_match``, placement, ``merge_all_idle``
 P = 1, speedup mode built in           47,461   −565 ps      ``cred_all_in_mask`` to ``merge_all_idle``
 =====================================  =======  ===========  ===================================================
+
+The P = 1 run was made before lx_merge took its copy of the port masks of lx_cred (section 10.3).
+That copy now ends the path from ``cred_all_in_mask`` at a flop, and the run was not repeated.
 
 No unit was synthesized at 64 ports with planes, ``make synth-units`` was not run with
 ``SYNTH_PLANES``, and no unit was laid out with planes, so the closure runs of the planes builds

@@ -1563,9 +1563,11 @@ free until the first boundary so that both modes are covered, and again at 8_4_1
 is not built. The harness compares every grant with a reference merge (``rtl/chk/lx_merge_ref.sv``,
 also used by lx_merge_chk) that lists the six placements of a unicast-first matching in their
 order, and shows one input per output and sub-slot, one cell per input and sub-slot, eligibility
-per sub-slot and the served set as the union of both sub-slots. The final matching is loaded in
-the merge cycle and held, so an induction of depth 4 is complete. Yices took minutes per step
-after the first merge and PDR left the sub-slot properties open, so Bitwuzla proves these tasks.
+per sub-slot and the served set as the union of both sub-slots. The masks of lx_cred are held
+from c1 to the slot end, and the harness asserts that the copies in lx_merge equal them from c2
+on. The final matching is loaded in the merge cycle and held, so an induction of depth 4 is
+complete. Yices took minutes per step after the first merge and PDR left the sub-slot
+properties open, so Bitwuzla proves these tasks.
 
 The lx_merge_planes tasks run the same harness at 4_1_12_2, four ports with two planes, again with
 SPEEDUP free until the first boundary, so that K = 1 and K = 2 are both proved. The turn and the
@@ -1576,7 +1578,7 @@ a matching whose turn has no working plane carries no grant and that the final m
 turn that it was computed for. Four ports lies below the shipped range, and no task runs the
 planes proof at eight ports. The cover task reaches a multicast-first matching in which a pick of
 the selection moves to matching 1. The prove task passed in 11 s, run alone on the files of the
-proof as they stand since commit 2199877. Both tasks run in ``make formal`` (section 5). The lx_ctx_port proof runs at one plane, with the plane input of its message ring
+proof of commit 2199877. Both tasks run in ``make formal`` (section 5). The lx_ctx_port proof runs at one plane, with the plane input of its message ring
 tied to 0.
 
 5.3 Mutant Equivalence

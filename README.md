@@ -135,7 +135,7 @@ names the mode (section 4).
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | no failing endpoint, worst setup slack +361.1 ps (c7 round-robin search of lx_mcsel), 862,042 cells; lx_mcib, lx_mcsel and lx_merge linked, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | fa8a99d |
 | Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | lx_mcib, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_slot and lx_voq_hist clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +34.8 ps (lx_mcib at BC); lx_ucm stopped in detailed routing; lx_ctx, lx_crx, lx_mcsel and lx_merge not laid out again | `make pnr` | 2c3cd08, 69deb3a |
 | Layout at 16/4/12, unit by unit, minimum input delay 85.3 ps | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
-| Layout with the mode at 16/4/12, unit by unit, minimum input delay 85.3 ps | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge misses setup at WC by 125.2 ps after two layouts; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
+| Layout with the mode at 16/4/12, unit by unit, minimum input delay 85.3 ps | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge missed setup at WC in both its layouts, by 125.2 ps at best, on the RTL before its copy of the port masks; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
 Landler-XBS Crossbar Scheduler Test Plan, and every synthesis, layout and CI run in sections 3 to
@@ -180,11 +180,11 @@ them apart and do not fail on them.
   finish (its mapping in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not run again), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
-- The layout of lx_merge with the mode at 16/4/12 misses setup at WC by 125.2 ps (total
-  10,181.8 ps) after two layouts, from the input `cred_all_in_mask` with its port budget through
-  the eligible pairs and the placement logic into the idle flops. In the block the masks come from
-  flops of lx_cred and hold for the slot. A copy of the masks in lx_merge is the fix in view and
-  has not been made. lx_ctx is not laid out with the mode (implementation, section 10.3).
+- lx_merge with the mode has no clean layout. Both its layouts at 16/4/12 missed setup at WC
+  (section 3) on a path from the input `cred_all_in_mask` with its port budget through the
+  eligible pairs and the placement logic. Commit ab9f9a1 copies the port masks into flops of
+  lx_merge in c1, so that path now ends at a flop, and no layout of lx_merge with the copy has
+  finished. lx_ctx is not laid out with the mode (implementation, section 10.3).
 - In speedup-two mode at S = 12 each matching gets two request-grant-accept iterations, four per
   slot, as the mode's split sets. No test measures the match size lost to the second matching's
   shorter run (row R25 of the design review).
@@ -199,9 +199,10 @@ them apart and do not fail on them.
 - Crossbar planes are built, simulated, elaborated and proved at small size, but not closed in
   implementation. No unit was synthesized at 64 ports with planes, `make synth-units` was not run
   with `SYNTH_PLANES`, no unit was laid out with planes and `make netlist-sim` has no planes test
-  (its script takes three-field set names). lx_merge alone at 32/4/12 misses setup before
-  placement, by 404 ps with four planes and by 565 ps with one plane and speedup mode built in,
-  on paths from its input ports with the 512 ps input budget (implementation, section 11.2).
+  (its script takes three-field set names). lx_merge alone at 32/4/12 missed setup before
+  placement, by 404 ps with four planes and by 565 ps with one plane and speedup mode built in
+  (the latter before its copy of the port masks), on paths from its input ports with the 512 ps
+  input budget (implementation, section 11.2).
 - `make coverage` runs no planes build, so the plane logic has no line, branch or cover-point
   figure. It is exercised by the planes tests of `make test`, the bound checkers and the
   lx_merge_planes proof.
