@@ -22,7 +22,7 @@
 //   plane_working      a_plane_working (planes)
 //   turn_info          a_turn_info (planes)
 //   working_copy       a_plane_masks (planes)
-//   mask_copy          a_plane_masks (planes)
+//   mask_copy          a_plane_masks (planes), a_port_masks
 //   speedup_copy       a_speedup_copy
 //   ratio_strobe       a_ratio_strobe
 //   plan_strobe        a_plan_strobe
