@@ -1055,6 +1055,7 @@ lx_ucm grants                                   c1 to c5  c1 to c7  c1 to c7   c
 lx_ucm accepts and unicast match                c2 to c6  c2 to c8  c2 to c8   c2 to c10  c2 to c10  c2 to c12  c2 to c12
 lx_merge slot ratio accumulator                 c0        c0        c0         c0         c0         c0         c0
 lx_merge data slot, ownership, reserved slot    c1        c1        c1         c1         c1         c1         c1
+lx_merge copies of the eligibility masks        c1        c1        c1         c1         c1         c1         c1
 lx_merge final matching                         c8        c9        c10        c11        c12        c13        c14
 ==============================================  ========  ========  =========  =========  =========  =========  =========
 
