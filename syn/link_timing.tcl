@@ -50,7 +50,7 @@ with_output_to_variable worst_report {
 }
 if {[regexp {(-?[0-9.]+)\s+-?[0-9.]+\s+clock uncertainty} $worst_report -> allowance]} {
   puts $checks [format "setup allowance: %.1f" [expr {abs($allowance)}]]
-} elseif {[regexp {slack} $worst_report] && !($::before_placement && $::slot_cycles != 10)} {
+} elseif {[regexp {slack} $worst_report] && !$::before_placement} {
   puts $checks "setup allowance: 0.0"
 }
 foreach name [lsort $black_boxes] {
