@@ -319,7 +319,11 @@ own tree after CTS, at BC      lx_ctx       1.5 ps of hold at BC (an output), ev
 
 The runs of the table ran on commits 7cd88de and ea88bcd. ``scripts/pnr_check.py`` fails a run
 whose final SDC leaves a port delay without the reference pin, and prints the insertion delay of
-the finished tree at both corners.
+the finished tree at both corners. It also fails a run in which any port of the unit lacks one of
+its budgets in the final SDC (a minimum and a maximum delay, and a driving cell or input
+transition at an input or a load at an output), or in which the minimum input delay differs from
+the negated minimum output delay. The runs of sections 6.2, 6.5 and 12 were checked before this
+rule was added.
 
 ``syn/config.mk`` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
 square core at 55 %, and 46 % for lx_ucm, whose 3,465 pins at 16/4/12 need more edge than a square

@@ -58,6 +58,14 @@ set_propagated_clock [all_clocks]
 # Unrouted nets are listed in the log by the verbose form
 puts "pnr_check routed [design_is_routed -verbose]"
 
+# Ports whose budgets the final SDC must carry
+foreach port [all_inputs -no_clocks] {{
+  puts "pnr_check port input [get_full_name $port]"
+}}
+foreach port [all_outputs] {{
+  puts "pnr_check port output [get_full_name $port]"
+}}
+
 foreach corner_name {{{corners}}} {{
   puts "pnr_check slack $corner_name setup [worst_slack -corner $corner_name -max]"
   puts "pnr_check slack $corner_name hold [worst_slack -corner $corner_name -min]"
@@ -76,8 +84,13 @@ puts "pnr_check done"
 LINE_ROUTED = re.compile(r"^pnr_check routed ([01])$")
 LINE_SLACK = re.compile(r"^pnr_check slack (\w+) (setup|hold) (\S+)$")
 LINE_INSERTION = re.compile(r"^pnr_check insertion (\w+) (\S+) (\S+)$")
+LINE_PORT = re.compile(r"^pnr_check port (input|output) (\S+)$")
 LINE_PORT_DELAY = re.compile(r"^set_(input|output)_delay ")
 LINE_PORT_REFERENCE = re.compile(r" -reference_pin \[get_pins \{(\S+)\}\] ")
+LINE_PORT_BUDGET = re.compile(r"^(set_input_delay|set_output_delay|set_load|set_driving_cell|set_input_transition) ")
+SDC_PORTS = re.compile(r"\[get_ports (?:\{([^}]*)\}|([^\s\]]+))\]")
+SDC_VALUE = re.compile(r"^\S+ (?:-pin_load )?(-?[0-9.]+) ")
+BUDGET_AGREEMENT = 0.01
 LINE_LIBERTY = re.compile(r"^read_liberty -corner (\w+) (\S+)$")
 LINE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
@@ -182,6 +195,7 @@ def time_corners(log_dir, results_dir, gate):
     routed = None
     slack = {}
     insertion = {}
+    ports = {"input": [], "output": []}
     done = False
     for line in run.stdout.splitlines():
         line = line.strip()
@@ -190,6 +204,7 @@ def time_corners(log_dir, results_dir, gate):
         match_routed = LINE_ROUTED.match(line)
         match_slack = LINE_SLACK.match(line)
         match_insertion = LINE_INSERTION.match(line)
+        match_port = LINE_PORT.match(line)
         if match_routed:
             routed = match_routed.group(1) == "1"
         elif match_slack and match_slack.group(1) in CORNERS:
@@ -202,6 +217,8 @@ def time_corners(log_dir, results_dir, gate):
         elif match_insertion and match_insertion.group(1) in CORNERS:
             corner, earliest, latest = match_insertion.groups()
             insertion[corner] = (earliest, latest)
+        elif match_port:
+            ports[match_port.group(1)].append(match_port.group(2))
         elif line == "pnr_check done":
             done = True
         else:
@@ -215,7 +232,7 @@ def time_corners(log_dir, results_dir, gate):
     for corner in CORNERS:
         earliest, latest = insertion[corner]
         print(f"read {log_path.name}: clock insertion delay {corner} {earliest} to {latest} ps")
-    return routed, slack
+    return routed, slack, ports
 
 
 def read_port_reference(results_dir, gate):
@@ -232,6 +249,73 @@ def read_port_reference(results_dir, gate):
     passed = bool(delays) and missing == 0 and len(pins) == 1
     detail = f"{len(delays)} port delays, {missing} without a reference pin, reference {sorted(pins)}"
     gate.result(passed, "port clock reference", detail)
+
+
+def sdc_ports(line):
+    names = []
+    for braced, bare in SDC_PORTS.findall(line):
+        names += braced.split() if braced else [bare]
+    return names
+
+
+def check_port_budgets(results_dir, ports, gate):
+    """Every port keeps each of its budgets in the final SDC."""
+    rule = "port budgets"
+    path = results_dir / "6_final.sdc"
+    try:
+        lines = path.read_text().splitlines()
+    except OSError as error:
+        gate.fail(rule, f"{path} not read ({error})")
+        return
+    if not ports["input"] or not ports["output"]:
+        gate.fail(rule, f"the design lists {len(ports['input'])} inputs and {len(ports['output'])} outputs")
+        return
+
+    # Budgets per port, as written
+    budgets = {}
+    values = {"input min": set(), "output min": set(), "load": set()}
+    for line in lines:
+        match = LINE_PORT_BUDGET.match(line)
+        if not match:
+            continue
+        command = match.group(1)
+        value = SDC_VALUE.match(line)
+        kinds = [command]
+        if command in ("set_input_delay", "set_output_delay"):
+            bounds = [bound for bound in ("min", "max") if f" -{bound} " in line] or ["min", "max"]
+            kinds = [f"{command} -{bound}" for bound in bounds]
+            if "min" in bounds and value:
+                direction = "input" if command == "set_input_delay" else "output"
+                values[f"{direction} min"].add(float(value.group(1)))
+        elif command == "set_load" and value:
+            values["load"].add(float(value.group(1)))
+        for name in sdc_ports(line):
+            budgets.setdefault(name, set()).update(kinds)
+
+    needed = {
+        "input": [("set_input_delay -min",), ("set_input_delay -max",), ("set_driving_cell", "set_input_transition")],
+        "output": [("set_output_delay -min",), ("set_output_delay -max",), ("set_load",)],
+    }
+    missing = []
+    for direction, names in ports.items():
+        for requirement in needed[direction]:
+            lacking = [name for name in names if not budgets.get(name, set()) & set(requirement)]
+            if lacking:
+                missing.append(f"{len(lacking)} of {len(names)} {direction} ports lack {' or '.join(requirement)} "
+                               f"(first {', '.join(sorted(lacking)[:3])})")
+    for detail in missing:
+        gate.fail(rule, detail)
+
+    # An input is timed for hold from the earliest change that every output promises
+    input_min, output_min, load = values["input min"], values["output min"], values["load"]
+    meet = (len(input_min) == 1 and len(output_min) == 1
+            and abs(next(iter(input_min)) + next(iter(output_min))) <= BUDGET_AGREEMENT)
+    gate.result(meet, "minimum port budgets meet",
+                f"input minimum {sorted(input_min)} ps, output minimum {sorted(output_min)} ps")
+    gate.result(bool(load) and min(load) > 0.0, "output load", f"{sorted(load)} fF")
+    if not missing:
+        gate.result(True, rule, f"{len(ports['input'])} inputs and {len(ports['output'])} outputs, "
+                                "each with a minimum and a maximum delay and a driver or a load")
 
 
 def read_run_time(log_dir, gate):
@@ -288,8 +372,11 @@ def main():
 
     # Routes and corners
     timed = time_corners(log_dir, results_dir, gate)
-    if timed is not None:
-        routed, slack = timed
+    if timed is None:
+        gate.fail("port budgets", "not checked, because the ports were not read")
+    else:
+        routed, slack, ports = timed
+        check_port_budgets(results_dir, ports, gate)
         gate.result(routed, "every net routed", f"design_is_routed = {int(routed)}")
         for corner in CORNERS:
             for check in ("setup", "hold"):
