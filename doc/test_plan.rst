@@ -1567,7 +1567,15 @@ per sub-slot and the served set as the union of both sub-slots. The masks of lx_
 from c1 to the slot end, and the harness asserts that the copies in lx_merge equal them from c2
 on. The final matching is loaded in the merge cycle and held, so an induction of depth 4 is
 complete. Yices took minutes per step after the first merge and PDR left the sub-slot
-properties open, so Bitwuzla proves these tasks.
+properties open, so Bitwuzla proves these tasks. On commit ab9f9a1, whose builds without planes
+copy the port masks in c1, the prove and cover tasks of the four lx_merge files passed (8 of 8,
+the slowest lx_merge_matching prove in 24 s), run beside two layouts.
+
+The copy was also checked against a scratch copy of the design, not kept, whose merge read the
+masks of the previous slot. Every credit line of the test list that was tried at 8_1_10, 16_4_12
+and 24_4_16 failed on it, first at ``a_port_masks`` of lx_merge_chk, and with assertions turned off
+at run time the compare with the model failed 31 to 197 slots into each of the twelve lines.
+``smoke_light_unicast``, which leaves every credit free, passed on it.
 
 The lx_merge_planes tasks run the same harness at 4_1_12_2, four ports with two planes, again with
 SPEEDUP free until the first boundary, so that K = 1 and K = 2 are both proved. The turn and the
