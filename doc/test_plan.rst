@@ -1588,7 +1588,7 @@ A mutant that survives its tests is proved equivalent to the unmutated unit. The
 ``scripts/mutants.py``, which first proves the unmutated unit against itself. A proof that fails,
 is undecided, runs past the limit of 1,200 s or cannot start leaves the mutant a survivor.
 
-Three of the four proofs are eqy files, ``formal/mutants/NAME.eqy``. Each reads the unit twice with
+Three of the five proofs are eqy files, ``formal/mutants/NAME.eqy``. Each reads the unit twice with
 read_slang, as gold from the design and as gate with the mutated copy in its place, inside an
 environment module that is the same for both. The environment holds reset in the first cycle only
 and keeps the inputs legal, so the outputs are compared from reset. Both designs are flattened.
@@ -1616,6 +1616,7 @@ m06      lx_cred   8_1_10    none, miter at depth 12                            
 m25      lx_xcfg   8_1_10    history_valid_q, history_idle_q, history_link_q      eqy, PDR
 m28      lx_mcsel  8_1_10    rank_q, the stage strobes, the timebase              eqy, PDR
 m36      lx_slot   8_1_10    loaded_q of the environment                          eqy, PDR
+m65      lx_merge  8_1_12    none, miter at depth 4                               smtbmc
 =======  ========  ========  ===================================================  ==========
 
 The environments of lx_cred and lx_mcsel run the free slot timebase of section 5. The lx_xcfg
@@ -1655,6 +1656,11 @@ the planes change rewrote their lines, and m53 to m64 were drawn with seed 37 fr
 changed since commit a3486a2, which added the PLANES parameter. Eleven of the twelve new rows name
 a planes test of section 2.5, and m60 names ``speedup_mc_unicast_first_24_4_16``. The table now
 holds 49 rows.
+m65 was drawn with seed 37 from the lines changed since commit 1ebe0a8, when m60 left with its
+rewritten line, and sets the reset value of the input mask copy of lx_merge to all ones, which no
+output can show because the output mask copy resets to 0 and loads with it in c1, so the miter
+``lx_merge_in_mask_reset.sby`` drives both copies from the lx_merge harness of section 5.2 and
+proved the row by k-induction in 18 s, after 9 s for the unmutated unit.
 
 The twelve new rows were run with ``scripts/mutants.py run`` on commit d6180d4. Eight were killed
 by the tests first named. m54, m58, m61 and m64 survived. m61 (the straight placement of
