@@ -348,7 +348,7 @@ module lx_merge
 
     assign plane_pairs = speedup_port;
   end else begin : g_port_masks
-    // The mode is latched at the boundary, so it can gate the copy
+    // The mode is fixed from b(0) on, so it can gate the copy
     assign in_mask_d     = {SUBSLOTS{cred_all_in_mask}};
     assign out_mask_d[0] = cred_all_out_mask;
     assign out_mask_d[1] = cred_all_out_mask_second & speedup_port;
