@@ -129,7 +129,7 @@ request flags of lx_voq, the grant message buffers of lx_ctx and the 64 x 64 mas
 not reduced. Earlier links had 1,954,596 cells with buffers (commit cfbabd9) and 2,081,414 cells
 (commit 8560210). With the input-mask copies and their capture strobes, lx_ucm gained 520 flops
 and lx_cred lost 448. The worst path of the link is now inside lx_ucm, whose layout at 16/4/12
-meets timing (section 6.2).
+meets timing (section 12).
 
 3.2 Paths fixed for the allowance
 ---------------------------------
@@ -322,8 +322,8 @@ whose final SDC leaves a port delay without the reference pin, and prints the in
 the finished tree at both corners. It also fails a run in which any port of the unit lacks one of
 its budgets in the final SDC (a minimum and a maximum delay, and a driving cell or input
 transition at an input or a load at an output), or in which the minimum input delay differs from
-the negated minimum output delay. The runs of sections 6.2, 6.5 and 12 were checked before this
-rule was added.
+the negated minimum output delay. The runs of sections 6.2 and 6.5, and those of section 12 on
+commits before ab9f9a1, were checked before this rule was added.
 
 ``syn/config.mk`` sets 55 % utilization (40 % for lx_voq_bank, whose tile is taller than a
 square core at 55 %, and 46 % for lx_ucm, whose 3,465 pins at 16/4/12 need more edge than a square
@@ -777,13 +777,15 @@ In builds without planes lx_merge now copies the port masks of lx_cred into flop
 c1, as builds with planes already did with the per-matching masks, so the path from the input
 port ends at a flop and the fanout over the eligible pairs starts inside the unit. The masks hold
 from c1 to the slot end, so the merge reads the same values as before. Both layouts of lx_merge in
-the table above ran before this copy.
+the table above ran before this copy, and its layout with the copy (section 12) misses setup at WC
+by 113.5 ps on a path from the unicast match input.
 
-lx_ctx has not been laid out with the mode. The sources of lx_mcib and lx_crx are those of the
-release, and their 64-port synthesis with the mode (section 10.1) comes out cell for cell as in
-the release. ``make equiv`` cannot compare them with the release, because the configuration record
-and the grant record at their ports grew with the mode, so their layouts were not run again.
-The clean run with the least margin was that of lx_xcfg, with +2.6 ps at WC.
+lx_ctx was not laid out with the mode in these runs. The sources of lx_mcib and lx_crx are those
+of the release, and their 64-port synthesis with the mode (section 10.1) comes out cell for cell
+as in the release. ``make equiv`` cannot compare them with the release, because the configuration
+record and the grant record at their ports grew with the mode, so their layouts were not run
+again here. All three were laid out with the mode and the current budgets in section 12. The clean
+run with the least margin in the table above was that of lx_xcfg, with +2.6 ps at WC.
 
 11 Crossbar Planes
 ==================
@@ -855,41 +857,60 @@ are still open. ``make netlist-sim`` has no planes test.
 12 Layout with the Current Port Budgets
 =======================================
 
-The units below were laid out again by ``make pnr`` at 16/4/12 with the port budgets of
-section 6.1, in which the minimum input delay equals what every output promises (20 ps) and every
-output drives 4.0 fF. lx_slot also carries the change of its sync loss rule (Landler-XBS Crossbar
-Scheduler Interface Specification, section 4.4). The runs were made two at a time on four cores
-each, beside small simulation builds, on the commit given in each row, and each passes
-``scripts/pnr_check.py``. Commit 2c3cd08 differs from 69deb3a in the RTL only in the ten-cycle
-branches of lx_mcsel and lx_merge, and commit df92dc2 from 2c3cd08 in the floorplan of lx_ucm.
-The instances are the flow's count after routing, without fill cells, and the hold buffers are
-those that the flow inserted after CTS and after global routing.
+Every unit was laid out again by ``make pnr`` at 16/4/12 with the port budgets of section 6.1, in
+which the minimum input delay equals what every output promises (20 ps) and every output drives
+4.0 fF. lx_slot also carries the change of its sync loss rule (Landler-XBS Crossbar Scheduler
+Interface Specification, section 4.4). Each run is given with its RTL commit in the table below.
+Commit 2c3cd08 differs from 69deb3a in the RTL only in the ten-cycle branches of lx_mcsel and
+lx_merge, commit df92dc2 from 2c3cd08 in the floorplan of lx_ucm, and commit ab9f9a1 from df92dc2
+in the copy of the port masks in lx_merge (section 10.3). The instances are the flow's count
+after routing, without fill cells, and the hold buffers are those that the flow inserted after CTS
+and after global routing.
 
-============  ==========  =========  ==========  ===============  =============  ============  ========  =======
-Unit          RTL commit  Instances  Core (um2)  Setup WC / BC    Hold WC / BC   Hold buffers  Run time  Peak
+============  ==========  =========  ==========  ===============  =============  ============  ========  =======  ======
+Unit          RTL commit  Instances  Core (um2)  Setup WC / BC    Hold WC / BC   Hold buffers  Run time  Peak     Check
                                                  (ps)             (ps)                                   memory
-============  ==========  =========  ==========  ===============  =============  ============  ========  =======
-lx_mcib       2c3cd08     42,801     8,108       +25.2 / +378.5   +57.0 / +34.8  1,386         108 min   10.5 GB
-lx_cred       2c3cd08     18,446     3,707       +20.0 / +583.9   +56.2 / +35.1  824           59 min    5.6 GB
-lx_xcfg       2c3cd08     11,473     2,511       +20.5 / +641.6   +66.2 / +39.8  12            29 min    4.3 GB
-lx_csr        69deb3a     9,590      1,740       +39.9 / +385.3   +67.5 / +38.9  567           24 min    7.6 GB
-lx_voq_bank   69deb3a     7,280      2,484       +229.3 / +754.2  +69.0 / +35.0  163           21 min    3.3 GB
-lx_slot       69deb3a     3,129      496         +496.0 / +621.6  +66.8 / +38.2  268           8 min     2.0 GB
-lx_voq_hist   69deb3a     2,264      448         +109.3 / +419.7  +63.8 / +36.5  45            6 min     1.9 GB
-============  ==========  =========  ==========  ===============  =============  ============  ========  =======
+============  ==========  =========  ==========  ===============  =============  ============  ========  =======  ======
+lx_mcsel      ab9f9a1     48,433     9,099       +255.5 / +753.9  +74.7 / +38.1  103           55 min    13.6 GB  clean
+lx_crx        ab9f9a1     43,569     10,334      +579.0 / +900.3  +69.1 / +35.3  285           35 min    12.6 GB  clean
+lx_mcib       2c3cd08     42,801     8,108       +25.2 / +378.5   +57.0 / +34.8  1,386         108 min   10.5 GB  clean
+lx_ctx        ab9f9a1     42,666     9,416       +506.6 / +882.0  +72.0 / +38.0  642           62 min    12.9 GB  clean
+lx_ucm        ab9f9a1     32,858     6,970       +166.5 / +724.6  +69.9 / +38.3  82            57 min    10.0 GB  clean
+lx_cred       2c3cd08     18,446     3,707       +20.0 / +583.9   +56.2 / +35.1  824           59 min    5.6 GB   clean
+lx_merge      ab9f9a1     16,571     2,566       −113.5 / +588.9  +64.5 / +36.3  661           43 min    5.7 GB   fails
+lx_xcfg       2c3cd08     11,473     2,511       +20.5 / +641.6   +66.2 / +39.8  12            29 min    4.3 GB   clean
+lx_csr        69deb3a     9,590      1,740       +39.9 / +385.3   +67.5 / +38.9  567           24 min    7.6 GB   clean
+lx_voq_bank   69deb3a     7,280      2,484       +229.3 / +754.2  +69.0 / +35.0  163           21 min    3.3 GB   clean
+lx_slot       69deb3a     3,129      496         +496.0 / +621.6  +66.8 / +38.2  268           8 min     2.0 GB   clean
+lx_voq_hist   69deb3a     2,264      448         +109.3 / +419.7  +63.8 / +36.5  45            6 min     1.9 GB   clean
+============  ==========  =========  ==========  ===============  =============  ============  ========  =======  ======
+
+The runs on 69deb3a and 2c3cd08 were made two at a time on four cores each, beside small
+simulation builds. On ab9f9a1 lx_ucm and lx_merge ran side by side on four cores each, and lx_mcsel,
+lx_ctx and lx_crx one after another on eight cores, each with the next unit's synthesis and
+placement beside it. Where two
+detailed routings would have met, the later one was stopped until the earlier finished, which adds
+11 minutes to the run time of lx_ctx and 3 minutes to that of lx_crx. Every row passes ``scripts/pnr_check.py``
+but lx_merge, and the rows on ab9f9a1 pass it with the port budget rule of section 6.1, which the
+earlier rows predate.
 
 The lower minimum input delay shows in the hold buffers. lx_mcib took 1,386 against 1,146 in its
 release layout of section 6.2 and lx_csr 567 against 25, and lx_mcib, lx_cred and lx_xcfg keep
-20 to 25 ps of setup at WC. Where the hold buffers stand was not read. lx_cred and lx_mcib ran
-beside each other, which stretched their detailed routing.
+20 to 25 ps of setup at WC. Where the hold buffers stand was not read. Every unit keeps at least
+34.8 ps of hold at BC (lx_mcib), against the 30 ps that the check asks for.
 
-The first run of lx_ucm, on commit 2c3cd08, stopped at pin placement, because its 3,465 pins
-need more than the 3,444 positions on the edges of its core at 50 %. At 46 % (commit df92dc2) it
-passed pin placement, placement, CTS and global routing, with +172.2 ps of setup slack at WC after
-the repair that follows global routing. It was stopped in the first optimization iteration of detailed
-routing after about 35 minutes of it, to leave the machine to the ten-cycle run of section 4, so it has no row above.
-lx_ctx, lx_crx, lx_ucm, lx_mcsel and lx_merge have not been laid out to the end with the current
-budgets, and their rows of sections 6.2 and 10.3 still count the minimum input delay of 85.3 ps.
-An earlier layout of lx_ctx with these budgets was also stopped in detailed routing, after about
-80 minutes.
+lx_merge misses setup at WC by 113.5 ps (total negative slack 4,354.2 ps over 65 endpoints). Its
+copy of the port masks removed the path of section 10.3, and the worst path now starts at the
+input ``ucm_merge_match`` with the input budget of 512 ps and runs through the unicast targets, the
+multicast allowed matrix and the placement of one output into an idle flop, about 1,250 ps of
+logic. In the block the unicast match comes from flops of lx_ucm, but unlike the masks it is
+final only from the merge cycle itself at S = 11, 13 and 15 (specification, section 19.2), so a
+copy in lx_merge would move the merge. With its two earlier layouts (section 10.3), lx_merge has missed setup at WC three times,
+and its best figure is the −113.5 ps of this run.
 
+The minimum input delay is met at the port only up to the delay of the BUFx2 that drives every
+input in the SDC, which OpenSTA adds to the 20 ps. On the worst input hold path of lx_ctx at BC
+that cell adds 4.1 ps (``mcib_ctx_status``, 2.4 fF), so an input is timed as changing about 4 ps
+later than the driving output promises. Every unit keeps more than that above the 30 ps that the
+check asks for at BC, and the budgets were not changed, because a change would call for every
+layout again.

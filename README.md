@@ -133,15 +133,12 @@ names the mode (section 4).
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | no failing endpoint, worst setup slack +361.1 ps (c7 round-robin search of lx_mcsel), 862,042 cells; lx_mcib, lx_mcsel and lx_merge linked, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | fa8a99d |
-| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | lx_mcib, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_slot and lx_voq_hist clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +34.8 ps (lx_mcib at BC); lx_ucm stopped in detailed routing; lx_ctx, lx_crx, lx_mcsel and lx_merge not laid out again | `make pnr` | 2c3cd08, 69deb3a |
-| Layout at 16/4/12, unit by unit, minimum input delay 85.3 ps | every unit clean at WC and BC, least setup slack +3.1 ps (lx_ucm at WC) | `make pnr`, `make equiv` | 735f1ec, fbc8faa, 105d954 |
-| Layout with the mode at 16/4/12, unit by unit, minimum input delay 85.3 ps | lx_mcsel, lx_ucm, lx_cred, lx_xcfg, lx_csr, lx_voq_bank, lx_voq_hist and lx_slot clean at WC and BC, least setup slack +2.6 ps (lx_xcfg at WC); lx_merge missed setup at WC in both its layouts, by 125.2 ps at best, on the RTL before its copy of the port masks; lx_ctx not laid out | `make pnr`, `make equiv` | d89c834, 8b25b93, fbfcc39, f44dad4 |
+| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | every unit but lx_merge clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +34.8 ps (lx_mcib at BC); lx_merge misses setup at WC by 113.5 ps | `make pnr` | ab9f9a1, 2c3cd08, 69deb3a |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
 Landler-XBS Crossbar Scheduler Test Plan, and every synthesis, layout and CI run in sections 3 to
-12 of the Landler-XBS Crossbar Scheduler Implementation. The layout rows of units that the release
-did not change were kept after `make equiv` proved those units unchanged (implementation,
-section 6.4).
+12 of the Landler-XBS Crossbar Scheduler Implementation. The layouts with the minimum input delay
+of 85.3 ps that came before the current budgets are kept there (sections 6.2 and 10.3).
 
 ## 4 Known issues
 
@@ -157,15 +154,14 @@ them apart and do not fail on them.
   never reaches ten slots at any load, so that reading of the target names no load.
 - Timing at 64 ports is met only before placement, with cell delays, an ideal clock and reset and
   the setup allowance for wires and skew. The grant iteration of lx_ucm had the least of it in the
-  link of 735f1ec (+3.6 ps), and so did its release layout at 16/4/12 (+3.1 ps at WC). No unit is
-  placed at 64 ports.
+  link of 735f1ec (+3.6 ps). No unit is placed at 64 ports.
 - The ten-cycle build is timed at 64 ports only on the path of the pick and the merge (design
   review rows R12 to R14), because the other eight units are black boxes in that link.
-- lx_ctx, lx_crx, lx_ucm, lx_mcsel and lx_merge have not been laid out to the end with the current
-  port budgets. Their layouts timed hold at the inputs with a minimum input delay of 85.3 ps, which
-  the outputs of the units that drive them do not promise (they promise 20 ps), so hold between
-  units is signed off only at the inputs of the seven other units. The layouts of lx_ctx and
-  lx_ucm were stopped in detailed routing for time (implementation, section 12).
+- The minimum input delay of 20 ps is met at each port only up to the delay of the BUFx2 that
+  the SDC places ahead of every input, which STA adds to it (4.1 ps at BC on the worst input hold
+  path of lx_ctx). Every layout keeps at least 34.8 ps of hold at BC against the 30 ps asked for,
+  and the budgets were not changed, because that would call for every layout again
+  (implementation, section 12). Hold is not timed on the assembled block.
 - The maximum port budgets do not meet either. Each layout allows 70 % of the cycle to the logic on
   its own side of a port, so a path through two units is timed for up to 140 % of the cycle across
   the two layouts. Setup between units is timed only before placement, by `make synth-units` at
@@ -180,11 +176,13 @@ them apart and do not fail on them.
   finish (its mapping in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not run again), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
-- lx_merge with the mode has no clean layout. Both its layouts at 16/4/12 missed setup at WC
-  (section 3) on a path from the input `cred_all_in_mask` with its port budget through the
-  eligible pairs and the placement logic. Commit ab9f9a1 copies the port masks into flops of
-  lx_merge in c1, so that path now ends at a flop, and no layout of lx_merge with the copy has
-  finished. lx_ctx is not laid out with the mode (implementation, section 10.3).
+- lx_merge with the mode has no clean layout. Its layout at 16/4/12 with the current budgets
+  misses setup at WC by 113.5 ps (total 4,354.2 ps over 65 endpoints), on a path from the input
+  `ucm_merge_match` with its 512 ps port budget through the unicast targets, the multicast
+  allowed matrix and the placement of one output into an idle flop. In the block that input comes
+  from flops of lx_ucm, but at S = 11, 13 and 15 it is final only in the merge cycle, so it cannot
+  be copied as the port masks are. lx_merge has missed setup at WC in three layouts, and −113.5 ps
+  is its best figure (implementation, sections 10.3 and 12).
 - In speedup-two mode at S = 12 each matching gets two request-grant-accept iterations, four per
   slot, as the mode's split sets. No test measures the match size lost to the second matching's
   shorter run (row R25 of the design review).
