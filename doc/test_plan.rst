@@ -1610,8 +1610,8 @@ The k-induction engine of the sby strategy was tried first, with the mutated lx_
 The partition that reads the unmatched grant registers was still undecided after four minutes,
 because the induction starts from unreachable states in which the two copies differ.
 
-The m06 proof stays a SymbiYosys miter, ``lx_cred_report_valid.sby``, with invariants written by
-hand. Its eqy form needs the report, balance, credit and timebase registers of all eight outputs
+The m06 and m65 proofs are SymbiYosys miters. ``lx_cred_report_valid.sby`` carries invariants
+written by hand. Its eqy form needs the report, balance, credit and timebase registers of all eight outputs
 unmatched. PDR proved 61 of its 68 partitions in 7 minutes for one design pair and was stopped
 there, so the pair of proofs would have added about half an hour to ``make mutants``.
 
@@ -1664,11 +1664,13 @@ the planes change rewrote their lines, and m53 to m64 were drawn with seed 37 fr
 changed since commit a3486a2, which added the PLANES parameter. Eleven of the twelve new rows name
 a planes test of section 2.5, and m60 names ``speedup_mc_unicast_first_24_4_16``. The table now
 holds 49 rows.
-m65 was drawn with seed 37 from the lines changed since commit 1ebe0a8, when m60 left with its
-rewritten line, and sets the reset value of the input mask copy of lx_merge to all ones, which no
-output can show because the output mask copy resets to 0 and loads with it in c1, so the miter
-``lx_merge_in_mask_reset.sby`` drives both copies from the lx_merge harness of section 5.2 and
-proved the row by k-induction in 18 s, after 9 s for the unmutated unit.
+
+Row m60 left the table when the copy of the port masks in lx_merge rewrote its line, and m65 was
+drawn with seed 37 from the lines changed since commit 1ebe0a8. It sets the reset value of the
+input mask copy to all ones. No output can show it, because the output mask copy resets to 0 and
+both copies load in c1. The miter ``lx_merge_in_mask_reset.sby`` drives both designs from the
+lx_merge harness of section 5.2 and compares every register, and it proved the row by k-induction
+in 18 s, after 9 s for the unmutated unit.
 
 The twelve new rows were run with ``scripts/mutants.py run`` on commit d6180d4. Eight were killed
 by the tests first named. m54, m58, m61 and m64 survived. m61 (the straight placement of
