@@ -618,7 +618,10 @@ idle machine, with test 1,499 s (572 passed), coverage 1,581 s, lint 2,252 s, mu
 its three 64-port builds wait for the slots. CI on two cores was not run with the planes sets. The run of
 commit 1039cfa, beside the 64-port ten-cycle synthesis of section 4 (three threads), passed every
 target in 3,999 s, with test 3,030 s (577 passed), coverage 3,516 s, lint 3,457 s, mutants
-2,299 s (43 killed, 4 proved, 2 waived), elab 3,998 s and formal 687 s (20 passed).
+2,299 s (43 killed, 4 proved, 2 waived), elab 3,998 s and formal 687 s (20 passed). The run of
+commit d65f5b8, on an otherwise idle machine, passed every target in 1,863 s, with test 1,354 s
+(730 passed), coverage 1,440 s, lint 1,858 s, mutants 1,107 s (42 killed, 5 proved, 2 waived),
+elab 1,863 s and formal 331 s (20 passed), about a minute over the half hour that CI aims at.
 
 9.3 Runs Outside CI
 -------------------

@@ -1360,14 +1360,13 @@ never excluded to reach the figure.
 ------------
 
 The figures of the last run of ``make coverage`` are given in the table below. ``.ci/run`` ran it
-on commit 445d005 from a clean clone on eight cores, shared with the other five targets and a
-64-port synthesis. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
+on commit d65f5b8 from a clean clone on eight cores, shared with the other five targets. Every test of the list at 8_1_10 and 24_4_16 passed and was merged.
 
 ==================  ===========  ==========  ========
 Measure             Covered      Total       Figure
 ==================  ===========  ==========  ========
-Lines               597          597         100.0%
-Branches            562          562         100.0%
+Lines               599          599         100.0%
+Branches            564          564         100.0%
 Excluded points     29
 Cover points hit    44           44
 ==================  ===========  ==========  ========
@@ -1432,12 +1431,11 @@ lx_merge_planes cover          4_1_12_2  28     Yices     ``make formal``
 The sizes of 4_2_10, 4_2_12, 4_1_10, 4_1_12 and 4_1_12_2 are below the shipped range of 8 to 64
 ports. Sections 5.1 and 5.2 give the reason for each but the last.
 
-The last full run of ``make formal`` was made alone on a clean clone of commit 445d005, beside the
-last steps of ``.ci/run``, and passed 20 of 20 tasks, every task of the table above but the
-eight-port task of ``make formal-long``, in about 205 s. The longest was lx_mcsel_speedup prove
-(186 s). In that ``.ci/run``, which shared the machine with a 64-port synthesis, the same task
-passed its induction step but reached the limit of 600 s in its base case, so the target failed
-there with 19 of 20 tasks passed.
+The last full run of ``make formal`` was made by ``.ci/run`` on a clean clone of commit d65f5b8,
+shared with the other five targets, and passed 20 of 20 tasks, every task of the table above but
+the eight-port task of ``make formal-long``, in 331 s. The longest was lx_mcsel_speedup prove
+(243 s). In an earlier ``.ci/run`` on commit 445d005, which shared the machine with a 64-port
+synthesis, the same task reached the limit of 600 s in its base case.
 
 The task times of an earlier run, on commit c14ae24 before speedup-two mode, are given in the
 table below. The target then held ten tasks. ``.ci/run`` ran it restricted to two cores and beside
@@ -1682,9 +1680,9 @@ that the table allows, as equivalent by reading and not by proof: m54 swaps a ge
 that is built only without speedup mode, where both branches read the same mask, and m58 changes
 the default of an encoder that no output reads when no input is idle.
 
-The last full run of ``make mutants`` was made by ``.ci/run`` on commit 445d005, with the 49 rows
-of the table. It killed 43 of them, proved four equivalent (m06, m25, m28 and m36) and waived m54
-and m58, in 2,087 s on four jobs.
+The last full run of ``make mutants`` was made by ``.ci/run`` on commit d65f5b8, with the 49 rows
+of the table. It killed 42 of them, proved five equivalent (m06, m25, m28, m36 and m65) and waived
+m54 and m58, in 1,106 s on four jobs.
 
 6 Gate-Level Checks
 ===================

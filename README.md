@@ -85,7 +85,7 @@ names the mode (section 4).
 
 | Target | Figure | Make target | Commit |
 |---|---|---|---|
-| Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with the OPI window cases of the lx_mcsel testbench | 730 passed, 0 failed (281 top-level and 449 unit testbench runs, 396 of them of lx_mcsel), the two listed known issues failing as listed | `make test` (in `.ci/run`) | 445d005 |
+| Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with the copy of the port masks in lx_merge | 730 passed, 0 failed (281 top-level and 449 unit testbench runs, 396 of them of lx_mcsel), the two listed known issues failing as listed | `make test` (in `.ci/run`) | d65f5b8 |
 | Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with the sync loss tests at a LOSS commit | 577 passed, 0 failed (281 top-level, including the five sync loss lines, and 296 unit testbench runs), the two listed known issues failing as listed | `make test` (in `.ci/run`) | 1039cfa |
 | Grant words, configuration buses and `irq_o` equal to the reference model on every cycle, with planes | 572 passed, 0 failed (including the 45 planes lines), the two listed known issues failing as listed | `make test` (in `.ci/run`) | df315cc |
 | Grant words, configuration bus and `irq_o` equal to the reference model on every cycle, in both modes | 521 passed, 0 failed (230 top-level, the match-size report and 290 unit testbench runs), the two listed known issues failing as listed | `make test` | 2879cae |
@@ -118,14 +118,13 @@ names the mode (section 4).
 | The same on the RTL, same arrivals, 3,000 slots | 1.208, missed | `make test` (`mc_target_cell_delay_j8`) | 6b4de81 |
 | The same over 20,000 slots | 1.166, missed | `make -C dv test-long` (`mc_target_cell_delay_j8_long`) | 735f1ec |
 | Runs of `dv/tests/cases/long.list` and the 64-port unit testbenches | 17 passed, 0 failed | `make -C dv test-long` | 735f1ec |
-| Line and branch coverage after exclusions, one-plane builds | 100.0 % of lines and branches after the exclusions of the plane-only code, 44 of 44 cover points | `make coverage` (in `.ci/run`) | df315cc |
-| Formal proofs with the planes proof | 20 of 20 tasks passed | `make formal` (in `.ci/run`) | df315cc |
-| 49 one-line RTL mutants with the planes rows | 43 killed, 4 proved equivalent, 2 waived as equivalent by reading (m54, m58) | `make mutants` (in `.ci/run`) | df315cc |
+| Line and branch coverage after exclusions, one-plane builds | 100.0 % of 599 lines and 564 branches after the exclusions of the plane-only code (29 points excluded), 44 of 44 cover points | `make coverage` (in `.ci/run`) | d65f5b8 |
+| Formal proofs with the planes proof | 20 of 20 tasks passed, the longest (lx_mcsel_speedup prove) in 243 s | `make formal` (in `.ci/run`) | d65f5b8 |
+| 49 one-line RTL mutants | 42 killed, 5 proved equivalent (m06, m25, m28, m36, m65), 2 waived as equivalent by reading (m54, m58) | `make mutants` (in `.ci/run`) | d65f5b8 |
 | CI with the planes sets on eight cores | 2,252 s (clean clone, empty HOME, idle machine), over the half hour that CI aims at; lint was the last target, its three 64-port builds waiting for the large-build slots | `.ci/run` | df315cc |
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 1,450 s beside two layouts | `make formal-long` | e34d7fb |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
-| CI with the ten-cycle holder change, eight cores | 5,996 s (clean clone, empty HOME, HEAVY_SLOTS 1, beside the 64-port ten-cycle synthesis), failed on one time-out: test 3,985 s, 730 passed; formal 19 of 20, lx_mcsel_speedup prove stopped at the 600 s limit in its base case; mutants 43 killed, 4 proved, 2 waived; coverage 100.0 % of lines and branches, 44 of 44 cover points; lint 13 builds and elab clean | `.ci/run` | 445d005 |
-| Formal proofs of CI, run alone after that CI run | 20 of 20 tasks passed in about 205 s, lx_mcsel_speedup prove in 186 s | `make formal` | 445d005 |
+| CI with every unit laid out, eight cores | 1,863 s (clean clone, empty HOME, idle machine), about a minute over the half hour that CI aims at; elab was the last target (1,863 s, the 64-port elaboration 1,196 s of it), then lint (1,858 s), coverage (1,440 s), test (1,354 s), mutants (1,107 s) and formal (331 s) | `.ci/run` | d65f5b8 |
 | CI on eight cores, within half an hour | 1,157 s (clean clone, empty HOME, beside a 64-port synthesis), with coverage failing on two stale exclusion lines, fixed in the next commit | `.ci/run` | 2879cae |
 | CI on two cores, within 120 minutes | 2,319 s | `.ci/run` (`taskset -c 0,1`) | d55752a |
 | Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 0644bdb |
