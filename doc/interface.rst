@@ -1563,8 +1563,8 @@ PLANE_GRANTS[q] counts the cells that plane q carries. For each matching M(m) th
 slot, each output granted in matching k, by a unicast pair or as one copy of a multicast cell, adds
 one to the counter of plane(k). An empty matching adds nothing, so neither a matching that owns no
 data slot nor the matching of a disabled plane is counted. The count of M(m) is raised in cycle
-E = b(m + 1), in which the final matching of M(m) is visible, and the counter includes it from
-E + 3 on (section 15.2). One matching can add up to PORTS to one counter.
+E = b(m) + S − 1, the first cycle in which the final matching of M(m) is visible, and the counter
+includes it from E + 3 on (section 15.2). One matching can add up to PORTS to one counter.
 
 21.8 Line cards
 ---------------
