@@ -128,14 +128,16 @@ void Model::Impl::evaluate_slot(uint64_t boundary) {
   raise(kCreditClip, found.credit_clip, next + 1);
   raise(kAnnounceDrop, found.announce_drop, next + 1);
 
-  // cells carried per plane, counted with the results of the slot
+  // Cells carried per plane, raised in E = b(m) + S - 1, the first cycle in which the final
+  // matching of M(m) is visible, whatever the length of slot m (section 21.7)
   const MatchRecord& record = slot_record;
   if (params.planes < 2 || !record.owns_slot) return;
+  const uint64_t visible = boundary + slot_cycles - 1;
   for (int match = 0; match < (record.speedup ? 2 : 1); ++match) {
     if (!record.working[match]) continue;
     uint32_t cells = 0;
     for (int source : record.sub[match].out_source) cells += source >= 0;
-    plane_raised[(next + 1 + 2) % kCountRing][record.plane[match]] += cells;
+    plane_raised[(visible + 2) % kCountRing][record.plane[match]] += cells;
   }
 }
 

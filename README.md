@@ -205,6 +205,10 @@ them apart and do not fail on them.
   lx_merge_planes proof.
 - Row R25 of the design review is not measured: no test reports the unicast match size of each
   matching against the maximum in speedup mode, with or without planes.
+- No test of the suite reads or clears a PLANE_GRANTS counter while matchings are counted:
+  `planes_registers_*` reads each counter after a drain only, so the cycle in which a count is
+  raised (specification, section 21.7) and a count that meets a clear are not checked by
+  `make test`.
 - With every transmit lane of an input down, or every plane disabled, the input reaches no output,
   so its multicast HOL cells retire unserved at their first matching, as the cells of an input
   whose outputs are all disabled do (specification, section 21.2).
