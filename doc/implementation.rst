@@ -622,6 +622,11 @@ target in 3,999 s, with test 3,030 s (577 passed), coverage 3,516 s, lint 3,457 
 commit d65f5b8, on an otherwise idle machine, passed every target in 1,863 s, with test 1,354 s
 (730 passed), coverage 1,440 s, lint 1,858 s, mutants 1,107 s (42 killed, 5 proved, 2 waived),
 elab 1,863 s and formal 331 s (20 passed), about a minute over the half hour that CI aims at.
+The run of commit 11a4d92, which differs from d65f5b8 in the plane count cycle of the reference
+model and in text, on an otherwise idle machine, passed every target in 2,258 s, with test 1,620 s
+(730 passed), coverage 1,751 s, lint 2,258 s, mutants 1,267 s (42 killed, 5 proved, 2 waived),
+elab 1,762 s and formal 366 s (20 passed). Why it took 395 s longer than the run of d65f5b8 was
+not traced.
 
 9.3 Runs Outside CI
 -------------------
