@@ -67,6 +67,24 @@ module lx_merge_formal
   logic           [ DELAY_W-1:0]            delay_q;
   logic                                     merge_cycle;
 
+  // lx_ucm gives the outputs of its pairs beside the match, which its
+  // checker asserts (a_taken_view)
+  port_vec_t [SUBSLOTS-1:0] taken_in;
+
+  always_comb begin
+    taken_in = '0;
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        for (int output_port = 0; output_port < PORTS; output_port++) begin
+          if (match_in[subslot][input_port].valid
+              && (match_in[subslot][input_port].port == PORT_W'(output_port))) begin
+            taken_in[subslot][output_port] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   lx_formal_timebase u_timebase (
       .clk          (clk),
       .start_request(start_request),
@@ -88,6 +106,7 @@ module lx_merge_formal
       .cred_all_in_match       (in_match_in),
       .cred_all_out_match      (out_match_in),
       .ucm_merge_match         (match_in),
+      .ucm_merge_taken         (taken_in),
       .mcsel_merge_grant       (mc_grant_in),
       .cred_all_in_mask        (in_mask_in),
       .cred_all_out_mask       (out_mask_in),
@@ -278,6 +297,20 @@ module lx_merge_formal
     assign out_ok[0]    = out_mask_in;
     assign out_ok[1]    = u_merge.speedup ? out_mask_second_in : '0;
     assign place_always = 1'b0;
+  end
+
+  // lx_ucm pairs eligible ports only (a_pair_eligible of its checker), and
+  // the merge reads its pairs unmasked where it opens ports to multicast
+  always_comb begin
+    for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+      for (int input_port = 0; input_port < PORTS; input_port++) begin
+        if (rst_n && merge_load && match_in[subslot][input_port].valid) begin
+          assume (in_ok[subslot][input_port]
+                  && (32'(match_in[subslot][input_port].port) < PORTS)
+                  && out_ok[subslot][match_in[subslot][input_port].port]);
+        end
+      end
+    end
   end
 
   lx_merge_ref u_reference (

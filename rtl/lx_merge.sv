@@ -26,6 +26,7 @@ module lx_merge
     // Sub-slot 1 is read only in builds that have the speedup mode
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_uc_match_t   [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match,
+    input  port_vec_t      [SUBSLOTS-1:0]            ucm_merge_taken,
     input  port_vec_t      [SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant,
     input  port_vec_t                                cred_all_out_mask_second,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -406,12 +407,16 @@ module lx_merge
   port_vec_t [SUBSLOTS-1:0]            pick_input_taken;
   port_vec_t [SUBSLOTS-1:0]            pick_output_taken;
 
+  // A unicast-first slot keeps a multicast grant only off every unicast pair.
+  // The open ports are read from the pairs as lx_ucm gives them, without the
+  // masks, so that the placement starts from its flops. lx_ucm pairs eligible
+  // ports only, and a pair that the masks drop would only close its ports.
   always_comb begin
-    // A unicast-first slot keeps a multicast grant only off every unicast pair
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       for (int port = 0; port < PORTS; port++) begin
-        mc_output_open[subslot][port] = mc_first_port[port] || !uc_output_taken[subslot][port];
-        mc_input_open[subslot][port]  = mc_first_port[port] || !uc_valid[subslot][port];
+        mc_output_open[subslot][port] = mc_first_port[port] || !ucm_merge_taken[subslot][port];
+        mc_input_open[subslot][port]  = mc_first_port[port]
+            || !ucm_merge_match[subslot][port].valid;
       end
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin

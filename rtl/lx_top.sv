@@ -84,6 +84,7 @@ module lx_top
 
   port_vec_t      [         SUBSLOTS-1:0][PORTS-1:0] mcsel_merge_grant;
   lx_uc_match_t   [         SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match;
+  port_vec_t      [         SUBSLOTS-1:0]            ucm_merge_taken;
 
   lx_match_info_t                                    merge_all_info;
   lx_in_grant_t   [            PORTS-1:0]            merge_all_in_grant;
@@ -220,7 +221,8 @@ module lx_top
       .merge_all_info          (merge_all_info),
       .merge_all_in_grant      (merge_all_in_grant),
       .merge_all_out_grant     (merge_all_out_grant),
-      .ucm_merge_match         (ucm_merge_match)
+      .ucm_merge_match         (ucm_merge_match),
+      .ucm_merge_taken         (ucm_merge_taken)
   );
 
   lx_merge u_merge (
@@ -235,6 +237,7 @@ module lx_top
       .cred_all_in_match       (cred_all_in_match),
       .cred_all_out_match      (cred_all_out_match),
       .ucm_merge_match         (ucm_merge_match),
+      .ucm_merge_taken         (ucm_merge_taken),
       .mcsel_merge_grant       (mcsel_merge_grant),
       .cred_all_out_mask_second(cred_all_out_mask_second),
       .cred_all_in_mask        (cred_all_in_mask),

@@ -38,7 +38,8 @@ module lx_ucm
     /* verilator lint_off UNUSEDSIGNAL */
     input  lx_out_grant_t  [SUBSLOTS-1:0][PORTS-1:0] merge_all_out_grant,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lx_uc_match_t   [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match
+    output lx_uc_match_t   [SUBSLOTS-1:0][PORTS-1:0] ucm_merge_match,
+    output port_vec_t      [SUBSLOTS-1:0]            ucm_merge_taken
 );
 
   localparam int unsigned LAST_GRANT_CYCLE = 2 * UC_ITERATIONS - 1;
@@ -211,14 +212,12 @@ module lx_ucm
   port_vec_t                                                  accept_pick_valid;
   port_t        [        PORTS-1:0]                           accept_pick_index;
   class_t       [        PORTS-1:0]                           accept_pick_class;
-  // The one-hot pick is read in speedup builds only
-  /* verilator lint_off UNUSEDSIGNAL */
   port_vec_t    [        PORTS-1:0]                           accept_pick_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  port_vec_t                                                  accept_taken;
+  port_vec_t    [    MATCHINGS-1:0]                           out_taken_q;
 
   voq_row_t     [        PORTS-1:0]                           request_allowed;
   port_vec_t    [STROBE_COPIES-1:0]                           in_free;
-  port_vec_t    [    MATCHINGS-1:0]                           out_taken;
   port_vec_t                                                  out_free;
 
   // Free inputs, one copy per group of grant arbiters
@@ -228,16 +227,25 @@ module lx_ucm
     end
   end
 
+  // Taken outputs, kept beside the match as its one-hot view. The merge reads
+  // them from these flops, because the match is final only in the merge
+  // cycle at odd S and a decode there would add an index compare and a
+  // gather over every input to its multicast placement.
   always_comb begin
-    out_taken = '0;
-    for (int matching = 0; matching < MATCHINGS; matching++) begin
-      for (int input_port = 0; input_port < PORTS; input_port++) begin
-        for (int output_port = 0; output_port < PORTS; output_port++) begin
-          if (match_q[matching][input_port].valid
-              && (match_q[matching][input_port].port == PORT_W'(output_port))) begin
-            out_taken[matching][output_port] = 1'b1;
-          end
-        end
+    accept_taken = '0;
+    for (int input_port = 0; input_port < PORTS; input_port++) begin
+      accept_taken = accept_taken | accept_pick_onehot[input_port];
+    end
+  end
+
+  for (genvar matching = 0; matching < MATCHINGS; matching++) begin : g_taken
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_taken_q[matching] <= '0;
+      end else if (clear_enable_q) begin
+        out_taken_q[matching] <= '0;
+      end else if (accept_enable_q && (second_q == (matching == 1))) begin
+        out_taken_q[matching] <= out_taken_q[matching] | accept_taken;
       end
     end
   end
@@ -321,25 +329,25 @@ module lx_ucm
     if (PLANES > 1) begin : g_out_match
       always_comb begin
         if (second_q) begin
-          out_free = cred_all_out_match[1] & ~out_taken[1];
+          out_free = cred_all_out_match[1] & ~out_taken_q[1];
         end else begin
-          out_free = cred_all_out_match[0] & ~out_taken[0];
+          out_free = cred_all_out_match[0] & ~out_taken_q[0];
         end
       end
     end else begin : g_out_mask
       always_comb begin
         if (second_q) begin
-          out_free = cred_all_out_mask_second & ~out_taken[1];
+          out_free = cred_all_out_mask_second & ~out_taken_q[1];
         end else begin
-          out_free = cred_all_out_mask & ~out_taken[0];
+          out_free = cred_all_out_mask & ~out_taken_q[0];
         end
       end
     end
   end else begin : g_no_second_request
     if (PLANES > 1) begin : g_out_match
-      assign out_free = cred_all_out_match[0] & ~out_taken[0];
+      assign out_free = cred_all_out_match[0] & ~out_taken_q[0];
     end else begin : g_out_mask
-      assign out_free = cred_all_out_mask & ~out_taken[0];
+      assign out_free = cred_all_out_mask & ~out_taken_q[0];
     end
 
     for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_input
@@ -474,11 +482,14 @@ module lx_ucm
   end
 
   assign ucm_merge_match[0] = match_q[0];
+  assign ucm_merge_taken[0] = out_taken_q[0];
 
   if (SPEEDUP_AVAILABLE) begin : g_second_match
     assign ucm_merge_match[1] = match_q[1];
+    assign ucm_merge_taken[1] = out_taken_q[1];
   end else begin : g_no_second_match
     assign ucm_merge_match[1] = '0;
+    assign ucm_merge_taken[1] = '0;
   end
 
   // ---------------------------------------------------------------------------

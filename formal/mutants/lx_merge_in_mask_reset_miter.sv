@@ -70,6 +70,7 @@ module lx_merge_in_mask_reset_miter
       .cred_all_in_match       (in_match_in),
       .cred_all_out_match      (out_match_in),
       .ucm_merge_match         (match_in),
+      .ucm_merge_taken         (u_harness.taken_in),
       .mcsel_merge_grant       (mc_grant_in),
       .cred_all_in_mask        (in_mask_in),
       .cred_all_out_mask       (out_mask_in),

@@ -25,6 +25,7 @@ module lx_ucm_chk
     input port_vec_t    [     SUBSLOTS-1:0]                           cred_all_out_match,
     /* verilator lint_on UNUSEDSIGNAL */
     input lx_uc_match_t [     SUBSLOTS-1:0][  PORTS-1:0]              ucm_merge_match,
+    input port_vec_t    [     SUBSLOTS-1:0]                           ucm_merge_taken,
     input port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] grant_pointer_q,
     input port_t        [    MATCHINGS-1:0][  PORTS-1:0][CLASSES-1:0] accept_pointer_q,
     input port_t        [        PORTS-1:0][CLASSES-1:0]              grant_pointer_active,
@@ -343,6 +344,11 @@ module lx_ucm_chk
 
     a_output_once :
     assert property (@(posedge clk) disable iff (!rst_n) !output_twice[subslot]);
+
+    // The merge reads the taken outputs in place of a decode of the match
+    a_taken_view :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ucm_merge_taken[subslot] == output_used[subslot]);
   end
 
   for (genvar input_port = 0; input_port < PORTS; input_port++) begin : g_single_cell
@@ -476,6 +482,7 @@ bind lx_ucm lx_ucm_chk u_lx_ucm_chk (
     .cred_all_in_match       (cred_all_in_match),
     .cred_all_out_match      (cred_all_out_match),
     .ucm_merge_match         (ucm_merge_match),
+    .ucm_merge_taken         (ucm_merge_taken),
     .grant_pointer_q         (grant_pointer_q),
     .accept_pointer_q        (accept_pointer_q),
     .grant_pointer_active    (grant_pointer_active),
