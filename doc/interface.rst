@@ -1052,7 +1052,7 @@ lx_mcsel round-robin candidate                  c7        none      none       n
 lx_mcsel multicast grant                        none      c8        c9         c9         c9         c9         c9
 lx_ucm pointers                                 c0        c0        c0         c0         c0         c0         c0
 lx_ucm grants                                   c1 to c5  c1 to c7  c1 to c7   c1 to c9   c1 to c9   c1 to c11  c1 to c11
-lx_ucm accepts and unicast match                c2 to c6  c2 to c8  c2 to c8   c2 to c10  c2 to c10  c2 to c12  c2 to c12
+lx_ucm accepts, unicast match, taken outputs    c2 to c6  c2 to c8  c2 to c8   c2 to c10  c2 to c10  c2 to c12  c2 to c12
 lx_merge slot ratio accumulator                 c0        c0        c0         c0         c0         c0         c0
 lx_merge data slot, ownership, reserved slot    c1        c1        c1         c1         c1         c1         c1
 lx_merge copies of the eligibility masks        c1        c1        c1         c1         c1         c1         c1
@@ -1121,6 +1121,7 @@ lx_mcib    mcib_ctx_status             lx_mc_status_t [PORTS]         status of 
 lx_mcib    mcib_csr_event              port_vec_t                     ANNOUNCE_DROP per input
 lx_mcsel   mcsel_merge_grant           port_vec_t [2][PORTS]          one-hot input per sub-slot and output, from c10 (c9 at S = 11, c8 at S = 10) to c(S − 2)
 lx_ucm     ucm_merge_match             lx_uc_match_t [2][PORTS]       unicast pair per sub-slot and input, in c(S − 2)
+lx_ucm     ucm_merge_taken             port_vec_t [2]                 outputs of those pairs per sub-slot, same timing
 lx_merge   merge_all_info              lx_match_info_t                final matching and its turn, from c(S − 1) to next merge
 lx_merge   merge_all_in_grant          lx_in_grant_t [PORTS]          final grants per input, same timing
 lx_merge   merge_all_out_grant         lx_out_grant_t [2][PORTS]      final grant per sub-slot and output, same timing

@@ -69,7 +69,7 @@ module lx_merge_formal
 
   // lx_ucm gives the outputs of its pairs beside the match, which its
   // checker asserts (a_taken_view)
-  port_vec_t [SUBSLOTS-1:0] taken_in;
+  port_vec_t      [SUBSLOTS-1:0]            taken_in;
 
   always_comb begin
     taken_in = '0;
@@ -273,6 +273,7 @@ module lx_merge_formal
   lx_in_grant_t  [   PORTS-1:0]            in_grant_expected_q;
   lx_out_grant_t [SUBSLOTS-1:0][PORTS-1:0] out_grant_expected_q;
   port_vec_t     [SUBSLOTS-1:0]            idle_expected_q;
+  logic                                    pairs_eligible_q;
   port_vec_t     [SUBSLOTS-1:0]            in_mask_q;
   port_vec_t     [SUBSLOTS-1:0]            out_mask_q;
   port_vec_t     [SUBSLOTS-1:0]            in_ok;
@@ -299,15 +300,20 @@ module lx_merge_formal
     assign place_always = 1'b0;
   end
 
-  // lx_ucm pairs eligible ports only (a_pair_eligible of its checker), and
-  // the merge reads its pairs unmasked where it opens ports to multicast
+  // The merge opens ports to multicast from the unmasked unicast pairs, so it
+  // meets the reference only while every pair is eligible, as lx_ucm asserts
+  // (a_pair_eligible, a_second_empty_unless_split, a_empty_without_plane).
+  // The other properties hold for any pairs.
+  logic pairs_eligible;
+
   always_comb begin
+    pairs_eligible = 1'b1;
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       for (int input_port = 0; input_port < PORTS; input_port++) begin
-        if (rst_n && merge_load && match_in[subslot][input_port].valid) begin
-          assume (in_ok[subslot][input_port]
-                  && (32'(match_in[subslot][input_port].port) < PORTS)
-                  && out_ok[subslot][match_in[subslot][input_port].port]);
+        if (match_in[subslot][input_port].valid
+            && !(in_ok[subslot][input_port] && (32'(match_in[subslot][input_port].port) < PORTS)
+                 && out_ok[subslot][match_in[subslot][input_port].port])) begin
+          pairs_eligible = 1'b0;
         end
       end
     end
@@ -340,6 +346,7 @@ module lx_merge_formal
       in_grant_expected_q  <= in_grant_expected;
       out_grant_expected_q <= out_grant_expected;
       idle_expected_q      <= idle_expected;
+      pairs_eligible_q     <= pairs_eligible;
       in_mask_q            <= in_ok;
       out_mask_q           <= out_ok;
     end
@@ -348,8 +355,9 @@ module lx_merge_formal
   always_comb begin
     if (rst_n && merge_seen_q) begin
       reference_merge :
-      assert (in_grant == in_grant_expected_q && out_grant == out_grant_expected_q
-              && idle == idle_expected_q);
+      assert (!pairs_eligible_q || (in_grant == in_grant_expected_q
+                                    && out_grant == out_grant_expected_q
+                                    && idle == idle_expected_q));
       inputs_eligible :
       assert (((in_granted[0] & ~in_mask_q[0]) == '0) && ((in_granted[1] & ~in_mask_q[1]) == '0));
       outputs_eligible :

@@ -407,16 +407,15 @@ module lx_merge
   port_vec_t [SUBSLOTS-1:0]            pick_input_taken;
   port_vec_t [SUBSLOTS-1:0]            pick_output_taken;
 
-  // A unicast-first slot keeps a multicast grant only off every unicast pair.
-  // The open ports are read from the pairs as lx_ucm gives them, without the
-  // masks, so that the placement starts from its flops. lx_ucm pairs eligible
-  // ports only, and a pair that the masks drop would only close its ports.
+  // The open ports read the unicast pairs unmasked, from flops of lx_ucm,
+  // because the match is final only in this cycle at odd S. lx_ucm pairs
+  // eligible ports only.
   always_comb begin
+    // A unicast-first slot keeps a multicast grant only off every unicast pair
     for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
       for (int port = 0; port < PORTS; port++) begin
         mc_output_open[subslot][port] = mc_first_port[port] || !ucm_merge_taken[subslot][port];
-        mc_input_open[subslot][port]  = mc_first_port[port]
-            || !ucm_merge_match[subslot][port].valid;
+        mc_input_open[subslot][port] = mc_first_port[port] || !ucm_merge_match[subslot][port].valid;
       end
       for (int output_port = 0; output_port < PORTS; output_port++) begin
         for (int input_port = 0; input_port < PORTS; input_port++) begin

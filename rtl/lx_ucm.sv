@@ -227,10 +227,8 @@ module lx_ucm
     end
   end
 
-  // Taken outputs, kept beside the match as its one-hot view. The merge reads
-  // them from these flops, because the match is final only in the merge
-  // cycle at odd S and a decode there would add an index compare and a
-  // gather over every input to its multicast placement.
+  // Taken outputs, loaded with the match. The merge reads them from these
+  // flops, because the match is final only in the merge cycle at odd S.
   always_comb begin
     accept_taken = '0;
     for (int input_port = 0; input_port < PORTS; input_port++) begin

@@ -345,7 +345,7 @@ module lx_ucm_chk
     a_output_once :
     assert property (@(posedge clk) disable iff (!rst_n) !output_twice[subslot]);
 
-    // The merge reads the taken outputs in place of a decode of the match
+    // Taken outputs follow the pairs
     a_taken_view :
     assert property (@(posedge clk) disable iff (!rst_n)
         ucm_merge_taken[subslot] == output_used[subslot]);
