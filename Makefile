@@ -55,11 +55,16 @@ SYNTH_LINK_NAME   ?= $(TOP)
 # The ten-cycle build shares the pick of lx_mcsel and the merge in one cycle,
 # so make synth-units-ten links the units of that path alone.
 SYNTH_PATH_UNITS  ?= lx_mcib lx_mcsel lx_merge
-# Units up to 40,000 cells are laid out whole, smallest first. lx_voq is
-# larger, so its bank (with the register-file tile) and its history are laid
-# out alone in its place.
-PNR_UNITS         ?= lx_voq_hist lx_slot lx_voq_bank lx_csr lx_xcfg lx_merge lx_cred lx_ucm \
-                     lx_mcsel lx_mcib lx_ctx lx_crx
+# Units up to 40,000 cells are laid out whole, smallest first, and so is
+# lx_rst_sync, the only logic of lx_top's own. lx_voq is larger, so its bank
+# (with the register-file tile) and its history are laid out alone, and
+# lx_voq as a whole at the reduced build of PNR_REDUCED_PORTS and
+# PNR_REDUCED_CLASSES, under 40,000 cells.
+PNR_UNITS         ?= lx_rst_sync lx_voq_hist lx_slot lx_voq_bank lx_csr lx_xcfg lx_merge lx_cred \
+                     lx_ucm lx_mcsel lx_mcib lx_ctx lx_crx
+PNR_REDUCED_UNITS   ?= lx_voq
+PNR_REDUCED_PORTS   ?= 8
+PNR_REDUCED_CLASSES ?= 3
 # Layout runs one unit at a time on every core. Detailed routing keeps every
 # thread busy, and two large units at once can take more memory than the
 # machine has (60,000 cells take about 18 GB).
@@ -435,14 +440,19 @@ synth-glue: check-flow
 	fi
 
 # Past 40,000 cells the design is placed and routed unit by unit at 16 ports,
-# each unit (or sub-module of lx_voq) from the same config and SDC.
+# each unit (or sub-module of lx_voq) from the same config and SDC, and then
+# the units of PNR_REDUCED_UNITS whole at their reduced build.
+PNR_RUNS = $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_PORTS):$(PNR_CLASSES)) \
+           $(foreach unit,$(PNR_REDUCED_UNITS),$(unit):$(PNR_REDUCED_PORTS):$(PNR_REDUCED_CLASSES))
+
 pnr: check-flow
 	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  name=$${unit}_$(PNR_PORTS)_$(PNR_CLASSES)_$(PNR_SLOT_CYCLES)$(call plane_suffix,$(PNR_PLANES)); \
+	for run in $(PNR_RUNS); do \
+	  IFS=: read -r unit ports classes <<< "$$run"; \
+	  name=$${unit}_$${ports}_$${classes}_$(PNR_SLOT_CYCLES)$(call plane_suffix,$(PNR_PLANES)); \
 	  echo "pnr $$name"; \
 	  if TMPDIR=/tmp $(FLOW_MAKE) $(ORFS_VARS) DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) \
-	      LX_PORTS=$(PNR_PORTS) LX_CLASSES=$(PNR_CLASSES) LX_SLOT_CYCLES=$(PNR_SLOT_CYCLES) \
+	      LX_PORTS=$$ports LX_CLASSES=$$classes LX_SLOT_CYCLES=$(PNR_SLOT_CYCLES) \
 	      LX_PLANES=$(PNR_PLANES) \
 	      WORK_HOME=$(abspath $(BUILD_ROOT)/pnr) finish < /dev/null \
 	    && python3 scripts/pnr_check.py $(BUILD_ROOT)/pnr/logs/asap7/$$name/base; then \

@@ -85,6 +85,14 @@ ifeq ($(DESIGN_NAME),lx_ucm)
   export CORE_UTILIZATION = 46
 endif
 
+# The reset synchronizer of lx_top holds two flops, and a core sized by
+# utilization would be narrower than one cell, so it is given a fixed core.
+ifeq ($(DESIGN_NAME),lx_rst_sync)
+  export CORE_UTILIZATION =
+  export DIE_AREA         = 0 0 14 14
+  export CORE_AREA        = 2 2 12 12
+endif
+
 # ---- Timing repair -----------------------------------------------------------
 # Hold is repaired to 40 ps at every corner, because the fast-corner check of
 # pnr_check.py asks for 30 ps (see the XOR note there) and routing moves short
