@@ -99,6 +99,14 @@ endif
 # paths by a few picoseconds.
 export HOLD_SLACK_MARGIN  = 40
 
+# The deepest paths of lx_merge run from its inputs through the multicast
+# placement and a gather over every output, and kept 12 ps of setup after
+# global routing. Detailed routes load nets more than the global-route
+# estimate, so setup is repaired to a margin of 100 ps in that unit.
+ifeq ($(DESIGN_NAME),lx_merge)
+  export SETUP_SLACK_MARGIN = 100
+endif
+
 # repair_design buffers to 20 % under the maximum slew and capacitance. The
 # parasitics of the detailed routes run longer than those that global routing
 # estimates: lx_merge had no slew violation after global routing (9 % to
