@@ -17,7 +17,7 @@ Target                                   Build    Scope
 ``make synth``                           any      whole top, flat, timed before placement
 ``make synth-units``                     64/4/12  every unit alone, linked under lx_top
 ``make synth-units-ten SYNTH_PORTS=64``  64/4/10  lx_mcib, lx_mcsel and lx_merge, linked
-``make pnr``                             16/4/12  every unit laid out alone
+``make pnr``                             16/4/12  every unit laid out alone, lx_voq also at 8/3/12
 ``make netlist-sim``                     any      the gate netlist that ``make synth`` leaves
 =======================================  =======  ===========================================
 
@@ -259,8 +259,13 @@ the same run gave 221,658 cells, 29,489 flops and a worst slack of +424.6 ps in 
 ``make pnr`` takes each unit at 16/4/12 through the flow from the one config and SDC. A unit of
 at most 40,000 cells after synthesis is laid out whole. lx_voq (41,028 cells) is above that, so
 it is laid out by its bank (lx_voq_bank, with its register-file tile) and its input history
-(lx_voq_hist). The glue left out is lx_voq's own level, 57 cells (6.9 um2) in a synthesis of
-lx_voq alone.
+(lx_voq_hist) at 16/4/12, and then whole at the reduced build 8/3/12 (35,370 cells), so that its
+own level (the RAM clear and the history strobes) and the wiring between its parts are laid out
+as well. At 8/4/12 it has 42,240 cells, because at eight ports the bank RAM is under the
+1,024 bits that map to a tile and is built of flops. lx_rst_sync, the reset synchronizer and the
+only logic of lx_top's own level, is laid out with the units in a fixed core of 10 um by 10 um,
+because a core sized by utilization would be narrower than one of its cells. The reduced build
+is set by PNR_REDUCED_UNITS, PNR_REDUCED_PORTS and PNR_REDUCED_CLASSES.
 
 Every run is checked by ``scripts/pnr_check.py``, which fails on a missing report, an unparsed
 line or any miss, a pin over the maximum slew or capacitance and a net over the maximum fanout
@@ -785,8 +790,8 @@ In builds without planes lx_merge now copies the port masks of lx_cred into flop
 c1, as builds with planes already did with the per-matching masks, so the path from the input
 port ends at a flop and the fanout over the eligible pairs starts inside the unit. The masks hold
 from c1 to the slot end, so the merge reads the same values as before. Both layouts of lx_merge in
-the table above ran before this copy, and its layout with the copy (section 12) misses setup at WC
-by 113.5 ps on a path from the unicast match input.
+the table above ran before this copy, and its layout with the copy missed setup at WC by 113.5 ps
+on a path from the unicast match input, which section 12.1 removes.
 
 lx_ctx was not laid out with the mode in these runs. The sources of lx_mcib and lx_crx are those
 of the release, and their 64-port synthesis with the mode (section 10.1) comes out cell for cell
@@ -883,9 +888,9 @@ lx_mcsel      ab9f9a1     48,433     9,099       +255.5 / +753.9  +74.7 / +38.1 
 lx_crx        ab9f9a1     43,569     10,334      +579.0 / +900.3  +69.1 / +35.3  285           35 min    12.6 GB  clean
 lx_mcib       2c3cd08     42,801     8,108       +25.2 / +378.5   +57.0 / +34.8  1,386         108 min   10.5 GB  clean
 lx_ctx        ab9f9a1     42,666     9,416       +506.6 / +882.0  +72.0 / +38.0  642           62 min    12.9 GB  clean
-lx_ucm        ab9f9a1     32,858     6,970       +166.5 / +724.6  +69.9 / +38.3  82            57 min    10.0 GB  clean
+lx_ucm        3e207ce     32,748     6,925       +55.9 / +672.8   +76.7 / +38.3  52            127 min   13.1 GB  clean
 lx_cred       2c3cd08     18,446     3,707       +20.0 / +583.9   +56.2 / +35.1  824           59 min    5.6 GB   clean
-lx_merge      ab9f9a1     16,571     2,566       −113.5 / +588.9  +64.5 / +36.3  661           43 min    5.7 GB   fails
+lx_merge      3e207ce     15,731     2,527       +58.3 / +666.7   +61.3 / +33.4  411           93 min    13.5 GB  clean
 lx_xcfg       2c3cd08     11,473     2,511       +20.5 / +641.6   +66.2 / +39.8  12            29 min    4.3 GB   clean
 lx_csr        69deb3a     9,590      1,740       +39.9 / +385.3   +67.5 / +38.9  567           24 min    7.6 GB   clean
 lx_voq_bank   69deb3a     7,280      2,484       +229.3 / +754.2  +69.0 / +35.0  163           21 min    3.3 GB   clean
@@ -898,23 +903,46 @@ simulation builds. On ab9f9a1 lx_ucm and lx_merge ran side by side on four cores
 lx_ctx and lx_crx one after another on eight cores, each with the next unit's synthesis and
 placement beside it. Where two
 detailed routings would have met, the later one was stopped until the earlier finished, which adds
-11 minutes to the run time of lx_ctx and 3 minutes to that of lx_crx. Every row passes ``scripts/pnr_check.py``
-but lx_merge, and the rows on ab9f9a1 pass it with the port budget rule of section 6.1, which the
-earlier rows predate.
+11 minutes to the run time of lx_ctx and 3 minutes to that of lx_crx. Every row passes ``scripts/pnr_check.py``,
+and the rows on ab9f9a1 and 3e207ce pass it with the port budget rule of section 6.1, which the
+earlier rows predate. The rows of lx_ucm and lx_merge on 3e207ce ran with the setup margin of
+section 12.1, side by side on three and four cores, each detailed routing held until the other's
+had finished, so their run times and peak memory are not comparable with the other rows. Commit
+3e207ce differs from the commits after it in the RTL only in comments and one line break.
 
 The lower minimum input delay shows in the hold buffers. lx_mcib took 1,386 against 1,146 in its
 release layout of section 6.2 and lx_csr 567 against 25, and lx_mcib, lx_cred and lx_xcfg keep
 20 to 25 ps of setup at WC. Where the hold buffers stand was not read. Every unit keeps at least
-34.8 ps of hold at BC (lx_mcib), against the 30 ps that the check asks for.
+33.4 ps of hold at BC (lx_merge, 34.8 ps in lx_mcib before it), against the 30 ps that the check asks for.
 
-lx_merge misses setup at WC by 113.5 ps (total negative slack 4,354.2 ps over 65 endpoints). Its
-copy of the port masks removed the path of section 10.3, and the worst path now starts at the
-input ``ucm_merge_match`` with the input budget of 512 ps and runs through the unicast targets, the
+12.1 lx_merge and lx_ucm
+-----------------------
+
+On commit ab9f9a1 lx_merge missed setup at WC by 113.5 ps (total negative slack 4,354.2 ps over
+65 endpoints), and a run of the same design on commit 3698a4b gave the same −113.5 ps. Its worst
+path started at the input ``ucm_merge_match`` with the input budget of 512 ps and ran through an
+index compare per pair, an OR over every input for each output (the unicast targets), the
 multicast allowed matrix and the placement of one output into an idle flop, about 1,250 ps of
-logic. In the block the unicast match comes from flops of lx_ucm, but unlike the masks it is
-final only from the merge cycle itself at S = 11, 13 and 15 (specification, section 19.2), so a
-copy in lx_merge would move the merge. With its two earlier layouts (section 10.3), lx_merge has missed setup at WC three times,
-and its best figure is the −113.5 ps of this run.
+logic. The unicast match is final only in the merge cycle at S = 11, 13 and 15 (specification,
+section 19.2), so it cannot be copied into lx_merge as the masks are.
+
+Commit 3e207ce keeps the outputs of the accepted unicast pairs in lx_ucm, one-hot per matching
+and loaded and cleared with the match (``ucm_merge_taken``), and lx_ucm's own free-output term
+reads these flops instead of decoding the match. lx_merge opens an input or output to multicast
+in a unicast-first matching from the match valid bit and the taken flops, without the masks.
+lx_ucm pairs eligible ports only, so the final matching does not change, and the top-level tests
+and the lx_merge proofs pass (test plan, section 5). Timed alone before placement at 16/4/12 with
+the allowance of section 2 (``make timing-unit-lx_merge SYNTH_PORTS=16``), lx_merge went from
+−337.0 ps to −2.0 ps. Its first layout kept +12.2 ps after global routing, and its detailed
+routing was stopped by the kernel for lack of memory beside that of lx_ucm. lx_ucm, whose grant
+path from the input ``voq_ucm_request`` missed in the first layout of the mode (section 10.3),
+kept +3.0 ps after global routing and ended at −38.9 ps after detailed routing.
+
+``syn/config.mk`` therefore has the resizer repair setup in these two units to a margin of
+100 ps (SETUP_SLACK_MARGIN) instead of 0. This over-repairs and relaxes nothing. With it lx_ucm
+kept +94.1 ps and lx_merge +90.9 ps after global routing, and both layouts are clean (table
+above): lx_merge +58.3 ps at WC and lx_ucm +55.9 ps. Neither unit was synthesized at 64 ports
+after this change, so their 64-port figures of sections 3 and 10.1 are those of the RTL before it.
 
 The minimum input delay is met at the port only up to the delay of the BUFx2 that drives every
 input in the SDC, which OpenSTA adds to the 20 ps. On the worst input hold path of lx_ctx at BC

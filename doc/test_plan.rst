@@ -1569,6 +1569,16 @@ properties open, so Bitwuzla proves these tasks. On commit ab9f9a1, whose builds
 copy the port masks in c1, the prove and cover tasks of the four lx_merge files passed (8 of 8,
 the slowest lx_merge_matching prove in 24 s), run beside two layouts.
 
+The merge opens an input or output to multicast in a unicast-first matching from the unicast pairs
+as they leave the flops of lx_ucm, without the masks, and reads the outputs of those pairs from
+``ucm_merge_taken``. The harness drives that port from a decode of the free match, which
+lx_ucm_chk asserts as ``a_taken_view``. The merge meets the reference only while every unicast
+pair is eligible, as lx_ucm asserts (``a_pair_eligible``, ``a_second_empty_unless_split`` and,
+with planes, ``a_empty_without_plane``), so the reference compare is made only for such merges.
+Every other property, eligibility included, is proved for any pairs. On commit cec959a the prove
+and cover tasks of the four lx_merge files passed (8 of 8, the slowest lx_merge_matching prove in
+152 s) beside two layouts.
+
 The copy was also checked against a scratch copy of the design, not kept, whose merge read the
 masks of the previous slot. Every credit line of the test list that was tried at 8_1_10, 16_4_12
 and 24_4_16 failed on it, first at ``a_port_masks`` of lx_merge_chk, and with assertions turned off

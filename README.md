@@ -133,7 +133,8 @@ names the mode (section 4).
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | no failing endpoint, worst setup slack +361.1 ps (c7 round-robin search of lx_mcsel), 862,042 cells; lx_mcib, lx_mcsel and lx_merge linked, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | fa8a99d |
-| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | every unit but lx_merge clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +34.8 ps (lx_mcib at BC); lx_merge misses setup at WC by 113.5 ps | `make pnr` | ab9f9a1, 2c3cd08, 69deb3a |
+| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | every unit clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +33.4 ps (lx_merge at BC); lx_merge +58.3 ps and lx_ucm +55.9 ps at WC with the taken outputs of lx_ucm | `make pnr` | 3e207ce, ab9f9a1, 2c3cd08, 69deb3a |
+| Layout of lx_top's reset synchronizer | clean, setup +1,043.5 ps at WC, hold +42.6 ps at BC | `make pnr PNR_UNITS=lx_rst_sync PNR_REDUCED_UNITS=` | 7d9e7aa |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
 Landler-XBS Crossbar Scheduler Test Plan, and every synthesis, layout and CI run in sections 3 to
@@ -159,7 +160,7 @@ them apart and do not fail on them.
   review rows R12 to R14), because the other eight units are black boxes in that link.
 - The minimum input delay of 20 ps is met at each port only up to the delay of the BUFx2 that
   the SDC places ahead of every input, which STA adds to it (4.1 ps at BC on the worst input hold
-  path of lx_ctx). Every layout keeps at least 34.8 ps of hold at BC against the 30 ps asked for,
+  path of lx_ctx). Every layout keeps at least 33.4 ps of hold at BC (lx_merge) against the 30 ps asked for,
   and the budgets were not changed, because that would call for every layout again
   (implementation, section 12). Hold is not timed on the assembled block.
 - The maximum port budgets do not meet either. Each layout allows 70 % of the cycle to the logic on
@@ -176,13 +177,13 @@ them apart and do not fail on them.
   finish (its mapping in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not run again), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
-- lx_merge with the mode has no clean layout. Its layout at 16/4/12 with the current budgets
-  misses setup at WC by 113.5 ps (total 4,354.2 ps over 65 endpoints), on a path from the input
-  `ucm_merge_match` with its 512 ps port budget through the unicast targets, the multicast
-  allowed matrix and the placement of one output into an idle flop. In the block that input comes
-  from flops of lx_ucm, but at S = 11, 13 and 15 it is final only in the merge cycle, so it cannot
-  be copied as the port masks are. lx_merge has missed setup at WC in three layouts, and −113.5 ps
-  is its best figure (implementation, sections 10.3 and 12).
+- The layout of lx_voq whole at 8/3/12, which `make pnr` now runs after the units, had not
+  finished when this README was written, so whether it is clean is not stated here.
+- lx_ucm and lx_merge were not synthesized at 64 ports after lx_ucm took over the taken outputs
+  (implementation, section 12.1), so their 64-port figures above are those of the RTL before it.
+  Their layouts at 16/4/12 meet timing with the setup margin of 100 ps that `syn/config.mk` gives
+  these two units only. No plain `make pnr` of every unit was run after that change, each unit
+  was laid out by its own run of the target.
 - In speedup-two mode at S = 12 each matching gets two request-grant-accept iterations, four per
   slot, as the mode's split sets. No test measures the match size lost to the second matching's
   shorter run (row R25 of the design review).
@@ -228,8 +229,8 @@ them apart and do not fail on them.
 - The VOQ bank and CI lx_mcsel proofs run at four ports (test plan, sections 5.1 and 5.2). The
   eight-port lx_mcsel proof runs in `make formal-long`, outside CI. lx_voq_hist and the CRC check
   are left to the lx_voq and lx_crx testbenches and the top-level tests.
-- Mutant rows m03, m08 and m33 are found by line number alone, because their text repeats in
-  their files, so an edit above them makes `make mutants` fail on the row.
+- Mutant rows m03, m08, m33 and m54 are found by line number alone, because their text repeats
+  in their files, so an edit above them makes `make mutants` fail on the row.
 - Mutant m06 is proved by a SymbiYosys miter instead of eqy or mcy, because its eqy proof was too
   slow (test plan, section 5.3). The eqy proof of m36 assumes, unchecked, that lx_ctx reads
   lx_slot's distance output no earlier than the first running slot loads it.
@@ -276,7 +277,9 @@ rumur), synthesis (`make synth` flat, `make synth-units` unit by unit and linked
 the seed sweep (`make -C dv sweep SWEEP_SEEDS=...`) and the gate netlist checks
 (`make netlist-sim`, on the netlist of `make synth`).
 
-The whole top is over 40,000 cells, so layout runs at 16 ports, unit by unit, from one config
-(`syn/config.mk`) and one SDC (`syn/constraints.sdc`), with lx_voq laid out by its bank and its
-input history and its own glue level left out (Landler-XBS Crossbar Scheduler Implementation,
-section 6.1).
+The whole top is over 40,000 cells, so `make pnr` lays it out unit by unit at 16/4/12 from one
+config (`syn/config.mk`) and one SDC (`syn/constraints.sdc`), with the reset synchronizer of
+lx_top as a unit of its own. lx_voq is over 40,000 cells too, so it is laid out by its bank and
+its input history at 16/4/12 and then whole at the reduced build 8/3/12 (Landler-XBS Crossbar
+Scheduler Implementation, section 6.1). `make pnr` fails when any of these layouts fails
+`scripts/pnr_check.py`.
