@@ -177,8 +177,12 @@ them apart and do not fail on them.
   finish (its mapping in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not run again), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
-- The layout of lx_voq whole at 8/3/12, which `make pnr` now runs after the units, had not
-  finished when this README was written, so whether it is clean is not stated here.
+- The layout of lx_voq whole at 8/3/12, which `make pnr` now runs after the units, is not known
+  to pass. Its first run (commit b5c6ec4) kept −0.5 ps of setup at WC after global routing, on a
+  path from the input `slot_all_timebase` through the refresh compare of lx_voq_hist into the
+  read register of the flop RAM of a bank, a path between the two parts that their own layouts
+  time only against port budgets. Its detailed routing had not finished when this was written, so
+  `make pnr` is expected to fail on this unit until that path is fixed.
 - lx_ucm and lx_merge were not synthesized at 64 ports after lx_ucm took over the taken outputs
   (implementation, section 12.1), so their 64-port figures above are those of the RTL before it.
   Their layouts at 16/4/12 meet timing with the setup margin of 100 ps that `syn/config.mk` gives
