@@ -265,11 +265,11 @@ as well. At 8/4/12 it has 42,240 cells, because at eight ports the bank RAM is u
 1,024 bits that map to a tile and is built of flops. lx_rst_sync, the reset synchronizer and the
 only logic of lx_top's own level, is laid out with the units in a fixed core of 10 um by 10 um,
 because a core sized by utilization would be narrower than one of its cells. The reduced build
-is set by PNR_REDUCED_UNITS, PNR_REDUCED_PORTS and PNR_REDUCED_CLASSES. The first layout of
-lx_voq at 8/3/12 (commit b5c6ec4) kept −0.5 ps of setup at WC after global routing, on a path from
-the input ``slot_all_timebase`` through the refresh compare of one lx_voq_hist into the read
-register of the flop RAM of a bank. The split layouts time that path only against the port
-budgets of each part. Its detailed routing had not finished when this was written.
+is set by PNR_REDUCED_UNITS, PNR_REDUCED_PORTS and PNR_REDUCED_CLASSES. The layout of
+lx_voq at 8/3/12 on commit b5c6ec4 is clean, with +48.0 ps of setup at WC and +33.7 ps of hold at
+BC. After global routing it had −0.5 ps, on a path from the input ``slot_all_timebase`` through
+the refresh compare of one lx_voq_hist into the read register of the flop RAM of a bank, which the
+split layouts time only against the port budgets of each part.
 
 Every run is checked by ``scripts/pnr_check.py``, which fails on a missing report, an unparsed
 line or any miss, a pin over the maximum slew or capacitance and a net over the maximum fanout

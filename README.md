@@ -134,7 +134,8 @@ names the mode (section 4).
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
 | Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | no failing endpoint, worst setup slack +361.1 ps (c7 round-robin search of lx_mcsel), 862,042 cells; lx_mcib, lx_mcsel and lx_merge linked, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | fa8a99d |
-| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | every unit and part laid out at 16/4/12 clean at WC and BC (lx_voq whole at 8/3/12 not, see known issues), least setup slack +20.0 ps (lx_cred at WC), least hold slack +33.4 ps (lx_merge at BC); lx_merge +58.3 ps and lx_ucm +55.9 ps at WC with the taken outputs of lx_ucm | `make pnr` | 3e207ce, ab9f9a1, 2c3cd08, 69deb3a |
+| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | every unit and part laid out at 16/4/12 clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +33.4 ps (lx_merge at BC); lx_merge +58.3 ps and lx_ucm +55.9 ps at WC with the taken outputs of lx_ucm | `make pnr` | 3e207ce, ab9f9a1, 2c3cd08, 69deb3a |
+| Layout of lx_voq whole at the reduced build 8/3/12 | clean, setup +48.0 ps at WC, hold +33.7 ps at BC (−0.5 ps of setup after global routing) | `make pnr PNR_UNITS=` | b5c6ec4 |
 | Layout of lx_top's reset synchronizer | clean, setup +1,043.5 ps at WC, hold +42.6 ps at BC | `make pnr PNR_UNITS=lx_rst_sync PNR_REDUCED_UNITS=` | 7d9e7aa |
 
 The tests and proofs behind these figures are described in sections 2, 4, 5 and 6 of the
@@ -178,12 +179,6 @@ them apart and do not fail on them.
   finish (its mapping in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not run again), so the whole top with the mode is not
   linked at 64 ports and no path between units is timed at that size (implementation,
   section 10.1).
-- The layout of lx_voq whole at 8/3/12, which `make pnr` now runs after the units, is not known
-  to pass. Its first run (commit b5c6ec4) kept −0.5 ps of setup at WC after global routing, on a
-  path from the input `slot_all_timebase` through the refresh compare of lx_voq_hist into the
-  read register of the flop RAM of a bank, a path between the two parts that their own layouts
-  time only against port budgets. Its detailed routing had not finished when this was written, so
-  `make pnr` is expected to fail on this unit until that path is fixed.
 - lx_ucm and lx_merge were not synthesized at 64 ports after lx_ucm took over the taken outputs
   (implementation, section 12.1), so their 64-port figures above are those of the RTL before it.
   Their layouts at 16/4/12 meet timing with the setup margin of 100 ps that `syn/config.mk` gives
