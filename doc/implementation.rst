@@ -907,8 +907,8 @@ simulation builds. On ab9f9a1 lx_ucm and lx_merge ran side by side on four cores
 lx_ctx and lx_crx one after another on eight cores, each with the next unit's synthesis and
 placement beside it. Where two
 detailed routings would have met, the later one was stopped until the earlier finished, which adds
-11 minutes to the run time of lx_ctx and 3 minutes to that of lx_crx. Every row passes ``scripts/pnr_check.py``,
-and the rows on ab9f9a1 and 3e207ce pass it with the port budget rule of section 6.1, which the
+11 minutes to the run time of lx_ctx and 3 minutes to that of lx_crx. Every row passes
+``scripts/pnr_check.py``, and the rows on ab9f9a1 and 3e207ce pass it with the port budget rule of section 6.1, which the
 earlier rows predate. The rows of lx_ucm and lx_merge on 3e207ce ran with the setup margin of
 section 12.1, side by side on three and four cores, each detailed routing held until the other's
 had finished, so their run times and peak memory are not comparable with the other rows. Commit
@@ -917,10 +917,11 @@ had finished, so their run times and peak memory are not comparable with the oth
 The lower minimum input delay shows in the hold buffers. lx_mcib took 1,386 against 1,146 in its
 release layout of section 6.2 and lx_csr 567 against 25, and lx_mcib, lx_cred and lx_xcfg keep
 20 to 25 ps of setup at WC. Where the hold buffers stand was not read. Every unit keeps at least
-33.4 ps of hold at BC (lx_merge, 34.8 ps in lx_mcib before it), against the 30 ps that the check asks for.
+33.4 ps of hold at BC (lx_merge, 34.8 ps in lx_mcib before it), against the 30 ps that the check
+asks for.
 
 12.1 lx_merge and lx_ucm
------------------------
+------------------------
 
 On commit ab9f9a1 lx_merge missed setup at WC by 113.5 ps (total negative slack 4,354.2 ps over
 65 endpoints), and a run of the same design on commit 3698a4b gave the same −113.5 ps. Its worst
@@ -935,7 +936,7 @@ and loaded and cleared with the match (``ucm_merge_taken``), and lx_ucm's own fr
 reads these flops instead of decoding the match. lx_merge opens an input or output to multicast
 in a unicast-first matching from the match valid bit and the taken flops, without the masks.
 lx_ucm pairs eligible ports only, so the final matching does not change, and the top-level tests
-and the lx_merge proofs pass (test plan, section 5). Timed alone before placement at 16/4/12 with
+and the lx_merge proofs pass (test plan, sections 2 and 5.2). Timed alone before placement at 16/4/12 with
 the allowance of section 2 (``make timing-unit-lx_merge SYNTH_PORTS=16``), lx_merge went from
 −337.0 ps to −2.0 ps. Its first layout kept +12.2 ps after global routing, and its detailed
 routing was stopped by the kernel for lack of memory beside that of lx_ucm. lx_ucm, whose grant

@@ -162,8 +162,8 @@ them apart and do not fail on them.
   review rows R12 to R14), because the other eight units are black boxes in that link.
 - The minimum input delay of 20 ps is met at each port only up to the delay of the BUFx2 that
   the SDC places ahead of every input, which STA adds to it (4.1 ps at BC on the worst input hold
-  path of lx_ctx). Every layout keeps at least 33.4 ps of hold at BC (lx_merge) against the 30 ps asked for,
-  and the budgets were not changed, because that would call for every layout again
+  path of lx_ctx). Every layout keeps at least 33.4 ps of hold at BC (lx_merge) against the 30 ps
+  asked for, and the budgets were not changed, because that would call for every layout again
   (implementation, section 12). Hold is not timed on the assembled block.
 - The maximum port budgets do not meet either. Each layout allows 70 % of the cycle to the logic on
   its own side of a port, so a path through two units is timed for up to 140 % of the cycle across
