@@ -412,7 +412,8 @@ timing-unit-%: synth-unit-%
 
 # A unit whose key matches the key stored with its sized netlist is reused.
 # Otherwise its old results are cleaned first, because the flow's own file
-# dependencies do not follow the config or the SDC.
+# dependencies do not follow the config or the SDC. Either way the unit fails
+# when its worst setup slack alone is negative.
 size-unit-%: check-flow
 	@key=$(call synth_key,$*); dir=$(UNITS_RESULTS)/$*_$(UNITS_SET)/base; \
 	if [ -f $$dir/1_3_sized.v ] && [ "$$(cat $$dir/1_3_sized.key 2>/dev/null)" = "$$key" ]; then \
@@ -424,6 +425,7 @@ size-unit-%: check-flow
 	    RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_size < /dev/null; \
 	  echo $$key > $$dir/1_3_sized.key; \
 	fi
+	python3 syn/units_report.py --alone $*=$(UNITS_REPORT_ROOT)/$*_$(UNITS_SET)/base
 
 # lx_top's own logic is the reset synchronizer, whose output is the ideal
 # reset net, so it is linked as synthesized. It is keyed like a unit.

@@ -161,9 +161,30 @@ def slack_text(path):
     return f"{path['slack']:+.1f} ps, {path['start']} to {path['end']}"
 
 
+# A unit sized alone fails on negative setup slack, as a layout does in
+# pnr_check.py, so that make synth-units stops before the link.
+def check_alone(name, directory):
+    try:
+        size = read_size(Path(directory) / "synth_size.txt")
+    except ReportError as error:
+        sys.exit(f"units_report.py: {error}")
+    if size["design"] != name:
+        sys.exit(f"units_report.py: {directory} holds the size report of {size['design']}, not {name}")
+    worst = size["worst_setup"]
+    if worst == "none":
+        sys.exit(f"units_report.py: {name} has no timed path alone")
+    print(f"{name} alone: worst setup {slack_text(worst)}")
+    if worst["slack"] < 0:
+        sys.exit(f"units_report.py: {name} misses setup alone")
+
+
 def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "--alone":
+        name, _, directory = sys.argv[2].partition("=")
+        check_alone(name, directory)
+        return
     if len(sys.argv) < 3:
-        sys.exit("usage: units_report.py LINK_REPORT_DIR UNIT=REPORT_DIR...")
+        sys.exit("usage: units_report.py LINK_REPORT_DIR UNIT=REPORT_DIR... | --alone UNIT=REPORT_DIR")
     report_dir = Path(sys.argv[1])
     try:
         link = read_link(report_dir)
