@@ -14,59 +14,52 @@ module lx_ucm_arbiter
 );
 
   // ---------------------------------------------------------------------------
-  // Pointer windows of every class
+  // Round-robin pick of every class
   // ---------------------------------------------------------------------------
-  port_vec_t [CLASSES-1:0] class_upper;
+  // Each class runs its own encoder beside the class select, so the select
+  // acts on the picks and not on the requests. The accept iteration gathers
+  // the picks over every input in the same cycle, and at 64 ports it misses
+  // the clock when the select comes first.
+  class_vec_t               class_active;
+  port_t      [CLASSES-1:0] class_index;
+  port_vec_t  [CLASSES-1:0] class_onehot;
 
-  always_comb begin
-    for (int cls = 0; cls < CLASSES; cls++) begin
-      class_upper[cls] = request[cls] & ({PORTS{1'b1}} << pointer[cls]);
-    end
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
+    port_vec_t class_upper;
+
+    assign class_upper = request[cls] & ({PORTS{1'b1}} << pointer[cls]);
+
+    lx_ucm_ppe #(
+        .WIDTH(PORTS)
+    ) u_ppe (
+        .request      (request[cls]),
+        .request_upper(class_upper),
+        .grant_valid  (class_active[cls]),
+        .grant_index  (class_index[cls]),
+        .grant_onehot (class_onehot[cls])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Highest requested class
   // ---------------------------------------------------------------------------
-  class_vec_t class_active;
-  class_t     top_class;
-  port_vec_t  top_request;
-  port_vec_t  top_upper;
+  class_vec_t class_top;
 
   always_comb begin
     for (int cls = 0; cls < CLASSES; cls++) begin
-      class_active[cls] = |request[cls];
+      class_top[cls] = class_active[cls] && ((class_active >> (cls + 1)) == '0);
     end
 
-    top_class = '0;
-    for (int cls = 1; cls < CLASSES; cls++) begin
-      if (class_active[cls]) begin
-        top_class = CLASS_W'(cls);
-      end
-    end
-
-    top_request = '0;
-    top_upper   = '0;
+    pick_onehot = '0;
+    pick_index  = '0;
+    pick_class  = '0;
     for (int cls = 0; cls < CLASSES; cls++) begin
-      if (top_class == CLASS_W'(cls)) begin
-        top_request = request[cls];
-        top_upper   = class_upper[cls];
-      end
+      pick_onehot = pick_onehot | (class_onehot[cls] & {PORTS{class_top[cls]}});
+      pick_index  = pick_index | (class_index[cls] & {PORT_W{class_top[cls]}});
+      pick_class  = pick_class | (CLASS_W'(cls) & {CLASS_W{class_top[cls]}});
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Round-robin pick within the class
-  // ---------------------------------------------------------------------------
-  lx_ucm_ppe #(
-      .WIDTH(PORTS)
-  ) u_ppe (
-      .request      (top_request),
-      .request_upper(top_upper),
-      .grant_valid  (pick_valid),
-      .grant_index  (pick_index),
-      .grant_onehot (pick_onehot)
-  );
-
-  assign pick_class = top_class;
+  assign pick_valid = |class_active;
 
 endmodule

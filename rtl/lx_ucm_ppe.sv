@@ -46,8 +46,7 @@ module lx_ucm_ppe #(
   // ---------------------------------------------------------------------------
   // Double priority encoder
   // ---------------------------------------------------------------------------
-  // The caller masks the upper half with its pointer, so that the thermometer
-  // decode runs beside the class select instead of after it.
+  // The caller masks the upper half with its pointer
   logic [SPAN-1:0] upper_lowest;
   logic [SPAN-1:0] wrap_lowest;
   logic            upper_any;
