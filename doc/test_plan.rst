@@ -1690,9 +1690,21 @@ that the table allows, as equivalent by reading and not by proof: m54 swaps a ge
 that is built only without speedup mode, where both branches read the same mask, and m58 changes
 the default of an encoder that no output reads when no input is idle.
 
+Row m11 left the table when lx_ucm_arbiter came to run one encoder per class beside the class
+select, because its line was gone. m66 was drawn in its place with seed 37 from the lines changed
+since commit 33a45e5 (``scripts/mutants.py draw --count 49 --since 33a45e5 --seed 37``). It starts
+the OR of the picked class from all ones instead of 0. No changed line of control logic takes a
+fault from the operator list, so m66 is a data row, and the table now holds 23 control rows and 26
+data rows. m66 and the other lx_ucm rows (m03, m37, m48, m49, m50 and m51) were run with
+``scripts/mutants.py run`` on the design of commit 1544304, and all seven were killed by their unit
+tests, in 110 s on three jobs. m66 fails at both 8_1_10 and 8_4_16.
+
 The last full run of ``make mutants`` was made by ``.ci/run`` on commit d65f5b8, with the 49 rows
 of the table. It killed 42 of them, proved five equivalent (m06, m25, m28, m36 and m65) and waived
-m54 and m58, in 1,106 s on four jobs.
+m54 and m58, in 1,106 s on four jobs. m11 was one of the 42 killed rows. With m66 in its place the
+table still holds 49 rows, of which 42 are killed, five proved and two waived. That total takes
+the lx_ucm rows from the runs above and the other rows from the run of commit d65f5b8, and no full
+run of ``make mutants`` has been made since the arbiter was rewritten.
 
 6 Gate-Level Checks
 ===================
