@@ -672,11 +672,14 @@ runs made with the mode built in. The new logic that they time is listed below.
 ---------------------
 
 Each unit was synthesized and sized alone at 64/4/12 with the allowance of section 2, as
-``make synth-units`` does before its link. lx_ucm ran on the RTL of commit 0644bdb and the other
-units on that of commit 31a4a2b. The later RTL of lx_cred, lx_merge, lx_voq_bank, lx_xcfg and lx_ucm
-differs from it by names and comments only, and ``make equiv`` proves each of those units
-equivalent at 16/4/12 and 8/1/10. The figures are given in the table below beside those of the
-release (section 3.1). "Alone" is register to register in the unit's own sizing run.
+``make synth-units`` does before its link. lx_ucm ran on the RTL of commit 1544304 and the other
+units on that of commit 31a4a2b. The later RTL of lx_cred, lx_merge, lx_voq_bank and lx_xcfg
+differed from it by names and comments only at commit 0644bdb, and ``make equiv`` proved each of
+those units equivalent at 16/4/12 and 8/1/10. The planes builds and the ten-cycle changes of
+lx_mcsel and lx_slot came later, and no unit but lx_ucm was sized at 64/4/12 on the current RTL.
+The figures are given in the table below beside those of the release (section 3.1). "Alone" is
+register to register in the unit's own sizing run, and ``make size-unit-UNIT`` fails when it is
+negative.
 
 ========  ========================  =====================  ===========================
 Unit      Cells, release / mode     Flops, release / mode  Slack alone (ps), release /
@@ -684,7 +687,7 @@ Unit      Cells, release / mode     Flops, release / mode  Slack alone (ps), rel
 ========  ========================  =====================  ===========================
 lx_mcsel  415,938 / 930,741         12,235 / 23,892        +213.8 / +169.5
 lx_voq    379,644 / 683,143         68,051 / 111,763       +368.6 / +204.7
-lx_ucm    276,843 / 413,635         8,852 / 23,832         +3.6 / +44.8
+lx_ucm    276,843 / 773,390         8,852 / 23,960         +3.6 / +182.8
 lx_ctx    300,822 / 317,841         47,919 / 50,735        +654.0 / +645.3
 lx_mcib   303,638 / 303,638         33,904 / 33,904        +269.9 / +269.9
 lx_crx    214,381 / 214,381         43,132 / 43,132        +656.0 / +656.0
@@ -695,28 +698,32 @@ lx_csr    16,067 / 16,357           2,392 / 2,395          +223.5 / +212.4
 lx_slot   6,635 / 6,711             905 / 905              +726.7 / +744.6
 ========  ========================  =====================  ===========================
 
-Without lx_merge, the ten units grow from 1,997,084 to 3,010,405 cells. lx_mcsel more than doubles,
+Without lx_merge, the ten units grow from 1,997,084 to 3,370,160 cells. lx_mcsel more than doubles,
 because each output keeps a second-least rank and a second round-robin pick, and lx_voq gains the
-three-bit level of every counter and the fifth bank operation. lx_mcib and lx_crx come out cell for
-cell as in the release.
+three-bit level of every counter and the fifth bank operation. lx_ucm nearly triples, most of it in
+the encoder per class of its 128 arbiters (below). lx_mcib and lx_crx come out cell for cell as in
+the release.
 
 The synthesis of lx_merge did not finish. Its technology mapping in ABC ran as one flat job for
 two hours (about 1 GB) and was then stopped, so that the layouts of section 10.3 could run, and an
 earlier start had been stopped after an hour in the same step. The whole top with the mode is
 therefore not linked at 64/4/12, and no path between units is timed at that size.
 
-lx_ucm needed three changes to meet the clock alone. The first sizing run missed by 203.9 ps, from
-the class of the M(m,0) grants through the accept arbiter into the enable of the M(m,0) grant
-record. Gathering the
-M(m,0) accepts by an OR under a strobe from flops, with the class kept once per group of outputs,
-left −91.4 ps. Taking the pick's valid bit off the enable of the match record left −21.6 ps, with
-the path still through the M(m,1) mask and the accept arbiter. Each output now registers the class
-of its grant one-hot beside the grant, so the accept rows read flops alone, and the unit meets the
-clock with +13.1 ps. The change of the M(m,1) mask made for its layout (section 10.3) takes the
-second request off the grant arbiters, and the unit then meets the clock alone with +44.8 ps in
-413,635 cells, from a match valid copy through an accept iteration into a grant record flop. lx_merge
-has since taken a copy of its multicast-first bit per port group and a copy of the port masks of
-lx_cred (section 10.3), and its 64-port synthesis was not run again.
+The arbiters of lx_ucm (``lx_ucm_arbiter``) run one round-robin encoder per class, and the highest
+requesting class selects among the four picks, so the class select does not come ahead of the
+encoder. This matters in the accept iteration, which ORs the picks of every input into the taken
+outputs in the same cycle, because at odd S the last accept is the cycle before the merge and
+lx_merge reads those flops there. The unit meets the clock alone with +182.8 ps in 773,390 cells,
+from an accept pointer through an accept arbiter and the OR of the picks into a taken output flop.
+Timed again on the sized netlist of that run, with the ideal reset and without port delays as
+``syn/synth_timing.tcl`` times a unit, the worst path into a grant record has +380.7 ps and no
+endpoint fails. The encoders per class add 374,788 cells at 64 ports to the 398,602 of commit
+33a45e5, whose single encoder per arbiter missed by 149.1 ps on that path.
+``make equiv EQUIV_REF=33a45e5`` proves lx_ucm unchanged at 16/4/12 and 8/1/10 (12,915 and 1,430
+equivalences).
+
+lx_merge has since taken a copy of its multicast-first bit per port group and a copy of the port
+masks of lx_cred (section 10.3), and its 64-port synthesis was not run again.
 
 10.2 Whole Top at 16/4/12
 -------------------------
@@ -889,10 +896,10 @@ Unit          RTL commit  Instances  Core (um2)  Setup WC / BC    Hold WC / BC  
                                                  (ps)             (ps)                                   memory
 ============  ==========  =========  ==========  ===============  =============  ============  ========  =======  ======
 lx_mcsel      ab9f9a1     48,433     9,099       +255.5 / +753.9  +74.7 / +38.1  103           55 min    13.6 GB  clean
+lx_ucm        1544304     47,296     9,564       +405.5 / +841.9  +74.3 / +38.0  306           36 min    13.8 GB  clean
 lx_crx        ab9f9a1     43,569     10,334      +579.0 / +900.3  +69.1 / +35.3  285           35 min    12.6 GB  clean
 lx_mcib       2c3cd08     42,801     8,108       +25.2 / +378.5   +57.0 / +34.8  1,386         108 min   10.5 GB  clean
 lx_ctx        ab9f9a1     42,666     9,416       +506.6 / +882.0  +72.0 / +38.0  642           62 min    12.9 GB  clean
-lx_ucm        3e207ce     32,748     6,925       +55.9 / +672.8   +76.7 / +38.3  52            127 min   13.1 GB  clean
 lx_cred       2c3cd08     18,446     3,707       +20.0 / +583.9   +56.2 / +35.1  824           59 min    5.6 GB   clean
 lx_merge      3e207ce     15,731     2,527       +58.3 / +666.7   +61.3 / +33.4  411           93 min    13.5 GB  clean
 lx_xcfg       2c3cd08     11,473     2,511       +20.5 / +641.6   +66.2 / +39.8  12            29 min    4.3 GB   clean
@@ -909,10 +916,13 @@ placement beside it. Where two
 detailed routings would have met, the later one was stopped until the earlier finished, which adds
 11 minutes to the run time of lx_ctx and 3 minutes to that of lx_crx. Every row passes
 ``scripts/pnr_check.py``, and the rows on ab9f9a1 and 3e207ce pass it with the port budget rule of section 6.1, which the
-earlier rows predate. The rows of lx_ucm and lx_merge on 3e207ce ran with the setup margin of
-section 12.1, side by side on three and four cores, each detailed routing held until the other's
-had finished, so their run times and peak memory are not comparable with the other rows. Commit
-3e207ce differs from the commits after it in the RTL only in comments and one line break.
+earlier rows predate. The row of lx_merge on 3e207ce ran with the setup margin of section 12.1, beside
+a layout of lx_ucm on three cores, each detailed routing held until the other's had finished, so
+its run time and peak memory are not comparable with the other rows. Commit
+3e207ce differs from the commits after it in the RTL only in comments and one line break. The row
+of lx_ucm on 1544304, with one encoder per class in its arbiters (section 10.1), ran alone on six
+cores, beside small simulation builds. The RTL of every other unit is that of its row, but for
+comments, so no other layout was run again after that change.
 
 The lower minimum input delay shows in the hold buffers. lx_mcib took 1,386 against 1,146 in its
 release layout of section 6.2 and lx_csr 567 against 25, and lx_mcib, lx_cred and lx_xcfg keep
@@ -944,10 +954,11 @@ path from the input ``voq_ucm_request`` missed in the first layout of the mode (
 kept +3.0 ps after global routing and ended at −38.9 ps after detailed routing.
 
 ``syn/config.mk`` therefore has the resizer repair setup in these two units to a margin of
-100 ps (SETUP_SLACK_MARGIN) instead of 0. This over-repairs and relaxes nothing. With it lx_ucm
-kept +94.1 ps and lx_merge +90.9 ps after global routing, and both layouts are clean (table
-above): lx_merge +58.3 ps at WC and lx_ucm +55.9 ps. Neither unit was synthesized at 64 ports
-after this change, so their 64-port figures of sections 3 and 10.1 are those of the RTL before it.
+100 ps (SETUP_SLACK_MARGIN) instead of 0. This over-repairs and relaxes nothing. With it
+lx_merge kept +90.9 ps after global routing, and its layout is clean (table above, +58.3 ps at
+WC). lx_merge was not synthesized at 64 ports after this change. lx_ucm, with one encoder per
+class in its arbiters, needed no setup repair after CTS or global routing and ends at +405.5 ps
+at WC.
 
 The minimum input delay is met at the port only up to the delay of the BUFx2 that drives every
 input in the SDC, which OpenSTA adds to the 20 ps. On the worst input hold path of lx_ctx at BC

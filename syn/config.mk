@@ -99,11 +99,11 @@ endif
 # paths by a few picoseconds.
 export HOLD_SLACK_MARGIN  = 40
 
-# The deepest paths of lx_merge (through the multicast placement and a
-# gather over every output) and of lx_ucm (from the request inputs through a
-# grant arbiter) kept 12 ps and 3 ps of setup after global routing, and
-# detailed routing took 42 ps from lx_ucm. Setup is therefore repaired to a
-# margin of 100 ps in these two units.
+# The deepest path of lx_merge (through the multicast placement and a gather
+# over every output) kept 12 ps of setup after global routing, and detailed
+# routing can take tens of picoseconds from such a path. Setup is therefore
+# repaired to a margin of 100 ps in lx_merge, and in lx_ucm, whose current
+# layout was made with it.
 ifneq ($(filter $(DESIGN_NAME),lx_merge lx_ucm),)
   export SETUP_SLACK_MARGIN = 100
 endif

@@ -132,9 +132,9 @@ names the mode (section 4).
 | Gate netlist of the whole top with the mode at 16/4/12, reset from X and one test in each mode | 3 passed, 0 failed | `make netlist-sim SYNTH_PORTS=16` | 0644bdb |
 | Whole top with the mode at 16/4/12, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +235.9 ps | `make synth SYNTH_PORTS=16` | 0644bdb |
 | Whole top at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | no failing endpoint, worst setup slack +3.6 ps, 2,083,819 cells | `make synth-units` | 735f1ec |
-| Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +44.8 ps (lx_ucm), 3,010,405 cells without lx_merge; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 0644bdb |
+| Speedup mode, each unit alone at 64/4/12 at 585.9375 MHz, slow corner, before placement, 256 ps allowance | every unit but lx_merge meets the clock alone, least slack +169.5 ps (lx_mcsel), 3,370,160 cells without lx_merge; lx_ucm +182.8 ps in 773,390 cells; lx_merge not finished, whole top not linked | `make size-unit-UNIT SYNTH_PORTS=64` | 31a4a2b, 1544304 (lx_ucm) |
 | Ten-cycle path at 64/4/10, 488.28 MHz, before placement, 307.2 ps allowance | no failing endpoint, worst setup slack +361.1 ps (c7 round-robin search of lx_mcsel), 862,042 cells; lx_mcib, lx_mcsel and lx_merge linked, the other eight units black boxes | `make synth-units-ten SYNTH_PORTS=64` | fa8a99d |
-| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | every unit and part laid out at 16/4/12 clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +33.4 ps (lx_merge at BC); lx_merge +58.3 ps and lx_ucm +55.9 ps at WC with the taken outputs of lx_ucm | `make pnr` | 3e207ce, ab9f9a1, 2c3cd08, 69deb3a |
+| Layout with the mode at 16/4/12, port budgets that meet (minimum input delay 20 ps, output load 4.0 fF) | every unit and part laid out at 16/4/12 clean at WC and BC, least setup slack +20.0 ps (lx_cred at WC), least hold slack +33.4 ps (lx_merge at BC); lx_merge +58.3 ps at WC with the taken outputs of lx_ucm; lx_ucm with one encoder per class in its arbiters +405.5 ps at WC, 47,296 instances | `make pnr` (`PNR_UNITS=` one unit a run) | 1544304 (lx_ucm), 3e207ce, ab9f9a1, 2c3cd08, 69deb3a |
 | Layout of lx_voq whole at the reduced build 8/3/12 | clean, setup +48.0 ps at WC, hold +33.7 ps at BC (−0.5 ps of setup after global routing) | `make pnr PNR_UNITS=` | b5c6ec4 |
 | Layout of lx_top's reset synchronizer | clean, setup +1,043.5 ps at WC, hold +42.6 ps at BC | `make pnr PNR_UNITS=lx_rst_sync PNR_REDUCED_UNITS=` | 7d9e7aa |
 
@@ -174,16 +174,26 @@ them apart and do not fail on them.
 - The line cards of the harness are given their own fiber delays, so the way a line card learns
   them is not modelled. While it acknowledges a restart, a line card sends its first four
   announces in turn rather than one announce in every message.
-- Speedup-two mode is synthesized at 64/4/12 only unit by unit. Every unit but lx_merge meets
-  585.9375 MHz alone, with the least margin in lx_ucm (+44.8 ps). The synthesis of lx_merge did not
-  finish (its mapping in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not run again), so the whole top with the mode is not
-  linked at 64 ports and no path between units is timed at that size (implementation,
-  section 10.1).
-- lx_ucm and lx_merge were not synthesized at 64 ports after lx_ucm took over the taken outputs
-  (implementation, section 12.1), so their 64-port figures above are those of the RTL before it.
-  Their layouts at 16/4/12 meet timing with the setup margin of 100 ps that `syn/config.mk` gives
-  these two units only. No plain `make pnr` of every unit was run after that change, each unit
-  was laid out by its own run of the target.
+- Speedup-two mode is synthesized at 64/4/12 only unit by unit. lx_ucm meets 585.9375 MHz alone
+  on the current RTL (+182.8 ps). The other units but lx_merge met it alone on the RTL of commit
+  31a4a2b, with the least margin in lx_mcsel (+169.5 ps), and were not sized again after the
+  planes builds and the ten-cycle changes. The synthesis of lx_merge did not finish (its mapping
+  in ABC was stopped after two hours, on the RTL before the copies of section 10.3, and it was not
+  run again), so the whole top with the mode is not linked at 64 ports and no path between units
+  is timed at that size (implementation, section 10.1).
+- lx_merge was not synthesized at 64 ports after lx_ucm took over the taken outputs. Its merge
+  cycle runs the multicast placement and then an OR over every output into the idle flops, an
+  arbiter followed by a gather over every port in one cycle as in the accept iteration of lx_ucm,
+  and that path is not timed at 64 ports.
+- The layout of lx_merge at 16/4/12 meets timing with the setup margin of 100 ps that
+  `syn/config.mk` gives lx_merge and lx_ucm only. No plain `make pnr` of every unit was run after
+  lx_ucm took over the taken outputs. Each unit was laid out by its own run of the target, lx_ucm
+  last on commit 1544304 and every other unit on RTL that has changed since only in comments.
+  Run one after another, the layouts of section 12 of the implementation take about nine hours on
+  eight cores, lx_voq whole at 8/3/12 not counted.
+- No 64-port build with S other than 10 and 12 is synthesized. At S = 11 lx_mcsel ORs its roots
+  over every output in the cycle of the last root compare, a path that is timed only at S = 10
+  (section 3), where the clock is slower.
 - In speedup-two mode at S = 12 each matching gets two request-grant-accept iterations, four per
   slot, as the mode's split sets. No test measures the match size lost to the second matching's
   shorter run (row R25 of the design review).
