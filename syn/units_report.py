@@ -161,15 +161,20 @@ def slack_text(path):
     return f"{path['slack']:+.1f} ps, {path['start']} to {path['end']}"
 
 
+def read_unit_size(name, directory):
+    size = read_size(Path(directory) / "synth_size.txt")
+    if size["design"] != name:
+        raise ReportError(f"{directory} holds the size report of {size['design']}, not {name}")
+    return size
+
+
 # A unit sized alone fails on negative setup slack, as a layout does in
 # pnr_check.py, so that make synth-units stops before the link.
 def check_alone(name, directory):
     try:
-        size = read_size(Path(directory) / "synth_size.txt")
+        size = read_unit_size(name, directory)
     except ReportError as error:
         sys.exit(f"units_report.py: {error}")
-    if size["design"] != name:
-        sys.exit(f"units_report.py: {directory} holds the size report of {size['design']}, not {name}")
     worst = size["worst_setup"]
     if worst == "none":
         sys.exit(f"units_report.py: {name} has no timed path alone")
@@ -191,9 +196,7 @@ def main():
         units = []
         for argument in sys.argv[2:]:
             name, _, directory = argument.partition("=")
-            size = read_size(Path(directory) / "synth_size.txt")
-            if size["design"] != name:
-                raise ReportError(f"{directory} holds the size report of {size['design']}, not {name}")
+            size = read_unit_size(name, directory)
             instance = "u_" + name.removeprefix("lx_")
             if instance not in link["units"] or instance not in link["cells"]:
                 raise ReportError(f"{instance} ({name}) is not in the link reports of {report_dir}")
