@@ -1701,10 +1701,8 @@ tests, in 110 s on three jobs. m66 fails at both 8_1_10 and 8_4_16.
 
 The last full run of ``make mutants`` was made by ``.ci/run`` on commit d65f5b8, with the 49 rows
 of the table. It killed 42 of them, proved five equivalent (m06, m25, m28, m36 and m65) and waived
-m54 and m58, in 1,106 s on four jobs. m11 was one of the 42 killed rows. With m66 in its place the
-table still holds 49 rows, of which 42 are killed, five proved and two waived. That total takes
-the lx_ucm rows from the runs above and the other rows from the run of commit d65f5b8, and no full
-run of ``make mutants`` has been made since the arbiter was rewritten.
+m54 and m58, in 1,106 s on four jobs. The run of ``.ci/run`` on commit 3345029, with m66 in place
+of m11, killed 42, proved the same five equivalent and waived m54 and m58, in 865 s on four jobs.
 
 6 Gate-Level Checks
 ===================

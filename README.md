@@ -125,6 +125,7 @@ names the mode (section 4).
 | Effective-iteration rule of lx_mcsel at 8/1/10 | passed in 1,450 s beside two layouts | `make formal-long` | e34d7fb |
 | Link protocol model | 10,635,338 states, no error, about four minutes | `make model` | df75dfe |
 | CI with the plane grant counts of the model at the cycle of section 21.7, eight cores | 2,258 s (clean clone, empty HOME, idle machine), over the half hour that CI aims at; every target passed: test 730 passed, 0 failed (1,620 s), lint last (2,258 s), its 64-port builds waiting for the large-build slots; the cause of the rise over the 1,863 s of d65f5b8 was not traced | `.ci/run` | 11a4d92 |
+| CI with one encoder per class in the arbiters of lx_ucm, eight cores | passed in 1,364 s (clean clone, empty HOME, idle machine): test 730 passed, 0 failed; formal 20 of 20; mutants 42 killed, 5 proved, 2 waived; coverage 100 % of lines and branches, 44 of 44 cover points; lint and elab clean | `.ci/run` | 3345029 |
 | CI with the taken outputs of lx_ucm, eight cores | passed in 3,359 s (clean clone, empty HOME, beside the layout of lx_voq at 8/3/12): test 730 passed, 0 failed; formal 20 of 20; mutants 42 killed, 5 proved, 2 waived; coverage 100 % of lines and branches, 44 of 44 cover points; lint and elab clean | `.ci/run` | d35b736 |
 | CI with every unit laid out, eight cores | 1,863 s (clean clone, empty HOME, idle machine), about a minute over the half hour that CI aims at; elab was the last target (1,863 s, the 64-port elaboration 1,196 s of it), then lint (1,858 s), coverage (1,440 s), test (1,354 s), mutants (1,107 s) and formal (331 s) | `.ci/run` | d65f5b8 |
 | CI on eight cores, within half an hour | 1,157 s (clean clone, empty HOME, beside a 64-port synthesis), with coverage failing on two stale exclusion lines, fixed in the next commit | `.ci/run` | 2879cae |
